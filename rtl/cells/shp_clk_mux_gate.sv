@@ -1,0 +1,38 @@
+// Output gating of a glitch-free clock mux: one gated leg per source, then an OR.
+`include "shp_assert.svh"
+
+module shp_clk_mux_gate #(
+  parameter int unsigned NumSrc = 6
+) (
+  input  logic [NumSrc-1:0] clk_i,
+  input  logic [NumSrc-1:0] en_i,  // each in its own source clock
+  input  logic              test_en_i,
+  output logic              clk_o
+);
+
+  logic [NumSrc-1:0] leg;
+
+  for (genvar s = 0; s < NumSrc; s++) begin : g_leg
+    shp_clk_gate u_gate (
+      .clk_i     (clk_i[s]),
+      .en_i      (en_i[s]),
+      .test_en_i (1'b0),
+      .clk_o     (leg[s])
+    );
+  end
+
+  assign clk_o = |leg;
+
+`ifndef SYNTHESIS
+  // Two legs high at once would merge pulses of different sources.
+  always_comb begin
+    OneLegAtATime_A: assert final ($onehot0(leg))
+      else $error("%m: two mux legs active");
+  end
+`endif
+
+  // Test mode is not used on this mux; the input is kept for a scan wrapper.
+  logic unused_test_en;
+  assign unused_test_en = test_en_i;
+
+endmodule

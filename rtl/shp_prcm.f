@@ -1,0 +1,20 @@
++incdir+${SHP_ROOT}/rtl/pkg
+${SHP_ROOT}/rtl/pkg/shp_pkg.sv
+${SHP_ROOT}/rtl/cells/shp_sync_2ff.sv
+${SHP_ROOT}/rtl/cells/shp_pulse_sync.sv
+${SHP_ROOT}/rtl/cells/shp_cdc_handshake.sv
+${SHP_ROOT}/rtl/cells/shp_gray_sync.sv
+${SHP_ROOT}/rtl/cells/shp_rst_sync.sv
+${SHP_ROOT}/rtl/cells/shp_clk_gate.sv
+${SHP_ROOT}/rtl/cells/shp_clk_mux_gate.sv
+${SHP_ROOT}/rtl/aon/shp_aon_ctl.sv
+${SHP_ROOT}/rtl/rst/shp_rst.sv
+${SHP_ROOT}/rtl/power/shp_pd_sched.sv
+${SHP_ROOT}/rtl/power/shp_pd_ctl.sv
+${SHP_ROOT}/rtl/lpi/shp_lpi.sv
+${SHP_ROOT}/rtl/clk/shp_clkgen.sv
+${SHP_ROOT}/rtl/clk/shp_clkmon.sv
+${SHP_ROOT}/rtl/dvfs/shp_dvfs.sv
+${SHP_ROOT}/rtl/therm/shp_therm.sv
+${SHP_ROOT}/rtl/regs/shp_regs.sv
+${SHP_ROOT}/rtl/top/shp_prcm_top.sv
