@@ -23,6 +23,7 @@ module shp_clkgen
   input  logic                      compute_pll_sel_i,
   input  logic                      throttle_i,
   input  dom_vec_t                  clk_stop_req_i,
+  input  dom_vec_t                  clk_stop_arm_i,
   input  dom_vec_t                  dev_qacceptn_i,
   output dom_vec_t                  clk_stopped_o,
   output dom_vec_t                  clk_running_o,

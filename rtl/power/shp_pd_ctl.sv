@@ -39,6 +39,7 @@ module shp_pd_ctl
   output sram_pm_e                  sram_pm_o,
   output logic                      q_stop_req_o,
   output logic                      clk_stop_req_o,
+  output logic                      clk_stop_arm_o,
   output logic                      soft_rst_hold_o,
   output logic                      done_evt_o,
   output logic                      deny_evt_o,
@@ -56,6 +57,7 @@ module shp_pd_ctl
   assign sram_pm_o = SRAM_OFF;
   assign q_stop_req_o = '0;
   assign clk_stop_req_o = '0;
+  assign clk_stop_arm_o = '0;
   assign soft_rst_hold_o = '0;
   assign done_evt_o = '0;
   assign deny_evt_o = '0;

@@ -136,6 +136,7 @@ module shp_prcm_top
   dom_vec_t     pd_timeout_evt;
   dom_vec_t     pd_q_stop_req;
   dom_vec_t     pd_clk_stop_req;
+  dom_vec_t     pd_clk_stop_arm;
   dom_vec_t     pd_soft_rst_hold;
   dom_vec_t     pd_powering_up;
   dom_vec_t     lpi_q_stopped;
@@ -344,6 +345,7 @@ module shp_prcm_top
       .sram_pm_o         (sram_pm_o[d]),
       .q_stop_req_o      (pd_q_stop_req[d]),
       .clk_stop_req_o    (pd_clk_stop_req[d]),
+      .clk_stop_arm_o    (pd_clk_stop_arm[d]),
       .soft_rst_hold_o   (pd_soft_rst_hold[d]),
       .done_evt_o        (pd_done_evt[d]),
       .deny_evt_o        (pd_deny_evt[d]),
@@ -402,6 +404,7 @@ module shp_prcm_top
     .compute_pll_sel_i (compute_pll_sel),
     .throttle_i        (throttle),
     .clk_stop_req_i    (pd_clk_stop_req),
+    .clk_stop_arm_i    (pd_clk_stop_arm),
     .dev_qacceptn_i    (qacceptn_i),
     .clk_stopped_o     (clk_stopped),
     .clk_running_o     (clk_running),
