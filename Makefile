@@ -1,0 +1,61 @@
+SHP_ROOT := $(CURDIR)
+export SHP_ROOT
+
+BUILD    ?= $(SHP_ROOT)/build
+RTL_F    := $(SHP_ROOT)/rtl/shp_prcm.f
+TB_F     := $(SHP_ROOT)/dv/shp_tb.f
+TOP      := shp_prcm_top
+JOBS     ?= $(shell nproc)
+SEED     ?= 1
+
+include tools/tools.mk
+
+TEST_LISTS := dv/tests/power.list dv/tests/clock.list
+KNOWN      := dv/tests/known_issues.list
+
+VERILATOR       ?= verilator
+VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
+VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                   --x-assign unique --x-initial unique -j $(JOBS) --top-module shp_tb
+
+.PHONY: tools-check all lint test test-unit test-top test-top-sim test-top-verilator elab mutants clean
+
+all: lint test elab
+
+# LINT
+lint:
+	$(VERILATOR_LINT)
+	slang --top $(TOP) -f $(RTL_F)
+
+# TESTS
+test: test-unit test-top
+
+include dv/unit/units.mk
+
+test-top: test-top-sim test-top-verilator
+
+test-top-sim:
+	python3 dv/run_tests.py --label sim --lists $(TEST_LISTS) --known $(KNOWN) \
+	  --logs $(BUILD)/top-sim --jobs $(JOBS) --seed $(SEED) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
+
+$(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -e 's|$${SHP_ROOT}|$(SHP_ROOT)|' | grep -v '^+')
+	$(VERILATOR_TB) -f $(RTL_F) -f $(TB_F) -Mdir $(BUILD)/top-verilator
+
+test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
+	python3 dv/run_tests.py --label verilator --lists $(TEST_LISTS) --known $(KNOWN) \
+	  --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
+	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+rand+reset+2 +TEST={test}
+
+# SYNTHESIS LINT
+elab:
+	$(ELAB_CMD)
+
+# MUTANTS
+mutants:
+	python3 scripts/mutants.py run --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)
+
+tools-check:
+	@$(TOOLS_CHECK)

@@ -1,0 +1,1 @@
+# filled per unit

@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table and run each on a copy of the tree."""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
+
+# Fixed operator list, tried in this order on a drawn line; the first that applies is taken.
+OPERATORS = [
+    ("eq-to-ne", re.compile(r" == "), " != "),
+    ("ne-to-eq", re.compile(r" != "), " == "),
+    ("and-to-or", re.compile(r" && "), " || "),
+    ("or-to-and", re.compile(r" \|\| "), " && "),
+    ("ge-to-gt", re.compile(r" >= "), " > "),
+    ("lt-to-le", re.compile(r" < "), " <= "),
+    ("gt-to-ge", re.compile(r" > "), " >= "),
+    ("one-to-zero", re.compile(r"1'b1"), "1'b0"),
+    ("zero-to-one", re.compile(r"1'b0"), "1'b1"),
+    ("drop-not", re.compile(r"!(?=[A-Za-z_(])"), ""),
+    ("drop-invert", re.compile(r"~(?=[A-Za-z_(])"), ""),
+    ("bitand-to-bitor", re.compile(r" & "), " | "),
+    ("bitor-to-bitand", re.compile(r" \| "), " & "),
+    ("plus-to-minus", re.compile(r" \+ "), " - "),
+    ("minus-to-plus", re.compile(r" - "), " + "),
+]
+
+CONTROL_WORDS = re.compile(r"state|_q\b.*<=.*(Idle|Wait|Run|Stop|Done|PD_|Q_)|\bif\b|\bcase\b|==|!=|&&|\|\|")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|assert|\w+_A:)|SHP_ASSERT|SHP_COVER|\$error|\$display")
+
+
+def apply_operator(text):
+    for name, pattern, replacement in OPERATORS:
+        if pattern.search(text):
+            return name, pattern.sub(replacement, text, count=1)
+    return None, None
+
+
+def candidates(unit_dir):
+    rows = []
+    for dirpath, _, files in os.walk(os.path.join(ROOT, unit_dir)):
+        for fname in sorted(files):
+            if not fname.endswith(".sv"):
+                continue
+            path = os.path.join(dirpath, fname)
+            with open(path) as handle:
+                for number, text in enumerate(handle, start=1):
+                    body = text.split("//", 1)[0].rstrip("\n")
+                    if not body.strip() or SKIP.search(body):
+                        continue
+                    name, _ = apply_operator(body)
+                    if name:
+                        kind = "control" if CONTROL_WORDS.search(body) else "data"
+                        rows.append((os.path.relpath(path, ROOT), number, kind))
+    return rows
+
+
+def shuf(lines, count, seed):
+    with tempfile.NamedTemporaryFile("wb", delete=False) as source:
+        source.write((str(seed) * 4096).encode())
+    try:
+        out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source.name}"],
+                             input="\n".join(lines) + "\n", text=True, capture_output=True, check=True)
+    finally:
+        os.unlink(source.name)
+    return [line for line in out.stdout.splitlines() if line]
+
+
+def load():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(line for line in handle if not line.startswith("#")))
+
+
+def save(rows):
+    header = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            header = [line for line in handle if line.startswith("#")]
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        handle.writelines(header)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = load()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pool = [c for c in candidates(args.dir) if (c[0], str(c[1])) not in taken]
+    control = [f"{f}:{n}" for f, n, k in pool if k == "control"]
+    data = [f"{f}:{n}" for f, n, k in pool if k == "data"]
+    want_control = (args.count + 1) // 2
+    picked = shuf(control, want_control, args.seed)
+    picked += shuf(data, args.count - len(picked), args.seed + 1)
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    for entry in picked:
+        path, number = entry.rsplit(":", 1)
+        with open(os.path.join(ROOT, path)) as handle:
+            text = handle.readlines()[int(number) - 1].rstrip("\n")
+        body = text.split("//", 1)[0]
+        operator, new_body = apply_operator(body)
+        kind = "control" if CONTROL_WORDS.search(body) else "data"
+        rows.append({"id": next_id, "unit": args.unit, "file": path, "line": number, "kind": kind,
+                     "operator": operator, "old": body.strip(), "new": new_body.strip(),
+                     "test": args.test, "waiver": ""})
+        next_id += 1
+    save(rows)
+    print(f"drew {len(picked)} rows for {args.unit}")
+    return 0
+
+
+def run_row(row, jobs):
+    work = os.path.join(ROOT, "build", "mutants", f"m{int(row['id']):02d}")
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns(".git", "build"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    number = int(row["line"]) - 1
+    if number >= len(lines) or row["old"] not in lines[number]:
+        return "line gone"
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    proc = subprocess.run(["make", "-C", work, f"JOBS={jobs}"] + row["test"].split(),
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    with open(os.path.join(work, "mutant.log"), "w") as handle:
+        handle.write(proc.stdout)
+    if proc.returncode == 0:
+        return "survived"
+    if re.search(r"TEST FAILED|Assertion|assertion|\$error|[1-9]\d* failed|watchdog", proc.stdout):
+        return "killed"
+    return "build error"
+
+
+def run(args):
+    rows = [r for r in load() if r["test"]]
+    if not rows:
+        print("mutants: no rows with a test to run")
+        return 1
+    outcome = {}
+    for row in rows:
+        result = run_row(row, args.jobs)
+        outcome[row["id"]] = result
+        print(f"mutant {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:16} {result}",
+              flush=True)
+    killed = sum(1 for v in outcome.values() if v == "killed")
+    waived = [r for r in rows if outcome[r["id"]] == "survived" and r["waiver"]]
+    bad = [r for r in rows if outcome[r["id"]] != "killed" and not (outcome[r["id"]] == "survived" and r["waiver"])]
+    print(f"mutants: {killed} killed, {len(waived)} waived, {len(bad)} not killed")
+    if len(waived) > 2:
+        print("mutants: more than two waivers")
+        return 1
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--unit", required=True)
+    d.add_argument("--dir", required=True)
+    d.add_argument("--count", type=int, required=True)
+    d.add_argument("--seed", type=int, required=True)
+    d.add_argument("--test", required=True, help="make arguments that run the catching test")
+    r = sub.add_parser("run")
+    r.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
