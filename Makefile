@@ -30,7 +30,10 @@ lint:
 # TESTS
 test: test-unit test-top
 
+VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS)
+
 include dv/unit/units.mk
+$(foreach u,$(UNIT_TBS),$(eval $(call unit_rules,$(u))))
 
 test-top: test-top-sim test-top-verilator
 

@@ -1,1 +1,25 @@
-# filled per unit
+# Unit testbenches: each name needs <name>_F (file list) and <name>_TOP (top module).
+
+UNIT_TBS += cells
+cells_F   := dv/unit/cells/cells.f
+cells_TOP := shp_cells_tb
+
+define unit_rules
+.PHONY: test-unit-$(1) test-unit-$(1)-sim test-unit-$(1)-verilator
+test-unit-$(1): test-unit-$(1)-sim test-unit-$(1)-verilator
+
+test-unit-$(1)-sim:
+	@mkdir -p $(BUILD)/unit/$(1)
+	$(call sim_unit,$($(1)_F),$($(1)_TOP),$(SEED)) > $(BUILD)/unit/$(1)/sim.log 2>&1; \
+	  status=$$$$?; tail -n 3 $(BUILD)/unit/$(1)/sim.log; \
+	  grep -q '^TEST PASSED' $(BUILD)/unit/$(1)/sim.log && ! grep -q '^TEST FAILED' $(BUILD)/unit/$(1)/sim.log && [ $$$$status = 0 ]
+
+test-unit-$(1)-verilator:
+	@mkdir -p $(BUILD)/unit/$(1)
+	$(VERILATOR_UNIT) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $(BUILD)/unit/$(1)/obj > $(BUILD)/unit/$(1)/verilator-build.log 2>&1 || { tail -n 30 $(BUILD)/unit/$(1)/verilator-build.log; exit 1; }
+	$(BUILD)/unit/$(1)/obj/V$($(1)_TOP) +verilator+seed+$(SEED) > $(BUILD)/unit/$(1)/verilator.log 2>&1; \
+	  status=$$$$?; tail -n 3 $(BUILD)/unit/$(1)/verilator.log; \
+	  grep -q '^TEST PASSED' $(BUILD)/unit/$(1)/verilator.log && ! grep -q '^TEST FAILED' $(BUILD)/unit/$(1)/verilator.log && [ $$$$status = 0 ]
+endef
+
+test-unit: $(foreach u,$(UNIT_TBS),test-unit-$(u))
