@@ -14,6 +14,8 @@ ${SHP_ROOT}/rtl/power/shp_pd_ctl.sv
 ${SHP_ROOT}/rtl/lpi/shp_lpi.sv
 ${SHP_ROOT}/rtl/clk/shp_clkgen.sv
 ${SHP_ROOT}/rtl/clk/shp_clkmon.sv
+${SHP_ROOT}/rtl/dvfs/shp_dvfs_pkg.sv
+${SHP_ROOT}/rtl/dvfs/shp_dvfs_rail.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs.sv
 ${SHP_ROOT}/rtl/therm/shp_therm.sv
 ${SHP_ROOT}/rtl/regs/shp_regs.sv

@@ -4,6 +4,10 @@ UNIT_TBS += cells
 cells_F   := dv/unit/cells/cells.f
 cells_TOP := shp_cells_tb
 
+UNIT_TBS += dvfs
+dvfs_F    := dv/unit/dvfs/dvfs.f
+dvfs_TOP  := shp_dvfs_tb
+
 define unit_rules
 .PHONY: test-unit-$(1) test-unit-$(1)-sim test-unit-$(1)-verilator
 test-unit-$(1): test-unit-$(1)-sim test-unit-$(1)-verilator

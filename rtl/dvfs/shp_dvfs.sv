@@ -1,41 +1,178 @@
-// Placeholder body: outputs tied off until the unit is written.
+// DVFS: three independent rail controllers and their PLL and regulator ports.
 `include "shp_assert.svh"
 
 module shp_dvfs
   import shp_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  logic                      us_tick_i,
-  input  dvfs_cfg_t                 cfg_i,
-  output dvfs_stat_t                stat_o,
-  input  logic [NUM_RAILS-1:0][OPP_W-1:0] therm_cap_i,
-  input  slice_stat_t [NUM_CLOCKS-1:0] slice_stat_i,
-  output clk_vec_t                  park_o,
-  output logic                      compute_pll_sel_o,
-  output logic [NUM_SRCS-1:0]       src_mask_o,
-  output logic [NUM_PLLS-1:0][METER_CNT_W-1:0] pll_lo_o,
-  output logic [NUM_PLLS-1:0][METER_CNT_W-1:0] pll_hi_o,
-  input  logic                      aon_park_i,
-  output logic                      aon_parked_o,
-  output logic [NUM_PLLS-1:0]       pll_en_o,
-  output pll_cfg_t [NUM_PLLS-1:0]   pll_cfg_o,
-  input  logic [NUM_PLLS-1:0]       pll_lock_i,
-  output logic [NUM_RAILS-1:0][VCODE_W-1:0] vreg_code_o,
-  output logic [NUM_RAILS-1:0]      vreg_req_o,
-  input  logic [NUM_RAILS-1:0]      vreg_ack_i
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          us_tick_i,
+    input  dvfs_cfg_t                                     cfg_i,
+    output dvfs_stat_t                                    stat_o,
+    input  logic        [ NUM_RAILS-1:0][      OPP_W-1:0] therm_cap_i,
+    input  slice_stat_t [NUM_CLOCKS-1:0]                  slice_stat_i,
+    output clk_vec_t                                      park_o,
+    output logic                                          compute_pll_sel_o,
+    output logic        [  NUM_SRCS-1:0]                  src_mask_o,
+    output logic        [  NUM_PLLS-1:0][METER_CNT_W-1:0] pll_lo_o,
+    output logic        [  NUM_PLLS-1:0][METER_CNT_W-1:0] pll_hi_o,
+    input  logic                                          aon_park_i,
+    output logic                                          aon_parked_o,
+    output logic        [  NUM_PLLS-1:0]                  pll_en_o,
+    output pll_cfg_t    [  NUM_PLLS-1:0]                  pll_cfg_o,
+    input  logic        [  NUM_PLLS-1:0]                  pll_lock_i,
+    output logic        [ NUM_RAILS-1:0][    VCODE_W-1:0] vreg_code_o,
+    output logic        [ NUM_RAILS-1:0]                  vreg_req_o,
+    input  logic        [ NUM_RAILS-1:0]                  vreg_ack_i
 );
 
-  assign stat_o = '0;
-  assign park_o = '0;
-  assign compute_pll_sel_o = '0;
-  assign src_mask_o = '0;
-  assign pll_lo_o = '0;
-  assign pll_hi_o = '0;
-  assign aon_parked_o = '0;
-  assign pll_en_o = '0;
-  assign pll_cfg_o = '0;
-  assign vreg_code_o = '0;
-  assign vreg_req_o = '0;
+  // PLL indices of each rail
+  localparam int unsigned PllCompute = 0;
+  localparam int unsigned PllNoc = 2;
+  localparam int unsigned PllSoc = 3;
+
+  // INPUT SYNCHRONIZERS
+  logic [ NUM_PLLS-1:0] lock_sync;
+  logic [NUM_RAILS-1:0] ack_sync;
+
+  shp_sync_2ff #(
+      .Width(NUM_PLLS)
+  ) u_lock_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (pll_lock_i),
+      .q_o   (lock_sync)
+  );
+
+  shp_sync_2ff #(
+      .Width(NUM_RAILS)
+  ) u_ack_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (vreg_ack_i),
+      .q_o   (ack_sync)
+  );
+
+  // RAIL CONTROLLERS
+  clk_vec_t       compute_park;
+  clk_vec_t       noc_park;
+  clk_vec_t       soc_park;
+  logic           noc_sel;
+  logic           soc_sel;
+  logic     [1:0] compute_mask;
+  logic           noc_mask;
+  logic           soc_mask;
+
+  shp_dvfs_rail #(
+      .Rail(RAIL_COMPUTE)
+  ) u_compute (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .us_tick_i        (us_tick_i),
+      .opp_we_i         (cfg_i.opp_we[RAIL_COMPUTE]),
+      .opp_req_i        (cfg_i.opp_req[RAIL_COMPUTE]),
+      .cap_i            (therm_cap_i[RAIL_COMPUTE]),
+      .table_i          (cfg_i.table_entry[RAIL_COMPUTE]),
+      .lock_timeout_us_i(cfg_i.lock_timeout_us),
+      .vreg_timeout_us_i(cfg_i.vreg_timeout_us),
+      .slice_stat_i     (slice_stat_i),
+      .pll_lock_i       (lock_sync[PllCompute+:2]),
+      .vreg_ack_i       (ack_sync[RAIL_COMPUTE]),
+      .stat_o           (stat_o.rail[RAIL_COMPUTE]),
+      .done_evt_o       (stat_o.done_evt[RAIL_COMPUTE]),
+      .err_evt_o        (stat_o.err_evt[RAIL_COMPUTE]),
+      .err_o            (stat_o.err[RAIL_COMPUTE]),
+      .park_o           (compute_park),
+      .pll_sel_o        (compute_pll_sel_o),
+      .pll_en_o         (pll_en_o[PllCompute+:2]),
+      .pll_cfg_o        (pll_cfg_o[PllCompute+:2]),
+      .pll_mask_o       (compute_mask),
+      .pll_lo_o         (pll_lo_o[PllCompute+:2]),
+      .pll_hi_o         (pll_hi_o[PllCompute+:2]),
+      .vreg_code_o      (vreg_code_o[RAIL_COMPUTE]),
+      .vreg_req_o       (vreg_req_o[RAIL_COMPUTE])
+  );
+
+  shp_dvfs_rail #(
+      .Rail(RAIL_NOC)
+  ) u_noc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .us_tick_i        (us_tick_i),
+      .opp_we_i         (cfg_i.opp_we[RAIL_NOC]),
+      .opp_req_i        (cfg_i.opp_req[RAIL_NOC]),
+      .cap_i            (therm_cap_i[RAIL_NOC]),
+      .table_i          (cfg_i.table_entry[RAIL_NOC]),
+      .lock_timeout_us_i(cfg_i.lock_timeout_us),
+      .vreg_timeout_us_i(cfg_i.vreg_timeout_us),
+      .slice_stat_i     (slice_stat_i),
+      .pll_lock_i       (lock_sync[PllNoc]),
+      .vreg_ack_i       (ack_sync[RAIL_NOC]),
+      .stat_o           (stat_o.rail[RAIL_NOC]),
+      .done_evt_o       (stat_o.done_evt[RAIL_NOC]),
+      .err_evt_o        (stat_o.err_evt[RAIL_NOC]),
+      .err_o            (stat_o.err[RAIL_NOC]),
+      .park_o           (noc_park),
+      .pll_sel_o        (noc_sel),
+      .pll_en_o         (pll_en_o[PllNoc]),
+      .pll_cfg_o        (pll_cfg_o[PllNoc]),
+      .pll_mask_o       (noc_mask),
+      .pll_lo_o         (pll_lo_o[PllNoc]),
+      .pll_hi_o         (pll_hi_o[PllNoc]),
+      .vreg_code_o      (vreg_code_o[RAIL_NOC]),
+      .vreg_req_o       (vreg_req_o[RAIL_NOC])
+  );
+
+  shp_dvfs_rail #(
+      .Rail(RAIL_SOC)
+  ) u_soc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .us_tick_i        (us_tick_i),
+      .opp_we_i         (cfg_i.opp_we[RAIL_SOC]),
+      .opp_req_i        (cfg_i.opp_req[RAIL_SOC]),
+      .cap_i            (therm_cap_i[RAIL_SOC]),
+      .table_i          (cfg_i.table_entry[RAIL_SOC]),
+      .lock_timeout_us_i(cfg_i.lock_timeout_us),
+      .vreg_timeout_us_i(cfg_i.vreg_timeout_us),
+      .slice_stat_i     (slice_stat_i),
+      .pll_lock_i       (lock_sync[PllSoc]),
+      .vreg_ack_i       (ack_sync[RAIL_SOC]),
+      .stat_o           (stat_o.rail[RAIL_SOC]),
+      .done_evt_o       (stat_o.done_evt[RAIL_SOC]),
+      .err_evt_o        (stat_o.err_evt[RAIL_SOC]),
+      .err_o            (stat_o.err[RAIL_SOC]),
+      .park_o           (soc_park),
+      .pll_sel_o        (soc_sel),
+      .pll_en_o         (pll_en_o[PllSoc]),
+      .pll_cfg_o        (pll_cfg_o[PllSoc]),
+      .pll_mask_o       (soc_mask),
+      .pll_lo_o         (pll_lo_o[PllSoc]),
+      .pll_hi_o         (pll_hi_o[PllSoc]),
+      .vreg_code_o      (vreg_code_o[RAIL_SOC]),
+      .vreg_req_o       (vreg_req_o[RAIL_SOC])
+  );
+
+  // MERGED OUTPUTS
+  assign park_o = noc_park | soc_park;
+
+  always_comb begin
+    src_mask_o           = '0;
+    src_mask_o[SRC_PLL0] = compute_mask[0];
+    src_mask_o[SRC_PLL1] = compute_mask[1];
+    src_mask_o[SRC_PLL2] = noc_mask;
+    src_mask_o[SRC_PLL3] = soc_mask;
+  end
+
+  // System OFF parking is not built: report nothing parked
+  assign aon_parked_o = 1'b0;
+
+  logic unused;
+  assign unused = ^{aon_park_i, noc_sel, soc_sel, compute_park};
+
+  // ASSERTIONS
+  `SHP_ASSERT(ParkRailsDisjoint_A, (noc_park & soc_park) == '0, clk_i, rst_ni)
+  `SHP_ASSERT(ComputeNeverParks_A, compute_park == '0, clk_i, rst_ni)
+  `SHP_ASSERT_KNOWN(MaskKnown_A, src_mask_o, clk_i, rst_ni)
 
 endmodule

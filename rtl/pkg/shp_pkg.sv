@@ -2,102 +2,102 @@
 package shp_pkg;
 
   // COUNTS
-  localparam int unsigned NUM_DOMAINS  = 24;
-  localparam int unsigned NUM_CLOCKS   = 40;
-  localparam int unsigned NUM_RESETS   = 32;
-  localparam int unsigned NUM_PLLS     = 4;
-  localparam int unsigned NUM_RAILS    = 3;
-  localparam int unsigned NUM_SENSORS  = 8;
+  localparam int unsigned NUM_DOMAINS = 24;
+  localparam int unsigned NUM_CLOCKS = 40;
+  localparam int unsigned NUM_RESETS = 32;
+  localparam int unsigned NUM_PLLS = 4;
+  localparam int unsigned NUM_RAILS = 3;
+  localparam int unsigned NUM_SENSORS = 8;
   localparam int unsigned NUM_CLUSTERS = 8;
-  localparam int unsigned NUM_SRCS     = 6;
-  localparam int unsigned NUM_OPPS     = 8;
-  localparam int unsigned NUM_GEN_MON  = 8;
-  localparam int unsigned NUM_METERS   = 5 + NUM_GEN_MON;
-  localparam int unsigned NUM_LEVELS   = 3;
+  localparam int unsigned NUM_SRCS = 6;
+  localparam int unsigned NUM_OPPS = 8;
+  localparam int unsigned NUM_GEN_MON = 8;
+  localparam int unsigned NUM_METERS = 5 + NUM_GEN_MON;
+  localparam int unsigned NUM_LEVELS = 3;
 
   // WIDTHS
-  localparam int unsigned DOM_IDX_W   = 5;
-  localparam int unsigned CLK_IDX_W   = 6;
-  localparam int unsigned SRC_W       = 3;
-  localparam int unsigned DIV_W       = 7;  // 1..64
-  localparam int unsigned OPP_W       = 3;
-  localparam int unsigned RAIL_W      = 2;
-  localparam int unsigned LEVEL_W     = 2;
-  localparam int unsigned STAGE_W     = 3;
-  localparam int unsigned VCODE_W     = 8;
-  localparam int unsigned TEMP_W      = 12;
-  localparam int unsigned HYST_W      = 8;
-  localparam int unsigned RO_TRIM_W   = 8;
-  localparam int unsigned RO_DIV_W    = 7;  // 1..64
-  localparam int unsigned PSTATE_W    = 4;
-  localparam int unsigned PACTIVE_W   = 4;
-  localparam int unsigned OTP_ADDR_W  = 4;
-  localparam int unsigned CNT_W       = 16;
+  localparam int unsigned DOM_IDX_W = 5;
+  localparam int unsigned CLK_IDX_W = 6;
+  localparam int unsigned SRC_W = 3;
+  localparam int unsigned DIV_W = 7;  // 1..64
+  localparam int unsigned OPP_W = 3;
+  localparam int unsigned RAIL_W = 2;
+  localparam int unsigned LEVEL_W = 2;
+  localparam int unsigned STAGE_W = 3;
+  localparam int unsigned VCODE_W = 8;
+  localparam int unsigned TEMP_W = 12;
+  localparam int unsigned HYST_W = 8;
+  localparam int unsigned RO_TRIM_W = 8;
+  localparam int unsigned RO_DIV_W = 7;  // 1..64
+  localparam int unsigned PSTATE_W = 4;
+  localparam int unsigned PACTIVE_W = 4;
+  localparam int unsigned OTP_ADDR_W = 4;
+  localparam int unsigned CNT_W = 16;
   localparam int unsigned METER_CNT_W = 16;
-  localparam int unsigned APB_ADDR_W  = 12;
-  localparam int unsigned APB_DATA_W  = 32;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
 
   typedef logic [NUM_DOMAINS-1:0] dom_vec_t;
-  typedef logic [NUM_CLOCKS-1:0]  clk_vec_t;
-  typedef logic [NUM_RESETS-1:0]  rst_vec_t;
+  typedef logic [NUM_CLOCKS-1:0] clk_vec_t;
+  typedef logic [NUM_RESETS-1:0] rst_vec_t;
 
   // DOMAIN INDICES
-  localparam int unsigned D_CL0     = 0;
+  localparam int unsigned D_CL0 = 0;
   localparam int unsigned D_CL0_MEM = 8;
-  localparam int unsigned D_NOC     = 16;
-  localparam int unsigned D_MEMCTL  = 17;
-  localparam int unsigned D_L2      = 18;
-  localparam int unsigned D_HOST    = 19;
-  localparam int unsigned D_MGMT    = 20;
+  localparam int unsigned D_NOC = 16;
+  localparam int unsigned D_MEMCTL = 17;
+  localparam int unsigned D_L2 = 18;
+  localparam int unsigned D_HOST = 19;
+  localparam int unsigned D_MGMT = 20;
   localparam int unsigned D_BOOTROM = 21;
-  localparam int unsigned D_DMA     = 22;
-  localparam int unsigned D_PERIPH  = 23;
-  localparam int unsigned D_AON     = 31;  // clock or reset outside every switchable domain
+  localparam int unsigned D_DMA = 22;
+  localparam int unsigned D_PERIPH = 23;
+  localparam int unsigned D_AON = 31;  // clock or reset outside every switchable domain
 
-  localparam dom_vec_t DOM_ALL      = '1;
+  localparam dom_vec_t DOM_ALL = '1;
   localparam dom_vec_t DOM_CLUSTERS = dom_vec_t'(24'h0000FF);
-  localparam dom_vec_t DOM_CL_MEMS  = dom_vec_t'(24'h00FF00);
+  localparam dom_vec_t DOM_CL_MEMS = dom_vec_t'(24'h00FF00);
 
   // CLOCK INDICES
-  localparam int unsigned C_SYS        = 0;
-  localparam int unsigned C_CL0_CORE   = 1;
-  localparam int unsigned C_CL0_MEM    = 9;
-  localparam int unsigned C_NOC        = 17;
-  localparam int unsigned C_NOC_CFG    = 18;
-  localparam int unsigned C_MEMCTL     = 19;
+  localparam int unsigned C_SYS = 0;
+  localparam int unsigned C_CL0_CORE = 1;
+  localparam int unsigned C_CL0_MEM = 9;
+  localparam int unsigned C_NOC = 17;
+  localparam int unsigned C_NOC_CFG = 18;
+  localparam int unsigned C_MEMCTL = 19;
   localparam int unsigned C_MEMCTL_PHY = 20;
   localparam int unsigned C_MEMCTL_CFG = 21;
-  localparam int unsigned C_L2         = 22;
-  localparam int unsigned C_DMA        = 23;
-  localparam int unsigned C_DMA_CFG    = 24;
-  localparam int unsigned C_HOST       = 25;
-  localparam int unsigned C_HOST_AUX   = 26;
-  localparam int unsigned C_HOST_PIPE  = 27;
-  localparam int unsigned C_MGMT_CPU   = 28;
-  localparam int unsigned C_MGMT_BUS   = 29;
-  localparam int unsigned C_DBG        = 30;
-  localparam int unsigned C_TRACE      = 31;
-  localparam int unsigned C_BOOTROM    = 32;
-  localparam int unsigned C_PERIPH     = 33;
-  localparam int unsigned C_UART       = 34;
-  localparam int unsigned C_I2C        = 35;
-  localparam int unsigned C_QSPI       = 36;
-  localparam int unsigned C_TIMER      = 37;
-  localparam int unsigned C_GPIO       = 38;
-  localparam int unsigned C_OBS        = 39;
+  localparam int unsigned C_L2 = 22;
+  localparam int unsigned C_DMA = 23;
+  localparam int unsigned C_DMA_CFG = 24;
+  localparam int unsigned C_HOST = 25;
+  localparam int unsigned C_HOST_AUX = 26;
+  localparam int unsigned C_HOST_PIPE = 27;
+  localparam int unsigned C_MGMT_CPU = 28;
+  localparam int unsigned C_MGMT_BUS = 29;
+  localparam int unsigned C_DBG = 30;
+  localparam int unsigned C_TRACE = 31;
+  localparam int unsigned C_BOOTROM = 32;
+  localparam int unsigned C_PERIPH = 33;
+  localparam int unsigned C_UART = 34;
+  localparam int unsigned C_I2C = 35;
+  localparam int unsigned C_QSPI = 36;
+  localparam int unsigned C_TIMER = 37;
+  localparam int unsigned C_GPIO = 38;
+  localparam int unsigned C_OBS = 39;
 
   // RESET INDICES
   localparam int unsigned R_CL0_FABRIC = 0;
-  localparam int unsigned R_CL0_MEM    = 8;
-  localparam int unsigned R_NOC        = 16;
-  localparam int unsigned R_MEMCTL     = 17;
-  localparam int unsigned R_L2         = 18;
-  localparam int unsigned R_HOST       = 19;
-  localparam int unsigned R_MGMT       = 20;
-  localparam int unsigned R_BOOTROM    = 21;
-  localparam int unsigned R_DMA        = 22;
-  localparam int unsigned R_PERIPH     = 23;
-  localparam int unsigned R_CL0_CORE   = 24;
+  localparam int unsigned R_CL0_MEM = 8;
+  localparam int unsigned R_NOC = 16;
+  localparam int unsigned R_MEMCTL = 17;
+  localparam int unsigned R_L2 = 18;
+  localparam int unsigned R_HOST = 19;
+  localparam int unsigned R_MGMT = 20;
+  localparam int unsigned R_BOOTROM = 21;
+  localparam int unsigned R_DMA = 22;
+  localparam int unsigned R_PERIPH = 23;
+  localparam int unsigned R_CL0_CORE = 24;
 
   // ENUMS
   typedef enum logic [3:0] {
@@ -175,9 +175,9 @@ package shp_pkg;
     dom_vec_t p;
     p = '0;
     if (d < 8) begin
-      p[D_CL0_MEM + d] = 1'b1;
-      p[D_MEMCTL]      = 1'b1;
-      p[D_NOC]         = 1'b1;
+      p[D_CL0_MEM+d] = 1'b1;
+      p[D_MEMCTL]    = 1'b1;
+      p[D_NOC]       = 1'b1;
     end else if (d != D_NOC) begin
       p[D_NOC] = 1'b1;
     end
@@ -203,12 +203,12 @@ package shp_pkg;
   endfunction
 
   localparam logic [NUM_DOMAINS-1:0][NUM_DOMAINS-1:0] DOM_PARENTS = parent_table();
-  localparam logic [NUM_DOMAINS-1:0][LEVEL_W-1:0]     DOM_LEVEL   = level_table();
+  localparam logic [NUM_DOMAINS-1:0][LEVEL_W-1:0] DOM_LEVEL = level_table();
 
   // VALID POWER STATES
   // A target matches a row when every must_on bit is 1 and every must_off bit is 0.
   localparam int unsigned NUM_PSTATE_ROWS = 5;
-  localparam int unsigned ROW_SYSTEM_OFF  = 4;
+  localparam int unsigned ROW_SYSTEM_OFF = 4;
 
   typedef struct packed {
     dom_vec_t must_on;
@@ -218,16 +218,31 @@ package shp_pkg;
   localparam dom_vec_t DOM_NOC_HOST = dom_vec_t'((1 << D_NOC) | (1 << D_HOST));
 
   localparam pstate_row_t [NUM_PSTATE_ROWS-1:0] PSTATE_ROWS = '{
-    // SYSTEM_OFF
-    '{must_on: '0, must_off: DOM_ALL},
-    // MEMCTL_OFF
-    '{must_on: DOM_NOC_HOST, must_off: DOM_CLUSTERS | dom_vec_t'(1 << D_MEMCTL)},
-    // MGMT_OFF
-    '{must_on: DOM_NOC_HOST, must_off: DOM_CLUSTERS | dom_vec_t'(1 << D_MGMT)},
-    // CLUSTERS_PARTIAL
-    '{must_on: DOM_NOC_HOST | dom_vec_t'(1 << D_MGMT), must_off: '0},
-    // ALL_ON
-    '{must_on: DOM_ALL, must_off: '0}
+      // SYSTEM_OFF
+      '{
+          must_on: '0,
+          must_off: DOM_ALL
+      },
+      // MEMCTL_OFF
+      '{
+          must_on: DOM_NOC_HOST,
+          must_off: DOM_CLUSTERS | dom_vec_t'(1 << D_MEMCTL)
+      },
+      // MGMT_OFF
+      '{
+          must_on: DOM_NOC_HOST,
+          must_off: DOM_CLUSTERS | dom_vec_t'(1 << D_MGMT)
+      },
+      // CLUSTERS_PARTIAL
+      '{
+          must_on: DOM_NOC_HOST | dom_vec_t'(1 << D_MGMT),
+          must_off: '0
+      },
+      // ALL_ON
+      '{
+          must_on: DOM_ALL,
+          must_off: '0
+      }
   };
 
   // CLOCK TABLE
@@ -254,15 +269,15 @@ package shp_pkg;
   // Meter index of a monitored generated clock, or 0 when unmonitored.
   function automatic int unsigned clk_meter(int unsigned c);
     case (c)
-      C_SYS:            return 5;
-      C_CL0_CORE:       return 6;
-      C_CL0_CORE + 7:   return 7;
-      C_NOC:            return 8;
-      C_MEMCTL:         return 9;
-      C_L2:             return 10;
-      C_HOST:           return 11;
-      C_MGMT_CPU:       return 12;
-      default:          return 0;
+      C_SYS:          return 5;
+      C_CL0_CORE:     return 6;
+      C_CL0_CORE + 7: return 7;
+      C_NOC:          return 8;
+      C_MEMCTL:       return 9;
+      C_L2:           return 10;
+      C_HOST:         return 11;
+      C_MGMT_CPU:     return 12;
+      default:        return 0;
     endcase
   endfunction
 
@@ -279,12 +294,18 @@ package shp_pkg;
   endfunction
 
   localparam logic [NUM_CLOCKS-1:0][DOM_IDX_W-1:0] CLK_DOMAIN = clk_domain_table();
-  localparam logic [NUM_CLOCKS-1:0][RAIL_W-1:0]    CLK_RAIL   = clk_rail_table();
+  localparam logic [NUM_CLOCKS-1:0][RAIL_W-1:0] CLK_RAIL = clk_rail_table();
 
   // Generated clock of each generated-clock meter, meters 5..12
   localparam logic [NUM_GEN_MON-1:0][CLK_IDX_W-1:0] MON_CLK = '{
-    CLK_IDX_W'(C_MGMT_CPU), CLK_IDX_W'(C_HOST), CLK_IDX_W'(C_L2), CLK_IDX_W'(C_MEMCTL),
-    CLK_IDX_W'(C_NOC), CLK_IDX_W'(C_CL0_CORE + 7), CLK_IDX_W'(C_CL0_CORE), CLK_IDX_W'(C_SYS)
+      CLK_IDX_W'(C_MGMT_CPU),
+      CLK_IDX_W'(C_HOST),
+      CLK_IDX_W'(C_L2),
+      CLK_IDX_W'(C_MEMCTL),
+      CLK_IDX_W'(C_NOC),
+      CLK_IDX_W'(C_CL0_CORE + 7),
+      CLK_IDX_W'(C_CL0_CORE),
+      CLK_IDX_W'(C_SYS)
   };
 
   // PLL of each rail; COMPUTE owns the pair PLL0 and PLL1
@@ -348,25 +369,25 @@ package shp_pkg;
     return t;
   endfunction
 
-  localparam logic [NUM_RESETS-1:0][DOM_IDX_W-1:0] RST_DOMAIN    = rst_domain_table();
-  localparam logic [NUM_RESETS-1:0][CLK_IDX_W-1:0] RST_CLOCK     = rst_clock_table();
-  localparam logic [NUM_RESETS-1:0][STAGE_W-1:0]   RST_STAGE     = rst_stage_table();
-  localparam rst_vec_t                             RST_COLD_ONLY = rst_vec_t'(1 << R_HOST);
+  localparam logic [NUM_RESETS-1:0][DOM_IDX_W-1:0] RST_DOMAIN = rst_domain_table();
+  localparam logic [NUM_RESETS-1:0][CLK_IDX_W-1:0] RST_CLOCK = rst_clock_table();
+  localparam logic [NUM_RESETS-1:0][STAGE_W-1:0] RST_STAGE = rst_stage_table();
+  localparam rst_vec_t RST_COLD_ONLY = rst_vec_t'(1 << R_HOST);
 
   // RESET VALUES AND FIXED NUMBERS
-  localparam logic [2:0]           RUSH_LIMIT_MAX        = 3'd4;
-  localparam logic [CNT_W-1:0]     PWRGOOD_CNT_RESET     = 16'd64;
-  localparam logic [CNT_W-1:0]     SW_TIMEOUT_US_RESET   = 16'd50;
-  localparam logic [CNT_W-1:0]     DENY_BACKOFF_RESET    = 16'd256;
-  localparam logic [CNT_W-1:0]     LPI_TIMEOUT_US_RESET  = 16'd20;
-  localparam logic [7:0]           RST_STAGE_CYCLES_RESET = 8'd8;
-  localparam logic [RO_DIV_W-1:0]  RO_DIV_BOOT           = 7'd32;
-  localparam logic [RO_DIV_W-1:0]  RO_DIV_DEFAULT        = 7'd4;
-  localparam logic [RO_TRIM_W-1:0] RO_TRIM_DEFAULT       = 8'h80;
-  localparam logic [DIV_W-1:0]     FAILOVER_DIV_RESET    = 7'd4;
-  localparam logic [CNT_W-1:0]     PLL_LOCK_TIMEOUT_US_RESET = 16'd100;
-  localparam logic [CNT_W-1:0]     VREG_TIMEOUT_US_RESET = 16'd200;
-  localparam int unsigned          REF_CYCLES_PER_US     = 100;
+  localparam logic [2:0] RUSH_LIMIT_MAX = 3'd4;
+  localparam logic [CNT_W-1:0] PWRGOOD_CNT_RESET = 16'd64;
+  localparam logic [CNT_W-1:0] SW_TIMEOUT_US_RESET = 16'd50;
+  localparam logic [CNT_W-1:0] DENY_BACKOFF_RESET = 16'd256;
+  localparam logic [CNT_W-1:0] LPI_TIMEOUT_US_RESET = 16'd20;
+  localparam logic [7:0] RST_STAGE_CYCLES_RESET = 8'd8;
+  localparam logic [RO_DIV_W-1:0] RO_DIV_BOOT = 7'd32;
+  localparam logic [RO_DIV_W-1:0] RO_DIV_DEFAULT = 7'd4;
+  localparam logic [RO_TRIM_W-1:0] RO_TRIM_DEFAULT = 8'h80;
+  localparam logic [DIV_W-1:0] FAILOVER_DIV_RESET = 7'd4;
+  localparam logic [CNT_W-1:0] PLL_LOCK_TIMEOUT_US_RESET = 16'd100;
+  localparam logic [CNT_W-1:0] VREG_TIMEOUT_US_RESET = 16'd200;
+  localparam int unsigned REF_CYCLES_PER_US = 100;
 
   // PLL CONFIGURE PORT
   // Output frequency is the reference times fbdiv, divided by refdiv and by postdiv.
@@ -379,9 +400,9 @@ package shp_pkg;
   localparam int unsigned PLL_CFG_W = $bits(pll_cfg_t);
 
   // OTP WORDS
-  localparam logic [OTP_ADDR_W-1:0] OTP_WORD_CLOCK  = 4'd0;
+  localparam logic [OTP_ADDR_W-1:0] OTP_WORD_CLOCK = 4'd0;
   localparam logic [OTP_ADDR_W-1:0] OTP_WORD_PDLIST = 4'd1;
-  localparam int unsigned           OTP_PROGRAMMED_BIT = 31;
+  localparam int unsigned OTP_PROGRAMMED_BIT = 31;
 
   // UNIT CROSSINGS
 
@@ -399,44 +420,44 @@ package shp_pkg;
   } pd_rsp_t;
 
   typedef struct packed {
-    logic     dep;
-    logic     state;
-    logic     deny;
-    logic     timeout;
-    req_src_e src;
+    logic                 dep;
+    logic                 state;
+    logic                 deny;
+    logic                 timeout;
+    req_src_e             src;
     logic [DOM_IDX_W-1:0] domain;
   } pd_err_evt_t;
 
   // Register block to the power units (sys_clk)
   typedef struct packed {
-    pd_req_t           req;
-    logic [2:0]        rush_limit;
-    logic [CNT_W-1:0]  pwrgood_cnt;
-    logic [CNT_W-1:0]  sw_timeout_us;
-    logic [CNT_W-1:0]  deny_backoff;
-    logic [CNT_W-1:0]  lpi_timeout_us;
-    dom_vec_t          ret_en;        // save to retention on power-down
-    dom_vec_t          sram_off;      // SRAM pins to off rather than retention
+    pd_req_t          req;
+    logic [2:0]       rush_limit;
+    logic [CNT_W-1:0] pwrgood_cnt;
+    logic [CNT_W-1:0] sw_timeout_us;
+    logic [CNT_W-1:0] deny_backoff;
+    logic [CNT_W-1:0] lpi_timeout_us;
+    dom_vec_t         ret_en;          // save to retention on power-down
+    dom_vec_t         sram_off;        // SRAM pins to off rather than retention
   } pd_cfg_t;
 
   typedef struct packed {
-    pd_rsp_t     rsp;
-    dom_vec_t    target;
+    pd_rsp_t                     rsp;
+    dom_vec_t                    target;
     logic [NUM_DOMAINS-1:0][3:0] state;
-    dom_vec_t    done_evt;
-    logic        err_evt;
-    pd_err_evt_t err;
-    dom_vec_t    lpi_timeout_evt;
-    dom_vec_t    lpi_forced_evt;
+    dom_vec_t                    done_evt;
+    logic                        err_evt;
+    pd_err_evt_t                 err;
+    dom_vec_t                    lpi_timeout_evt;
+    dom_vec_t                    lpi_forced_evt;
   } pd_stat_t;
 
   // Register block to the clock generator (sys_clk)
   typedef struct packed {
-    logic                        cfg_we;     // one cycle, slice in cfg_idx
-    logic [CLK_IDX_W-1:0]        cfg_idx;
-    clk_src_e                    cfg_src;
-    logic [DIV_W-1:0]            cfg_div;
-    logic [DIV_W-1:0]            failover_div;
+    logic                 cfg_we;        // one cycle, slice in cfg_idx
+    logic [CLK_IDX_W-1:0] cfg_idx;
+    clk_src_e             cfg_src;
+    logic [DIV_W-1:0]     cfg_div;
+    logic [DIV_W-1:0]     failover_div;
   } clk_cfg_t;
 
   typedef struct packed {
@@ -450,38 +471,38 @@ package shp_pkg;
 
   // Register block to the clock monitor (written only while the meter is disabled)
   typedef struct packed {
-    logic [METER_CNT_W-1:0] window;   // ref_clk cycles
+    logic [METER_CNT_W-1:0] window;  // ref_clk cycles
     logic [METER_CNT_W-1:0] lo;
     logic [METER_CNT_W-1:0] hi;
   } meter_cfg_t;
 
   typedef struct packed {
-    logic [NUM_METERS-1:0]                  enable;
-    meter_cfg_t [NUM_METERS-1:0]            meter;
-    logic [NUM_METERS-1:0]                  fail_clr;  // one cycle
+    logic [NUM_METERS-1:0]       enable;
+    meter_cfg_t [NUM_METERS-1:0] meter;
+    logic [NUM_METERS-1:0]       fail_clr;  // one cycle
   } mon_cfg_t;
 
   typedef struct packed {
-    logic [NUM_METERS-1:0]                   fail;
-    logic [NUM_METERS-1:0]                   fail_evt;
-    logic [NUM_METERS-1:0]                   lost;
-    logic [NUM_METERS-1:0][METER_CNT_W-1:0]  count;
+    logic [NUM_METERS-1:0]                  fail;
+    logic [NUM_METERS-1:0]                  fail_evt;
+    logic [NUM_METERS-1:0]                  lost;
+    logic [NUM_METERS-1:0][METER_CNT_W-1:0] count;
   } mon_stat_t;
 
   // Register block to DVFS (sys_clk)
   typedef struct packed {
-    logic [VCODE_W-1:0]      vcode;
-    pll_cfg_t                pll;
-    logic [METER_CNT_W-1:0]  mon_lo;
-    logic [METER_CNT_W-1:0]  mon_hi;
+    logic [VCODE_W-1:0]     vcode;
+    pll_cfg_t               pll;
+    logic [METER_CNT_W-1:0] mon_lo;
+    logic [METER_CNT_W-1:0] mon_hi;
   } opp_entry_t;
 
   typedef struct packed {
-    logic [NUM_RAILS-1:0]                      opp_we;  // one cycle
-    logic [NUM_RAILS-1:0][OPP_W-1:0]           opp_req;
-    opp_entry_t [NUM_RAILS-1:0][NUM_OPPS-1:0]  table_entry;
-    logic [CNT_W-1:0]                          lock_timeout_us;
-    logic [CNT_W-1:0]                          vreg_timeout_us;
+    logic [NUM_RAILS-1:0]                     opp_we;           // one cycle
+    logic [NUM_RAILS-1:0][OPP_W-1:0]          opp_req;
+    opp_entry_t [NUM_RAILS-1:0][NUM_OPPS-1:0] table_entry;
+    logic [CNT_W-1:0]                         lock_timeout_us;
+    logic [CNT_W-1:0]                         vreg_timeout_us;
   } dvfs_cfg_t;
 
   typedef struct packed {
@@ -495,6 +516,7 @@ package shp_pkg;
     logic lock_timeout;
     logic lock_lost;
     logic vreg_timeout;
+    logic refused;       // relock refused while a fixed-rate clock runs on the PLL
   } dvfs_err_t;
 
   typedef struct packed {
@@ -512,13 +534,13 @@ package shp_pkg;
   } trip_t;
 
   typedef struct packed {
-    trip_t [NUM_SENSORS-1:0]                  trip;
-    logic [NUM_SENSORS-1:0][NUM_RAILS-1:0]    map;
-    logic [NUM_RAILS-1:0][OPP_W-1:0]          cap;
-    logic [TEMP_W-1:0]                        range_lo;
-    logic [TEMP_W-1:0]                        range_hi;
-    logic [CNT_W-1:0]                         stale_us;
-    logic [1:0]                               filter_shift;
+    trip_t [NUM_SENSORS-1:0]               trip;
+    logic [NUM_SENSORS-1:0][NUM_RAILS-1:0] map;
+    logic [NUM_RAILS-1:0][OPP_W-1:0]       cap;
+    logic [TEMP_W-1:0]                     range_lo;
+    logic [TEMP_W-1:0]                     range_hi;
+    logic [CNT_W-1:0]                      stale_us;
+    logic [1:0]                            filter_shift;
   } therm_cfg_t;
 
   typedef struct packed {
@@ -544,92 +566,92 @@ package shp_pkg;
   } aon_bus_rsp_t;
 
   // Interrupt causes, bit positions in IRQ_STATUS
-  localparam int unsigned IRQ_PD_DONE   = 0;
-  localparam int unsigned IRQ_PD_ERR    = 1;
-  localparam int unsigned IRQ_LPI_ERR   = 2;
-  localparam int unsigned IRQ_CLK_FAIL  = 3;
+  localparam int unsigned IRQ_PD_DONE = 0;
+  localparam int unsigned IRQ_PD_ERR = 1;
+  localparam int unsigned IRQ_LPI_ERR = 2;
+  localparam int unsigned IRQ_CLK_FAIL = 3;
   localparam int unsigned IRQ_DVFS_DONE = 4;
-  localparam int unsigned IRQ_DVFS_ERR  = 5;
+  localparam int unsigned IRQ_DVFS_ERR = 5;
   localparam int unsigned IRQ_THERM_WARN = 6;
   localparam int unsigned IRQ_THERM_CRIT = 7;
   localparam int unsigned IRQ_THERM_FAULT = 8;
-  localparam int unsigned IRQ_SYS_MODE  = 9;
-  localparam int unsigned NUM_IRQ       = 10;
+  localparam int unsigned IRQ_SYS_MODE = 9;
+  localparam int unsigned NUM_IRQ = 10;
 
   // REGISTER MAP
-  localparam logic [APB_ADDR_W-1:0] REG_ID            = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_LOCK          = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS    = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE    = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_LOCK = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h00C;
 
-  localparam logic [APB_ADDR_W-1:0] REG_PD_REQ_SET    = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] REG_PD_REQ_CLR    = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] REG_PD_TARGET     = 12'h048;
-  localparam logic [APB_ADDR_W-1:0] REG_PD_ERR        = 12'h04C;
-  localparam logic [APB_ADDR_W-1:0] REG_PD_DONE       = 12'h050;
-  localparam logic [APB_ADDR_W-1:0] REG_PD_FAULT      = 12'h054;
-  localparam logic [APB_ADDR_W-1:0] REG_RUSH_LIMIT    = 12'h058;
-  localparam logic [APB_ADDR_W-1:0] REG_PWRGOOD_CNT   = 12'h05C;
-  localparam logic [APB_ADDR_W-1:0] REG_SW_TIMEOUT    = 12'h060;
-  localparam logic [APB_ADDR_W-1:0] REG_DENY_BACKOFF  = 12'h064;
-  localparam logic [APB_ADDR_W-1:0] REG_LPI_TIMEOUT   = 12'h068;
-  localparam logic [APB_ADDR_W-1:0] REG_LPI_ERR       = 12'h06C;
-  localparam logic [APB_ADDR_W-1:0] REG_LPI_FORCED    = 12'h070;
-  localparam logic [APB_ADDR_W-1:0] REG_RET_EN        = 12'h074;
-  localparam logic [APB_ADDR_W-1:0] REG_SRAM_OFF      = 12'h078;
-  localparam logic [APB_ADDR_W-1:0] REG_PD_STAT0      = 12'h080;  // 24 words
+  localparam logic [APB_ADDR_W-1:0] REG_PD_REQ_SET = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_PD_REQ_CLR = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_PD_TARGET = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_PD_ERR = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_PD_DONE = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_PD_FAULT = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_RUSH_LIMIT = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_PWRGOOD_CNT = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] REG_SW_TIMEOUT = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_DENY_BACKOFF = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_LPI_TIMEOUT = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_LPI_ERR = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_LPI_FORCED = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_RET_EN = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_SRAM_OFF = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] REG_PD_STAT0 = 12'h080;  // 24 words
 
-  localparam logic [APB_ADDR_W-1:0] REG_RST_REQ       = 12'h100;  // always-on window
-  localparam logic [APB_ADDR_W-1:0] REG_RST_CAUSE     = 12'h104;
-  localparam logic [APB_ADDR_W-1:0] REG_RST_CFG       = 12'h108;
+  localparam logic [APB_ADDR_W-1:0] REG_RST_REQ = 12'h100;  // always-on window
+  localparam logic [APB_ADDR_W-1:0] REG_RST_CAUSE = 12'h104;
+  localparam logic [APB_ADDR_W-1:0] REG_RST_CFG = 12'h108;
   localparam logic [APB_ADDR_W-1:0] REG_RST_STAGE_CYCLES = 12'h10C;
-  localparam logic [APB_ADDR_W-1:0] REG_SYS_MODE      = 12'h140;
-  localparam logic [APB_ADDR_W-1:0] REG_SYS_STAT      = 12'h144;
-  localparam logic [APB_ADDR_W-1:0] REG_IDLE_MASK     = 12'h148;
-  localparam logic [APB_ADDR_W-1:0] REG_SLEEP_MASK    = 12'h14C;
-  localparam logic [APB_ADDR_W-1:0] REG_WAKE_EN       = 12'h150;
-  localparam logic [APB_ADDR_W-1:0] REG_AON_TIMER     = 12'h154;
-  localparam logic [APB_ADDR_W-1:0] REG_OTP_STAT      = 12'h158;
-  localparam logic [APB_ADDR_W-1:0] REG_OTP_PDLIST    = 12'h15C;
-  localparam logic [APB_ADDR_W-1:0] REG_RO_TRIM       = 12'h160;
-  localparam logic [APB_ADDR_W-1:0] REG_RO_DIV        = 12'h164;
-  localparam logic [APB_ADDR_W-1:0] AON_WINDOW_LO     = 12'h100;
-  localparam logic [APB_ADDR_W-1:0] AON_WINDOW_HI     = 12'h17F;
+  localparam logic [APB_ADDR_W-1:0] REG_SYS_MODE = 12'h140;
+  localparam logic [APB_ADDR_W-1:0] REG_SYS_STAT = 12'h144;
+  localparam logic [APB_ADDR_W-1:0] REG_IDLE_MASK = 12'h148;
+  localparam logic [APB_ADDR_W-1:0] REG_SLEEP_MASK = 12'h14C;
+  localparam logic [APB_ADDR_W-1:0] REG_WAKE_EN = 12'h150;
+  localparam logic [APB_ADDR_W-1:0] REG_AON_TIMER = 12'h154;
+  localparam logic [APB_ADDR_W-1:0] REG_OTP_STAT = 12'h158;
+  localparam logic [APB_ADDR_W-1:0] REG_OTP_PDLIST = 12'h15C;
+  localparam logic [APB_ADDR_W-1:0] REG_RO_TRIM = 12'h160;
+  localparam logic [APB_ADDR_W-1:0] REG_RO_DIV = 12'h164;
+  localparam logic [APB_ADDR_W-1:0] AON_WINDOW_LO = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] AON_WINDOW_HI = 12'h17F;
 
-  localparam logic [APB_ADDR_W-1:0] REG_CLK_CFG0      = 12'h200;  // 40 words
-  localparam logic [APB_ADDR_W-1:0] REG_CLK_STAT0     = 12'h2A0;  // 40 words
-  localparam logic [APB_ADDR_W-1:0] REG_FAILOVER_DIV  = 12'h340;
-  localparam logic [APB_ADDR_W-1:0] REG_CLK_FAIL      = 12'h344;
-  localparam logic [APB_ADDR_W-1:0] REG_CLKMON_EN     = 12'h348;
-  localparam logic [APB_ADDR_W-1:0] REG_MON_WINDOW0   = 12'h380;  // 13 meters, 16 bytes each
-  localparam logic [APB_ADDR_W-1:0] REG_MON_LIMIT0    = 12'h384;
-  localparam logic [APB_ADDR_W-1:0] REG_MON_COUNT0    = 12'h388;
+  localparam logic [APB_ADDR_W-1:0] REG_CLK_CFG0 = 12'h200;  // 40 words
+  localparam logic [APB_ADDR_W-1:0] REG_CLK_STAT0 = 12'h2A0;  // 40 words
+  localparam logic [APB_ADDR_W-1:0] REG_FAILOVER_DIV = 12'h340;
+  localparam logic [APB_ADDR_W-1:0] REG_CLK_FAIL = 12'h344;
+  localparam logic [APB_ADDR_W-1:0] REG_CLKMON_EN = 12'h348;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_WINDOW0 = 12'h380;  // 13 meters, 16 bytes each
+  localparam logic [APB_ADDR_W-1:0] REG_MON_LIMIT0 = 12'h384;
+  localparam logic [APB_ADDR_W-1:0] REG_MON_COUNT0 = 12'h388;
 
-  localparam logic [APB_ADDR_W-1:0] REG_OPP_REQ0      = 12'h500;  // 3 words
-  localparam logic [APB_ADDR_W-1:0] REG_OPP_STAT0     = 12'h510;  // 3 words
-  localparam logic [APB_ADDR_W-1:0] REG_DVFS_ERR      = 12'h520;
-  localparam logic [APB_ADDR_W-1:0] REG_DVFS_DONE     = 12'h524;
+  localparam logic [APB_ADDR_W-1:0] REG_OPP_REQ0 = 12'h500;  // 3 words
+  localparam logic [APB_ADDR_W-1:0] REG_OPP_STAT0 = 12'h510;  // 3 words
+  localparam logic [APB_ADDR_W-1:0] REG_DVFS_ERR = 12'h520;
+  localparam logic [APB_ADDR_W-1:0] REG_DVFS_DONE = 12'h524;
   localparam logic [APB_ADDR_W-1:0] REG_PLL_LOCK_TIMEOUT = 12'h528;
-  localparam logic [APB_ADDR_W-1:0] REG_VREG_TIMEOUT  = 12'h52C;
-  localparam logic [APB_ADDR_W-1:0] REG_OPP_TABLE0    = 12'h600;  // rail*0x80 + entry*0x10
-  localparam logic [APB_ADDR_W-1:0] OPP_ENTRY_VCODE   = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] OPP_ENTRY_PLL     = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] OPP_ENTRY_LIMIT   = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_VREG_TIMEOUT = 12'h52C;
+  localparam logic [APB_ADDR_W-1:0] REG_OPP_TABLE0 = 12'h600;  // rail*0x80 + entry*0x10
+  localparam logic [APB_ADDR_W-1:0] OPP_ENTRY_VCODE = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] OPP_ENTRY_PLL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] OPP_ENTRY_LIMIT = 12'h008;
 
-  localparam logic [APB_ADDR_W-1:0] REG_THERM_TRIP0   = 12'h800;  // 8 words
-  localparam logic [APB_ADDR_W-1:0] REG_THERM_MAP     = 12'h820;
-  localparam logic [APB_ADDR_W-1:0] REG_THERM_CAP     = 12'h824;
-  localparam logic [APB_ADDR_W-1:0] REG_THERM_STAT    = 12'h828;
-  localparam logic [APB_ADDR_W-1:0] REG_THERM_CFG     = 12'h82C;
-  localparam logic [APB_ADDR_W-1:0] REG_THERM_RANGE   = 12'h830;
-  localparam logic [APB_ADDR_W-1:0] REG_THERM_STALE   = 12'h834;
-  localparam logic [APB_ADDR_W-1:0] REG_THERM_TEMP0   = 12'h840;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_THERM_TRIP0 = 12'h800;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_THERM_MAP = 12'h820;
+  localparam logic [APB_ADDR_W-1:0] REG_THERM_CAP = 12'h824;
+  localparam logic [APB_ADDR_W-1:0] REG_THERM_STAT = 12'h828;
+  localparam logic [APB_ADDR_W-1:0] REG_THERM_CFG = 12'h82C;
+  localparam logic [APB_ADDR_W-1:0] REG_THERM_RANGE = 12'h830;
+  localparam logic [APB_ADDR_W-1:0] REG_THERM_STALE = 12'h834;
+  localparam logic [APB_ADDR_W-1:0] REG_THERM_TEMP0 = 12'h840;  // 8 words
 
   // Lock groups, bit positions in LOCK
-  localparam int unsigned LOCK_CLK   = 0;
-  localparam int unsigned LOCK_DVFS  = 1;
+  localparam int unsigned LOCK_CLK = 0;
+  localparam int unsigned LOCK_DVFS = 1;
   localparam int unsigned LOCK_THERM = 2;
-  localparam int unsigned LOCK_RST   = 3;
+  localparam int unsigned LOCK_RST = 3;
 
   localparam logic [31:0] PRCM_ID = 32'h5348_0100;
 

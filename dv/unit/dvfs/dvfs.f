@@ -1,0 +1,7 @@
++incdir+${SHP_ROOT}/rtl/pkg
+${SHP_ROOT}/rtl/pkg/shp_pkg.sv
+${SHP_ROOT}/rtl/cells/shp_sync_2ff.sv
+${SHP_ROOT}/rtl/dvfs/shp_dvfs_pkg.sv
+${SHP_ROOT}/rtl/dvfs/shp_dvfs_rail.sv
+${SHP_ROOT}/rtl/dvfs/shp_dvfs.sv
+${SHP_ROOT}/dv/unit/dvfs/shp_dvfs_tb.sv

@@ -1,0 +1,691 @@
+// Self-checking unit testbench of shp_dvfs with PLL, regulator and clock generator stand-ins.
+`timescale 1ns / 1ps
+
+module shp_dvfs_tb;
+
+  import shp_pkg::*;
+
+  localparam int NumC = NUM_CLOCKS;
+  localparam int Compute = 0;
+  localparam int Noc = 1;
+  localparam int Soc = 2;
+
+  int errors;
+  int checks;
+  longint cycle;
+
+  task automatic check(input bit cond, input string msg);
+    checks++;
+    if (!cond) begin
+      errors++;
+      if (errors < 30) $error("check failed at cycle %0d: %s", cycle, msg);
+    end
+  endtask
+
+  // CLOCK, RESET, MICROSECOND TICK
+  logic clk;
+  logic rst_n;
+  logic us_tick;
+  int   tick_count;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.111 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (tick_count == 449) begin
+      tick_count <= 0;
+      us_tick    <= 1'b1;
+    end else begin
+      tick_count <= tick_count + 1;
+      us_tick    <= 1'b0;
+    end
+  end
+
+  // SPECIFICATION TABLES
+  // Entries as listed in the DVFS section of the interface specification.
+  function automatic int spec_freq(int rail, int opp);
+    if (rail == Soc) return 450;
+    return 100 + 50 * opp;
+  endfunction
+
+  function automatic int spec_vcode(int rail, int opp);
+    if (rail == Soc) return 40 + 5 * ((opp > 5) ? 5 : opp);
+    return 30 + 5 * opp;
+  endfunction
+
+  function automatic opp_entry_t spec_entry(int rail, int opp);
+    opp_entry_t e;
+    int f;
+    f = spec_freq(rail, opp);
+    e.vcode = 8'(spec_vcode(rail, opp));
+    e.pll.refdiv = 6'd1;
+    e.pll.postdiv = 3'd2;
+    e.pll.fbdiv = 12'(f / 50);
+    e.mon_lo = 16'(f * 20 * 95 / 100);
+    e.mon_hi = 16'(f * 20 * 105 / 100);
+    return e;
+  endfunction
+
+  // Highest COMPUTE or NOC frequency a code supports
+  function automatic int code_fmax(int code);
+    return 100 + 10 * (code - 30);
+  endfunction
+
+  function automatic int cfg_freq(pll_cfg_t c);
+    if (c.refdiv == 0 || c.postdiv == 0) return 0;
+    return 100 * int'(c.fbdiv) / int'(c.refdiv) / int'(c.postdiv);
+  endfunction
+
+  // DUT
+  dvfs_cfg_t                                    cfg;
+  dvfs_stat_t                                   stat;
+  logic        [NUM_RAILS-1:0][      OPP_W-1:0] cap;
+  slice_stat_t [     NumC-1:0]                  slice_stat;
+  clk_vec_t                                     park;
+  logic                                         pll_sel;
+  logic        [ NUM_SRCS-1:0]                  src_mask;
+  logic        [ NUM_PLLS-1:0][METER_CNT_W-1:0] pll_lo;
+  logic        [ NUM_PLLS-1:0][METER_CNT_W-1:0] pll_hi;
+  logic                                         aon_parked;
+  logic        [ NUM_PLLS-1:0]                  pll_en;
+  pll_cfg_t    [ NUM_PLLS-1:0]                  pll_cfg;
+  logic        [ NUM_PLLS-1:0]                  pll_lock;
+  logic        [NUM_RAILS-1:0][    VCODE_W-1:0] vreg_code;
+  logic        [NUM_RAILS-1:0]                  vreg_req;
+  logic        [NUM_RAILS-1:0]                  vreg_ack;
+
+  shp_dvfs u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .us_tick_i        (us_tick),
+      .cfg_i            (cfg),
+      .stat_o           (stat),
+      .therm_cap_i      (cap),
+      .slice_stat_i     (slice_stat),
+      .park_o           (park),
+      .compute_pll_sel_o(pll_sel),
+      .src_mask_o       (src_mask),
+      .pll_lo_o         (pll_lo),
+      .pll_hi_o         (pll_hi),
+      .aon_park_i       (1'b0),
+      .aon_parked_o     (aon_parked),
+      .pll_en_o         (pll_en),
+      .pll_cfg_o        (pll_cfg),
+      .pll_lock_i       (pll_lock),
+      .vreg_code_o      (vreg_code),
+      .vreg_req_o       (vreg_req),
+      .vreg_ack_i       (vreg_ack)
+  );
+
+  // PLL STAND-IN
+  int lock_cycles[NUM_PLLS];
+  int lock_count[NUM_PLLS];
+  bit never_lock[NUM_PLLS];
+  int fail_fbdiv[NUM_PLLS];  // this fbdiv never locks
+  int drop_after[NUM_PLLS];  // lock drops this many cycles after it rose, 0 never
+  int lock_high[NUM_PLLS];
+  bit dead[NUM_PLLS];
+  longint en_rise_at[NUM_PLLS];
+  longint en_fall_at[NUM_PLLS];
+  pll_cfg_t cfg_at_en[NUM_PLLS];
+  logic [NUM_PLLS-1:0] pll_en_q;
+
+  always @(posedge clk) begin
+    pll_en_q <= pll_en;
+    for (int p = 0; p < NUM_PLLS; p++) begin
+      if (pll_en[p] && pll_en_q[p]) begin
+        check(pll_cfg[p] == cfg_at_en[p], $sformatf("PLL%0d configuration changed while enabled", p
+              ));
+      end
+      if (pll_en[p] && !pll_en_q[p]) begin
+        en_rise_at[p] = cycle;
+        cfg_at_en[p]  = pll_cfg[p];
+      end
+      if (!pll_en[p] && pll_en_q[p]) en_fall_at[p] = cycle;
+      if (!pll_en[p]) begin
+        pll_lock[p]   <= 1'b0;
+        lock_count[p] <= 0;
+        lock_high[p]  <= 0;
+        dead[p]       <= 1'b0;
+      end else if (pll_lock[p]) begin
+        lock_high[p] <= lock_high[p] + 1;
+        if (drop_after[p] != 0 && lock_high[p] + 1 >= drop_after[p]) begin
+          pll_lock[p] <= 1'b0;
+          dead[p]     <= 1'b1;
+        end
+      end else if (!dead[p] && !never_lock[p] && int'(pll_cfg[p].fbdiv) != fail_fbdiv[p]) begin
+        lock_count[p] <= lock_count[p] + 1;
+        if (lock_count[p] + 1 >= lock_cycles[p]) pll_lock[p] <= 1'b1;
+      end
+    end
+  end
+
+  // REGULATOR STAND-IN
+  // floor_code is the lowest code the output may be at, counted from the request on a lower.
+  int                                  settle_cycles[NUM_RAILS];
+  bit                                  no_ack       [NUM_RAILS];
+  int                                  vreg_count   [NUM_RAILS];
+  int                                  floor_code   [NUM_RAILS];
+  int                                  requests     [NUM_RAILS];
+  longint                              ack_at       [NUM_RAILS];
+  longint                              req_at       [NUM_RAILS];
+  int                                  last_code    [NUM_RAILS];
+  logic   [NUM_RAILS-1:0]              vreg_req_q;
+  logic   [NUM_RAILS-1:0][VCODE_W-1:0] vreg_code_q;
+
+  always @(posedge clk) begin
+    vreg_req_q  <= vreg_req;
+    vreg_code_q <= vreg_code;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (vreg_req[r] && vreg_req_q[r]) begin
+        check(vreg_code[r] == vreg_code_q[r], $sformatf("rail %0d code changed with request high", r
+              ));
+      end
+      if (vreg_req[r] && !vreg_req_q[r]) begin
+        check(!vreg_ack[r], $sformatf("rail %0d request raised before the acknowledge fell", r));
+        requests[r]++;
+        req_at[r]    = cycle;
+        last_code[r] = int'(vreg_code[r]);
+        if (int'(vreg_code[r]) < floor_code[r]) floor_code[r] = int'(vreg_code[r]);
+      end
+      if (!vreg_req[r]) begin
+        vreg_count[r] <= 0;
+        vreg_ack[r]   <= 1'b0;
+      end else if (!vreg_ack[r] && !no_ack[r]) begin
+        vreg_count[r] <= vreg_count[r] + 1;
+        if (vreg_count[r] + 1 >= settle_cycles[r]) begin
+          vreg_ack[r] <= 1'b1;
+          ack_at[r]     = cycle;
+          floor_code[r] = int'(vreg_code[r]);
+        end
+      end
+    end
+  end
+
+  // CLOCK GENERATOR STAND-IN
+  // Each slice switches in a few cycles and reports parked until it has left the reference.
+  clk_src_e sel_src   [NumC];
+  clk_src_e cur_src   [NumC];
+  clk_src_e pend_src  [NumC];
+  int       busy_count[NumC];
+  bit       gated     [NumC];
+  bit       parked_st [NumC];
+  longint   flip_at;
+  logic     pll_sel_q;
+
+  function automatic clk_src_e wanted_src(int c);
+    if (park[c]) return SRC_REF;
+    if (CLK_RAIL[c] == RAIL_COMPUTE && (sel_src[c] == SRC_PLL0 || sel_src[c] == SRC_PLL1)) begin
+      return pll_sel ? SRC_PLL1 : SRC_PLL0;
+    end
+    return sel_src[c];
+  endfunction
+
+  always @(posedge clk) begin
+    pll_sel_q <= pll_sel;
+    if (pll_sel != pll_sel_q) flip_at = cycle;
+    for (int c = 0; c < NumC; c++) begin
+      if (busy_count[c] > 0) begin
+        if (busy_count[c] == 1) begin
+          cur_src[c]   = pend_src[c];
+          parked_st[c] = park[c] && pend_src[c] == SRC_REF;
+        end
+        busy_count[c]--;
+      end else if (wanted_src(c) != cur_src[c]) begin
+        pend_src[c]   = wanted_src(c);
+        busy_count[c] = 3 + $urandom_range(0, 8);
+      end
+      slice_stat[c].src      <= cur_src[c];
+      slice_stat[c].div      <= 7'd1;
+      slice_stat[c].busy     <= busy_count[c] > 0;
+      slice_stat[c].failover <= 1'b0;
+      slice_stat[c].parked   <= parked_st[c];
+      slice_stat[c].gated    <= gated[c];
+    end
+  end
+
+  // CONTINUOUS CHECKS
+  // A slice may run only on a live PLL, and never faster than its rail's voltage allows.
+  bit allow_dead_pll;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NumC; c++) begin
+        int p;
+        if (cur_src[c] >= SRC_PLL0 && busy_count[c] == 0) begin
+          p = int'(cur_src[c]) - int'(SRC_PLL0);
+          if (!allow_dead_pll) begin
+            check(pll_en[p] && pll_lock[p], $sformatf(
+                  "slice %0d runs on PLL%0d which is not locked", c, p));
+          end
+          if (CLK_RAIL[c] != RAIL_SOC) begin
+            check(cfg_freq(pll_cfg[p]) <= code_fmax(floor_code[CLK_RAIL[c]]), $sformatf(
+                  "slice %0d at %0d MHz above the rail voltage (code %0d)",
+                  c,
+                  cfg_freq(
+                      pll_cfg[p]
+                  ),
+                  floor_code[CLK_RAIL[c]]
+                  ));
+          end
+        end
+        if (park[c]) check(CLK_RAIL[c] != RAIL_COMPUTE, $sformatf("COMPUTE slice %0d parked", c));
+      end
+      check(src_mask[SRC_RO] == 1'b0 && src_mask[SRC_REF] == 1'b0, "RO or REF meter masked");
+      for (int p = 0; p < NUM_PLLS; p++) begin
+        if (!pll_en[p])
+          check(src_mask[SRC_PLL0+p], $sformatf("PLL%0d disabled but its meter unmasked", p));
+      end
+      check(aon_parked == 1'b0, "system OFF parking reported");
+    end
+  end
+
+  // EVENT COUNTERS
+  int done_count[NUM_RAILS];
+  int err_count[NUM_RAILS];
+  dvfs_err_t last_err[NUM_RAILS];
+  longint done_at[NUM_RAILS];
+
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (stat.done_evt[r]) begin
+        done_count[r]++;
+        done_at[r] = cycle;
+      end
+      if (stat.err_evt[r]) begin
+        err_count[r]++;
+        last_err[r] = stat.err[r];
+      end
+    end
+  end
+
+  // HELPERS
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic write_opp(input int rail, input int opp);
+    @(negedge clk);
+    cfg.opp_we[rail]  = 1'b1;
+    cfg.opp_req[rail] = OPP_W'(opp);
+    @(negedge clk);
+    cfg.opp_we = '0;
+  endtask
+
+  task automatic wait_idle(input int rail, input int limit);
+    int n;
+    n = 0;
+    wait_cycles(6);
+    while (stat.rail[rail].busy && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    check(!stat.rail[rail].busy, $sformatf("rail %0d still busy after %0d cycles", rail, limit));
+    wait_cycles(3);
+  endtask
+
+  task automatic clear_counts();
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      done_count[r] = 0;
+      err_count[r]  = 0;
+      requests[r]   = 0;
+    end
+  endtask
+
+  task automatic place_slices();
+    for (int c = 0; c < NumC; c++) begin
+      if (CLK_RAIL[c] == RAIL_COMPUTE) sel_src[c] = SRC_PLL0;
+      else if (CLK_RAIL[c] == RAIL_NOC) sel_src[c] = SRC_PLL2;
+      else sel_src[c] = SRC_PLL3;
+    end
+    sel_src[C_OBS] = SRC_RO;
+    sel_src[C_UART] = SRC_RO;
+    gated[C_MEMCTL_PHY] = 1'b1;
+    wait_cycles(30);
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    for (int c = 0; c < NumC; c++) begin
+      sel_src[c]    = SRC_RO;
+      cur_src[c]    = SRC_RO;
+      busy_count[c] = 0;
+      parked_st[c]  = 1'b0;
+      gated[c]      = 1'b0;
+    end
+    for (int r = 0; r < NUM_RAILS; r++) floor_code[r] = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // TESTS
+  task automatic test_boot();
+    clear_counts();
+    do_reset();
+    for (int r = 0; r < NUM_RAILS; r++) wait_idle(r, 20000);
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      check(done_count[r] == 1 && err_count[r] == 0, $sformatf("boot: rail %0d one DVFS_DONE", r));
+      check(requests[r] == 1, $sformatf("boot: rail %0d one regulator request", r));
+      check(last_code[r] == spec_vcode(r, 0), $sformatf("boot: rail %0d code", r));
+      check(stat.rail[r].cur == 0, $sformatf("boot: rail %0d at OPP 0", r));
+    end
+    check(pll_en == 4'b1101, "boot: PLL0, PLL2, PLL3 enabled, PLL1 spare");
+    check(pll_sel == 1'b0 && stat.rail[Compute].active_pll == 1'b0, "boot: compute on PLL0");
+    check(pll_cfg[0] == spec_entry(Compute, 0).pll, "boot: PLL0 configuration");
+    check(pll_cfg[2] == spec_entry(Noc, 0).pll, "boot: PLL2 configuration");
+    check(pll_cfg[3] == spec_entry(Soc, 0).pll, "boot: PLL3 configuration");
+    check(pll_lo[0] == spec_entry(Compute, 0).mon_lo && pll_hi[0] == spec_entry(Compute, 0).mon_hi,
+          "boot: PLL0 limits");
+    check(pll_lo[3] == 16'd8550 && pll_hi[3] == 16'd9450, "boot: PLL3 limits");
+    check(src_mask[SRC_PLL1] && !src_mask[SRC_PLL0] && !src_mask[SRC_PLL2] && !src_mask[SRC_PLL3],
+          "boot: only the spare meter masked");
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      check(en_rise_at[r==Compute?0 : r+1] > ack_at[r], $sformatf(
+            "boot: rail %0d voltage before PLL", r));
+    end
+  endtask
+
+  task automatic test_compute_raise();
+    longint start;
+    longint budget;
+    clear_counts();
+    place_slices();
+    start = cycle;
+    write_opp(Compute, 6);
+    wait_idle(Compute, 50000);
+    budget = longint'(settle_cycles[Compute] + lock_cycles[1] + 200);
+    $display("FIGURE compute_raise_cycles %0d %0d", done_at[Compute] - start, budget);
+    check(done_at[Compute] - start <= budget, "raise: within settle + lock + 200 cycles");
+    check(done_count[Compute] == 1 && err_count[Compute] == 0, "raise: one DVFS_DONE");
+    check(last_code[Compute] == spec_vcode(Compute, 6), "raise: code of OPP 6");
+    check(ack_at[Compute] < en_rise_at[1], "raise: voltage settled before the spare is enabled");
+    check(cfg_at_en[1] == spec_entry(Compute, 6).pll, "raise: spare configured from OPP 6");
+    check(en_rise_at[1] < flip_at, "raise: flip after the spare is enabled");
+    check(pll_sel == 1'b1 && stat.rail[Compute].active_pll == 1'b1, "raise: PLL1 active");
+    check(pll_en[1] && !pll_en[0], "raise: old PLL disabled");
+    check(en_fall_at[0] > flip_at, "raise: old PLL disabled after the flip");
+    check(stat.rail[Compute].cur == 6, "raise: OPP_STAT cur 6");
+    check(pll_lo[1] == spec_entry(Compute, 6).mon_lo && pll_hi[1] == spec_entry(Compute, 6).mon_hi,
+          "raise: PLL1 limits from OPP 6");
+    check(!src_mask[SRC_PLL1] && src_mask[SRC_PLL0], "raise: masks after the move");
+    for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+      check(cur_src[c] == SRC_PLL1, $sformatf("raise: slice %0d on PLL1", c));
+    end
+    check(requests[Noc] == 0 && requests[Soc] == 0, "raise: other rails untouched");
+  endtask
+
+  task automatic test_compute_lower();
+    clear_counts();
+    write_opp(Compute, 2);
+    wait_idle(Compute, 50000);
+    check(done_count[Compute] == 1 && err_count[Compute] == 0, "lower: one DVFS_DONE");
+    check(cfg_at_en[0] == spec_entry(Compute, 2).pll, "lower: PLL0 configured from OPP 2");
+    check(flip_at < req_at[Compute], "lower: clocks moved before the regulator request");
+    check(en_fall_at[1] < req_at[Compute], "lower: old PLL off before the regulator request");
+    check(last_code[Compute] == spec_vcode(Compute, 2), "lower: code of OPP 2");
+    check(pll_sel == 1'b0 && stat.rail[Compute].cur == 2, "lower: PLL0 active at OPP 2");
+  endtask
+
+  task automatic test_noc_relock();
+    longint park_seen;
+    clear_counts();
+    park_seen = 0;
+    write_opp(Noc, 3);
+    fork
+      begin
+        while (park_seen == 0) begin
+          @(posedge clk);
+          if (park[C_NOC]) park_seen = cycle;
+        end
+      end
+      wait_idle(Noc, 50000);
+    join_any
+    wait_idle(Noc, 50000);
+    disable fork;
+    check(done_count[Noc] == 1 && err_count[Noc] == 0, "noc: one DVFS_DONE");
+    check(park_seen > ack_at[Noc], "noc: park after the voltage settled");
+    check(en_fall_at[2] > park_seen, "noc: PLL2 disabled after the park");
+    check(cfg_at_en[2] == spec_entry(Noc, 3).pll, "noc: PLL2 configured from OPP 3");
+    check(park == '0, "noc: park released");
+    check(cur_src[C_NOC] == SRC_PLL2 && cur_src[C_L2] == SRC_PLL2, "noc: slices back on PLL2");
+    check(stat.rail[Noc].cur == 3, "noc: OPP_STAT cur 3");
+    check(pll_lo[2] == spec_entry(Noc, 3).mon_lo, "noc: PLL2 limits from OPP 3");
+  endtask
+
+  task automatic test_noc_refused();
+    int req_before;
+    clear_counts();
+    gated[C_MEMCTL_PHY] = 1'b0;
+    wait_cycles(20);
+    req_before = requests[Noc];
+    write_opp(Noc, 5);
+    wait_idle(Noc, 5000);
+    wait_cycles(200);
+    check(err_count[Noc] == 1 && last_err[Noc] == 4'b0001, "refuse: DVFS_ERR with only the refused bit");
+    check(requests[Noc] == req_before, "refuse: no regulator request");
+    check(stat.rail[Noc].cur == 3 && !stat.rail[Noc].busy, "refuse: rail stays and waits");
+    gated[C_MEMCTL_PHY] = 1'b1;
+    wait_cycles(20);
+    write_opp(Noc, 5);
+    wait_idle(Noc, 50000);
+    check(done_count[Noc] == 1 && stat.rail[Noc].cur == 5,
+          "refuse: accepted with MEMCTL_PHY gated");
+  endtask
+
+  task automatic test_soc_voltage_only();
+    longint fall_before;
+    clear_counts();
+    fall_before = en_fall_at[3];
+    write_opp(Soc, 5);
+    wait_idle(Soc, 50000);
+    check(done_count[Soc] == 1 && stat.rail[Soc].cur == 5, "soc: DVFS_DONE at OPP 5");
+    check(last_code[Soc] == spec_vcode(Soc, 5), "soc: code of OPP 5");
+    check(en_fall_at[3] == fall_before && pll_en[3], "soc: PLL3 never relocked");
+    check(cur_src[C_SYS] == SRC_PLL3, "soc: SYS stays on PLL3");
+  endtask
+
+  task automatic test_cap();
+    clear_counts();
+    write_opp(Compute, 6);
+    wait_idle(Compute, 50000);
+    cap[Compute] = 3'd3;
+    wait_idle(Compute, 50000);
+    check(stat.rail[Compute].cur == 3 && stat.rail[Compute].target == 3, "cap: rail at the cap");
+    cap[Compute] = 3'd7;
+    wait_idle(Compute, 50000);
+    check(stat.rail[Compute].cur == 6, "cap: released back to OPP_REQ");
+    check(err_count[Compute] == 0 && done_count[Compute] == 3, "cap: three transitions");
+  endtask
+
+  task automatic test_newest();
+    clear_counts();
+    write_opp(Compute, 1);
+    wait_cycles(5);
+    write_opp(Compute, 4);
+    write_opp(Compute, 7);
+    wait_cycles(5);
+    write_opp(Compute, 5);
+    wait_idle(Compute, 50000);
+    check(stat.rail[Compute].cur == 5, "newest: ends at the last OPP_REQ");
+    check(done_count[Compute] == 2, "newest: intermediate targets skipped");
+  endtask
+
+  task automatic test_lock_timeout();
+    bit sel_before;
+    int code_before;
+    clear_counts();
+    cfg.lock_timeout_us = 16'd10;
+    sel_before = pll_sel;
+    code_before = spec_vcode(Compute, stat.rail[Compute].cur);
+    never_lock[0] = 1'b1;
+    never_lock[1] = 1'b1;
+    write_opp(Compute, 7);
+    wait_idle(Compute, 50000);
+    check(err_count[Compute] == 1 && last_err[Compute].lock_timeout,
+          "lock timeout: DVFS_ERR lock_timeout");
+    check(stat.rail[Compute].cur == 5 && pll_sel == sel_before, "lock timeout: old OPP and PLL");
+    check(!pll_en[~sel_before], "lock timeout: spare disabled");
+    check(last_code[Compute] == code_before, "lock timeout: voltage back to the old code");
+    wait_cycles(2000);
+    check(!stat.rail[Compute].busy && err_count[Compute] == 1,
+          "lock timeout: no retry without a request");
+    never_lock[0] = 1'b0;
+    never_lock[1] = 1'b0;
+    write_opp(Compute, 7);
+    wait_idle(Compute, 50000);
+    check(stat.rail[Compute].cur == 7 && done_count[Compute] == 1, "lock timeout: retry succeeds");
+    cfg.lock_timeout_us = PLL_LOCK_TIMEOUT_US_RESET;
+  endtask
+
+  task automatic test_lock_lost();
+    clear_counts();
+    drop_after[~pll_sel] = 5;
+    write_opp(Compute, 2);
+    wait_idle(Compute, 50000);
+    check(err_count[Compute] == 1 && last_err[Compute].lock_lost, "lock lost: DVFS_ERR lock_lost");
+    check(stat.rail[Compute].cur == 7, "lock lost: old OPP");
+    check(last_code[Compute] == spec_vcode(Compute, 7), "lock lost: no voltage lowered");
+    drop_after[0] = 0;
+    drop_after[1] = 0;
+  endtask
+
+  task automatic test_vreg_timeout();
+    longint en_before;
+    clear_counts();
+    cfg.vreg_timeout_us = 16'd5;
+    no_ack[Compute] = 1'b1;
+    write_opp(Compute, 1);
+    wait_idle(Compute, 50000);
+    check(err_count[Compute] == 1 && last_err[Compute].vreg_timeout,
+          "vreg lower: DVFS_ERR vreg_timeout");
+    check(stat.rail[Compute].cur == 1, "vreg lower: frequency already moved, cur is the new OPP");
+    no_ack[Compute] = 1'b0;
+    write_opp(Compute, 4);
+    wait_idle(Compute, 50000);
+    check(stat.rail[Compute].cur == 4, "vreg: recovered");
+    clear_counts();
+    en_before = en_rise_at[0] > en_rise_at[1] ? en_rise_at[0] : en_rise_at[1];
+    no_ack[Compute] = 1'b1;
+    write_opp(Compute, 6);
+    wait_idle(Compute, 50000);
+    check(err_count[Compute] == 1 && last_err[Compute].vreg_timeout,
+          "vreg raise: DVFS_ERR vreg_timeout");
+    check(stat.rail[Compute].cur == 4, "vreg raise: old OPP");
+    check(en_rise_at[0] <= en_before && en_rise_at[1] <= en_before, "vreg raise: no PLL enabled");
+    no_ack[Compute] = 1'b0;
+    cfg.vreg_timeout_us = VREG_TIMEOUT_US_RESET;
+    write_opp(Compute, 4);
+    wait_idle(Compute, 50000);
+  endtask
+
+  task automatic test_noc_restore();
+    clear_counts();
+    cfg.lock_timeout_us = 16'd10;
+    fail_fbdiv[2] = int'(spec_entry(Noc, 6).pll.fbdiv);
+    write_opp(Noc, 6);
+    wait_idle(Noc, 80000);
+    check(err_count[Noc] == 1 && last_err[Noc].lock_timeout, "noc restore: DVFS_ERR lock_timeout");
+    check(stat.rail[Noc].cur == 5, "noc restore: old OPP");
+    check(pll_en[2] && pll_cfg[2] == spec_entry(Noc, 5).pll,
+          "noc restore: PLL2 back on the old configuration");
+    check(park == '0 && cur_src[C_NOC] == SRC_PLL2, "noc restore: slices back on PLL2");
+    check(last_code[Noc] == spec_vcode(Noc, 5), "noc restore: voltage back to the old code");
+    check(pll_lo[2] == spec_entry(Noc, 5).mon_lo, "noc restore: old limits");
+    fail_fbdiv[2] = 0;
+    cfg.lock_timeout_us = PLL_LOCK_TIMEOUT_US_RESET;
+  endtask
+
+  task automatic test_noc_double_fail();
+    clear_counts();
+    cfg.lock_timeout_us = 16'd10;
+    never_lock[2] = 1'b1;
+    write_opp(Noc, 6);
+    wait_idle(Noc, 80000);
+    check(err_count[Noc] == 1 && last_err[Noc].lock_timeout, "noc double: DVFS_ERR lock_timeout");
+    check(stat.rail[Noc].cur == 5 && !pll_en[2], "noc double: old OPP, PLL2 disabled");
+    check(park[C_NOC] && cur_src[C_NOC] == SRC_REF,
+          "noc double: NOC stays parked on the reference");
+    check(last_code[Noc] == spec_vcode(Noc, 5), "noc double: voltage back to the old code");
+    never_lock[2] = 1'b0;
+    cfg.lock_timeout_us = PLL_LOCK_TIMEOUT_US_RESET;
+    write_opp(Noc, 5);
+    wait_idle(Noc, 80000);
+    check(done_count[Noc] == 1 && stat.rail[Noc].cur == 5, "noc double: same OPP request relocks");
+    check(pll_en[2] && pll_cfg[2] == spec_entry(Noc, 5).pll, "noc double: PLL2 running OPP 5");
+    check(park == '0 && cur_src[C_NOC] == SRC_PLL2, "noc double: slices back on PLL2");
+  endtask
+
+  task automatic test_reset_mid();
+    clear_counts();
+    write_opp(Compute, 0);
+    wait_cycles(settle_cycles[Compute] / 2);
+    check(stat.rail[Compute].busy, "reset: transition in flight");
+    do_reset();
+    check(pll_en == '0 && vreg_req == '0 && pll_sel == 1'b0 && park == '0,
+          "reset: outputs cleared");
+    for (int r = 0; r < NUM_RAILS; r++) wait_idle(r, 20000);
+    check(stat.rail[Compute].cur == 0 && pll_en == 4'b1101, "reset: boot again to OPP 0");
+    check(done_count[Compute] == 1 && done_count[Noc] == 1, "reset: boot DVFS_DONE");
+  endtask
+
+  // MAIN
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    tick_count = 0;
+    us_tick = 1'b0;
+    rst_n = 1'b0;
+    cap = '1;
+    cfg = '0;
+    cfg.lock_timeout_us = PLL_LOCK_TIMEOUT_US_RESET;
+    cfg.vreg_timeout_us = VREG_TIMEOUT_US_RESET;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      for (int o = 0; o < NUM_OPPS; o++) cfg.table_entry[r][o] = spec_entry(r, o);
+      settle_cycles[r] = 900;
+      no_ack[r] = 1'b0;
+      floor_code[r] = 0;
+    end
+    for (int p = 0; p < NUM_PLLS; p++) begin
+      lock_cycles[p] = 2250;
+      never_lock[p]  = 1'b0;
+      fail_fbdiv[p]  = 0;
+      drop_after[p]  = 0;
+      en_rise_at[p]  = 0;
+      en_fall_at[p]  = 0;
+    end
+    allow_dead_pll = 1'b0;
+
+    test_boot();
+    test_compute_raise();
+    test_compute_lower();
+    test_noc_relock();
+    test_noc_refused();
+    test_soc_voltage_only();
+    test_cap();
+    test_newest();
+    test_lock_timeout();
+    test_lock_lost();
+    test_vreg_timeout();
+    test_noc_restore();
+    test_noc_double_fail();
+    test_reset_mid();
+
+    if (checks == 0) errors++;
+    if (errors == 0) $display("TEST PASSED shp_dvfs_tb (%0d checks)", checks);
+    else $display("TEST FAILED shp_dvfs_tb (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("TEST FAILED shp_dvfs_tb (watchdog)");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,54 @@
+// Reset contents of the DVFS operating-point tables.
+package shp_dvfs_pkg;
+
+  import shp_pkg::*;
+
+  // All entries use refdiv 1 and postdiv 2, so the PLL runs at fbdiv * 50 MHz.
+  localparam logic [5:0] OPP_REFDIV = 6'd1;
+  localparam logic [2:0] OPP_POSTDIV = 3'd2;
+
+  // Meter limits are 5 % either side of the count for a 2000-cycle reference window.
+  localparam int unsigned MON_COUNTS_PER_50MHZ = 1000;
+
+  // COMPUTE and NOC ladder, 100 MHz to 450 MHz in 50 MHz steps
+  function automatic opp_entry_t ladder_entry(int unsigned opp);
+    opp_entry_t  entry;
+    int unsigned fbdiv;
+    int unsigned count;
+    fbdiv             = opp + 2;
+    count             = fbdiv * MON_COUNTS_PER_50MHZ;
+    entry.vcode       = VCODE_W'(30 + 5 * opp);
+    entry.pll.refdiv  = OPP_REFDIV;
+    entry.pll.fbdiv   = 12'(fbdiv);
+    entry.pll.postdiv = OPP_POSTDIV;
+    entry.mon_lo      = METER_CNT_W'(count - count / 20);
+    entry.mon_hi      = METER_CNT_W'(count + count / 20);
+    return entry;
+  endfunction
+
+  // SOC keeps PLL3 at 450 MHz, only the voltage steps
+  function automatic opp_entry_t soc_entry(int unsigned opp);
+    opp_entry_t  entry;
+    int unsigned step;
+    entry       = ladder_entry(NUM_OPPS - 1);
+    step        = (opp > 5) ? 5 : opp;
+    entry.vcode = VCODE_W'(40 + 5 * step);
+    return entry;
+  endfunction
+
+  function automatic opp_entry_t [NUM_RAILS-1:0][NUM_OPPS-1:0] opp_table_reset();
+    opp_entry_t [NUM_RAILS-1:0][NUM_OPPS-1:0] t;
+    for (int unsigned opp = 0; opp < NUM_OPPS; opp++) begin
+      t[RAIL_COMPUTE][opp] = ladder_entry(opp);
+      t[RAIL_NOC][opp]     = ladder_entry(opp);
+      t[RAIL_SOC][opp]     = soc_entry(opp);
+    end
+    return t;
+  endfunction
+
+  localparam opp_entry_t [NUM_RAILS-1:0][NUM_OPPS-1:0] OPP_TABLE_RESET = opp_table_reset();
+
+  // Lock must hold this many sys_clk cycles before the clocks move onto the PLL
+  localparam int unsigned LOCK_SETTLE_CYCLES = 16;
+
+endpackage

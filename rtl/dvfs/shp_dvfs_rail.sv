@@ -1,0 +1,554 @@
+// One DVFS rail controller: OPP target, regulator handshake and PLL relock.
+`include "shp_assert.svh"
+
+module shp_dvfs_rail
+  import shp_pkg::*;
+#(
+    parameter rail_e Rail = RAIL_COMPUTE,
+    localparam int unsigned NumPlls = (Rail == RAIL_COMPUTE) ? 2 : 1
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          us_tick_i,
+    input  logic                                          opp_we_i,
+    input  opp_idx_t                                      opp_req_i,
+    input  opp_idx_t                                      cap_i,
+    input  opp_entry_t  [  NUM_OPPS-1:0]                  table_i,
+    input  logic        [     CNT_W-1:0]                  lock_timeout_us_i,
+    input  logic        [     CNT_W-1:0]                  vreg_timeout_us_i,
+    input  slice_stat_t [NUM_CLOCKS-1:0]                  slice_stat_i,
+    input  logic        [   NumPlls-1:0]                  pll_lock_i,
+    input  logic                                          vreg_ack_i,
+    output rail_stat_t                                    stat_o,
+    output logic                                          done_evt_o,
+    output logic                                          err_evt_o,
+    output dvfs_err_t                                     err_o,
+    output clk_vec_t                                      park_o,
+    output logic                                          pll_sel_o,
+    output logic        [   NumPlls-1:0]                  pll_en_o,
+    output pll_cfg_t    [   NumPlls-1:0]                  pll_cfg_o,
+    output logic        [   NumPlls-1:0]                  pll_mask_o,
+    output logic        [   NumPlls-1:0][METER_CNT_W-1:0] pll_lo_o,
+    output logic        [   NumPlls-1:0][METER_CNT_W-1:0] pll_hi_o,
+    output logic        [   VCODE_W-1:0]                  vreg_code_o,
+    output logic                                          vreg_req_o
+);
+
+  localparam bit Pair = (Rail == RAIL_COMPUTE);
+  localparam int unsigned SettleW = $clog2(shp_dvfs_pkg::LOCK_SETTLE_CYCLES + 1);
+  localparam logic [SettleW-1:0] SettleLast = SettleW'(shp_dvfs_pkg::LOCK_SETTLE_CYCLES - 1);
+
+  // Source of the rail's single PLL (NOC and SOC)
+  localparam clk_src_e RailSrc = (Rail == RAIL_NOC) ? SRC_PLL2 : SRC_PLL3;
+
+  function automatic clk_vec_t rail_mask();
+    clk_vec_t m;
+    for (int unsigned c = 0; c < NUM_CLOCKS; c++) m[c] = (CLK_RAIL[c] == Rail);
+    return m;
+  endfunction
+
+  // Clocks whose rate must not change under traffic
+  function automatic clk_vec_t fixed_rate_mask();
+    clk_vec_t m;
+    m = '0;
+    if (Rail == RAIL_NOC) m[C_MEMCTL_PHY] = 1'b1;
+    if (Rail == RAIL_SOC) begin
+      m[C_HOST_PIPE] = 1'b1;
+      m[C_UART]      = 1'b1;
+    end
+    return m;
+  endfunction
+
+  localparam clk_vec_t RailMask = rail_mask();
+  localparam clk_vec_t FixedMask = fixed_rate_mask();
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_START,
+    ST_VREG_CODE,
+    ST_VREG_REQ,
+    ST_PARK,
+    ST_PLL_OFF,
+    ST_PLL_CFG,
+    ST_PLL_LOCK,
+    ST_PLL_SETTLE,
+    ST_SWITCH,
+    ST_MOVE,
+    ST_OLD_OFF,
+    ST_RETURN,
+    ST_DONE
+  } rail_state_e;
+
+  // TARGET REGISTERS
+  opp_idx_t opp_req_q;
+  opp_idx_t cap_q;
+  opp_idx_t eff_q;
+  logic     request_q;
+
+  // The request is delayed one cycle so that it meets the effective target it produced
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opp_req_q <= '0;
+      cap_q     <= '1;
+      eff_q     <= '0;
+      request_q <= 1'b0;
+    end else begin
+      request_q <= opp_we_i | (cap_i != cap_q);
+      if (opp_we_i) opp_req_q <= opp_req_i;
+      cap_q <= cap_i;
+      eff_q <= (opp_req_q < cap_q) ? opp_req_q : cap_q;
+    end
+  end
+
+  // SLICE STATUS
+  // Registered per-slice flags, so only the reductions sit in front of the state machine.
+  logic     on_pll0_q;
+  logic     on_pll1_q;
+  logic     rail_busy_q;
+  logic     fixed_on_pll_q;
+  clk_vec_t candidate_q;
+  clk_vec_t settled_q;
+  clk_vec_t returned_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      on_pll0_q      <= 1'b0;
+      on_pll1_q      <= 1'b0;
+      rail_busy_q    <= 1'b0;
+      fixed_on_pll_q <= 1'b0;
+      candidate_q    <= '0;
+      settled_q      <= '0;
+      returned_q     <= '0;
+    end else begin
+      on_pll0_q      <= 1'b0;
+      on_pll1_q      <= 1'b0;
+      rail_busy_q    <= 1'b0;
+      fixed_on_pll_q <= 1'b0;
+      for (int unsigned c = 0; c < NUM_CLOCKS; c++) begin
+        if (RailMask[c]) begin
+          if (slice_stat_i[c].src == SRC_PLL0) on_pll0_q <= 1'b1;
+          if (slice_stat_i[c].src == SRC_PLL1) on_pll1_q <= 1'b1;
+          if (slice_stat_i[c].busy) rail_busy_q <= 1'b1;
+        end
+        if (FixedMask[c] && slice_stat_i[c].src == RailSrc && !slice_stat_i[c].gated) begin
+          fixed_on_pll_q <= 1'b1;
+        end
+        candidate_q[c] <= RailMask[c] & ((slice_stat_i[c].src == RailSrc) | slice_stat_i[c].busy);
+        settled_q[c] <= (slice_stat_i[c].parked | slice_stat_i[c].failover) & ~slice_stat_i[c].busy;
+        returned_q[c] <= ~slice_stat_i[c].parked & ~slice_stat_i[c].busy;
+      end
+    end
+  end
+
+  // CONTROLLER STATE
+  rail_state_e state_q;
+  rail_state_e state_d;
+  opp_idx_t cur_q;
+  opp_idx_t dst_q;
+  opp_entry_t entry_q;  // target of the step in progress
+  opp_entry_t old_entry_q;  // what ran before the transition
+  logic raise_q;
+  logic need_v_q;
+  logic need_f_q;
+  logic in_place_q;  // relock the active PLL, nothing to switch
+  logic had_pll_q;
+  logic restoring_q;
+  logic moved_q;
+  logic aborting_q;
+  logic refused_q;
+  logic pending_q;
+  logic hold_q;
+  dvfs_err_t err_q;
+  dvfs_err_t err_evt_q;
+  logic done_pulse_q;
+  logic err_pulse_q;
+  logic sel_q;
+  logic target_pll_q;
+  logic [1:0] en_q;
+  pll_cfg_t [1:0] cfg_q;
+  logic [1:0] relocking_q;
+  logic [1:0][METER_CNT_W-1:0] lo_q;
+  logic [1:0][METER_CNT_W-1:0] hi_q;
+  logic [VCODE_W-1:0] vcode_q;
+  logic vreq_q;
+  logic [CNT_W-1:0] timer_q;
+  logic [SettleW-1:0] settle_q;
+  clk_vec_t park_q;
+  clk_vec_t park_set_q;
+
+  // STEP DECISIONS
+  logic active_pll;
+  logic active_down;
+  logic start;
+  logic relock_needed;
+  logic refuse;
+  logic lock;
+  logic vreg_expired;
+  logic lock_expired;
+  logic parked_all;
+  logic returned_all;
+  logic moved_off_old;
+  opp_entry_t start_entry;
+  logic abort_need_v;
+
+  assign active_pll    = Pair ? sel_q : 1'b0;
+  assign active_down   = ~en_q[active_pll];
+  assign start         = ~hold_q & ((eff_q != cur_q) | active_down);
+  assign start_entry   = table_i[eff_q];
+  assign relock_needed = active_down | (entry_q.pll != cfg_q[active_pll]);
+  assign refuse        = !Pair && relock_needed && fixed_on_pll_q;
+  assign vreg_expired  = timer_q >= vreg_timeout_us_i;
+  assign lock_expired  = timer_q >= lock_timeout_us_i;
+  assign parked_all    = &(~(park_set_q | candidate_q) | settled_q);
+  assign returned_all  = &(~park_set_q | returned_q);
+  // After a failed relock in a raise the voltage goes back to the old code
+  assign abort_need_v  = raise_q & (dst_q != cur_q);
+  assign moved_off_old = ~(sel_q ? on_pll0_q : on_pll1_q) & ~rail_busy_q;
+
+  if (Pair) begin : g_pair_lock
+    assign lock = pll_lock_i[target_pll_q];
+  end else begin : g_single_lock
+    logic unused_pair;
+    assign lock        = pll_lock_i[0];
+    assign unused_pair = relocking_q[1];
+  end
+
+  // Outcome of the lock wait, decided in ST_SWITCH
+  logic lock_good_q;
+  logic lock_seen_q;
+  logic lock_abort;
+  logic timer_restart;
+
+  assign lock_abort = ~lock_good_q | ~lock_seen_q;
+  assign timer_restart = (state_d != state_q)
+                         & ((state_d == ST_VREG_CODE) | (state_d == ST_PLL_CFG));
+
+  // Next step from the pending flags, voltage first on a raise
+  function automatic rail_state_e next_step(logic v_first, logic need_v, logic need_f);
+    if (v_first && need_v) return ST_VREG_CODE;
+    if (need_f) return Pair ? ST_PLL_CFG : ST_PARK;
+    if (need_v) return ST_VREG_CODE;
+    return ST_DONE;
+  endfunction
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      ST_IDLE: begin
+        if (start) state_d = ST_START;
+      end
+      ST_START: begin
+        state_d = refuse ? ST_DONE : next_step(raise_q, 1'b1, relock_needed);
+      end
+      ST_VREG_CODE: begin
+        if (vreg_expired) state_d = ST_DONE;
+        else if (!vreg_ack_i) state_d = ST_VREG_REQ;
+      end
+      ST_VREG_REQ: begin
+        if (vreg_ack_i) state_d = next_step(raise_q, 1'b0, need_f_q);
+        else if (vreg_expired) state_d = ST_DONE;
+      end
+      ST_PARK: begin
+        if (parked_all) state_d = ST_PLL_OFF;
+      end
+      ST_PLL_OFF: begin
+        state_d = ST_PLL_CFG;
+      end
+      ST_PLL_CFG: begin
+        if (!lock) state_d = ST_PLL_LOCK;
+        else if (lock_expired) state_d = ST_SWITCH;
+      end
+      ST_PLL_LOCK: begin
+        if (lock) state_d = ST_PLL_SETTLE;
+        else if (lock_expired) state_d = ST_SWITCH;
+      end
+      ST_PLL_SETTLE: begin
+        if (!lock || settle_q == SettleLast) state_d = ST_SWITCH;
+      end
+      ST_SWITCH: begin
+        if (lock_abort) begin
+          if (!Pair && had_pll_q && !restoring_q) state_d = ST_PLL_CFG;
+          else state_d = next_step(1'b0, aborting_q ? need_v_q : abort_need_v, 1'b0);
+        end else if (!Pair) begin
+          state_d = ST_RETURN;
+        end else if (!in_place_q) begin
+          state_d = ST_MOVE;
+        end else begin
+          state_d = next_step(raise_q, need_v_q, 1'b0);
+        end
+      end
+      ST_MOVE: begin
+        if (moved_off_old) state_d = ST_OLD_OFF;
+      end
+      ST_OLD_OFF: begin
+        state_d = next_step(raise_q, need_v_q, 1'b0);
+      end
+      ST_RETURN: begin
+        if (returned_all) state_d = next_step(raise_q, need_v_q, 1'b0);
+      end
+      ST_DONE: begin
+        state_d = ST_IDLE;
+      end
+      default: begin
+        state_d = ST_IDLE;
+      end
+    endcase
+  end
+
+  function automatic logic pll_index();
+    if (!Pair) return 1'b0;
+    return in_place_q ? sel_q : ~sel_q;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ST_IDLE;
+      cur_q        <= '0;
+      dst_q        <= '0;
+      entry_q      <= '0;
+      old_entry_q  <= '0;
+      raise_q      <= 1'b0;
+      need_v_q     <= 1'b0;
+      need_f_q     <= 1'b0;
+      in_place_q   <= 1'b0;
+      had_pll_q    <= 1'b0;
+      restoring_q  <= 1'b0;
+      moved_q      <= 1'b0;
+      aborting_q   <= 1'b0;
+      refused_q    <= 1'b0;
+      pending_q    <= 1'b0;
+      hold_q       <= 1'b0;
+      err_q        <= '0;
+      err_evt_q    <= '0;
+      done_pulse_q <= 1'b0;
+      err_pulse_q  <= 1'b0;
+      sel_q        <= 1'b0;
+      target_pll_q <= 1'b0;
+      en_q         <= '0;
+      cfg_q        <= '0;
+      relocking_q  <= '0;
+      lo_q         <= '0;
+      hi_q         <= '0;
+      vcode_q      <= '0;
+      vreq_q       <= 1'b0;
+      timer_q      <= '0;
+      settle_q     <= '0;
+      park_q       <= '0;
+      park_set_q   <= '0;
+      lock_good_q  <= 1'b0;
+      lock_seen_q  <= 1'b0;
+    end else begin
+      state_q      <= state_d;
+      done_pulse_q <= 1'b0;
+      err_pulse_q  <= 1'b0;
+
+      // Timeouts restart with each timed step
+      if (timer_restart) begin
+        timer_q <= '0;
+      end else if (us_tick_i && timer_q != '1) begin
+        timer_q <= timer_q + 1'b1;
+      end
+
+      // A request that arrives while busy is taken when the transition ends
+      if (request_q) begin
+        hold_q <= 1'b0;
+        if (state_q != ST_IDLE) pending_q <= 1'b1;
+      end
+
+      unique case (state_q)
+        ST_IDLE: begin
+          if (start) begin
+            dst_q              <= eff_q;
+            entry_q            <= start_entry;
+            old_entry_q.vcode  <= vcode_q;
+            old_entry_q.pll    <= cfg_q[active_pll];
+            old_entry_q.mon_lo <= lo_q[active_pll];
+            old_entry_q.mon_hi <= hi_q[active_pll];
+            raise_q            <= eff_q >= cur_q;
+            had_pll_q          <= ~active_down;
+            in_place_q         <= active_down;
+            restoring_q        <= 1'b0;
+            moved_q            <= 1'b0;
+            aborting_q         <= 1'b0;
+            refused_q          <= 1'b0;
+            pending_q          <= 1'b0;
+            err_evt_q          <= '0;
+          end
+        end
+
+        ST_START: begin
+          need_v_q <= 1'b1;
+          need_f_q <= relock_needed;
+          refused_q <= refuse;
+          err_evt_q.refused <= refuse;
+        end
+
+        ST_VREG_CODE: begin
+          if (vreg_expired) begin
+            err_evt_q.vreg_timeout <= 1'b1;
+            aborting_q             <= 1'b1;
+          end else if (!vreg_ack_i) begin
+            vcode_q <= entry_q.vcode;
+          end
+        end
+
+        ST_VREG_REQ: begin
+          vreq_q <= 1'b1;
+          if (vreg_ack_i) begin
+            vreq_q   <= 1'b0;
+            need_v_q <= 1'b0;
+          end else if (vreg_expired) begin
+            vreq_q                 <= 1'b0;
+            err_evt_q.vreg_timeout <= 1'b1;
+            aborting_q             <= 1'b1;
+          end
+        end
+
+        ST_PARK: begin
+          park_set_q <= park_set_q | candidate_q;
+          park_q     <= park_set_q | candidate_q;
+        end
+
+        ST_PLL_OFF: begin
+          en_q[0] <= 1'b0;
+        end
+
+        ST_PLL_CFG: begin
+          target_pll_q             <= Pair ? (in_place_q ? sel_q : ~sel_q) : 1'b0;
+          cfg_q[pll_index()]       <= entry_q.pll;
+          lo_q[pll_index()]        <= entry_q.mon_lo;
+          hi_q[pll_index()]        <= entry_q.mon_hi;
+          relocking_q[pll_index()] <= 1'b1;
+          lock_seen_q              <= 1'b0;
+          lock_good_q              <= 1'b0;
+        end
+
+        ST_PLL_LOCK: begin
+          en_q[target_pll_q] <= 1'b1;
+          settle_q           <= '0;
+          if (lock) lock_seen_q <= 1'b1;
+        end
+
+        ST_PLL_SETTLE: begin
+          settle_q    <= settle_q + 1'b1;
+          lock_good_q <= lock;
+        end
+
+        ST_SWITCH: begin
+          relocking_q[target_pll_q] <= 1'b0;
+          if (lock_abort) begin
+            // Abort: drop the new PLL and put back what ran before
+            en_q[target_pll_q] <= 1'b0;
+            if (lock_seen_q) err_evt_q.lock_lost <= 1'b1;
+            else err_evt_q.lock_timeout <= 1'b1;
+            aborting_q <= 1'b1;
+            entry_q    <= old_entry_q;
+            raise_q    <= 1'b0;
+            if (!aborting_q) need_v_q <= abort_need_v;
+            if (!Pair && had_pll_q && !restoring_q) begin
+              restoring_q <= 1'b1;
+              need_f_q    <= 1'b1;
+            end else begin
+              need_f_q <= 1'b0;
+            end
+          end else begin
+            need_f_q <= 1'b0;
+            if (!restoring_q) moved_q <= 1'b1;
+            if (Pair && !in_place_q) sel_q <= ~sel_q;
+            if (!Pair) park_q <= '0;
+          end
+        end
+
+        ST_MOVE: ;
+
+        ST_OLD_OFF: begin
+          en_q[~sel_q] <= 1'b0;
+        end
+
+        ST_RETURN: begin
+          if (returned_all) park_set_q <= '0;
+        end
+
+        ST_DONE: begin
+          if (!aborting_q && !refused_q) begin
+            cur_q        <= dst_q;
+            done_pulse_q <= 1'b1;
+          end else begin
+            if (moved_q) cur_q <= dst_q;
+            err_q       <= err_evt_q;
+            err_pulse_q <= 1'b1;
+            hold_q      <= ~pending_q & ~request_q;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // OUTPUTS
+  assign stat_o.cur        = cur_q;
+  assign stat_o.target     = eff_q;
+  assign stat_o.busy       = (state_q != ST_IDLE) | start;
+  assign stat_o.active_pll = sel_q;
+  assign done_evt_o        = done_pulse_q;
+  assign err_evt_o         = err_pulse_q;
+  assign err_o             = err_q;
+  assign park_o            = park_q;
+  assign pll_sel_o         = sel_q;
+  assign vreg_code_o       = vcode_q;
+  assign vreg_req_o        = vreq_q;
+
+  for (genvar p = 0; p < NumPlls; p++) begin : g_pll
+    assign pll_en_o[p]   = en_q[p];
+    assign pll_cfg_o[p]  = cfg_q[p];
+    assign pll_mask_o[p] = ~en_q[p] | relocking_q[p];
+    assign pll_lo_o[p]   = lo_q[p];
+    assign pll_hi_o[p]   = hi_q[p];
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Lowest code the regulator may be settling towards, and the code the running clock needs
+  logic [VCODE_W-1:0] floor_code_q;
+  logic [VCODE_W-1:0] run_code_q;
+  logic               freq_switch;
+
+  assign freq_switch = (state_q == ST_SWITCH) & ~lock_abort;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_code_q <= '0;
+      run_code_q   <= '0;
+    end else begin
+      if (vreg_req_o && vreg_ack_i) floor_code_q <= vreg_code_o;
+      else if (vreg_req_o && vreg_code_o < floor_code_q) floor_code_q <= vreg_code_o;
+      if (freq_switch) run_code_q <= entry_q.vcode;
+    end
+  end
+`endif
+
+  `SHP_ASSERT(VregCodeHeld_A, vreg_req_o |-> $stable(vreg_code_o), clk_i, rst_ni)
+  `SHP_ASSERT(VregNeverBelowClock_A, $rose(vreg_req_o) |-> vreg_code_o >= run_code_q, clk_i, rst_ni)
+  `SHP_ASSERT(ClockNeedsVoltage_A, freq_switch |-> floor_code_q >= entry_q.vcode, clk_i, rst_ni)
+  `SHP_ASSERT(Pll0CfgHeld_A, pll_en_o[0] |-> $stable(pll_cfg_o[0]), clk_i, rst_ni)
+  `SHP_ASSERT(ParkOwnRail_A, (park_o & ~RailMask) == '0, clk_i, rst_ni)
+  `SHP_ASSERT(RequestOnlyWhenBusy_A, vreg_req_o |-> stat_o.busy, clk_i, rst_ni)
+  `SHP_ASSERT_KNOWN(StateKnown_A, state_q, clk_i, rst_ni)
+  `SHP_ASSERT_KNOWN(OutputsKnown_A, {pll_en_o, pll_cfg_o, vreg_req_o, vreg_code_o, park_o, pll_sel_o
+                    }, clk_i, rst_ni)
+  `SHP_COVER(Abort_C, err_evt_o && err_o != '0, clk_i, rst_ni)
+  `SHP_COVER(Refused_C, err_evt_o && err_o == '0, clk_i, rst_ni)
+  `SHP_COVER(Done_C, done_evt_o, clk_i, rst_ni)
+
+  if (Pair) begin : g_pair_assert
+    `SHP_ASSERT(Pll1CfgHeld_A, pll_en_o[1] |-> $stable(pll_cfg_o[1]), clk_i, rst_ni)
+    `SHP_ASSERT(FlipOntoLockedPll_A,
+                $changed(pll_sel_o) |-> pll_en_o[pll_sel_o] && pll_lock_i[pll_sel_o], clk_i, rst_ni)
+    `SHP_ASSERT(SpareOffWhenIdle_A, !stat_o.busy |-> !pll_en_o[~pll_sel_o], clk_i, rst_ni)
+    `SHP_ASSERT(PairNeverParks_A, park_o == '0, clk_i, rst_ni)
+    `SHP_COVER(Flip_C, $changed(pll_sel_o), clk_i, rst_ni)
+  end
+
+endmodule
