@@ -33,7 +33,7 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(r"state|_q\b.*<=.*(Idle|Wait|Run|Stop|Done|PD_|Q_)|\bif\b|\bcase\b|==|!=|&&|\|\|")
-SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|assert|\w+_A:)|SHP_ASSERT|SHP_COVER|\$error|\$display")
+SKIP = re.compile(r"if \(!\w*rst|^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|assert|\w+_A:)|SHP_ASSERT|SHP_COVER|\$error|\$display")
 
 
 def apply_operator(text):
