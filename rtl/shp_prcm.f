@@ -8,9 +8,12 @@ ${SHP_ROOT}/rtl/cells/shp_rst_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_gate.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_mux_gate.sv
 ${SHP_ROOT}/rtl/aon/shp_aon_ctl.sv
+${SHP_ROOT}/rtl/rst/shp_rst_src.sv
+${SHP_ROOT}/rtl/rst/shp_rst_chain.sv
 ${SHP_ROOT}/rtl/rst/shp_rst.sv
 ${SHP_ROOT}/rtl/power/shp_pd_sched.sv
 ${SHP_ROOT}/rtl/power/shp_pd_ctl.sv
+${SHP_ROOT}/rtl/lpi/shp_qch_ctl.sv
 ${SHP_ROOT}/rtl/lpi/shp_lpi.sv
 ${SHP_ROOT}/rtl/clk/shp_clkgen.sv
 ${SHP_ROOT}/rtl/clk/shp_clkmon.sv

@@ -8,6 +8,14 @@ UNIT_TBS += dvfs
 dvfs_F    := dv/unit/dvfs/dvfs.f
 dvfs_TOP  := shp_dvfs_tb
 
+UNIT_TBS += lpi
+lpi_F     := dv/unit/lpirst/lpi.f
+lpi_TOP   := shp_lpi_tb
+
+UNIT_TBS += rst
+rst_F     := dv/unit/lpirst/rst.f
+rst_TOP   := shp_rst_tb
+
 define unit_rules
 .PHONY: test-unit-$(1) test-unit-$(1)-sim test-unit-$(1)-verilator
 test-unit-$(1): test-unit-$(1)-sim test-unit-$(1)-verilator

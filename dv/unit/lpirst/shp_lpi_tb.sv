@@ -1,0 +1,427 @@
+// Self-checking testbench of the Q-Channel controllers.
+`timescale 1ns / 1ps
+
+module shp_lpi_tb;
+  import shp_pkg::*;
+
+  int errors;
+  int checks;
+
+  task automatic check(input bit cond, input string msg);
+    checks++;
+    if (!cond) begin
+      errors++;
+      $error("check failed: %s", msg);
+    end
+  endtask
+
+  // CLOCKS AND TICK
+  localparam int unsigned TickCycles = 40;
+
+  logic clk;
+  logic dev_clk;
+  logic rst_n;
+  logic us_tick;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.1 clk = ~clk;
+  end
+
+  initial begin
+    dev_clk = 1'b0;
+    forever #1.5 dev_clk = ~dev_clk;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle   <= 0;
+      us_tick <= 1'b0;
+    end else begin
+      cycle   <= cycle + 1;
+      us_tick <= (cycle % TickCycles) == (TickCycles - 1);
+    end
+  end
+
+  // DUT
+  logic     [       CNT_W-1:0]               timeout_us;
+  dom_vec_t                                  stop_req;
+  dom_vec_t                                  idle_req;
+  dom_vec_t                                  warm_req;
+  dom_vec_t                                  force_req;
+  dom_vec_t                                  rst_asserted;
+  dom_vec_t                                  stopped;
+  dom_vec_t                                  denied;
+  dom_vec_t                                  running;
+  dom_vec_t                                  idle_ack;
+  logic                                      warm_done;
+  dom_vec_t                                  wake;
+  dom_vec_t                                  timeout_evt;
+  dom_vec_t                                  forced_evt;
+  dom_vec_t                                  qreqn;
+  dom_vec_t                                  qacceptn;
+  dom_vec_t                                  qdeny;
+  dom_vec_t                                  qactive;
+  logic     [NUM_CLUSTERS-1:0]               preq;
+  logic     [NUM_CLUSTERS-1:0][PSTATE_W-1:0] pstate;
+
+  shp_lpi u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .us_tick_i          (us_tick),
+      .lpi_timeout_us_i   (timeout_us),
+      .q_stop_req_i       (stop_req),
+      .idle_req_i         (idle_req),
+      .warm_quiesce_req_i (warm_req),
+      .force_i            (force_req),
+      .rst_asserted_i     (rst_asserted),
+      .q_stopped_o        (stopped),
+      .q_denied_o         (denied),
+      .q_running_o        (running),
+      .idle_ack_o         (idle_ack),
+      .warm_quiesce_done_o(warm_done),
+      .wake_o             (wake),
+      .timeout_evt_o      (timeout_evt),
+      .forced_evt_o       (forced_evt),
+      .qreqn_o            (qreqn),
+      .qacceptn_i         (qacceptn),
+      .qdeny_i            (qdeny),
+      .qactive_i          (qactive),
+      .preq_o             (preq),
+      .pstate_o           (pstate),
+      .paccept_i          ('0),
+      .pdeny_i            ('0),
+      .pactive_i          ('0)
+  );
+
+  // DEVICES, each in reset while its domain reset is asserted
+  localparam int ModeAccept = 0;
+  localparam int ModeDeny = 1;
+  localparam int ModeStall = 2;
+
+  int dev_mode[NUM_DOMAINS];
+  int dev_deny_limit[NUM_DOMAINS];
+  int dev_denies[NUM_DOMAINS];
+  int dev_accepts[NUM_DOMAINS];
+  int dev_violations[NUM_DOMAINS];
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dev
+    shp_lpi_dev u_dev (
+        .clk_i         (dev_clk),
+        .rst_ni        (!rst_asserted[d]),
+        .mode_i        (dev_mode[d]),
+        .deny_limit_i  (dev_deny_limit[d]),
+        .qreqn_i       (qreqn[d]),
+        .qacceptn_o    (qacceptn[d]),
+        .qdeny_o       (qdeny[d]),
+        .deny_count_o  (dev_denies[d]),
+        .accept_count_o(dev_accepts[d]),
+        .violations_o  (dev_violations[d])
+    );
+  end
+
+  // EVENT COUNTERS
+  int denied_pulses[NUM_DOMAINS];
+  int timeout_pulses[NUM_DOMAINS];
+  int forced_pulses[NUM_DOMAINS];
+  int denied_len[NUM_DOMAINS];
+
+  always @(posedge clk) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (rst_n && denied[d]) begin
+        denied_len[d] <= denied_len[d] + 1;
+        if (denied_len[d] == 0) denied_pulses[d] <= denied_pulses[d] + 1;
+      end else begin
+        denied_len[d] <= 0;
+      end
+      if (rst_n && timeout_evt[d]) timeout_pulses[d] <= timeout_pulses[d] + 1;
+      if (rst_n && forced_evt[d]) forced_pulses[d] <= forced_pulses[d] + 1;
+      if (denied_len[d] > 1) begin
+        errors++;
+        $error("q_denied_o of domain %0d longer than one cycle", d);
+      end
+    end
+  end
+
+  // HELPERS
+  task automatic step(input int n);
+    repeat (n) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Cycles until cond(d) holds, or -1 after limit cycles.
+  localparam int SelQreqn = 0;
+  localparam int SelRunning = 1;
+  localparam int SelStopped = 2;
+  localparam int SelDenied = 3;
+  localparam int SelAcceptn = 4;
+  localparam int SelForced = 5;
+  localparam int SelIdleAck = 6;
+
+  function automatic bit pick(input int sel, input int d);
+    case (sel)
+      SelQreqn:   return qreqn[d];
+      SelRunning: return running[d];
+      SelStopped: return stopped[d];
+      SelDenied:  return denied[d];
+      SelAcceptn: return qacceptn[d];
+      SelForced:  return forced_evt[d];
+      default:    return idle_ack[d];
+    endcase
+  endfunction
+
+  task automatic wait_bit(input int sel, input int d, input bit value, input int limit,
+                          output int took);
+    took = -1;
+    for (int i = 0; i <= limit; i++) begin
+      if (pick(sel, d) == value) begin
+        took = i;
+        return;
+      end
+      step(1);
+    end
+  endtask
+
+  // Time from a device pin change to the report, in sys_clk edges
+  task automatic exit_to_run(input int d);
+    int took;
+    stop_req[d] = 1'b0;
+    rst_asserted[d] = 1'b0;
+    wait_bit(SelQreqn, d, 1'b1, 2, took);
+    check(took >= 0 && took <= 1, $sformatf("d%0d qreqn rises one edge after release", d));
+    wait_bit(SelRunning, d, 1'b1, 40, took);
+    check(took >= 0, $sformatf("d%0d reaches Q_RUN after exit", d));
+  endtask
+
+  // TESTS
+  initial begin
+    int took;
+    int edges;
+    errors       = 0;
+    checks       = 0;
+    rst_n        = 1'b0;
+    timeout_us   = 16'd3;
+    stop_req     = '1;
+    idle_req     = '0;
+    warm_req     = '0;
+    force_req    = '0;
+    rst_asserted = '1;
+    qactive      = '0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      denied_pulses[d]  = 0;
+      timeout_pulses[d] = 0;
+      forced_pulses[d]  = 0;
+      denied_len[d]     = 0;
+      dev_mode[d]       = ModeAccept;
+      dev_deny_limit[d] = -1;
+    end
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    step(2);
+
+    // Reset state
+    check(stopped == '1, "every controller in Q_STOPPED after reset");
+    check(qreqn == '0, "QREQn low after reset");
+    check(running == '0, "no controller in Q_RUN after reset");
+    check(preq == '0 && pstate == '0, "P-Channels protocol-idle");
+
+    // Domain reset holds the controller stopped even with no stop wanted
+    stop_req[0] = 1'b0;
+    step(10);
+    check(stopped[0] && !qreqn[0], "d0 stays stopped while its reset is asserted");
+
+    // Exit for domains 0..5
+    for (int d = 0; d < 6; d++) exit_to_run(d);
+    check(warm_done, "warm quiesce done with no domain requested");
+
+    // Accept: QREQn falls one edge after the request, stopped 2-3 edges after QACCEPTn
+    stop_req[0] = 1'b1;
+    wait_bit(SelQreqn, 0, 1'b0, 2, took);
+    check(took == 1, $sformatf("d0 QREQn falls one edge after q_stop_req (%0d)", took));
+    wait_bit(SelAcceptn, 0, 1'b0, 40, took);
+    check(took >= 0, "device 0 accepts");
+    edges = 0;
+    while (!stopped[0] && edges < 10) begin
+      @(posedge clk);
+      edges++;
+      #0.01;
+    end
+    @(negedge clk);
+    check(stopped[0] && edges >= 2 && edges <= 3, $sformatf(
+          "d0 Q_STOPPED %0d edges after QACCEPTn fell", edges));
+    check(dev_accepts[0] == 1, "device 0 accepted once");
+    check(!running[0], "d0 not running while stopped");
+
+    // Exit again
+    stop_req[0] = 1'b0;
+    wait_bit(SelRunning, 0, 1'b1, 40, took);
+    check(took > 0 && qreqn[0], "d0 back in Q_RUN");
+
+    // Unforced deny: one-cycle pulse, back to run, no new request while held
+    dev_mode[1] = ModeDeny;
+    stop_req[1] = 1'b1;
+    wait_bit(SelDenied, 1, 1'b1, 40, took);
+    check(took > 0, "d1 denied");
+    wait_bit(SelRunning, 1, 1'b1, 40, took);
+    check(took > 0 && qreqn[1], "d1 back in Q_RUN after deny");
+    step(60);
+    check(qreqn[1] && running[1], "d1 does not request again while q_stop_req stays high");
+    check(denied_pulses[1] == 1 && dev_denies[1] == 1, "d1 exactly one deny");
+    stop_req[1] = 1'b0;
+    step(2);
+    dev_mode[1] = ModeAccept;
+    stop_req[1] = 1'b1;
+    wait_bit(SelStopped, 1, 1'b1, 40, took);
+    check(took > 0, "d1 stops after the request is dropped and raised again");
+
+    // Forced deny: retried at once until the device accepts
+    dev_mode[2] = ModeDeny;
+    dev_deny_limit[2] = 3;
+    force_req[2] = 1'b1;
+    stop_req[2] = 1'b1;
+    wait_bit(SelStopped, 2, 1'b1, 400, took);
+    check(took > 0, "d2 stops under force after repeated denies");
+    check(dev_denies[2] == 3, "d2 denied three times");
+    check(denied_pulses[2] == 3, "three q_denied_o pulses on d2");
+    check(forced_pulses[2] == 0, "d2 not forced: the device accepted");
+
+    // Unforced stall: timeout reported once, request kept
+    dev_mode[3] = ModeStall;
+    stop_req[3] = 1'b1;
+    step(2);
+    took = 0;
+    while (timeout_pulses[3] == 0 && took < 10 * TickCycles) begin
+      step(1);
+      took++;
+    end
+    check(took >= (timeout_us - 1) * TickCycles - 2 && took <= timeout_us * TickCycles + 2,
+          $sformatf(
+          "d3 timeout after %0d cycles, between %0d and %0d ticks", took, timeout_us - 1, timeout_us
+          ));
+    step(5 * TickCycles);
+    check(timeout_pulses[3] == 1, "d3 timeout reported once");
+    check(!qreqn[3] && !stopped[3], "d3 keeps waiting with QREQn low");
+    check(forced_pulses[3] == 0, "d3 not forced without force");
+
+    // Force after expiry stops at once
+    force_req[3] = 1'b1;
+    step(2);
+    check(stopped[3] && !qreqn[3], "d3 forced to Q_STOPPED when force arrives after expiry");
+    check(forced_pulses[3] == 1, "d3 forced once");
+
+    // Domain reset clears the forced flag; exit after release
+    rst_asserted[3] = 1'b1;
+    step(3);
+    force_req[3] = 1'b0;
+    stop_req[3]  = 1'b0;
+    dev_mode[3]  = ModeAccept;
+    step(3);
+    check(stopped[3], "d3 stays stopped in reset");
+    exit_to_run(3);
+
+    // Forced stop withdrawn without a reset goes back to waiting with QREQn low
+    dev_mode[4]  = ModeStall;
+    force_req[4] = 1'b1;
+    stop_req[4]  = 1'b1;
+    wait_bit(SelForced, 4, 1'b1, 10 * TickCycles, took);
+    check(took > 0, "d4 forced after timeout");
+    step(1);
+    check(stopped[4], "d4 stopped after force");
+    force_req[4] = 1'b0;
+    stop_req[4]  = 1'b0;
+    step(4);
+    check(!stopped[4] && !qreqn[4], "d4 returns to Q_REQUEST with QREQn low");
+    dev_mode[4] = ModeAccept;
+    wait_bit(SelRunning, 4, 1'b1, 100, took);
+    check(took > 0, "d4 completes accept and exit");
+
+    // Device that denies for ever under force: one timer across retries
+    dev_mode[5] = ModeDeny;
+    dev_deny_limit[5] = -1;
+    force_req[5] = 1'b1;
+    stop_req[5] = 1'b1;
+    wait_bit(SelStopped, 5, 1'b1, 10 * TickCycles, took);
+    check(took > 0 && took <= timeout_us * TickCycles + 40, "d5 forced despite endless denies");
+    step(2);
+    check(forced_pulses[5] == 1, $sformatf("d5 logged as forced once (%0d)", forced_pulses[5]));
+    check(dev_denies[5] > 1, "d5 retried its denies");
+    rst_asserted[5] = 1'b1;
+    force_req[5] = 1'b0;
+    stop_req[5] = 1'b0;
+    step(4);
+
+    // Warm quiesce on running domains 0, 1 and 4, domain 4 stalls
+    for (int d = 0; d < 2; d++) begin
+      stop_req[d] = 1'b0;
+    end
+    wait_bit(SelRunning, 1, 1'b1, 100, took);
+    dev_mode[4] = ModeStall;
+    warm_req[0] = 1'b1;
+    warm_req[1] = 1'b1;
+    warm_req[4] = 1'b1;
+    #0.01;
+    check(!warm_done, "warm done low in the cycle the request rises");
+    took = 0;
+    while (!warm_done && took < 10 * TickCycles) begin
+      step(1);
+      took++;
+    end
+    check(warm_done, "warm quiesce done after a forced stop");
+    step(2);
+    check(forced_pulses[4] == 2, "d4 forced under warm quiesce");
+    check(stopped[0] && stopped[1] && stopped[4], "warm domains stopped");
+    rst_asserted[0] = 1'b1;
+    rst_asserted[1] = 1'b1;
+    rst_asserted[4] = 1'b1;
+    step(1);
+    warm_req = '0;
+    step(3);
+    check(stopped[0] && stopped[1] && stopped[4], "warm domains stay stopped in reset");
+
+    // Wake and IDLE on domain 2
+    qactive[2] = 1'b1;
+    step(4);
+    check(wake[2], "QACTIVE on a stopped domain is a wake");
+    check(stopped[2], "QACTIVE alone does not leave Q_STOPPED");
+    qactive[2] = 1'b0;
+    step(4);
+    check(!wake[2], "wake drops with QACTIVE");
+    force_req[2] = 1'b0;
+    dev_mode[2]  = ModeAccept;
+    idle_req[2]  = 1'b1;
+    stop_req[2]  = 1'b0;
+    step(3);
+    check(idle_ack[2], "idle ack while stopped under idle_req");
+    idle_req[2] = 1'b0;
+    wait_bit(SelRunning, 2, 1'b1, 100, took);
+    check(took > 0, "d2 exits when IDLE ends");
+    idle_req[2] = 1'b1;
+    wait_bit(SelIdleAck, 2, 1'b1, 100, took);
+    check(took > 0, "d2 IDLE quiesce acknowledged");
+    qactive[2] = 1'b1;
+    rst_asserted[2] = 1'b1;
+    step(3);
+    check(!wake[2], "no wake from a domain in reset");
+
+    // Violations counted by the device models
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      check(dev_violations[d] == 0, $sformatf("device %0d saw no protocol error", d));
+    end
+
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED shp_lpi_tb (%0d checks)", checks);
+    end else begin
+      $display("TEST FAILED shp_lpi_tb (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #2ms;
+    $display("TEST FAILED shp_lpi_tb (watchdog)");
+    $finish;
+  end
+
+endmodule
