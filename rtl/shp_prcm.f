@@ -7,6 +7,7 @@ ${SHP_ROOT}/rtl/cells/shp_gray_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_gate.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_mux_gate.sv
+${SHP_ROOT}/rtl/aon/shp_aon_boot.sv
 ${SHP_ROOT}/rtl/aon/shp_aon_ctl.sv
 ${SHP_ROOT}/rtl/rst/shp_rst_src.sv
 ${SHP_ROOT}/rtl/rst/shp_rst_chain.sv
@@ -21,5 +22,8 @@ ${SHP_ROOT}/rtl/dvfs/shp_dvfs_pkg.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs_rail.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs.sv
 ${SHP_ROOT}/rtl/therm/shp_therm.sv
+${SHP_ROOT}/rtl/regs/shp_regs_pkg.sv
+${SHP_ROOT}/rtl/regs/shp_regs_events.sv
+${SHP_ROOT}/rtl/regs/shp_regs_tables.sv
 ${SHP_ROOT}/rtl/regs/shp_regs.sv
 ${SHP_ROOT}/rtl/top/shp_prcm_top.sv

@@ -16,6 +16,14 @@ UNIT_TBS += rst
 rst_F     := dv/unit/lpirst/rst.f
 rst_TOP   := shp_rst_tb
 
+UNIT_TBS += regs
+regs_F    := dv/unit/regs/regs.f
+regs_TOP  := shp_regs_tb
+
+UNIT_TBS += aon
+aon_F     := dv/unit/regs/aon.f
+aon_TOP   := shp_aon_tb
+
 define unit_rules
 .PHONY: test-unit-$(1) test-unit-$(1)-sim test-unit-$(1)-verilator
 test-unit-$(1): test-unit-$(1)-sim test-unit-$(1)-verilator

@@ -1,0 +1,8 @@
++incdir+${SHP_ROOT}/rtl/pkg
+${SHP_ROOT}/rtl/pkg/shp_pkg.sv
+${SHP_ROOT}/rtl/cells/shp_sync_2ff.sv
+${SHP_ROOT}/rtl/cells/shp_pulse_sync.sv
+${SHP_ROOT}/rtl/cells/shp_cdc_handshake.sv
+${SHP_ROOT}/rtl/aon/shp_aon_boot.sv
+${SHP_ROOT}/rtl/aon/shp_aon_ctl.sv
+${SHP_ROOT}/dv/unit/regs/shp_aon_tb.sv

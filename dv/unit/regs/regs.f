@@ -1,0 +1,8 @@
++incdir+${SHP_ROOT}/rtl/pkg
+${SHP_ROOT}/rtl/pkg/shp_pkg.sv
+${SHP_ROOT}/rtl/dvfs/shp_dvfs_pkg.sv
+${SHP_ROOT}/rtl/regs/shp_regs_pkg.sv
+${SHP_ROOT}/rtl/regs/shp_regs_events.sv
+${SHP_ROOT}/rtl/regs/shp_regs_tables.sv
+${SHP_ROOT}/rtl/regs/shp_regs.sv
+${SHP_ROOT}/dv/unit/regs/shp_regs_tb.sv

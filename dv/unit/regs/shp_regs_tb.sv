@@ -1,0 +1,909 @@
+// Self-checking testbench of the APB register block against the register map.
+`timescale 1ns / 1ps
+
+module shp_regs_tb;
+
+  import shp_pkg::*;
+
+  int errors;
+  int checks;
+
+  task automatic check(input bit cond, input string msg);
+    checks++;
+    if (!cond) begin
+      errors++;
+      $error("check failed: %s", msg);
+    end
+  endtask
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #2.5 clk = ~clk;
+  end
+
+  // DUT
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic         [APB_ADDR_W-1:0] paddr;
+  logic         [APB_DATA_W-1:0] pwdata;
+  logic         [           3:0] pstrb;
+  logic                          pready;
+  logic         [APB_DATA_W-1:0] prdata;
+  logic                          pslverr;
+  pd_cfg_t                       pd_cfg;
+  pd_stat_t                      pd_stat;
+  dom_vec_t                      pd_deny_evt;
+  dom_vec_t                      pd_timeout_evt;
+  clk_cfg_t                      clk_cfg;
+  slice_stat_t  [NUM_CLOCKS-1:0] slice_stat;
+  mon_cfg_t                      mon_cfg;
+  mon_stat_t                     mon_stat;
+  dvfs_cfg_t                     dvfs_cfg;
+  dvfs_stat_t                    dvfs_stat;
+  therm_cfg_t                    therm_cfg;
+  therm_stat_t                   therm_stat;
+  logic                          aon_valid;
+  aon_bus_req_t                  aon_req;
+  logic                          aon_done;
+  aon_bus_rsp_t                  aon_rsp;
+  logic                          aon_irq_evt;
+  logic                          irq;
+
+  shp_regs u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (3'b000),
+      .pready_o        (pready),
+      .prdata_o        (prdata),
+      .pslverr_o       (pslverr),
+      .pd_cfg_o        (pd_cfg),
+      .pd_stat_i       (pd_stat),
+      .pd_deny_evt_i   (pd_deny_evt),
+      .pd_timeout_evt_i(pd_timeout_evt),
+      .clk_cfg_o       (clk_cfg),
+      .slice_stat_i    (slice_stat),
+      .mon_cfg_o       (mon_cfg),
+      .mon_stat_i      (mon_stat),
+      .dvfs_cfg_o      (dvfs_cfg),
+      .dvfs_stat_i     (dvfs_stat),
+      .therm_cfg_o     (therm_cfg),
+      .therm_stat_i    (therm_stat),
+      .aon_valid_o     (aon_valid),
+      .aon_req_o       (aon_req),
+      .aon_done_i      (aon_done),
+      .aon_rsp_i       (aon_rsp),
+      .aon_irq_evt_i   (aon_irq_evt),
+      .irq_o           (irq)
+  );
+
+  // REFERENCE MAP
+  // Written from the register specification: access type, reset value, writable bits, lock group.
+  typedef enum {
+    AccRW,
+    AccRO,
+    AccWO,
+    AccW1C,
+    AccW1S,
+    AccStatus
+  } acc_e;
+
+  typedef struct {
+    string       name;
+    acc_e        acc;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    int          lock;   // LOCK bit or -1
+    bit          aon;
+  } reg_info_t;
+
+  reg_info_t map[int];
+
+  function automatic void add(input string name, input int addr, input acc_e acc,
+                              input logic [31:0] reset, input logic [31:0] mask, input int lock,
+                              input bit aon = 1'b0);
+    reg_info_t r;
+    r.name = name;
+    r.acc = acc;
+    r.reset = reset;
+    r.mask = mask;
+    r.lock = lock;
+    r.aon = aon;
+    map[addr] = r;
+  endfunction
+
+  function automatic void build_map();
+    add("ID", 'h000, AccRO, 32'h5348_0100, 32'hFFFF_FFFF, -1);
+    add("LOCK", 'h004, AccW1S, 0, 32'hF, -1);
+    add("IRQ_STATUS", 'h008, AccW1C, 0, 32'h3FF, -1);
+    add("IRQ_ENABLE", 'h00C, AccRW, 0, 32'h3FF, -1);
+    add("PD_REQ_SET", 'h040, AccWO, 0, 32'hFF_FFFF, -1);
+    add("PD_REQ_CLR", 'h044, AccWO, 0, 32'hFF_FFFF, -1);
+    add("PD_TARGET", 'h048, AccStatus, 0, 32'hFF_FFFF, -1);
+    add("PD_ERR", 'h04C, AccW1C, 0, 32'h001F_030F, -1);
+    add("PD_DONE", 'h050, AccW1C, 0, 32'hFF_FFFF, -1);
+    add("PD_FAULT", 'h054, AccStatus, 0, 32'hFF_FFFF, -1);
+    add("RUSH_LIMIT", 'h058, AccRW, 4, 32'h7, -1);
+    add("PWRGOOD_CNT", 'h05C, AccRW, 'h40, 32'hFFFF, -1);
+    add("SW_TIMEOUT", 'h060, AccRW, 'h32, 32'hFFFF, -1);
+    add("DENY_BACKOFF", 'h064, AccRW, 'h100, 32'hFFFF, -1);
+    add("LPI_TIMEOUT", 'h068, AccRW, 'h14, 32'hFFFF, -1);
+    add("LPI_ERR", 'h06C, AccW1C, 0, 32'hFF_FFFF, -1);
+    add("LPI_FORCED", 'h070, AccW1C, 0, 32'hFF_FFFF, -1);
+    add("RET_EN", 'h074, AccRW, 0, 32'hFF_FFFF, -1);
+    add("SRAM_OFF", 'h078, AccRW, 0, 32'hFF_FFFF, -1);
+    for (int d = 0; d < 24; d++)
+    add($sformatf("PD_STAT%0d", d), 'h080 + 4 * d, AccStatus, 0, 32'h10F, -1);
+
+    add("RST_REQ", 'h100, AccWO, 0, 32'h3, -1, 1'b1);
+    add("RST_CAUSE", 'h104, AccRO, 0, 32'h7, -1, 1'b1);
+    add("RST_CFG", 'h108, AccRW, 0, 32'h3, 3, 1'b1);
+    add("RST_STAGE_CYCLES", 'h10C, AccRW, 8, 32'hFF, 3, 1'b1);
+    add("SYS_MODE", 'h140, AccRW, 0, 32'h3, -1, 1'b1);
+    add("SYS_STAT", 'h144, AccRO, 0, 32'h11F, -1, 1'b1);
+    add("IDLE_MASK", 'h148, AccRW, 0, 32'hFF_FFFF, -1, 1'b1);
+    add("SLEEP_MASK", 'h14C, AccRW, 0, 32'hFF_FFFF, -1, 1'b1);
+    add("WAKE_EN", 'h150, AccRW, 1, 32'hF, -1, 1'b1);
+    add("AON_TIMER", 'h154, AccRW, 0, 32'hFFFF_FFFF, -1, 1'b1);
+    add("OTP_STAT", 'h158, AccRO, 0, 32'hFF, -1, 1'b1);
+    add("OTP_PDLIST", 'h15C, AccRO, 0, 32'hFF_FFFF, -1, 1'b1);
+    add("RO_TRIM", 'h160, AccRW, 'h80, 32'hFF, 0, 1'b1);
+    add("RO_DIV", 'h164, AccRW, 'h20, 32'h7F, 0, 1'b1);
+
+    for (int c = 0; c < 40; c++) begin
+      add($sformatf("CLK_CFG%0d", c), 'h200 + 4 * c, AccRW, 'h100, 32'h7F07, 0);
+      add($sformatf("CLK_STAT%0d", c), 'h2A0 + 4 * c, AccStatus, 0, 32'hF_7F07, -1);
+    end
+    add("FAILOVER_DIV", 'h340, AccRW, 4, 32'h7F, 0);
+    add("CLK_FAIL", 'h344, AccW1C, 0, 32'h1FFF, -1);
+    add("CLKMON_EN", 'h348, AccRW, 0, 32'h1FFF, 0);
+    for (int m = 0; m < 13; m++) begin
+      add($sformatf("MON_WINDOW%0d", m), 'h380 + 16 * m, AccRW, 'h7D0, 32'hFFFF, 0);
+      add($sformatf("MON_LIMIT%0d", m), 'h384 + 16 * m, AccRW, 32'hFFFF_0000, 32'hFFFF_FFFF, 0);
+      add($sformatf("MON_COUNT%0d", m), 'h388 + 16 * m, AccStatus, 0, 32'h3_FFFF, -1);
+    end
+
+    for (int r = 0; r < 3; r++) begin
+      add($sformatf("OPP_REQ%0d", r), 'h500 + 4 * r, AccRW, 0, 32'h7, -1);
+      add($sformatf("OPP_STAT%0d", r), 'h510 + 4 * r, AccStatus, 0, 32'h377, -1);
+      for (int e = 0; e < 8; e++) begin
+        int base;
+        int fbdiv;
+        int vcode;
+        base = 'h600 + 'h80 * r + 'h10 * e;
+        // Reset table of the DVFS section: 50 MHz times fbdiv, limits 5 % about fbdiv * 1000
+        fbdiv = (r == 2) ? 9 : e + 2;
+        vcode = (r == 2) ? 40 + 5 * ((e > 5) ? 5 : e) : 30 + 5 * e;
+        add($sformatf("OPP_VCODE%0d_%0d", r, e), base, AccRW, vcode, 32'hFF, 1);
+        add($sformatf("OPP_PLL%0d_%0d", r, e), base + 4, AccRW, 32'h0200_0001 | (fbdiv << 8),
+            32'h070F_FF3F, 1);
+        add($sformatf("OPP_LIMIT%0d_%0d", r, e), base + 8, AccRW, ((fbdiv * 1050) << 16) | (fbdiv * 950),
+            32'hFFFF_FFFF, 1);
+      end
+    end
+    add("DVFS_ERR", 'h520, AccW1C, 0, 32'hFFF, -1);
+    add("DVFS_DONE", 'h524, AccW1C, 0, 32'h7, -1);
+    add("PLL_LOCK_TIMEOUT", 'h528, AccRW, 'h64, 32'hFFFF, 1);
+    add("VREG_TIMEOUT", 'h52C, AccRW, 'hC8, 32'hFFFF, 1);
+
+    for (int s = 0; s < 8; s++) begin
+      add($sformatf("THERM_TRIP%0d", s), 'h800 + 4 * s, AccRW, 32'h40E0_0C00, 32'hFFFF_FFFF, 2);
+      add($sformatf("THERM_TEMP%0d", s), 'h840 + 4 * s, AccStatus, 0, 32'hFFF, -1);
+    end
+    add("THERM_MAP", 'h820, AccRW, 32'hFF_FFFF, 32'hFF_FFFF, 2);
+    add("THERM_CAP", 'h824, AccRW, 32'h333, 32'h777, 2);
+    add("THERM_STAT", 'h828, AccStatus, 0, 32'hFF_FFFF, -1);
+    add("THERM_CFG", 'h82C, AccRW, 2, 32'h3, 2);
+    add("THERM_RANGE", 'h830, AccRW, 32'h0FFF_0000, 32'h0FFF_0FFF, 2);
+    add("THERM_STALE", 'h834, AccRW, 'h3E8, 32'hFFFF, 2);
+  endfunction
+
+  // Rail of each generated clock, from the clock table of the architecture.
+  function automatic int clock_rail(input int c);
+    if (c >= 1 && c <= 16) return 0;
+    if (c >= 17 && c <= 24) return 1;
+    return 2;
+  endfunction
+
+  function automatic bit src_allowed(input int c, input int src);
+    case (src)
+      0, 1:    return 1'b1;
+      2, 3:    return clock_rail(c) == 0;
+      4:       return clock_rail(c) == 1;
+      5:       return clock_rail(c) == 2;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  logic [31:0] model_value[int];  // expected contents of RW registers outside the window
+  logic [ 3:0] model_lock;
+
+  function automatic bit value_refused(input int addr, input logic [31:0] data);
+    if (addr >= 'h200 && addr < 'h2A0) begin
+      return data[14:8] == 0 || data[14:8] > 64 || !src_allowed((addr - 'h200) / 4, data[2:0]);
+    end
+    if (addr == 'h340 || addr == 'h164) return data[6:0] == 0 || data > 64;
+    if (addr == 'h058) return data > 4;
+    if (addr >= 'h500 && addr < 'h50C) return data > 7;
+    if (addr >= 'h380 && addr < 'h450 && ((addr - 'h380) % 16) < 8) begin
+      return model_value['h348][(addr-'h380)/16];
+    end
+    if (addr == 'h100) return data[1:0] == 3;
+    return 1'b0;
+  endfunction
+
+  // APB MASTER
+  // Inputs change and outputs are sampled on the falling edge, away from the DUT's edge.
+  task automatic apb(input bit write, input int addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output bit err, output int waits,
+                     input logic [3:0] strb = 4'hF);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = APB_ADDR_W'(addr);
+    pwdata  = wdata;
+    pstrb   = strb;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      waits++;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic apb_write(input int addr, input logic [31:0] wdata, output bit err,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    int          waits;
+    apb(1'b1, addr, wdata, rdata, err, waits, strb);
+    if (!err && map.exists(addr) && map[addr].acc == AccRW && !map[addr].aon) begin
+      model_value[addr] = wdata & map[addr].mask;
+    end
+  endtask
+
+  task automatic apb_read(input int addr, output logic [31:0] rdata, output bit err);
+    int waits;
+    apb(1'b0, addr, '0, rdata, err, waits);
+  endtask
+
+  // ALWAYS-ON SIDE STUB
+  // Answers after a few cycles with data derived from the address and refuses RST_REQ = 3.
+  int          aon_requests;
+  logic [11:0] aon_last_addr;
+  bit          aon_last_write;
+  logic [31:0] aon_last_wdata;
+
+  initial begin
+    aon_done     = 1'b0;
+    aon_rsp      = '0;
+    aon_requests = 0;
+    forever begin
+      @(negedge clk);
+      if (aon_valid && !aon_done) begin
+        aon_requests++;
+        aon_last_addr  = aon_req.addr;
+        aon_last_write = aon_req.write;
+        aon_last_wdata = aon_req.wdata;
+        repeat (3 + aon_requests % 4) @(negedge clk);
+        aon_rsp.rdata = {20'hA0A00, aon_req.addr};
+        aon_rsp.err   = aon_req.write && aon_req.addr == REG_RST_REQ && aon_req.wdata[1:0] == 2'd3;
+        aon_done      = 1'b1;
+        @(negedge clk);
+        aon_done = 1'b0;
+      end
+    end
+  end
+
+  // SCHEDULER STUB
+  int pd_requests;
+  int pd_delay;
+
+  initial begin
+    pd_stat.rsp = '0;
+    pd_requests = 0;
+    pd_delay    = 5;
+    forever begin
+      @(negedge clk);
+      if (pd_cfg.req.valid && !pd_stat.rsp.done) begin
+        pd_requests++;
+        repeat (pd_delay) @(negedge clk);
+        check(pd_cfg.req.valid, "power request held until answered");
+        pd_stat.rsp.done     = 1'b1;
+        pd_stat.rsp.accepted = 1'b1;
+        @(negedge clk);
+        pd_stat.rsp = '0;
+      end
+    end
+  end
+
+  // PULSE COUNTERS
+  int clk_we_count;
+  int opp_we_count;
+  logic [NUM_METERS-1:0] fail_clr_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && clk_cfg.cfg_we) clk_we_count++;
+    if (rst_n && |dvfs_cfg.opp_we) opp_we_count++;
+    if (rst_n) fail_clr_seen |= mon_cfg.fail_clr;
+  end
+
+  // TESTS
+  logic [31:0] rdata;
+  bit          err;
+  int          waits;
+
+  task automatic test_reset_values();
+    foreach (map[a]) begin
+      if (map[a].acc == AccWO || map[a].acc == AccStatus || map[a].aon) continue;
+      apb_read(a, rdata, err);
+      check(!err, $sformatf("%s read without error", map[a].name));
+      check(rdata == map[a].reset, $sformatf(
+            "%s reset value %h, expected %h", map[a].name, rdata, map[a].reset));
+    end
+  endtask
+
+  task automatic test_wait_states();
+    apb(1'b0, 'h000, '0, rdata, err, waits);
+    check(waits == 3, $sformatf("read takes 3 wait states, saw %0d", waits));
+    apb(1'b1, 'h00C, 32'h0, rdata, err, waits);
+    check(waits == 3, $sformatf("write takes 3 wait states, saw %0d", waits));
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] value;
+    logic [31:0] expected;
+    int          count_before;
+    foreach (map[a]) begin
+      if (map[a].acc != AccRW || map[a].aon) continue;
+      for (int pass = 0; pass < 3; pass++) begin
+        value = $urandom();
+        if (pass == 1) value = ~value;
+        if (a >= 'h200 && a < 'h2A0 && pass == 2) begin
+          value[14:8] = 7'($urandom_range(1, 64));
+          value[2:0]  = 3'(clock_rail((a - 'h200) / 4) == 1 ? 4 : 1);
+        end
+        if ((a == 'h058 || (a >= 'h500 && a < 'h50C) || a == 'h340) && pass == 2) begin
+          value = $urandom_range(1, a == 'h058 ? 4 : 7);
+        end
+        count_before = clk_we_count;
+        apb_write(a, value, err);
+        check(err == value_refused(a, value), $sformatf(
+              "%s write %h error %0d", map[a].name, value, err));
+        if (!err) model_value[a] = value & map[a].mask;
+        expected = model_value.exists(a) ? model_value[a] : map[a].reset;
+        apb_read(a, rdata, err);
+        check(!err && rdata == expected, $sformatf(
+              "%s reads %h, expected %h", map[a].name, rdata, expected));
+        if (a >= 'h200 && a < 'h2A0) begin
+          check(clk_we_count == count_before + (value_refused(a, value) ? 0 : 1), $sformatf(
+                "%s pulses cfg_we once per accepted write", map[a].name));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_outputs();
+    apb_write('h348, 32'h0, err);
+
+    // CLK_CFG pulse fields
+    apb_write('h200 + 4 * 18, 32'h0000_0304, err);
+    check(!err, "CLK_CFG NOC_CFG takes PLL2");
+    fork
+      apb_write('h200 + 4 * 5, 32'h0000_2A03, err);
+      begin
+        @(posedge clk iff clk_cfg.cfg_we);
+        check(clk_cfg.cfg_idx == 5 && clk_cfg.cfg_src == SRC_PLL1 && clk_cfg.cfg_div == 42,
+              "cfg_we carries index, source and divider");
+      end
+    join
+    apb_write('h200 + 4 * 25, 32'h0000_0102, err);
+    check(err, "HOST slice refuses PLL0");
+    apb_write('h200 + 4 * 1, 32'h0000_0105, err);
+    check(err, "cluster slice refuses PLL3");
+    apb_write('h200 + 4 * 1, 32'h0000_4100, err);
+    check(err, "divider 65 refused");
+    apb_write('h200 + 4 * 1, 32'h0000_0006, err);
+    check(err, "source 6 and divider 0 refused");
+
+    // boundaries of the refused values
+    apb_write('h058, 32'h4, err);
+    check(!err, "RUSH_LIMIT 4 accepted");
+    apb_write('h058, 32'h5, err);
+    check(err, "RUSH_LIMIT 5 refused");
+    apb_write('h058, 32'h0, err);
+    check(!err, "RUSH_LIMIT 0 accepted");
+    apb_write('h058, 32'h4, err);
+    apb_write('h508, 32'h7, err);
+    check(!err, "OPP_REQ 7 accepted");
+    apb_write('h340, 32'd64, err);
+    check(!err, "FAILOVER_DIV 64 accepted");
+    apb_write('h340, 32'd65, err);
+    check(err, "FAILOVER_DIV 65 refused");
+    apb_write('h340, 32'd0, err);
+    check(err, "FAILOVER_DIV 0 refused");
+    apb_write('h340, 32'd1, err);
+    check(!err && clk_cfg.failover_div == 1, "FAILOVER_DIV 1 drives the clock generator");
+    apb_write('h200 + 4 * 39, 32'h0000_4005, err);
+    check(!err, "OBS slice takes PLL3 with divider 64");
+    apb_write('h200 + 4 * 17, 32'h0000_0105, err);
+    check(err, "NOC slice refuses PLL3");
+    apb_write('h200 + 4 * 16, 32'h0000_0104, err);
+    check(err, "last cluster memory slice refuses PLL2");
+    apb_write('h200 + 4 * 24, 32'h0000_0104, err);
+    check(!err, "DMA_CFG slice takes PLL2");
+    apb_write('h200 + 4 * 0, 32'h0000_0103, err);
+    check(err, "SYS slice refuses PLL1");
+
+    // OPP request pulse
+    fork
+      apb_write('h504, 32'h6, err);
+      begin
+        @(posedge clk iff |dvfs_cfg.opp_we);
+        check(dvfs_cfg.opp_we == 3'b010 && dvfs_cfg.opp_req[1] == 6, "opp_we for the NOC rail");
+      end
+    join
+    apb_write('h500, 32'h8, err);
+    check(err, "OPP_REQ 8 refused");
+    apb_read('h500, rdata, err);
+    check(rdata == model_value['h500], "refused OPP_REQ leaves the value");
+
+    // configuration structs follow the registers
+    apb_write('h05C, 32'h1234, err);
+    check(pd_cfg.pwrgood_cnt == 16'h1234, "pwrgood_cnt drives the power units");
+    apb_write('h604 + 'h80 * 2 + 'h10 * 3, 32'h0312_3415, err);
+    check(
+        dvfs_cfg.table_entry[2][3].pll.refdiv == 6'h15 && dvfs_cfg.table_entry[2][3].pll.fbdiv == 12'h234
+          && dvfs_cfg.table_entry[2][3].pll.postdiv == 3'd3,
+        "OPP_PLL fields reach the rail table");
+    apb_write('h804 + 0, 32'h11_222_333, err);
+    check(
+        therm_cfg.trip[1].warn == 12'h333 && therm_cfg.trip[1].crit == 12'h222
+          && therm_cfg.trip[1].hyst == 8'h11,
+        "THERM_TRIP fields");
+    apb_write('h820, 32'h00_0004, err);
+    check(therm_cfg.map[0] == 3'b100 && therm_cfg.map[1] == 3'b000, "THERM_MAP sensor 0 to SOC");
+    apb_write('h394, 32'h5555_4444, err);
+    check(!err && mon_cfg.meter[1].lo == 16'h4444 && mon_cfg.meter[1].hi == 16'h5555, "MON_LIMIT1");
+    apb_write('h348, 32'h0002, err);
+    apb_write('h394, 32'h0, err);
+    check(err, "MON_LIMIT of an enabled meter refused");
+    apb_write('h384, 32'h0, err);
+    check(!err, "MON_LIMIT of a disabled meter accepted");
+    apb_write('h348, 32'h0, err);
+  endtask
+
+  task automatic test_errors();
+    int addr;
+    int unmapped;
+    // unmapped and misaligned
+    unmapped = 0;
+    for (int i = 0; i < 200; i++) begin
+      addr = $urandom_range(0, 'hFFF);
+      if (i % 3 == 0) addr = addr & ~3;
+      if (map.exists(addr)) continue;
+      unmapped++;
+      apb_read(addr, rdata, err);
+      check(err && rdata == 0, $sformatf("read of unmapped %h fails", addr));
+      apb_write(addr, $urandom(), err);
+      check(err, $sformatf("write of unmapped %h fails", addr));
+    end
+    check(unmapped > 50, "enough unmapped addresses tried");
+    check(aon_requests == 0, "nothing unmapped reached the window");
+
+    // read-only
+    foreach (map[a]) begin
+      if (!(map[a].acc inside {AccRO, AccStatus}) || map[a].aon) continue;
+      apb_write(a, 32'hFFFF_FFFF, err);
+      check(err, $sformatf("write to read-only %s fails", map[a].name));
+    end
+    apb_read('h000, rdata, err);
+    check(rdata == 32'h5348_0100, "ID unchanged");
+
+    // strobes
+    apb_write('h074, 32'hFFFF_FFFF, err, 4'h7);
+    check(err, "partial strobe refused");
+    apb_read('h074, rdata, err);
+    check(rdata == (model_value.exists('h074) ? model_value['h074] : 0),
+          "partial strobe changed nothing");
+    apb_write('h040, 32'h1, err, 4'h1);
+    check(err && !pd_cfg.req.valid, "partial strobe on PD_REQ_SET makes no request");
+
+    // write-only reads 0
+    apb_read('h040, rdata, err);
+    check(!err && rdata == 0, "PD_REQ_SET reads 0");
+  endtask
+
+  task automatic test_lock();
+    int count_before;
+    // LOCK is W1S and each group refuses writes
+    apb_write('h004, 32'h1, err);
+    apb_read('h004, rdata, err);
+    check(rdata == 32'h1, "LOCK CLK set");
+    apb_write('h004, 32'h0, err);
+    apb_read('h004, rdata, err);
+    check(rdata == 32'h1, "LOCK bits cannot be cleared");
+    count_before = clk_we_count;
+    apb_write('h204, 32'h0000_0201, err);
+    check(err && clk_we_count == count_before, "locked CLK_CFG refused without a pulse");
+    apb_write('h340, 32'h8, err);
+    check(err, "locked FAILOVER_DIV refused");
+    count_before = aon_requests;
+    apb_write('h160, 32'h10, err);
+    check(err && aon_requests == count_before, "locked RO_TRIM refused count_before the crossing");
+    apb_write('h108, 32'h1, err);
+    check(!err && aon_requests == count_before + 1, "RST_CFG still open");
+    apb_write('h004, 32'hE, err);
+    apb_read('h004, rdata, err);
+    check(rdata == 32'hF, "every group locked");
+    foreach (map[a]) begin
+      if (map[a].lock < 0 || map[a].acc != AccRW) continue;
+      count_before = aon_requests;
+      apb_write(a, 32'h0000_0101, err);
+      check(err, $sformatf("locked %s refused", map[a].name));
+      check(aon_requests == count_before, $sformatf("locked %s not forwarded", map[a].name));
+      if (!map[a].aon) begin
+        apb_read(a, rdata, err);
+        check(rdata == (model_value.exists(a) ? model_value[a] : map[a].reset), $sformatf(
+              "locked %s unchanged", map[a].name));
+      end
+    end
+    apb_write('h058, 32'h2, err);
+    check(!err, "RUSH_LIMIT has no lock group");
+    apb_write('h500, 32'h1, err);
+    check(!err, "OPP_REQ has no lock group");
+  endtask
+
+  task automatic test_aon_window();
+    int count_before;
+    count_before = aon_requests;
+    apb(1'b0, 'h144, '0, rdata, err, waits);
+    check(!err && rdata == {20'hA0A00, 12'h144}, "window read returns the always-on data");
+    check(aon_requests == count_before + 1 && !aon_last_write && aon_last_addr == 12'h144,
+          "window read forwarded once");
+    check(waits >= 6, $sformatf("window access waits for the crossing (%0d)", waits));
+    apb_write('h154, 32'hCAFE_F00D, err);
+    check(!err && aon_last_write && aon_last_addr == 12'h154 && aon_last_wdata == 32'hCAFE_F00D,
+          "window write forwarded with its data");
+    apb_write('h100, 32'h3, err);
+    check(err, "always-on error returned as PSLVERR");
+    count_before = aon_requests;
+    apb_write('h144, 32'h1, err);
+    check(err && aon_requests == count_before,
+          "read-only window register refused count_before the crossing");
+    apb_read('h110, rdata, err);
+    check(err && aon_requests == count_before,
+          "unmapped window offset refused count_before the crossing");
+    apb_write('h14C, 32'h1, err, 4'hC);
+    check(err && aon_requests == count_before, "window strobe refused count_before the crossing");
+  endtask
+
+  task automatic test_pd_request();
+    int requests;
+    requests = pd_requests;
+    pd_delay = 12;
+    apb(1'b1, 'h040, 32'h0100_0008, rdata, err, waits);
+    check(!err && pd_requests == requests + 1, "PD_REQ_SET makes one request");
+    check(waits >= 12 + 3, $sformatf("PREADY held until the scheduler answers (%0d)", waits));
+    pd_delay = 3;
+    fork
+      apb_write('h044, 32'h00FF_0001, err);
+      begin
+        @(posedge clk iff pd_cfg.req.valid);
+        check(!pd_cfg.req.power_off && !pd_cfg.req.exact && pd_cfg.req.mask == 24'hFF_0001,
+              "PD_REQ_CLR request fields");
+      end
+    join
+    fork
+      apb_write('h040, 32'h0000_0300, err);
+      begin
+        @(posedge clk iff pd_cfg.req.valid);
+        check(pd_cfg.req.power_off && !pd_cfg.req.exact && pd_cfg.req.mask == 24'h00_0300,
+              "PD_REQ_SET request fields");
+      end
+    join
+    @(negedge clk);
+    check(!pd_cfg.req.valid, "request dropped after the answer");
+  endtask
+
+  task automatic pulse_events(input dom_vec_t done, input dom_vec_t deny, input dom_vec_t timeout);
+    @(negedge clk);
+    pd_stat.done_evt = done;
+    pd_deny_evt      = deny;
+    pd_timeout_evt   = timeout;
+    @(negedge clk);
+    pd_stat.done_evt = '0;
+    pd_deny_evt      = '0;
+    pd_timeout_evt   = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic test_events();
+    apb_write('h00C, 32'h0, err);
+    apb_write('h008, 32'h3FF, err);
+    check(!irq, "no interrupt while disabled");
+
+    // PD_DONE and its interrupt
+    pulse_events(24'h00_0081, '0, '0);
+    apb_read('h050, rdata, err);
+    check(rdata == 32'h81, "PD_DONE flags set by done events");
+    apb_read('h008, rdata, err);
+    check(rdata == 32'h1, "IRQ_STATUS PD_DONE set");
+    check(!irq, "disabled cause keeps irq low");
+    apb_write('h00C, 32'h1, err);
+    repeat (3) @(negedge clk);
+    check(irq, "enabled cause raises irq");
+    apb_write('h050, 32'h01, err);
+    apb_read('h050, rdata, err);
+    check(rdata == 32'h80, "PD_DONE W1C clears only written bits");
+    check(irq, "clearing the unit flag keeps IRQ_STATUS");
+    apb_write('h008, 32'h1, err);
+    repeat (3) @(negedge clk);
+    check(!irq, "W1C of IRQ_STATUS drops irq");
+
+    // PD_ERR from domain controllers, lowest domain wins
+    pulse_events('0, 24'h10_0400, 24'h00_0020);
+    apb_read('h04C, rdata, err);
+    check(rdata[3:0] == 4'b1100 && rdata[20:16] == 5, $sformatf(
+          "PD_ERR deny and timeout, domain 5 (%h)", rdata));
+    // scheduler event takes priority and sets the source
+    @(negedge clk);
+    pd_stat.err_evt     = 1'b1;
+    pd_stat.err.dep     = 1'b1;
+    pd_stat.err.state   = 1'b0;
+    pd_stat.err.deny    = 1'b0;
+    pd_stat.err.timeout = 1'b0;
+    pd_stat.err.src     = REQ_BOOT;
+    pd_stat.err.domain  = 5'd17;
+    pd_deny_evt         = 24'h00_0001;
+    @(negedge clk);
+    pd_stat.err_evt = 1'b0;
+    pd_deny_evt     = '0;
+    repeat (3) @(negedge clk);
+    apb_read('h04C, rdata, err);
+    check(rdata == 32'h0011_010D, $sformatf(
+          "PD_ERR dep from the scheduler, src boot, domain 17 (%h)", rdata));
+    apb_write('h04C, 32'hFFFF_FFFF, err);
+    apb_read('h04C, rdata, err);
+    check(rdata == 32'h0011_0100, "PD_ERR W1C clears flags and keeps source and domain");
+    apb_read('h008, rdata, err);
+    check(rdata[1], "IRQ_STATUS PD_ERR set");
+
+    // LPI, clock, DVFS, thermal and always-on causes
+    @(negedge clk);
+    pd_stat.lpi_timeout_evt = 24'h80_0000;
+    pd_stat.lpi_forced_evt = 24'h00_0002;
+    mon_stat.fail_evt = 13'h1001;
+    dvfs_stat.done_evt = 3'b100;
+    dvfs_stat.err_evt = 3'b110;
+    dvfs_stat.err[1] = '{
+        lock_timeout: 1'b0,
+        lock_lost: 1'b1,
+        vreg_timeout: 1'b1,
+        refused: 1'b0
+    };
+    dvfs_stat.err[2] = '{
+        lock_timeout: 1'b0,
+        lock_lost: 1'b0,
+        vreg_timeout: 1'b0,
+        refused: 1'b1
+    };
+    therm_stat.warn_evt = 1'b1;
+    therm_stat.crit_evt = 1'b1;
+    therm_stat.fault_evt = 1'b1;
+    aon_irq_evt = 1'b1;
+    @(negedge clk);
+    pd_stat.lpi_timeout_evt = '0;
+    pd_stat.lpi_forced_evt  = '0;
+    mon_stat.fail_evt       = '0;
+    dvfs_stat.done_evt      = '0;
+    dvfs_stat.err_evt       = '0;
+    therm_stat.warn_evt     = 1'b0;
+    therm_stat.crit_evt     = 1'b0;
+    therm_stat.fault_evt    = 1'b0;
+    aon_irq_evt             = 1'b0;
+    repeat (3) @(negedge clk);
+    apb_read('h06C, rdata, err);
+    check(rdata == 32'h80_0000, "LPI_ERR");
+    apb_read('h070, rdata, err);
+    check(rdata == 32'h2, "LPI_FORCED");
+    apb_read('h344, rdata, err);
+    check(rdata == 32'h1001, "CLK_FAIL");
+    apb_read('h524, rdata, err);
+    check(rdata == 32'h4, "DVFS_DONE");
+    apb_read('h520, rdata, err);
+    check(rdata == 32'h860, $sformatf(
+          "DVFS_ERR rail 1 lost and regulator, rail 2 refused (%h)", rdata));
+    apb_read('h008, rdata, err);
+    check(rdata == 32'h3FE, $sformatf("IRQ_STATUS every other cause (%h)", rdata));
+    fail_clr_seen = '0;
+    apb_write('h344, 32'h1000, err);
+    apb_read('h344, rdata, err);
+    check(rdata == 32'h0001, "CLK_FAIL W1C");
+    check(fail_clr_seen == 13'h1000, "CLK_FAIL W1C pulses fail_clr of that meter only");
+    apb_write('h00C, 32'h200, err);
+    repeat (3) @(negedge clk);
+    check(irq, "SYS_MODE cause raises irq");
+    apb_write('h008, 32'h3FF, err);
+    apb_write('h00C, 32'h0, err);
+
+    // set wins over a clear in the same cycle
+    fork
+      apb_write('h050, 32'h80, err);
+      begin
+        @(posedge clk iff u_dut.apb_state_q == u_dut.ApbExec);
+        @(negedge clk);
+        pd_stat.done_evt = 24'h00_0080;
+        @(negedge clk);
+        pd_stat.done_evt = '0;
+      end
+    join
+    repeat (3) @(negedge clk);
+    apb_read('h050, rdata, err);
+    check(rdata[7], "an event next to a W1C is kept");
+  endtask
+
+  task automatic test_status();
+    for (int c = 0; c < NUM_CLOCKS; c++) begin
+      slice_stat[c].src      = clk_src_e'(c % 6);
+      slice_stat[c].div      = DIV_W'(c + 1);
+      slice_stat[c].busy     = c[0];
+      slice_stat[c].failover = c[1];
+      slice_stat[c].parked   = c[2];
+      slice_stat[c].gated    = c[3];
+    end
+    for (int d = 0; d < NUM_DOMAINS; d++) pd_stat.state[d] = 4'(d % 15);
+    pd_stat.target = 24'hA5_5A5A;
+    for (int m = 0; m < NUM_METERS; m++) mon_stat.count[m] = 16'(m * 1000 + 7);
+    mon_stat.fail = 13'h0003;
+    mon_stat.lost = 13'h0002;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      dvfs_stat.rail[r] = '{cur: 3'(r + 1), target: 3'(r + 4), busy: r[0], active_pll: r[1]};
+    end
+    for (int s = 0; s < NUM_SENSORS; s++) therm_stat.temp[s] = 12'(s * 300 + 1);
+    therm_stat.warn  = 8'h81;
+    therm_stat.crit  = 8'h42;
+    therm_stat.fault = 8'h24;
+    @(negedge clk);
+    for (int c = 0; c < NUM_CLOCKS; c += 7) begin
+      apb_read('h2A0 + 4 * c, rdata, err);
+      check(rdata == {12'h0, c[3], c[2], c[1], c[0], 1'b0, 7'(c + 1), 5'h0, 3'(c % 6)}, $sformatf(
+            "CLK_STAT%0d %h", c, rdata));
+    end
+    for (int d = 0; d < NUM_DOMAINS; d += 5) begin
+      apb_read('h080 + 4 * d, rdata, err);
+      check(rdata == {23'h0, pd_stat.target[d], 4'h0, 4'(d % 15)}, $sformatf("PD_STAT%0d", d));
+    end
+    apb_read('h054, rdata, err);
+    check(rdata == 32'h0000_4000, "PD_FAULT marks domains in FAULT");
+    apb_read('h048, rdata, err);
+    check(rdata == 32'hA5_5A5A, "PD_TARGET");
+    apb_read('h388 + 16 * 1, rdata, err);
+    check(rdata == {14'h0, 1'b1, 1'b1, 16'd1007}, "MON_COUNT1 with fail and lost");
+    apb_read('h388 + 16 * 12, rdata, err);
+    check(rdata == {16'h0, 16'd12007}, "MON_COUNT12");
+    apb_read('h514, rdata, err);
+    check(rdata == 32'h0000_0152, $sformatf("OPP_STAT1 (%h)", rdata));
+    apb_read('h828, rdata, err);
+    check(rdata == 32'h0024_4281, "THERM_STAT");
+    apb_read('h84C, rdata, err);
+    check(rdata == 32'd901, "THERM_TEMP3");
+  endtask
+
+  task automatic test_reset_during_transfer();
+    int cycles;
+    // an access that starts during reset completes after release
+    @(negedge clk);
+    rst_n = 1'b0;
+    fork
+      apb(1'b0, 'h058, '0, rdata, err, waits);
+      begin
+        repeat (10) begin
+          @(negedge clk);
+          check(!pready, "PREADY low in reset");
+        end
+        rst_n = 1'b1;
+      end
+    join
+    check(!err && rdata == 32'h4,
+          "access started in reset completes after release with reset data");
+    model_value.delete();
+
+    // a reset in the middle of a transfer abandons it
+    fork
+      apb(1'b1, 'h05C, 32'h55, rdata, err, waits);
+      begin
+        @(posedge clk iff u_dut.apb_state_q == u_dut.ApbExec);
+        #1 rst_n = 1'b0;
+        repeat (4) begin
+          @(negedge clk);
+          check(!pready, "PREADY low in reset mid-transfer");
+        end
+        rst_n = 1'b1;
+      end
+    join
+    apb_read('h05C, rdata, err);
+    check(rdata == 32'h55, "the held transfer is performed once after release");
+    apb_read('h004, rdata, err);
+    check(rdata == 0, "LOCK cleared by reset");
+
+    // first cycle after release
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb(1'b0, 'h000, '0, rdata, err, waits);
+    check(rdata == 32'h5348_0100 && waits == 3, "access right after release");
+    cycles = 0;
+  endtask
+
+  initial begin
+    int seed;
+    errors = 0;
+    checks = 0;
+    clk_we_count = 0;
+    opp_we_count = 0;
+    fail_clr_seen = '0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = 4'hF;
+    pd_stat = '0;
+    pd_deny_evt = '0;
+    pd_timeout_evt = '0;
+    slice_stat = '0;
+    mon_stat = '0;
+    dvfs_stat = '0;
+    therm_stat = '0;
+    aon_irq_evt = 1'b0;
+    build_map();
+    model_lock = '0;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_reset_values();
+    test_wait_states();
+    test_read_write();
+    test_outputs();
+    test_errors();
+    test_aon_window();
+    test_pd_request();
+    test_events();
+    test_status();
+    test_lock();
+    test_reset_during_transfer();
+
+    if (checks == 0) errors++;
+    if (errors == 0) $display("TEST PASSED regs (%0d checks)", checks);
+    else $display("TEST FAILED regs (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #2ms;
+    $display("TEST FAILED regs (watchdog)");
+    $finish;
+  end
+
+endmodule
