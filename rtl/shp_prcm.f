@@ -17,10 +17,14 @@ ${SHP_ROOT}/rtl/power/shp_pd_ctl.sv
 ${SHP_ROOT}/rtl/lpi/shp_qch_ctl.sv
 ${SHP_ROOT}/rtl/lpi/shp_lpi.sv
 ${SHP_ROOT}/rtl/clk/shp_clkgen.sv
+${SHP_ROOT}/rtl/clk/shp_clkmon_meter.sv
+${SHP_ROOT}/rtl/clk/shp_clkmon_eval.sv
+${SHP_ROOT}/rtl/clk/shp_clkmon_refwd.sv
 ${SHP_ROOT}/rtl/clk/shp_clkmon.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs_pkg.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs_rail.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs.sv
+${SHP_ROOT}/rtl/therm/shp_therm_chan.sv
 ${SHP_ROOT}/rtl/therm/shp_therm.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_pkg.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_events.sv

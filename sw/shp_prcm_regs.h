@@ -170,6 +170,7 @@
 #define SHP_PRCM_SRC_PLL3               5u
 #define SHP_PRCM_FAILOVER_DIV           0x340u
 #define SHP_PRCM_CLK_FAIL               0x344u
+#define SHP_PRCM_CLK_FAIL_REF           (1u << 13)
 #define SHP_PRCM_CLKMON_EN              0x348u
 #define SHP_PRCM_METER_COUNT            13u
 #define SHP_PRCM_MON_WINDOW(m)          (0x380u + 16u * (m))

@@ -266,7 +266,7 @@ offset name               access reset        lock  fields
                                                     [17] FAILOVER, [18] PARKED, [19] GATED;
                                                     c = 0..39, stride 4 (0x2A0..0x33C)
 0x340  FAILOVER_DIV       RW     0x4          CLK   [6:0] failover divider, 1 to 64
-0x344  CLK_FAIL           W1C    0x0          -     [12:0] meter failed
+0x344  CLK_FAIL           W1C    0x0          -     [12:0] meter failed, [13] reference lost
 0x348  CLKMON_EN          RW     0x0          CLK   [12:0] meter enabled
 0x380  MON_WINDOW[m]      RW     0x7D0        CLK   [15:0] window, ``ref_clk`` cycles;
                                                     m = 0..12, stride 16 (0x380..0x440)
@@ -280,7 +280,8 @@ slice is actually doing. Every accepted CLK_CFG write pulses
 ``clk_cfg_o.cfg_we`` for one cycle with the slice index, source and divider,
 even when the value is unchanged. Writing 1 to a CLK_FAIL bit also pulses
 ``mon_cfg_o.fail_clr`` for that meter, which releases the sticky failure in
-shp_clkmon. MON_COUNT.FAIL and MON_COUNT.LOST are the live state from
+shp_clkmon. Bit 13 is the reference-loss flag of shp_clkmon, and writing 1 to
+it pulses ``mon_cfg_o.ref_fail_clr``. MON_COUNT.FAIL and MON_COUNT.LOST are the live state from
 shp_clkmon.
 
 Meters 0 to 4 measure RO, PLL0, PLL1, PLL2 and PLL3. Meters 5 to 12 measure

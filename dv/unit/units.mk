@@ -24,6 +24,14 @@ UNIT_TBS += aon
 aon_F     := dv/unit/regs/aon.f
 aon_TOP   := shp_aon_tb
 
+UNIT_TBS += clkmon
+clkmon_F  := dv/unit/montherm/clkmon.f
+clkmon_TOP := shp_clkmon_tb
+
+UNIT_TBS += therm
+therm_F   := dv/unit/montherm/therm.f
+therm_TOP := shp_therm_tb
+
 define unit_rules
 .PHONY: test-unit-$(1) test-unit-$(1)-sim test-unit-$(1)-verilator
 test-unit-$(1): test-unit-$(1)-sim test-unit-$(1)-verilator

@@ -13,6 +13,7 @@ package shp_pkg;
   localparam int unsigned NUM_OPPS = 8;
   localparam int unsigned NUM_GEN_MON = 8;
   localparam int unsigned NUM_METERS = 5 + NUM_GEN_MON;
+  localparam int unsigned NUM_FAIL_BITS = NUM_METERS + 1;  // CLK_FAIL, reference loss on top
   localparam int unsigned NUM_LEVELS = 3;
 
   // WIDTHS
@@ -480,6 +481,7 @@ package shp_pkg;
     logic [NUM_METERS-1:0]       enable;
     meter_cfg_t [NUM_METERS-1:0] meter;
     logic [NUM_METERS-1:0]       fail_clr;  // one cycle
+    logic ref_fail_clr;  // one cycle
   } mon_cfg_t;
 
   typedef struct packed {
@@ -487,6 +489,8 @@ package shp_pkg;
     logic [NUM_METERS-1:0]                  fail_evt;
     logic [NUM_METERS-1:0]                  lost;
     logic [NUM_METERS-1:0][METER_CNT_W-1:0] count;
+    logic ref_fail;
+    logic ref_fail_evt;
   } mon_stat_t;
 
   // Register block to DVFS (sys_clk)

@@ -367,10 +367,10 @@ module shp_regs
   logic     [APB_DATA_W-1:0] pd_err_word;
   dom_vec_t                  lpi_err;
   dom_vec_t                  lpi_forced;
-  logic     [NUM_METERS-1:0] clk_fail;
+  logic     [NUM_FAIL_BITS-1:0] clk_fail;
   logic     [APB_DATA_W-1:0] dvfs_err_word;
   logic     [ NUM_RAILS-1:0] dvfs_done;
-  logic     [NUM_METERS-1:0] fail_clr;
+  logic     [NUM_FAIL_BITS-1:0] fail_clr;
 
   shp_regs_events u_events (
       .clk_i            (clk_i),
@@ -382,7 +382,7 @@ module shp_regs
       .pd_timeout_evt_i (pd_timeout_evt_i),
       .lpi_timeout_evt_i(pd_stat_i.lpi_timeout_evt),
       .lpi_forced_evt_i (pd_stat_i.lpi_forced_evt),
-      .mon_fail_evt_i   (mon_stat_i.fail_evt),
+      .mon_fail_evt_i   ({mon_stat_i.ref_fail_evt, mon_stat_i.fail_evt}),
       .dvfs_done_evt_i  (dvfs_stat_i.done_evt),
       .dvfs_err_evt_i   (dvfs_stat_i.err_evt),
       .dvfs_err_i       (dvfs_stat_i.err),
@@ -451,7 +451,7 @@ module shp_regs
       RK_RET_EN:       rd_scalar[NUM_DOMAINS-1:0] = ret_en_q;
       RK_SRAM_OFF:     rd_scalar[NUM_DOMAINS-1:0] = sram_off_q;
       RK_FAILOVER_DIV: rd_scalar[DIV_W-1:0] = failover_div_q;
-      RK_CLK_FAIL:     rd_scalar[NUM_METERS-1:0] = clk_fail;
+      RK_CLK_FAIL:     rd_scalar[NUM_FAIL_BITS-1:0] = clk_fail;
       RK_CLKMON_EN:    rd_scalar[NUM_METERS-1:0] = clkmon_en_q;
       RK_DVFS_ERR:     rd_scalar = dvfs_err_word;
       RK_DVFS_DONE:    rd_scalar[NUM_RAILS-1:0] = dvfs_done;
@@ -575,7 +575,8 @@ module shp_regs
     clk_cfg_o.failover_div  = failover_div_q;
 
     mon_cfg_o.enable        = clkmon_en_q;
-    mon_cfg_o.fail_clr      = fail_clr;
+    mon_cfg_o.fail_clr      = fail_clr[NUM_METERS-1:0];
+    mon_cfg_o.ref_fail_clr  = fail_clr[NUM_METERS];
     for (int m = 0; m < NUM_METERS; m++) begin
       mon_cfg_o.meter[m].window = mon_window_q[m];
       mon_cfg_o.meter[m].lo     = mon_lo_q[m];

@@ -16,7 +16,7 @@ module shp_regs_events
     input dom_vec_t                     pd_timeout_evt_i,
     input dom_vec_t                     lpi_timeout_evt_i,
     input dom_vec_t                     lpi_forced_evt_i,
-    input logic        [NUM_METERS-1:0] mon_fail_evt_i,
+    input logic        [NUM_FAIL_BITS-1:0] mon_fail_evt_i,
     input logic        [ NUM_RAILS-1:0] dvfs_done_evt_i,
     input logic        [ NUM_RAILS-1:0] dvfs_err_evt_i,
     input dvfs_err_t   [ NUM_RAILS-1:0] dvfs_err_i,
@@ -37,11 +37,11 @@ module shp_regs_events
     output logic     [APB_DATA_W-1:0] pd_err_o,
     output dom_vec_t                  lpi_err_o,
     output dom_vec_t                  lpi_forced_o,
-    output logic     [NUM_METERS-1:0] clk_fail_o,
+    output logic     [NUM_FAIL_BITS-1:0] clk_fail_o,
     output logic     [APB_DATA_W-1:0] dvfs_err_o,
     output logic     [ NUM_RAILS-1:0] dvfs_done_o,
 
-    output logic [NUM_METERS-1:0] fail_clr_o,
+    output logic [NUM_FAIL_BITS-1:0] fail_clr_o,
     output logic                  irq_o
 );
 
@@ -63,7 +63,7 @@ module shp_regs_events
   dom_vec_t                     done_evt_q;
   dom_vec_t                     lpi_timeout_evt_q;
   dom_vec_t                     lpi_forced_evt_q;
-  logic        [NUM_METERS-1:0] mon_fail_evt_q;
+  logic        [NUM_FAIL_BITS-1:0] mon_fail_evt_q;
   logic        [ NUM_RAILS-1:0] dvfs_done_evt_q;
   logic        [ NUM_RAILS-1:0] dvfs_err_evt_q;
   dvfs_err_t   [ NUM_RAILS-1:0] dvfs_err_q;
@@ -191,7 +191,7 @@ module shp_regs_events
   dom_vec_t                  pd_done_q;
   dom_vec_t                  lpi_err_q;
   dom_vec_t                  lpi_forced_q;
-  logic     [NUM_METERS-1:0] clk_fail_q;
+  logic     [NUM_FAIL_BITS-1:0] clk_fail_q;
   logic     [ NUM_RAILS-1:0] dvfs_done_q;
   logic     [APB_DATA_W-1:0] dvfs_err_set;
   logic     [APB_DATA_W-1:0] dvfs_err_mask;
@@ -226,7 +226,7 @@ module shp_regs_events
                    | lpi_timeout_evt_q;
       lpi_forced_q <= (lpi_forced_q & ~(clear_lpi_forced ? wdata_i[NUM_DOMAINS-1:0] : '0))
                       | lpi_forced_evt_q;
-      clk_fail_q <= (clk_fail_q & ~(clear_clk_fail ? wdata_i[NUM_METERS-1:0] : '0))
+      clk_fail_q <= (clk_fail_q & ~(clear_clk_fail ? wdata_i[NUM_FAIL_BITS-1:0] : '0))
                     | mon_fail_evt_q;
       dvfs_done_q <= (dvfs_done_q & ~(clear_dvfs_done ? wdata_i[NUM_RAILS-1:0] : '0))
                      | dvfs_done_evt_q;
@@ -268,13 +268,13 @@ module shp_regs_events
   end
 
   // METER FAILURE CLEAR
-  logic [NUM_METERS-1:0] fail_clr_q;
+  logic [NUM_FAIL_BITS-1:0] fail_clr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_clr_q <= '0;
     end else begin
-      fail_clr_q <= clear_clk_fail ? wdata_i[NUM_METERS-1:0] : '0;
+      fail_clr_q <= clear_clk_fail ? wdata_i[NUM_FAIL_BITS-1:0] : '0;
     end
   end
 

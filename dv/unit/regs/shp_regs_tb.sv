@@ -165,7 +165,7 @@ module shp_regs_tb;
       add($sformatf("CLK_STAT%0d", c), 'h2A0 + 4 * c, AccStatus, 0, 32'hF_7F07, -1);
     end
     add("FAILOVER_DIV", 'h340, AccRW, 4, 32'h7F, 0);
-    add("CLK_FAIL", 'h344, AccW1C, 0, 32'h1FFF, -1);
+    add("CLK_FAIL", 'h344, AccW1C, 0, 32'h3FFF, -1);
     add("CLKMON_EN", 'h348, AccRW, 0, 32'h1FFF, 0);
     for (int m = 0; m < 13; m++) begin
       add($sformatf("MON_WINDOW%0d", m), 'h380 + 16 * m, AccRW, 'h7D0, 32'hFFFF, 0);
@@ -339,11 +339,13 @@ module shp_regs_tb;
   int clk_we_count;
   int opp_we_count;
   logic [NUM_METERS-1:0] fail_clr_seen;
+  logic                  ref_fail_clr_seen;
 
   always @(posedge clk) begin
     if (rst_n && clk_cfg.cfg_we) clk_we_count++;
     if (rst_n && |dvfs_cfg.opp_we) opp_we_count++;
     if (rst_n) fail_clr_seen |= mon_cfg.fail_clr;
+    if (rst_n) ref_fail_clr_seen |= mon_cfg.ref_fail_clr;
   end
 
   // TESTS
@@ -692,6 +694,7 @@ module shp_regs_tb;
     pd_stat.lpi_timeout_evt = 24'h80_0000;
     pd_stat.lpi_forced_evt = 24'h00_0002;
     mon_stat.fail_evt = 13'h1001;
+    mon_stat.ref_fail_evt = 1'b1;
     dvfs_stat.done_evt = 3'b100;
     dvfs_stat.err_evt = 3'b110;
     dvfs_stat.err[1] = '{
@@ -714,6 +717,7 @@ module shp_regs_tb;
     pd_stat.lpi_timeout_evt = '0;
     pd_stat.lpi_forced_evt  = '0;
     mon_stat.fail_evt       = '0;
+    mon_stat.ref_fail_evt   = 1'b0;
     dvfs_stat.done_evt      = '0;
     dvfs_stat.err_evt       = '0;
     therm_stat.warn_evt     = 1'b0;
@@ -726,7 +730,7 @@ module shp_regs_tb;
     apb_read('h070, rdata, err);
     check(rdata == 32'h2, "LPI_FORCED");
     apb_read('h344, rdata, err);
-    check(rdata == 32'h1001, "CLK_FAIL");
+    check(rdata == 32'h3001, "CLK_FAIL with the reference-loss bit");
     apb_read('h524, rdata, err);
     check(rdata == 32'h4, "DVFS_DONE");
     apb_read('h520, rdata, err);
@@ -735,10 +739,16 @@ module shp_regs_tb;
     apb_read('h008, rdata, err);
     check(rdata == 32'h3FE, $sformatf("IRQ_STATUS every other cause (%h)", rdata));
     fail_clr_seen = '0;
+    ref_fail_clr_seen = 1'b0;
     apb_write('h344, 32'h1000, err);
     apb_read('h344, rdata, err);
-    check(rdata == 32'h0001, "CLK_FAIL W1C");
+    check(rdata == 32'h2001, "CLK_FAIL W1C");
     check(fail_clr_seen == 13'h1000, "CLK_FAIL W1C pulses fail_clr of that meter only");
+    check(!ref_fail_clr_seen, "CLK_FAIL W1C of a meter leaves the reference flag");
+    apb_write('h344, 32'h2000, err);
+    apb_read('h344, rdata, err);
+    check(rdata == 32'h0001, "CLK_FAIL W1C of the reference bit");
+    check(ref_fail_clr_seen, "CLK_FAIL bit 13 pulses the reference-loss clear");
     apb_write('h00C, 32'h200, err);
     repeat (3) @(negedge clk);
     check(irq, "SYS_MODE cause raises irq");
