@@ -445,7 +445,10 @@ module shp_rst_tb;
     #1;
     check(rst_n_out == '0, "every domain reset asserted with the core reset");
     check(cold_rst, "cold_rst_o held while the core is reset");
+    t0 = $realtime;
     wait (cold_rst === 1'b0);
+    check($realtime - t0 >= 7.5 * RefPeriod && $realtime - t0 <= 9.5 * RefPeriod, $sformatf(
+          "cold_rst_o drops 8 ref cycles after the core reset (%0.1f ns)", $realtime - t0));
     wait (core_rst_n === 1'b1);
     check(cause == CAUSE_WDOG, $sformatf("cause survives the cold reset (%s)", cause.name()));
     wdog_req = 1'b0;
