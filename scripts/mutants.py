@@ -33,7 +33,7 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(r"state|_q\b.*<=.*(Idle|Wait|Run|Stop|Done|PD_|Q_)|\bif\b|\bcase\b|==|!=|&&|\|\|")
-SKIP = re.compile(r"if \(!\w*rst|^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|assert|\w+_A:)|SHP_ASSERT|SHP_COVER|\$error|\$display")
+SKIP = re.compile(r"if \(!\w*rst|^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|assert|\w+_A:)|SHP_ASSERT|SHP_COVER|\$error|\$display|\|->|\|=>|\$stable|\$past|\$rose|\$fell|\bfor \(")
 
 
 def apply_operator(text):
@@ -43,11 +43,11 @@ def apply_operator(text):
     return None, None
 
 
-def candidates(unit_dir):
+def candidates(unit_dir, match=None):
     rows = []
     for dirpath, _, files in os.walk(os.path.join(ROOT, unit_dir)):
         for fname in sorted(files):
-            if not fname.endswith(".sv"):
+            if not fname.endswith(".sv") or (match and not re.search(match, fname)):
                 continue
             path = os.path.join(dirpath, fname)
             with open(path) as handle:
@@ -96,7 +96,7 @@ def save(rows):
 def draw(args):
     rows = load()
     taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidates(args.dir) if (c[0], str(c[1])) not in taken]
+    pool = [c for c in candidates(args.dir, args.match) if (c[0], str(c[1])) not in taken]
     control = [f"{f}:{n}" for f, n, k in pool if k == "control"]
     data = [f"{f}:{n}" for f, n, k in pool if k == "data"]
     want_control = (args.count + 1) // 2
@@ -170,6 +170,7 @@ def main():
     d = sub.add_parser("draw")
     d.add_argument("--unit", required=True)
     d.add_argument("--dir", required=True)
+    d.add_argument("--match", default=None, help="regular expression on the file name")
     d.add_argument("--count", type=int, required=True)
     d.add_argument("--seed", type=int, required=True)
     d.add_argument("--test", required=True, help="make arguments that run the catching test")
