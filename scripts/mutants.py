@@ -144,7 +144,7 @@ def run_row(row, jobs):
 
 
 def run(args):
-    rows = [r for r in load() if r["test"]]
+    rows = [r for r in load() if r["test"] and (not args.ids or r["id"] in args.ids)]
     if not rows:
         print("mutants: no rows with a test to run")
         return 1
@@ -176,6 +176,7 @@ def main():
     d.add_argument("--test", required=True, help="make arguments that run the catching test")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=2)
+    r.add_argument("--ids", nargs="*", default=None, help="run only these rows")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

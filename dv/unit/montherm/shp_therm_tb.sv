@@ -289,6 +289,15 @@ module shp_therm_tb;
   endtask
 
   task automatic directed();
+    // No trip before the first sample after a reset, even at a zero threshold
+    default_cfg();
+    cfg.trip[3].warn = 12'd0;
+    cfg.trip[3].hyst = 8'd0;
+    apply_reset();
+    idle(6);
+    check(stat.warn == '0 && stat.crit == '0 && cap == {NUM_RAILS{3'd7}},
+          "no warn, crit or cap before the first sample after reset");
+
     default_cfg();
     apply_reset();
     m_model_on = 1;
