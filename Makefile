@@ -18,7 +18,7 @@ VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-assign unique --x-initial unique -j $(JOBS) --top-module shp_tb
 
-.PHONY: tools-check all lint test test-unit test-top test-top-sim test-top-verilator elab mutants clean
+.PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator elab mutants clean
 
 all: lint test elab
 
@@ -52,6 +52,19 @@ test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 # SYNTHESIS LINT
 elab:
 	$(ELAB_CMD)
+
+# FORMAL (outside CI until every unit runs at the top level)
+FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
+               power/pd_bound.sby power/pd_reach.sby
+
+formal:
+	@set -e; for job in $(FORMAL_JOBS); do \
+	  file=$${job%%:*}; task=$$( [ "$$job" = "$$file" ] || echo $${job#*:} ); \
+	  echo "formal: $$file $$task"; \
+	  ( cd formal/$$(dirname $$file) && sby -f $$(basename $$file) $$task ) > $(BUILD)/formal-$$(echo $$job | tr '/:' '__').log 2>&1 \
+	    || { tail -n 20 $(BUILD)/formal-$$(echo $$job | tr '/:' '__').log; exit 1; }; \
+	  grep -E "DONE \((PASS|FAIL)" $(BUILD)/formal-$$(echo $$job | tr '/:' '__').log | tail -n 1; \
+	done
 
 # MUTANTS
 mutants:

@@ -4,6 +4,10 @@ UNIT_TBS += cells
 cells_F   := dv/unit/cells/cells.f
 cells_TOP := shp_cells_tb
 
+UNIT_TBS += power
+power_F   := dv/unit/power/power.f
+power_TOP := shp_pd_tb
+
 UNIT_TBS += dvfs
 dvfs_F    := dv/unit/dvfs/dvfs.f
 dvfs_TOP  := shp_dvfs_tb
