@@ -51,9 +51,14 @@ def candidates(unit_dir, match=None):
                 continue
             path = os.path.join(dirpath, fname)
             with open(path) as handle:
+                sim_only = False
                 for number, text in enumerate(handle, start=1):
                     body = text.split("//", 1)[0].rstrip("\n")
-                    if not body.strip() or SKIP.search(body):
+                    if re.match(r"\s*`ifndef SYNTHESIS", body):
+                        sim_only = True
+                    elif re.match(r"\s*`endif", body):
+                        sim_only = False
+                    if sim_only or not body.strip() or SKIP.search(body):
                         continue
                     name, _ = apply_operator(body)
                     if name:
@@ -119,6 +124,38 @@ def draw(args):
     return 0
 
 
+EQY_TEMPLATE = """[gold]
+read_slang -D SYNTHESIS shp_pkg.sv gold.sv --top {top}
+prep -top {top}
+
+[gate]
+read_slang -D SYNTHESIS shp_pkg.sv gate.sv --top {top}
+prep -top {top}
+
+[strategy simple]
+use sat
+depth 5
+"""
+
+
+def prove_equivalent(row, work, target):
+    """Prove the mutated module equal to the original with eqy, both read for synthesis."""
+    proof = os.path.join(work, "eqy")
+    os.makedirs(proof, exist_ok=True)
+    shutil.copy(os.path.join(ROOT, "rtl", "pkg", "shp_pkg.sv"), proof)
+    shutil.copy(os.path.join(ROOT, "rtl", "pkg", "shp_assert.svh"), proof)
+    shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(proof, "gold.sv"))
+    shutil.copy(target, os.path.join(proof, "gate.sv"))
+    top = os.path.splitext(os.path.basename(row["file"]))[0]
+    with open(os.path.join(proof, "mutant.eqy"), "w") as handle:
+        handle.write(EQY_TEMPLATE.format(top=top))
+    proc = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=proof, stdout=subprocess.PIPE,
+                          stderr=subprocess.STDOUT, text=True)
+    with open(os.path.join(work, "eqy.log"), "w") as handle:
+        handle.write(proc.stdout)
+    return "equivalent" if proc.returncode == 0 and "DONE (PASS" in proc.stdout else "survived"
+
+
 def run_row(row, jobs):
     work = os.path.join(ROOT, "build", "mutants", f"m{int(row['id']):02d}")
     shutil.rmtree(work, ignore_errors=True)
@@ -132,6 +169,8 @@ def run_row(row, jobs):
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
+    if row["waiver"].startswith("equivalent"):
+        return prove_equivalent(row, work, target)
     proc = subprocess.run(["make", "-C", work, f"JOBS={jobs}"] + row["test"].split(),
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     with open(os.path.join(work, "mutant.log"), "w") as handle:
@@ -155,9 +194,12 @@ def run(args):
         print(f"mutant {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:16} {result}",
               flush=True)
     killed = sum(1 for v in outcome.values() if v == "killed")
-    waived = [r for r in rows if outcome[r["id"]] == "survived" and r["waiver"]]
-    bad = [r for r in rows if outcome[r["id"]] != "killed" and not (outcome[r["id"]] == "survived" and r["waiver"])]
-    print(f"mutants: {killed} killed, {len(waived)} waived, {len(bad)} not killed")
+    equivalent = sum(1 for v in outcome.values() if v == "equivalent")
+    waived = [r for r in rows if outcome[r["id"]] == "survived" and r["waiver"]
+              and not r["waiver"].startswith("equivalent")]
+    bad = [r for r in rows if outcome[r["id"]] not in ("killed", "equivalent") and r not in waived]
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {len(waived)} waived, "
+          f"{len(bad)} not killed")
     if len(waived) > 2:
         print("mutants: more than two waivers")
         return 1
