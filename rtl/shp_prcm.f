@@ -16,6 +16,12 @@ ${SHP_ROOT}/rtl/power/shp_pd_sched.sv
 ${SHP_ROOT}/rtl/power/shp_pd_ctl.sv
 ${SHP_ROOT}/rtl/lpi/shp_qch_ctl.sv
 ${SHP_ROOT}/rtl/lpi/shp_lpi.sv
+${SHP_ROOT}/rtl/clk/shp_ro_prediv.sv
+${SHP_ROOT}/rtl/clk/shp_clk_glitchfree_mux.sv
+${SHP_ROOT}/rtl/clk/shp_clk_div.sv
+${SHP_ROOT}/rtl/clk/shp_clk_timer.sv
+${SHP_ROOT}/rtl/clk/shp_clk_switch_ctl.sv
+${SHP_ROOT}/rtl/clk/shp_clk_slice.sv
 ${SHP_ROOT}/rtl/clk/shp_clkgen.sv
 ${SHP_ROOT}/rtl/clk/shp_clkmon_meter.sv
 ${SHP_ROOT}/rtl/clk/shp_clkmon_eval.sv

@@ -8,6 +8,10 @@ UNIT_TBS += power
 power_F   := dv/unit/power/power.f
 power_TOP := shp_pd_tb
 
+UNIT_TBS += clkgen
+clkgen_F  := dv/unit/clkgen/clkgen.f
+clkgen_TOP := shp_clkgen_tb
+
 UNIT_TBS += dvfs
 dvfs_F    := dv/unit/dvfs/dvfs.f
 dvfs_TOP  := shp_dvfs_tb

@@ -1,43 +1,205 @@
-// Placeholder body: outputs tied off until the unit is written.
+// Clock generator: RO pre-divider and the 40 generated-clock slices.
 `include "shp_assert.svh"
 
 module shp_clkgen
   import shp_pkg::*;
 (
-  input  logic                      ro_clk_i,
-  input  logic                      ref_clk_i,
-  input  logic [NUM_PLLS-1:0]       pll_clk_i,
-  input  logic                      aon_rst_ni,
-  input  logic                      sys_clk_i,
-  input  logic                      core_rst_ni,
-  input  logic [RO_DIV_W-1:0]       ro_div_i,
-  output logic                      ro_div_reloaded_o,
-  output logic                      ro_div_clk_o,
-  input  logic                      cold_rst_i,
-  output logic                      clk_boot_done_o,
-  input  clk_cfg_t                  cfg_i,
+  input  logic                         ro_clk_i,
+  input  logic                         ref_clk_i,
+  input  logic        [  NUM_PLLS-1:0] pll_clk_i,
+  input  logic                         aon_rst_ni,
+  input  logic                         sys_clk_i,
+  input  logic                         core_rst_ni,
+  input  logic        [  RO_DIV_W-1:0] ro_div_i,
+  output logic                         ro_div_reloaded_o,
+  output logic                         ro_div_clk_o,
+  input  logic                         cold_rst_i,
+  output logic                         clk_boot_done_o,
+  input  clk_cfg_t                     cfg_i,
   output slice_stat_t [NUM_CLOCKS-1:0] slice_stat_o,
-  input  logic [NUM_SRCS-1:0]       src_fail_i,
-  input  clk_vec_t                  gen_fail_i,
-  input  clk_vec_t                  park_i,
-  input  logic                      compute_pll_sel_i,
-  input  logic                      throttle_i,
-  input  dom_vec_t                  clk_stop_req_i,
-  input  dom_vec_t                  clk_stop_arm_i,
-  input  dom_vec_t                  dev_qacceptn_i,
-  output dom_vec_t                  clk_stopped_o,
-  output dom_vec_t                  clk_running_o,
-  output clk_vec_t                  mon_mask_o,
-  output clk_vec_t                  gen_clk_o
+  input  logic        [  NUM_SRCS-1:0] src_fail_i,
+  input  clk_vec_t                     gen_fail_i,
+  input  clk_vec_t                     park_i,
+  input  logic                         compute_pll_sel_i,
+  input  logic                         throttle_i,
+  input  dom_vec_t                     clk_stop_req_i,
+  input  dom_vec_t                     clk_stop_arm_i,
+  input  dom_vec_t                     dev_qacceptn_i,
+  output dom_vec_t                     clk_stopped_o,
+  output dom_vec_t                     clk_running_o,
+  output clk_vec_t                     mon_mask_o,
+  output clk_vec_t                     gen_clk_o
 );
 
-  assign ro_div_reloaded_o = '0;
-  assign ro_div_clk_o = '0;
-  assign clk_boot_done_o = '0;
-  assign slice_stat_o = '0;
-  assign clk_stopped_o = '0;
-  assign clk_running_o = '0;
-  assign mon_mask_o = '0;
-  assign gen_clk_o = '0;
+  // RO PRE-DIVIDER
+  logic ro_div_clk;
+
+  shp_ro_prediv u_prediv (
+    .ro_clk_i         (ro_clk_i),
+    .ref_clk_i        (ref_clk_i),
+    .aon_rst_ni       (aon_rst_ni),
+    .ro_div_i         (ro_div_i),
+    .ro_div_reloaded_o(ro_div_reloaded_o),
+    .ro_div_clk_o     (ro_div_clk)
+  );
+
+  assign ro_div_clk_o = ro_div_clk;
+
+  // SOURCES AND THEIR RESETS
+  logic [NUM_SRCS-1:0] src_clk;
+  logic [NUM_SRCS-1:0] src_rst_n;
+
+  assign src_clk[SRC_RO]  = ro_div_clk;
+  assign src_clk[SRC_REF] = ref_clk_i;
+
+  for (genvar p = 0; p < NUM_PLLS; p++) begin : g_pll_src
+    assign src_clk[SRC_PLL0+p] = pll_clk_i[p];
+  end
+
+  for (genvar s = 0; s < NUM_SRCS; s++) begin : g_src_rst
+    shp_rst_sync u_rst (
+      .clk_i (src_clk[s]),
+      .rst_ni(aon_rst_ni),
+      .rst_no(src_rst_n[s])
+    );
+  end
+
+  // SYS_CLK SIDE
+  logic                sys_rst_n;
+  logic                cold_sync;
+  logic                ref_fail_sync;
+  logic [NUM_SRCS-1:0] src_fail;
+
+  shp_rst_sync u_sys_rst (
+    .clk_i (sys_clk_i),
+    .rst_ni(aon_rst_ni),
+    .rst_no(sys_rst_n)
+  );
+
+  // The REF-loss flag comes from the RO side of the monitor, so it is synchronized here.
+  shp_sync_2ff #(
+    .Width(2)
+  ) u_sys_sync (
+    .clk_i (sys_clk_i),
+    .rst_ni(sys_rst_n),
+    .d_i   ({cold_rst_i, src_fail_i[SRC_REF]}),
+    .q_o   ({cold_sync, ref_fail_sync})
+  );
+
+  always_comb begin
+    src_fail          = src_fail_i;
+    src_fail[SRC_REF] = ref_fail_sync;
+  end
+
+  // SLICES
+  clk_vec_t gated;
+  clk_vec_t at_boot;
+
+  for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_slice
+    localparam int unsigned Dom = 32'(CLK_DOMAIN[c]);
+    localparam bit InDomain = Dom < NUM_DOMAINS;
+
+    logic stop_req;
+    logic stop_arm;
+    logic qacceptn;
+
+    if (InDomain) begin : g_dom
+      assign stop_req = clk_stop_req_i[Dom];
+      assign stop_arm = clk_stop_arm_i[Dom];
+      assign qacceptn = dev_qacceptn_i[Dom];
+    end else begin : g_aon
+      assign stop_req = 1'b0;
+      assign stop_arm = 1'b0;
+      assign qacceptn = 1'b1;
+    end
+
+    shp_clk_slice #(
+      .Index(c)
+    ) u_slice (
+      .src_clk_i        (src_clk),
+      .src_rst_ni       (src_rst_n),
+      .aon_rst_ni       (aon_rst_ni),
+      .sys_clk_i        (sys_clk_i),
+      .sys_rst_ni       (sys_rst_n),
+      .core_rst_ni      (core_rst_ni),
+      .cfg_we_i         (cfg_i.cfg_we && cfg_i.cfg_idx == CLK_IDX_W'(c)),
+      .cfg_src_i        (cfg_i.cfg_src),
+      .cfg_div_i        (cfg_i.cfg_div),
+      .failover_div_i   (cfg_i.failover_div),
+      .cold_i           (cold_sync),
+      .src_fail_i       (src_fail),
+      .gen_fail_i       (gen_fail_i[c]),
+      .park_i           (park_i[c]),
+      .compute_pll_sel_i(compute_pll_sel_i),
+      .stop_req_i       (stop_req),
+      .stop_arm_i       (stop_arm),
+      .qacceptn_i       (qacceptn),
+      .throttle_i       (throttle_i),
+      .stat_o           (slice_stat_o[c]),
+      .mon_mask_o       (mon_mask_o[c]),
+      .gated_o          (gated[c]),
+      .at_boot_o        (at_boot[c]),
+      .clk_o            (gen_clk_o[c])
+    );
+  end
+
+  // DOMAIN HANDSHAKE STATUS
+  dom_vec_t all_gated;
+  dom_vec_t all_running;
+  dom_vec_t stopped_q;
+  dom_vec_t running_q;
+
+  always_comb begin
+    all_gated   = '1;
+    all_running = '1;
+    for (int unsigned c = 0; c < NUM_CLOCKS; c++) begin
+      if (CLK_DOMAIN[c] < DOM_IDX_W'(NUM_DOMAINS)) begin
+        if (!gated[c]) all_gated[CLK_DOMAIN[c]] = 1'b0;
+        if (gated[c]) all_running[CLK_DOMAIN[c]] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge sys_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      stopped_q <= '1;
+      running_q <= '0;
+    end else begin
+      stopped_q <= all_gated;
+      running_q <= all_running;
+    end
+  end
+
+  assign clk_stopped_o = stopped_q;
+  assign clk_running_o = running_q;
+
+  // BOOT SETTING REACHED
+  logic boot_done_q;
+  logic ref_rst_n;
+
+  always_ff @(posedge sys_clk_i or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      boot_done_q <= 1'b0;
+    end else begin
+      boot_done_q <= cold_sync && (&at_boot);
+    end
+  end
+
+  shp_rst_sync u_ref_rst (
+    .clk_i (ref_clk_i),
+    .rst_ni(aon_rst_ni),
+    .rst_no(ref_rst_n)
+  );
+
+  shp_sync_2ff u_boot_sync (
+    .clk_i (ref_clk_i),
+    .rst_ni(ref_rst_n),
+    .d_i   (boot_done_q),
+    .q_o   (clk_boot_done_o)
+  );
+
+  // ASSERTIONS
+  `SHP_ASSERT(StoppedNotRunning_A, !(|(stopped_q & running_q)), sys_clk_i, core_rst_ni)
+  `SHP_ASSERT_KNOWN(BootDoneKnown_A, clk_boot_done_o, ref_clk_i, ref_rst_n)
 
 endmodule

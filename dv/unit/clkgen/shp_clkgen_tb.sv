@@ -1,0 +1,762 @@
+// Self-checking unit testbench of the clock generator.
+`timescale 1ns / 1ps
+
+module shp_clkgen_tb;
+  import shp_pkg::*;
+
+  localparam int unsigned NumOut = NUM_CLOCKS + 1;  // generated clocks and the RO pre-divider
+  localparam int unsigned RoOut = NUM_CLOCKS;
+
+  int errors;
+  int checks;
+
+  task automatic check(input bit cond, input string msg);
+    checks++;
+    if (!cond) begin
+      errors++;
+      $error("check failed: %s", msg);
+    end
+  endtask
+
+  // SOURCE CLOCKS
+  // A stopped source finishes its current phase and then holds the stop level.
+  realtime                ro_half;
+  realtime                pll_half       [NUM_PLLS];
+  bit                     ro_stop;
+  bit                     ref_stop;
+  bit                     ref_stop_level;
+  bit      [NUM_PLLS-1:0] pll_stop;
+  bit      [NUM_PLLS-1:0] pll_stop_level;
+
+  logic                   ro_clk;
+  logic                   ref_clk;
+  logic    [NUM_PLLS-1:0] pll_clk;
+
+  initial begin
+    ro_half = 0.5;
+    ro_clk  = 1'b0;
+    forever begin
+      #(ro_half);
+      if (!ro_stop || ro_clk != 1'b0) ro_clk = ~ro_clk;
+    end
+  end
+
+  initial begin
+    ref_clk = 1'b0;
+    forever begin
+      #5.0;
+      if (!ref_stop || ref_clk != ref_stop_level) ref_clk = ~ref_clk;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PLLS; p++) begin : g_pll
+    initial begin
+      pll_clk[p] = 1'b0;
+      #(0.1 * p);
+      forever begin
+        #(pll_half[p]);
+        if (!pll_stop[p] || pll_clk[p] != pll_stop_level[p]) pll_clk[p] = ~pll_clk[p];
+      end
+    end
+  end
+
+  initial begin
+    pll_half[0] = 1.25;  // 400 MHz
+    pll_half[1] = 1.5;  // 333 MHz
+    pll_half[2] = 1.111;  // 450 MHz
+    pll_half[3] = 2.0;  // 250 MHz
+  end
+
+  // DUT
+  logic                         aon_rst_n;
+  logic                         core_rst_n;
+  logic        [  RO_DIV_W-1:0] ro_div;
+  logic                         ro_div_reloaded;
+  logic                         ro_div_clk;
+  logic                         cold_rst;
+  logic                         clk_boot_done;
+  clk_cfg_t                     cfg;
+  slice_stat_t [NUM_CLOCKS-1:0] slice_stat;
+  logic        [  NUM_SRCS-1:0] src_fail;
+  clk_vec_t                     gen_fail;
+  clk_vec_t                     park;
+  logic                         pll_sel;
+  logic                         throttle;
+  dom_vec_t                     stop_req;
+  dom_vec_t                     stop_arm;
+  dom_vec_t                     qacceptn;
+  dom_vec_t                     clk_stopped;
+  dom_vec_t                     clk_running;
+  clk_vec_t                     mon_mask;
+  clk_vec_t                     gen_clk;
+  logic                         sys_clk;
+
+  assign sys_clk = gen_clk[C_SYS];
+
+  shp_clkgen u_dut (
+    .ro_clk_i         (ro_clk),
+    .ref_clk_i        (ref_clk),
+    .pll_clk_i        (pll_clk),
+    .aon_rst_ni       (aon_rst_n),
+    .sys_clk_i        (sys_clk),
+    .core_rst_ni      (core_rst_n),
+    .ro_div_i         (ro_div),
+    .ro_div_reloaded_o(ro_div_reloaded),
+    .ro_div_clk_o     (ro_div_clk),
+    .cold_rst_i       (cold_rst),
+    .clk_boot_done_o  (clk_boot_done),
+    .cfg_i            (cfg),
+    .slice_stat_o     (slice_stat),
+    .src_fail_i       (src_fail),
+    .gen_fail_i       (gen_fail),
+    .park_i           (park),
+    .compute_pll_sel_i(pll_sel),
+    .throttle_i       (throttle),
+    .clk_stop_req_i   (stop_req),
+    .clk_stop_arm_i   (stop_arm),
+    .dev_qacceptn_i   (qacceptn),
+    .clk_stopped_o    (clk_stopped),
+    .clk_running_o    (clk_running),
+    .mon_mask_o       (mon_mask),
+    .gen_clk_o        (gen_clk)
+  );
+
+  // PULSE CHECKER AND EDGE FIGURES ON EVERY OUTPUT
+  realtime min_pulse;
+  bit      pulse_check_en;
+  int      pulse_violations;
+  int      rises            [NumOut];
+  realtime last_rise        [NumOut];
+  realtime last_fall        [NumOut];
+  realtime last_period      [NumOut];
+  realtime last_high        [NumOut];
+  realtime max_low          [NumOut];
+
+  for (genvar c = 0; c < NumOut; c++) begin : g_check
+    logic clk;
+
+    if (c < NUM_CLOCKS) begin : g_gen
+      assign clk = gen_clk[c];
+    end else begin : g_ro
+      assign clk = ro_div_clk;
+    end
+
+    always @(clk) begin
+      if (pulse_check_en) begin
+        if ($isunknown(clk)) begin
+          pulse_violations++;
+          $error("output %0d is unknown", c);
+        end else if ($realtime - (clk ? last_fall[c] : last_rise[c]) < min_pulse) begin
+          pulse_violations++;
+          $error("output %0d: %s phase of %0.3f ns, below %0.3f ns", c, clk ? "low" : "high",
+                 $realtime - (clk ? last_fall[c] : last_rise[c]), min_pulse);
+        end
+      end
+      if (clk === 1'b1) begin
+        if ($realtime - last_fall[c] > max_low[c]) max_low[c] = $realtime - last_fall[c];
+        last_period[c] = $realtime - last_rise[c];
+        last_rise[c]   = $realtime;
+        rises[c]++;
+      end else if (clk === 1'b0) begin
+        last_high[c] = $realtime - last_rise[c];
+        last_fall[c] = $realtime;
+      end
+    end
+  end
+
+  // REFERENCE MODEL OF THE SLICE SETTINGS
+  clk_src_e             model_src    [NUM_CLOCKS];
+  logic     [DIV_W-1:0] model_div    [NUM_CLOCKS];
+  logic     [DIV_W-1:0] failover_div;
+
+  function automatic realtime src_period(clk_src_e s);
+    case (s)
+      SRC_RO:  return 2.0 * ro_half * real'(ro_div);
+      SRC_REF: return 10.0;
+      default: return 2.0 * pll_half[int'(s)-int'(SRC_PLL0)];
+    endcase
+  endfunction
+
+  // The priority table of the specification: failover, cold reset, park, setting.
+  function automatic clk_src_e expect_src(int c, output bit fo, output bit pk,
+                                          output logic [DIV_W-1:0] div);
+    clk_src_e base;
+    base = model_src[c];
+    if (clk_rail(c) == RAIL_COMPUTE && (base == SRC_PLL0 || base == SRC_PLL1)) begin
+      base = pll_sel ? SRC_PLL1 : SRC_PLL0;
+    end
+    pk = park[c] && !cold_rst;
+    if (pk) base = SRC_REF;
+    fo  = src_fail[base] || gen_fail[c];
+    div = model_div[c];
+    if (fo) begin
+      pk  = 1'b0;
+      div = failover_div;
+      return src_fail[SRC_RO] ? SRC_REF : SRC_RO;
+    end
+    return base;
+  endfunction
+
+  // STIMULUS HELPERS
+  task automatic sys_cycles(input int n);
+    repeat (n) @(posedge sys_clk);
+  endtask
+
+  task automatic write_cfg(input int c, input clk_src_e s, input int div);
+    @(posedge sys_clk);
+    cfg.cfg_we  <= 1'b1;
+    cfg.cfg_idx <= CLK_IDX_W'(c);
+    cfg.cfg_src <= s;
+    cfg.cfg_div <= DIV_W'(div);
+    if (!cold_rst) begin
+      model_src[c] = s;
+      model_div[c] = DIV_W'(div);
+    end
+    @(posedge sys_clk);
+    cfg.cfg_we <= 1'b0;
+  endtask
+
+  task automatic wait_idle(input int c, input realtime limit, input string what);
+    realtime t0;
+    t0 = $realtime;
+    sys_cycles(4);
+    while (slice_stat[c].busy && $realtime - t0 < limit) sys_cycles(1);
+    check(!slice_stat[c].busy, $sformatf("%s: slice %0d idle within %0.0f ns", what, c, limit));
+  endtask
+
+  task automatic clear_figures();
+    for (int c = 0; c < NumOut; c++) begin
+      rises[c]   = 0;
+      max_low[c] = 0.0;
+    end
+  endtask
+
+  // Status and waveform of one slice against the model
+  task automatic check_slice(input int c, input string what);
+    clk_src_e             s;
+    bit                   fo;
+    bit                   pk;
+    logic     [DIV_W-1:0] div;
+    realtime              period;
+    realtime              high;
+    s = expect_src(c, fo, pk, div);
+    check(slice_stat[c].src == s && slice_stat[c].div == div, $sformatf(
+          "%s: slice %0d status %s/%0d, expected %s/%0d",
+          what,
+          c,
+          slice_stat[c].src.name(),
+          slice_stat[c].div,
+          s.name(),
+          div
+          ));
+    check(
+      slice_stat[c].failover == fo && slice_stat[c].parked == pk, $sformatf(
+      "%s: slice %0d failover %0b parked %0b", what, c, slice_stat[c].failover, slice_stat[c].parked
+      ));
+    if (slice_stat[c].gated || slice_stat[c].busy) return;
+    period = src_period(s) * real'(div);
+    high = (div == 1) ? src_period(s) / 2.0 : src_period(s) * real'(div / 2);
+    rises[c] = 0;
+    wait (rises[c] >= 3);
+    check(last_period[c] > period * 0.99 && last_period[c] < period * 1.01, $sformatf(
+          "%s: slice %0d period %0.3f ns, expected %0.3f", what, c, last_period[c], period));
+    check(last_high[c] > high * 0.99 && last_high[c] < high * 1.01, $sformatf(
+          "%s: slice %0d high %0.3f ns, expected %0.3f", what, c, last_high[c], high));
+  endtask
+
+  task automatic settle_all(input realtime limit);
+    realtime t0;
+    bit      busy;
+    t0 = $realtime;
+    do begin
+      sys_cycles(8);
+      busy = 1'b0;
+      for (int c = 0; c < NUM_CLOCKS; c++) busy |= slice_stat[c].busy;
+    end while (busy && $realtime - t0 < limit);
+    check(!busy, "every slice idle");
+  endtask
+
+  function automatic clk_src_e legal_src(int c, int pick);
+    clk_src_e s;
+    s = clk_src_e'(pick % NUM_SRCS);
+    while (!rail_owns_src(clk_rail(c), s)) s = clk_src_e'((int'(s) + 1) % NUM_SRCS);
+    return s;
+  endfunction
+
+  // TESTS
+  task automatic test_boot();
+    check(ro_div_reloaded === 1'b1, "boot: pre-divider reports the boot divider");
+    check(clk_stopped === '1 && clk_running === '0, "boot: every domain clock gated");
+    for (int c = 0; c < NUM_CLOCKS; c++) check_slice(c, "boot");
+    rises[RoOut] = 0;
+    wait (rises[RoOut] >= 3);
+    check(last_period[RoOut] > 31.9 && last_period[RoOut] < 32.1, "boot: RO/32");
+    clear_figures();
+    #200;
+    for (int c = 0; c < NUM_CLOCKS; c++) begin
+      if (clk_domain(c) != D_AON) check(rises[c] == 0, $sformatf("boot: clock %0d gated", c));
+    end
+  endtask
+
+  task automatic test_prediv();
+    int values[4] = '{4, 5, 1, 4};
+    foreach (values[i]) begin
+      @(posedge ref_clk);
+      ro_div <= RO_DIV_W'(values[i]);
+      repeat (3) @(posedge ref_clk);
+      check(ro_div_reloaded === 1'b0, $sformatf("prediv %0d: reloaded drops", values[i]));
+      repeat (20) @(posedge ref_clk);
+      check(ro_div_reloaded === 1'b1, $sformatf("prediv %0d: reloaded rises", values[i]));
+      rises[RoOut] = 0;
+      wait (rises[RoOut] >= 3);
+      check(
+        last_period[RoOut] > real'(values[i]) * 0.99
+            && last_period[RoOut] < real'(values[i]) * 1.01,
+        $sformatf("prediv %0d: period %0.3f", values[i], last_period[RoOut]));
+      check(
+        last_high[RoOut] > 0.49
+            && last_high[RoOut] < (values[i] == 1 ? 0.51 : real'(values[i] / 2) + 0.01),
+        $sformatf("prediv %0d: high %0.3f", values[i], last_high[RoOut]));
+    end
+  endtask
+
+  task automatic test_run_domains();
+    realtime t0;
+    @(posedge sys_clk);
+    stop_req <= '0;
+    t0 = $realtime;
+    wait (clk_running === '1);
+    check($realtime - t0 < 200.0, $sformatf(
+          "run: every domain running after %0.1f ns", $realtime - t0));
+    check(clk_stopped === '0, "run: no domain reports stopped");
+    for (int c = 0; c < NUM_CLOCKS; c++) check_slice(c, "run");
+  endtask
+
+  task automatic test_switch();
+    // Source and divider together, then the gap onto a faster and a slower source
+    write_cfg(C_NOC, SRC_PLL2, 3);
+    wait_idle(C_NOC, 500.0, "switch");
+    check_slice(C_NOC, "switch PLL2/3");
+    write_cfg(C_DMA, SRC_RO, 1);
+    wait_idle(C_DMA, 500.0, "switch");
+    clear_figures();
+    write_cfg(C_DMA, SRC_PLL2, 1);
+    wait_idle(C_DMA, 500.0, "switch");
+    check(max_low[C_DMA] <= 4.0 * src_period(SRC_PLL2) + 2.0, $sformatf(
+          "switch RO to PLL2: gap %0.3f ns", max_low[C_DMA]));
+    clear_figures();
+    write_cfg(C_DMA, SRC_REF, 1);
+    wait_idle(C_DMA, 500.0, "switch");
+    check(max_low[C_DMA] <= 4.0 * 10.0 + 5.0, $sformatf(
+          "switch PLL2 to REF: gap %0.3f ns", max_low[C_DMA]));
+    check_slice(C_DMA, "switch REF/1");
+
+    // Odd and large dividers
+    write_cfg(C_HOST, SRC_PLL3, 5);
+    write_cfg(C_MGMT_CPU, SRC_PLL3, 64);
+    write_cfg(C_UART, SRC_REF, 7);
+    write_cfg(C_L2, SRC_PLL2, 2);
+    wait_idle(C_MGMT_CPU, 2000.0, "divider");
+    check_slice(C_HOST, "divider 5");
+    check_slice(C_MGMT_CPU, "divider 64");
+    check_slice(C_UART, "divider 7");
+    check_slice(C_L2, "divider 2");
+
+    // A second write during the switch becomes the new target
+    write_cfg(C_PERIPH, SRC_PLL3, 2);
+    write_cfg(C_PERIPH, SRC_REF, 3);
+    wait_idle(C_PERIPH, 1000.0, "write during switch");
+    check_slice(C_PERIPH, "write during switch");
+
+    // The compute pair follows the active PLL
+    write_cfg(C_CL0_CORE, SRC_PLL0, 1);
+    write_cfg(C_CL0_CORE + 1, SRC_PLL1, 2);
+    write_cfg(C_CL0_MEM, SRC_PLL0, 4);
+    wait_idle(C_CL0_MEM, 1000.0, "pair");
+    check_slice(C_CL0_CORE, "pair on PLL0");
+    check_slice(C_CL0_CORE + 1, "pair on PLL0");
+    @(posedge sys_clk);
+    pll_sel <= 1'b1;
+    sys_cycles(4);
+    wait_idle(C_CL0_CORE, 1000.0, "pair move");
+    wait_idle(C_CL0_MEM, 1000.0, "pair move");
+    check_slice(C_CL0_CORE, "pair on PLL1");
+    check_slice(C_CL0_MEM, "pair on PLL1");
+  endtask
+
+  task automatic test_park_failover();
+    @(posedge sys_clk);
+    park[C_NOC] <= 1'b1;
+    sys_cycles(2);
+    sys_cycles(1);
+    check(mon_mask[C_NOC], "park: monitor masked");
+    wait_idle(C_NOC, 1000.0, "park");
+    check_slice(C_NOC, "parked");
+    @(posedge sys_clk);
+    park[C_NOC] <= 1'b0;
+    // parked and busy must never both read 0 while the slice is still on REF
+    @(posedge sys_clk);
+    repeat (6) begin
+      @(posedge sys_clk);
+      check(slice_stat[C_NOC].parked || slice_stat[C_NOC].busy || slice_stat[C_NOC].src != SRC_REF,
+            "unpark: parked or busy until it leaves");
+    end
+    wait_idle(C_NOC, 1000.0, "unpark");
+    check_slice(C_NOC, "unparked");
+
+    // Failover of every slice on a failed PLL, and of a failed generated clock
+    failover_div = 7'd4;
+    cfg.failover_div = failover_div;
+    @(posedge sys_clk);
+    src_fail[SRC_PLL2] <= 1'b1;
+    gen_fail[C_HOST]   <= 1'b1;
+    sys_cycles(4);
+    wait_idle(C_NOC, 1000.0, "failover");
+    wait_idle(C_L2, 1000.0, "failover");
+    wait_idle(C_HOST, 1000.0, "failover");
+    check_slice(C_NOC, "failover");
+    check_slice(C_L2, "failover");
+    check_slice(C_HOST, "failover of the clock itself");
+    @(posedge sys_clk);
+    src_fail[SRC_PLL2] <= 1'b0;
+    gen_fail[C_HOST]   <= 1'b0;
+    sys_cycles(4);
+    wait_idle(C_NOC, 1000.0, "failover clear");
+    wait_idle(C_HOST, 1000.0, "failover clear");
+    check_slice(C_NOC, "failover clear");
+    check_slice(C_HOST, "failover clear");
+  endtask
+
+  task automatic test_dead_source();
+    realtime t0;
+
+    // PLL2 stops high under NOC, no loss flag: both timeouts, the kill ends the long high phase
+    write_cfg(C_NOC, SRC_PLL2, 1);
+    wait_idle(C_NOC, 500.0, "dead high setup");
+    pll_stop_level[2] = 1'b1;
+    pll_stop[2]       = 1'b1;
+    #50;
+    t0 = $realtime;
+    write_cfg(C_NOC, SRC_REF, 2);
+    wait_idle(C_NOC, 2000.0, "dead high");
+    check($realtime - t0 > 640.0, $sformatf(
+          "dead high: left after %0.0f ns, not before the kill", $realtime - t0));
+    check_slice(C_NOC, "left a source stuck high");
+    pll_stop[2] = 1'b0;
+    #200;
+    write_cfg(C_NOC, SRC_PLL2, 1);
+    wait_idle(C_NOC, 1000.0, "resumed source");
+    check_slice(C_NOC, "back on the resumed source");
+
+    // PLL3 stops low under HOST with the loss flag
+    write_cfg(C_HOST, SRC_PLL3, 1);
+    wait_idle(C_HOST, 500.0, "dead low setup");
+    pll_stop_level[3] = 1'b0;
+    pll_stop[3]       = 1'b1;
+    #50;
+    @(posedge sys_clk);
+    src_fail[SRC_PLL3] <= 1'b1;
+    t0 = $realtime;
+    sys_cycles(2);
+    wait_idle(C_HOST, 2000.0, "dead low");
+    check_slice(C_HOST, "failover from a source stuck low");
+    check_slice(C_MGMT_CPU, "failover of another slice on the same source");
+    pll_stop[3] = 1'b0;
+    #200;
+    @(posedge sys_clk);
+    src_fail[SRC_PLL3] <= 1'b0;
+    sys_cycles(2);
+    wait_idle(C_HOST, 1000.0, "dead low clear");
+    check_slice(C_HOST, "dead low clear");
+
+    // A switch onto a stopped source is abandoned for the next target
+    write_cfg(C_HOST, SRC_RO, 1);
+    wait_idle(C_HOST, 500.0, "abandon setup");
+    pll_stop_level[3] = 1'b0;
+    pll_stop[3]       = 1'b1;
+    #50;
+    write_cfg(C_HOST, SRC_PLL3, 1);
+    sys_cycles(20);
+    check(slice_stat[C_HOST].busy && mon_mask[C_HOST], "abandon: busy while the source is stopped");
+    write_cfg(C_HOST, SRC_REF, 1);
+    wait_idle(C_HOST, 1000.0, "abandon");
+    check_slice(C_HOST, "abandoned switch");
+    write_cfg(C_HOST, SRC_PLL3, 2);
+    sys_cycles(10);
+    write_cfg(C_HOST, SRC_REF, 1);
+    wait_idle(C_HOST, 1000.0, "abandon again");
+    check_slice(C_HOST, "abandoned twice");
+    pll_stop[3] = 1'b0;
+    #100;
+
+    // REF stops under MEMCTL: the REF leg is timed on the pre-divided RO
+    write_cfg(C_MEMCTL, SRC_REF, 2);
+    wait_idle(C_MEMCTL, 500.0, "REF loss setup");
+    ref_stop_level = 1'b1;
+    ref_stop       = 1'b1;
+    #100;
+    src_fail[SRC_REF] = 1'b1;
+    t0 = $realtime;
+    sys_cycles(8);
+    wait_idle(C_MEMCTL, 6000.0, "REF loss");
+    check_slice(C_MEMCTL, "failover from a stopped REF");
+    ref_stop = 1'b0;
+    #200;
+    src_fail[SRC_REF] = 1'b0;
+    sys_cycles(8);
+    wait_idle(C_MEMCTL, 2000.0, "REF back");
+    check_slice(C_MEMCTL, "back on REF");
+  endtask
+
+  task automatic test_stop_run();
+    realtime t0;
+    int      count_before;
+
+    // NOC domain: NOC on PLL2/1 and NOC_CFG on REF/3
+    write_cfg(C_NOC_CFG, SRC_REF, 3);
+    wait_idle(C_NOC_CFG, 500.0, "stop setup");
+    @(posedge sys_clk);
+    stop_req[D_NOC] <= 1'b1;
+    t0 = $realtime;
+    wait (clk_stopped[D_NOC] === 1'b1);
+    check($realtime - t0 < 4.0 * 10.0 * 3.0 + 40.0, $sformatf(
+          "stop: NOC stopped after %0.1f ns", $realtime - t0));
+    check(last_rise[C_NOC_CFG] - t0 < 3.0 * 10.0 + 0.1 && last_rise[C_NOC] - t0 < 3.0 * 2.3,
+          "stop: the last pulse starts within three undivided periods");
+    check(!clk_running[D_NOC] && slice_stat[C_NOC].gated && mon_mask[C_NOC], "stop: flags");
+    count_before = rises[C_NOC] + rises[C_NOC_CFG];
+    #300;
+    check(rises[C_NOC] + rises[C_NOC_CFG] == count_before, "stop: no pulse while gated");
+    @(posedge sys_clk);
+    stop_req[D_NOC] <= 1'b0;
+    t0 = $realtime;
+    // The first period after the restart is a whole one
+    @(negedge gen_clk[C_NOC_CFG]);
+    check(last_high[C_NOC_CFG] > 9.9 && last_high[C_NOC_CFG] < 10.1, $sformatf(
+          "run: first pulse after restart %0.3f ns high", last_high[C_NOC_CFG]));
+    @(negedge gen_clk[C_NOC_CFG]);
+    check(last_period[C_NOC_CFG] > 29.9 && last_period[C_NOC_CFG] < 30.1, $sformatf(
+          "run: first period after restart %0.3f ns", last_period[C_NOC_CFG]));
+    wait (clk_running[D_NOC] === 1'b1);
+    check($realtime - t0 < 4.0 * 10.0 * 3.0 + 40.0, $sformatf(
+          "run: NOC running after %0.1f ns", $realtime - t0));
+    check_slice(C_NOC_CFG, "run after stop");
+
+    // Quiesce arm with the device's accept gates without clk_stop_req
+    @(posedge sys_clk);
+    stop_arm[D_DMA] <= 1'b1;
+    #100;
+    check(clk_running[D_DMA] === 1'b1, "arm: still running before the accept");
+    qacceptn[D_DMA] <= 1'b0;
+    wait (clk_stopped[D_DMA] === 1'b1);
+    check(slice_stat[C_DMA].gated && slice_stat[C_DMA_CFG].gated, "arm: gated on the accept");
+    stop_arm[D_DMA] <= 1'b0;
+    qacceptn[D_DMA] <= 1'b1;
+    wait (clk_running[D_DMA] === 1'b1);
+    check(1'b1, "arm: running again");
+  endtask
+
+  task automatic test_throttle();
+    int free_count;
+    int slow_count;
+    write_cfg(C_CL0_CORE + 2, SRC_PLL0, 2);
+    wait_idle(C_CL0_CORE + 2, 500.0, "throttle setup");
+    clear_figures();
+    #400;
+    free_count = rises[C_CL0_CORE+2];
+    @(posedge sys_clk);
+    throttle <= 1'b1;
+    #100;
+    clear_figures();
+    #400;
+    slow_count = rises[C_CL0_CORE+2];
+    check(slow_count >= free_count / 2 - 1 && slow_count <= free_count / 2 + 1, $sformatf(
+          "throttle: %0d pulses against %0d", slow_count, free_count));
+    check(rises[C_NOC] > free_count / 2, "throttle: NOC not throttled");
+    check(rises[C_CL0_CORE] > 0 && !slice_stat[C_CL0_CORE].gated, "throttle: no gated flag");
+    @(posedge sys_clk);
+    throttle <= 1'b0;
+    #100;
+    clear_figures();
+    #400;
+    check(rises[C_CL0_CORE+2] >= free_count - 1, "throttle: full rate after release");
+  endtask
+
+  task automatic test_cold_reset();
+    realtime t0;
+    @(posedge ref_clk);
+    cold_rst <= 1'b1;
+    t0 = $realtime;
+    sys_cycles(6);
+    write_cfg(C_NOC, SRC_PLL2, 3);  // ignored during the cold reset
+    wait (clk_boot_done === 1'b1);
+    check($realtime - t0 < 2560.0, $sformatf("cold: boot setting after %0.0f ns", $realtime - t0));
+    for (int c = 0; c < NUM_CLOCKS; c++) begin
+      model_src[c] = SRC_RO;
+      model_div[c] = DIV_W'(1);
+      check(slice_stat[c].src == SRC_RO && slice_stat[c].div == 1 && !slice_stat[c].busy, $sformatf(
+            "cold: slice %0d on RO/1", c));
+    end
+    @(posedge ref_clk);
+    cold_rst <= 1'b0;
+    repeat (10) @(posedge ref_clk);
+    check(clk_boot_done === 1'b0, "cold: done drops with the cold reset");
+    for (int c = 0; c < NUM_CLOCKS; c++) check_slice(c, "after cold");
+  endtask
+
+  task automatic test_core_reset();
+    // A reset of the status side alone clears the flags, which come back as they were
+    write_cfg(C_NOC, SRC_PLL2, 2);
+    wait_idle(C_NOC, 500.0, "core reset setup");
+    @(posedge sys_clk);
+    core_rst_n <= 1'b0;
+    sys_cycles(3);
+    check(slice_stat[C_NOC].src == SRC_RO, "core reset: status at its reset value");
+    core_rst_n <= 1'b1;
+    sys_cycles(3);
+    check_slice(C_NOC, "core reset");
+  endtask
+
+  task automatic test_random(input int rounds);
+    $display("first draw %0d", $urandom_range(1000));
+    for (int r = 0; r < rounds; r++) begin
+      int c;
+      int action;
+      c      = $urandom_range(NUM_CLOCKS - 1);
+      action = $urandom_range(9);
+      case (action)
+        0, 1, 2, 3: write_cfg(c, legal_src(c, $urandom), $urandom_range(1, 6));
+        4: begin
+          @(posedge sys_clk);
+          park[c] <= ~park[c];
+        end
+        5: begin
+          @(posedge sys_clk);
+          src_fail[SRC_PLL0+$urandom_range(3)] <= $urandom_range(1);
+        end
+        6: begin
+          @(posedge sys_clk);
+          pll_sel <= ~pll_sel;
+        end
+        7: begin
+          @(posedge sys_clk);
+          throttle <= ~throttle;
+        end
+        8: begin
+          @(posedge sys_clk);
+          stop_req[$urandom_range(NUM_DOMAINS-1)] <= $urandom_range(1);
+        end
+        default: begin
+          @(posedge sys_clk);
+          gen_fail[c] <= ~gen_fail[c];
+        end
+      endcase
+      #($urandom_range(150));
+    end
+    @(posedge sys_clk);
+    park     <= '0;
+    src_fail <= '0;
+    gen_fail <= '0;
+    throttle <= 1'b0;
+    stop_req <= '0;
+    settle_all(5000.0);
+    wait (clk_running === '1);
+    for (int c = 0; c < NUM_CLOCKS; c++) check_slice(c, "random");
+  endtask
+
+  function automatic void announce(input string name);
+    $display("%0.1f ns: %s", $realtime, name);
+    $fflush();
+  endfunction
+
+  // SEQUENCE
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    errors           = 0;
+    checks           = 0;
+    pulse_violations = 0;
+    pulse_check_en   = 1'b0;
+    min_pulse        = 1.111 - 0.02;
+    ro_stop          = 1'b0;
+    ref_stop         = 1'b0;
+    ref_stop_level   = 1'b0;
+    pll_stop         = '0;
+    pll_stop_level   = '0;
+    aon_rst_n        = 1'b0;
+    core_rst_n       = 1'b0;
+    ro_div           = RO_DIV_BOOT;
+    cold_rst         = 1'b0;
+    cfg              = '0;
+    failover_div     = FAILOVER_DIV_RESET;
+    cfg.failover_div = failover_div;
+    src_fail         = '0;
+    gen_fail         = '0;
+    park             = '0;
+    pll_sel          = 1'b0;
+    throttle         = 1'b0;
+    stop_req         = '1;
+    stop_arm         = '0;
+    qacceptn         = '1;
+    for (int c = 0; c < NUM_CLOCKS; c++) begin
+      model_src[c] = SRC_RO;
+      model_div[c] = DIV_W'(1);
+    end
+    for (int c = 0; c < NumOut; c++) begin
+      last_rise[c] = 0.0;
+      last_fall[c] = 0.0;
+    end
+    clear_figures();
+
+    #100;
+    aon_rst_n = 1'b1;
+    #200;
+    pulse_check_en = 1'b1;
+    sys_cycles(4);
+    core_rst_n = 1'b1;
+    sys_cycles(8);
+
+    announce("boot");
+    test_boot();
+    // The RO runs undivided for one step of the pre-divider test
+    min_pulse = 0.49;
+    announce("prediv");
+    test_prediv();
+    min_pulse = 1.111 - 0.02;
+    announce("run_domains");
+    test_run_domains();
+    announce("switch");
+    test_switch();
+    announce("park_failover");
+    test_park_failover();
+    announce("dead_source");
+    test_dead_source();
+    announce("stop_run");
+    test_stop_run();
+    announce("throttle");
+    test_throttle();
+    announce("cold_reset");
+    test_cold_reset();
+    announce("core_reset");
+    test_core_reset();
+    announce("random");
+    test_random(400);
+
+    check(pulse_violations == 0, $sformatf("%0d pulse-width violations", pulse_violations));
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED clkgen (%0d checks)", checks);
+    end else begin
+      $display("TEST FAILED clkgen (%0d errors)", errors + (checks == 0));
+    end
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #200us;
+    $error("watchdog: the test did not finish");
+    $display("TEST FAILED clkgen (watchdog)");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,211 @@
+// Slice divider 1..64 with the stop, run and throttle gate, all on the undivided clock.
+`include "shp_assert.svh"
+
+module shp_clk_div
+  import shp_pkg::*;
+#(
+  parameter bit Gateable  = 1'b1,
+  parameter bit Throttled = 1'b0
+) (
+  input  logic             clk_i,       // undivided
+  input  logic             rst_ni,      // aon reset released in clk_i
+  input  logic [DIV_W-1:0] div_i,       // sequencer clock, 1..64
+  output logic [DIV_W-1:0] div_o,       // running value
+  input  logic             stop_req_i,  // sys_clk
+  input  logic             stop_arm_i,  // sys_clk
+  input  logic             qacceptn_i,  // device
+  input  logic             throttle_i,  // sys_clk
+  output logic             gated_o,
+  output logic             clk_o
+);
+
+  localparam int unsigned CntW = DIV_W - 1;
+
+  logic [DIV_W-1:0] div_sync;
+  logic [DIV_W-1:0] div_prev_q;
+  logic             div_take;
+  logic [DIV_W-1:0] next_div;
+
+  logic             stop;
+  logic             throttle;
+
+  logic [DIV_W-1:0] cur_div_q;
+  logic [ CntW-1:0] cnt_q;
+  logic [ CntW-1:0] last_q;
+  logic [ CntW-1:0] fall_q;
+  logic             bypass_q;
+  logic             div_q;
+  logic             run_q;
+  logic             gate_en_q;
+  logic             phase_q;
+  logic             gated_q;
+  logic             reload;
+  logic             fall;
+  logic             update;
+  logic             swallow;
+
+  logic             bypass_clk;
+  logic             div_clk;
+
+  // DIVIDER VALUE
+  shp_sync_2ff #(
+    .Width     (DIV_W),
+    .ResetValue(DIV_W'(1))
+  ) u_div_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (div_i),
+    .q_o   (div_sync)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_prev_q <= DIV_W'(1);
+    end else begin
+      div_prev_q <= div_sync;
+    end
+  end
+
+  assign div_take = (div_sync == div_prev_q) && (div_sync != '0) && (div_sync <= DIV_W'(64));
+  assign next_div = div_take ? div_sync : cur_div_q;
+
+  // STOP AND THROTTLE
+  if (Gateable) begin : g_stop
+    logic [2:0] dom_sync;
+
+    shp_sync_2ff #(
+      .Width     (3),
+      .ResetValue(3'b101)
+    ) u_dom_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({stop_req_i, stop_arm_i, qacceptn_i}),
+      .q_o   (dom_sync)
+    );
+
+    assign stop = dom_sync[2] | (dom_sync[1] & ~dom_sync[0]);
+  end else begin : g_no_stop
+    logic unused_dom;
+
+    assign unused_dom = stop_req_i ^ stop_arm_i ^ qacceptn_i;
+    assign stop       = 1'b0;
+  end
+
+  if (Throttled) begin : g_throttle
+    shp_sync_2ff u_throttle_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (throttle_i),
+      .q_o   (throttle)
+    );
+  end else begin : g_no_throttle
+    logic unused_throttle;
+
+    assign unused_throttle = throttle_i;
+    assign throttle        = 1'b0;
+  end
+
+  // PERIOD POINTS
+  assign reload  = bypass_q || (cnt_q == last_q);
+  assign fall    = !bypass_q && (cnt_q == fall_q) && (cnt_q != last_q);
+  assign update  = bypass_q || fall;
+  assign swallow = throttle && !phase_q;
+
+  // COUNTER AND GATE ENABLE
+  // The gate enable only moves on edges where the divided clock stays or goes low, never on a
+  // rising edge of div_q, so the gate latch never sees it change while it closes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_div_q <= DIV_W'(1);
+      cnt_q     <= '0;
+      last_q    <= '0;
+      fall_q    <= '0;
+      bypass_q  <= !Gateable;
+      div_q     <= 1'b0;
+      run_q     <= !Gateable;
+      gate_en_q <= !Gateable;
+      phase_q   <= 1'b0;
+    end else if (stop) begin
+      // End the divided period early, after at least one undivided period high, and park the
+      // counter on its reload point. A stopped divider takes a new value at once.
+      cur_div_q <= next_div;
+      last_q    <= CntW'(next_div - 1);
+      fall_q    <= CntW'(next_div[DIV_W-1:1] - 1'b1);
+      cnt_q     <= CntW'(next_div - 1);
+      bypass_q  <= 1'b0;
+      div_q     <= 1'b0;
+      run_q     <= 1'b0;
+      gate_en_q <= 1'b0;
+      phase_q   <= 1'b0;
+    end else if (!run_q) begin
+      // Open the gate first and start the period on the next edge.
+      run_q     <= 1'b1;
+      gate_en_q <= 1'b1;
+    end else begin
+      if (update) begin
+        gate_en_q <= !swallow;
+        phase_q   <= swallow;
+      end
+      if (reload) begin
+        cur_div_q <= next_div;
+        last_q    <= CntW'(next_div - 1);
+        fall_q    <= CntW'(next_div[DIV_W-1:1] - 1'b1);
+        if (next_div == DIV_W'(1)) begin
+          bypass_q <= 1'b1;
+          div_q    <= 1'b0;
+          cnt_q    <= '0;
+        end else if (bypass_q) begin
+          // Leave the bypass with one idle cycle so that its last pulse is whole.
+          bypass_q <= 1'b0;
+          div_q    <= 1'b0;
+          cnt_q    <= CntW'(next_div - 1);
+        end else begin
+          div_q <= 1'b1;
+          cnt_q <= '0;
+        end
+      end else begin
+        cnt_q <= cnt_q + CntW'(1);
+        if (fall) begin
+          div_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gated_q <= Gateable;
+    end else begin
+      gated_q <= !run_q;
+    end
+  end
+
+  assign div_o   = cur_div_q;
+  assign gated_o = gated_q;
+
+  // OUTPUT
+  shp_clk_gate u_bypass_gate (
+    .clk_i    (clk_i),
+    .en_i     (bypass_q),
+    .test_en_i(1'b0),
+    .clk_o    (bypass_clk)
+  );
+
+  assign div_clk = bypass_clk | div_q;
+
+  shp_clk_gate u_gate (
+    .clk_i    (div_clk),
+    .en_i     (gate_en_q),
+    .test_en_i(1'b0),
+    .clk_o    (clk_o)
+  );
+
+  // ASSERTIONS
+  `SHP_ASSERT(BypassNotWithDivided_A, !(bypass_q && div_q), clk_i, rst_ni)
+  `SHP_ASSERT(CountInPeriod_A, bypass_q || (cnt_q <= last_q), clk_i, rst_ni)
+  `SHP_ASSERT(GateStillOnRise_A, $rose(div_q) |-> $stable(gate_en_q), clk_i, rst_ni)
+  `SHP_ASSERT(GateClosedWhenStopped_A, !run_q |-> !gate_en_q, clk_i, rst_ni)
+  `SHP_ASSERT(RunningInRange_A, (cur_div_q != '0) && (cur_div_q <= DIV_W'(64)), clk_i, rst_ni)
+  `SHP_ASSERT(AlwaysOnNeverGated_A, Gateable || gate_en_q, clk_i, rst_ni)
+
+endmodule
