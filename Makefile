@@ -14,7 +14,7 @@ TEST_LISTS := dv/tests/power.list dv/tests/clock.list
 KNOWN      := dv/tests/known_issues.list
 
 VERILATOR       ?= verilator
-VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
+VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/shp_prcm.vlt -f $(RTL_F)
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-assign unique --x-initial unique -j $(JOBS) --top-module shp_tb
 
@@ -25,7 +25,7 @@ all: lint test elab
 # LINT
 lint:
 	$(VERILATOR_LINT)
-	slang --top $(TOP) -f $(RTL_F)
+	slang -Werror --top $(TOP) -f $(RTL_F)
 
 # TESTS
 test: test-unit test-top

@@ -2,25 +2,33 @@
 `include "shp_assert.svh"
 
 module shp_rst_sync #(
-  parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
-  logic [Stages-1:0] chain_q;
+  // The last stage is kept apart because it drives asynchronous resets and no
+  // check may sample it.
+  logic [Stages-2:0] sync_q;
+  logic [Stages-1:0] sync_shifted;
+  logic              out_q;
+
+  assign sync_shifted = {sync_q, 1'b1};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chain_q <= '0;
+      sync_q <= '0;
+      out_q  <= 1'b0;
     end else begin
-      chain_q <= {chain_q[Stages-2:0], 1'b1};
+      sync_q <= sync_shifted[Stages-2:0];
+      out_q  <= sync_shifted[Stages-1];
     end
   end
 
-  assign rst_no = chain_q[Stages-1];
+  assign rst_no = out_q;
 
-  `SHP_ASSERT(ReleaseAfterStages_A, $rose(rst_no) |-> $past(chain_q[0], 1), clk_i, rst_ni)
+  `SHP_ASSERT_KNOWN(SyncStagesKnown_A, sync_q, clk_i, rst_ni)
 
 endmodule

@@ -367,6 +367,10 @@ module shp_regs
   logic     [APB_DATA_W-1:0] pd_err_word;
   dom_vec_t                  lpi_err;
   dom_vec_t                  lpi_forced;
+  // The reference-loss level has no register of its own; its rising edge sets CLK_FAIL bit 13.
+  logic unused_ref_fail;
+  assign unused_ref_fail = mon_stat_i.ref_fail;
+
   logic     [NUM_FAIL_BITS-1:0] clk_fail;
   logic     [APB_DATA_W-1:0] dvfs_err_word;
   logic     [ NUM_RAILS-1:0] dvfs_done;

@@ -94,7 +94,7 @@ module shp_prcm_top
   logic core_rst_n;
 
   // TICKS
-  logic us_tick_ref;
+  logic unused_us_tick_ref;  // the always-on unit uses its ref_clk tick itself
   logic us_tick_sys;
 
   // REGISTER BLOCK CROSSINGS
@@ -203,7 +203,7 @@ module shp_prcm_top
     .ro_trim_o         (ro_trim_o),
     .ro_div_o          (ro_div),
     .ro_div_reloaded_i (ro_div_reloaded),
-    .us_tick_ref_o     (us_tick_ref),
+    .us_tick_ref_o     (unused_us_tick_ref),
     .us_tick_sys_o     (us_tick_sys),
     .bus_valid_i       (aon_bus_valid),
     .bus_req_i         (aon_bus_req),
