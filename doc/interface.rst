@@ -1,0 +1,3622 @@
+=======================================
+Shepparton PRCM interface specification
+=======================================
+
+The PRCM owns every power switch, isolation and retention control, generated
+clock and functional reset of the inference SoC. Firmware programs it over a
+32-bit APB4 slave. Each change of power, clock or voltage state is a handshake
+between two units, never a write that takes effect at once. This document
+states what is seen at the ports and registers of ``shp_prcm_top`` and the
+rules between units, fully enough to write the reference model and the tests
+from it.
+
+Clock and reset domains
+=======================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Frequency
+     - Logic on it
+   * - ``ref_clk_i``
+     - 100 MHz
+     - always-on control, reset sources and cause log, meter windows, the
+       microsecond tick
+   * - ``sys_clk_i``
+     - generated clock SYS returned through the chip clock tree, 450 MHz at
+       most, RO/32 at boot
+     - registers, scheduler, domain controllers, Q-Channels, DVFS, thermal,
+       per-domain reset control; APB PCLK
+   * - ``ro_clk_i``
+     - ring oscillator, 1 GHz trimmed, at most 1.5 GHz untrimmed
+     - the RO pre-divider only
+   * - ``pll_clk_i[3:0]``
+     - at most 450 MHz
+     - mux synchronizers, meter counters
+   * - ``gen_clk_o[39:0]``
+     - per source and divider
+     - dividers, gates, reset synchronizers of that clock
+
+sys_clk is never stopped. The testbench, like the chip, connects
+``gen_clk_o[0]`` to ``sys_clk_i``.
+
+.. list-table:: Internal resets
+   :header-rows: 1
+
+   * - Reset
+     - Asserted by
+     - Holds
+   * - ``aon_por_n``
+     - POR only
+     - the reset cause log, OTP-loaded values
+   * - ``aon_rst_n``
+     - POR or brownout
+     - always-on control, reset source logic, clock datapath (muxes,
+       dividers, meters)
+   * - ``core_rst_n``
+     - POR, brownout or any cold reset
+     - everything on sys_clk
+
+A warm reset asserts none of the three. The effect of each reset on its own
+is given in the sections of the units below.
+
+Ports of shp_prcm_top
+=====================
+
+Widths use the counts of ``shp_pkg``: 24 domains, 40 generated clocks, 32
+resets, 4 PLLs, 3 rails, 8 sensors, 8 clusters. A port marked async is
+synchronized inside the PRCM. Reset values are those seen while
+``por_ni`` is low.
+
+.. list-table:: Clocks, reset sources, wake and interrupt
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Reset value
+     - Meaning
+   * - ``ref_clk_i``
+     - in
+     - 1
+     - 
+     - 
+     - 100 MHz reference
+   * - ``sys_clk_i``
+     - in
+     - 1
+     - 
+     - 
+     - system clock, the returned SYS generated clock
+   * - ``ro_clk_i``
+     - in
+     - 1
+     - 
+     - 
+     - ring oscillator output
+   * - ``pll_clk_i``
+     - in
+     - 4
+     - 
+     - 
+     - PLL0 to PLL3 outputs
+   * - ``por_ni``
+     - in
+     - 1
+     - async
+     - 
+     - power-on reset, active low
+   * - ``brownout_i``
+     - in
+     - 1
+     - async
+     - 
+     - brownout detector, active high
+   * - ``wdog_rst_req_i``
+     - in
+     - 1
+     - async
+     - 
+     - watchdog reset request, a level of at least two ref_clk cycles
+   * - ``dbg_rst_req_i``
+     - in
+     - 1
+     - async
+     - 
+     - debugger reset request, a level of at least two ref_clk cycles
+   * - ``wake_pin_i``
+     - in
+     - 1
+     - async
+     - 
+     - wake pin; a rising edge is a wake event
+   * - ``host_wake_i``
+     - in
+     - 1
+     - async
+     - 
+     - host wake request; a rising edge is a wake event
+   * - ``irq_o``
+     - out
+     - 1
+     - sys_clk
+     - 0
+     - level interrupt, OR of the enabled IRQ_STATUS bits
+
+.. list-table:: APB4 slave (PCLK is sys_clk, PRESETn is core_rst_n)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Reset value
+     - Meaning
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - sys_clk
+     - 
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - sys_clk
+     - 
+     - byte address; bits 1:0 are ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - sys_clk
+     - 
+     - write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - sys_clk
+     - 
+     - write strobes; a write needs all four set
+   * - ``pprot_i``
+     - in
+     - 3
+     - sys_clk
+     - 
+     - accepted and ignored
+   * - ``pready_o``
+     - out
+     - 1
+     - sys_clk
+     - 0
+     - held low while core_rst_n is asserted
+   * - ``prdata_o``
+     - out
+     - 32
+     - sys_clk
+     - 0
+     - read data
+   * - ``pslverr_o``
+     - out
+     - 1
+     - sys_clk
+     - 0
+     - error, only with ``pready_o``
+
+.. list-table:: Power switches, isolation and retention (one bit per domain)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Reset value
+     - Meaning
+   * - ``sw_trickle_en_o``
+     - out
+     - 24
+     - sys_clk
+     - 0
+     - trickle switch chain enable
+   * - ``sw_trickle_ack_i``
+     - in
+     - 24
+     - async
+     - 
+     - trickle chain ack, follows the enable both ways
+   * - ``sw_main_en_o``
+     - out
+     - 24
+     - sys_clk
+     - 0
+     - main switch chain enable
+   * - ``sw_main_ack_i``
+     - in
+     - 24
+     - async
+     - 
+     - main chain ack, follows the enable both ways
+   * - ``iso_en_o``
+     - out
+     - 24
+     - sys_clk
+     - all 1
+     - isolation clamp enable on the domain outputs
+   * - ``ret_save_o``
+     - out
+     - 24
+     - sys_clk
+     - 0
+     - retention save pulse
+   * - ``ret_restore_o``
+     - out
+     - 24
+     - sys_clk
+     - 0
+     - retention restore pulse
+   * - ``sram_pm_o``
+     - out
+     - 24 x 2
+     - sys_clk
+     - OFF (2)
+     - SRAM macro power mode: 0 normal, 1 retention, 2 off
+
+.. list-table:: Low-power interfaces
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Reset value
+     - Meaning
+   * - ``qreqn_o``
+     - out
+     - 24
+     - sys_clk
+     - 0
+     - Q-Channel QREQn per domain
+   * - ``qacceptn_i``, ``qdeny_i``, ``qactive_i``
+     - in
+     - 24 each
+     - async (device clock)
+     - 
+     - Q-Channel device responses
+   * - ``preq_o``
+     - out
+     - 8
+     - sys_clk
+     - 0
+     - P-Channel PREQ per cluster
+   * - ``pstate_o``
+     - out
+     - 8 x 4
+     - sys_clk
+     - 0
+     - P-Channel PSTATE per cluster
+   * - ``paccept_i``, ``pdeny_i``
+     - in
+     - 8 each
+     - async
+     - 
+     - P-Channel responses
+   * - ``pactive_i``
+     - in
+     - 8 x 4
+     - async
+     - 
+     - P-Channel PACTIVE per cluster
+
+.. list-table:: Generated clocks and resets
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Reset value
+     - Meaning
+   * - ``gen_clk_o``
+     - out
+     - 40
+     - own
+     - RO/32, domain clocks gated
+     - generated clocks in the order of the clock table
+   * - ``rst_no``
+     - out
+     - 32
+     - own generated clock
+     - all 0
+     - functional resets, asynchronous assert, release synchronous to the
+       reset's clock
+
+.. list-table:: PLLs, regulators, sensors, OTP and RO
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Reset value
+     - Meaning
+   * - ``pll_en_o``
+     - out
+     - 4
+     - sys_clk
+     - 0
+     - PLL enable
+   * - ``pll_cfg_o``
+     - out
+     - 4 x 21
+     - sys_clk
+     - 0
+     - {refdiv[5:0], fbdiv[11:0], postdiv[2:0]}; changed only while the PLL
+       is disabled
+   * - ``pll_lock_i``
+     - in
+     - 4
+     - async
+     - 
+     - PLL lock
+   * - ``vreg_code_o``
+     - out
+     - 3 x 8
+     - sys_clk
+     - 0
+     - regulator voltage code per rail, held while ``vreg_req_o`` is high
+   * - ``vreg_req_o``
+     - out
+     - 3
+     - sys_clk
+     - 0
+     - four-phase request per rail
+   * - ``vreg_ack_i``
+     - in
+     - 3
+     - async
+     - 
+     - four-phase acknowledge per rail, high once the voltage has settled
+   * - ``tsens_code_i``
+     - in
+     - 8 x 12
+     - sys_clk
+     - 
+     - temperature code per sensor
+   * - ``tsens_valid_i``
+     - in
+     - 8
+     - sys_clk
+     - 
+     - one-cycle strobe with a new code
+   * - ``otp_req_o``
+     - out
+     - 1
+     - ref_clk
+     - 0
+     - OTP read request, held until the ack
+   * - ``otp_addr_o``
+     - out
+     - 4
+     - ref_clk
+     - 0
+     - OTP word address
+   * - ``otp_ack_i``
+     - in
+     - 1
+     - ref_clk
+     - 
+     - one-cycle ack with ``otp_rdata_i`` and ``otp_err_i``
+   * - ``otp_rdata_i``
+     - in
+     - 32
+     - ref_clk
+     - 
+     - OTP word
+   * - ``otp_err_i``
+     - in
+     - 1
+     - ref_clk
+     - 
+     - read error with the ack
+   * - ``ro_en_o``
+     - out
+     - 1
+     - ref_clk
+     - 1
+     - ring oscillator enable
+   * - ``ro_trim_o``
+     - out
+     - 8
+     - ref_clk
+     - 0x80
+     - ring oscillator trim code; 0x80 is the untrimmed code
+
+Tables
+======
+
+The domain, clock and reset tables, the parent sets, the levels and the valid
+power state rows are those of the architecture and are held as constants in
+``rtl/pkg/shp_pkg.sv``. Domain ``d`` of index 0 to 23 is CL0..CL7, CL0_MEM..CL7_MEM,
+NOC, MEMCTL, L2, HOST, MGMT, BOOTROM, DMA, PERIPH. Reset ``r`` below 24 belongs
+to domain ``r``, and resets 24 to 31 are the cluster cores of CL0 to CL7.
+
+.. list-table:: Valid power states (1 on, 0 off, X either)
+   :header-rows: 1
+
+   * - Row
+     - NOC
+     - HOST
+     - MGMT
+     - MEMCTL
+     - BOOTROM, L2, DMA, PERIPH
+     - CLn_MEM
+     - CLn
+   * - ALL_ON
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+   * - CLUSTERS_PARTIAL
+     - 1
+     - 1
+     - 1
+     - X
+     - X
+     - X
+     - X
+   * - MGMT_OFF
+     - 1
+     - 1
+     - 0
+     - X
+     - X
+     - X
+     - 0
+   * - MEMCTL_OFF
+     - 1
+     - 1
+     - X
+     - 0
+     - X
+     - X
+     - 0
+   * - SYSTEM_OFF
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+
+A target is valid when every parent of an on domain is on and the target
+matches at least one row. SYSTEM_OFF is reached only through SYS_MODE or a hot
+shutdown, never through PD_REQ.
+
+Requests that meet
+==================
+
+Each unit section states the outcome where two requests meet on its own
+state. The rules that span units are collected here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Requests
+     - Outcome
+   * - target vector
+     - firmware PD_REQ, boot or system mode, hot shutdown in one cycle
+     - one source is taken per cycle, hot shutdown first, then round-robin;
+       each request is checked against the target left by the one before
+   * - one domain
+     - a new target while a sequence runs
+     - the cancel rules of the power section: nearest safe state, never
+       mid-sequence
+   * - one slice
+     - failover, DVFS park and CLK_CFG
+     - failover wins over park, park over CLK_CFG; a CLK_CFG write during a
+       switch becomes the next target and is applied when the switch ends
+   * - one slice
+     - CLK_CFG selecting the rail's PLL while that rail's DVFS transition
+       runs
+     - not allowed: firmware waits for OPP_STAT busy to clear first
+   * - one rail
+     - OPP_REQ and a thermal cap change during a transition
+     - the transition in flight ends first; then the lower of the newest
+       OPP_REQ and the cap is taken
+   * - W1C flags
+     - an event and a firmware clear of the same bit in one cycle
+     - the event wins and the bit stays set
+   * - resets
+     - cold and warm requests together
+     - the cold reset runs; the cause follows the fixed priority of the
+       reset section
+   * - APB
+     - any two accesses
+     - served one at a time in arrival order; an access is held with
+       PREADY low until the previous one, including a PD_REQ check or an
+       always-on window crossing, has completed
+
+Reset of each clock domain alone
+================================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - POR (``por_ni``)
+     - everything, including the reset cause log and the OTP values; the
+       boot sequence runs from the start
+   * - brownout
+     - always-on control, reset sources, clock datapath and, through the
+       core hold, the whole sys_clk domain; the cause log survives
+   * - cold reset (``core_rst_n``)
+     - registers, scheduler, domain controllers (every domain back to OFF),
+       Q-Channels, DVFS and thermal; clocks return to the boot setting
+       through the glitch-free path before the core reset asserts; the
+       always-on unit reruns the boot from the core release
+   * - warm reset
+     - only the warm-class functional resets, after their Q-Channels are
+       quiesced; power states, retention, clocks, PLLs, rails and every
+       register stay as they were; the system mode returns to ACTIVE
+   * - one functional reset ``rst_no[r]``
+     - nothing inside the PRCM
+
+No APB transfer completes while ``core_rst_n`` is asserted, and the first
+access after its release is served normally.
+
+Registers
+=========
+
+Firmware reaches the PRCM through one APB4 slave on ``sys_clk`` (PCLK is
+``sys_clk``). Every register is 32 bits wide and word aligned. The block
+decodes a 4 KiB space (``PADDR[11:0]``). Bits not listed in a register read 0
+and are ignored on write.
+
+Register block
+--------------
+
+The register file sits in shp_regs on ``sys_clk``, reset by ``core_rst_n``,
+so every register outside the always-on window returns to its reset value on
+any cold reset. The always-on window (0x100 to 0x17F) sits in shp_aon_ctl on
+``ref_clk``, reset by ``aon_rst_n``, so it survives every cold reset except POR
+and brownout.
+
+APB behaviour
+-------------
+
+Transfers
+~~~~~~~~~
+
+The slave captures the address, write data and strobes in the first cycle of
+the access phase. It decodes in that cycle, reads or writes in the second and
+drives the registered read data in the third. PREADY is high in the fourth
+access cycle, so an ordinary access has exactly three wait states. PPROT is
+ignored.
+
+============================= ===============================================
+access                        PREADY
+============================= ===============================================
+register file, read or write  fourth access cycle (3 wait states)
+PD_REQ_SET, PD_REQ_CLR        two cycles after the scheduler answers
+always-on window              two cycles after the window crossing completes
+access refused with PSLVERR   same as a register file access
+============================= ===============================================
+
+A write takes effect at the end of the second access cycle. A read returns
+the value sampled in the second access cycle. A read that follows a write
+therefore sees the new value.
+
+Errors
+~~~~~~
+
+PSLVERR is driven together with PREADY. A transfer that ends with PSLVERR
+changes no register and produces no side effect (no pulse to a unit, no
+request, no window crossing). The cases are:
+
+- an address that is not a register in the map below, read or write,
+  including an address with ``PADDR[1:0]`` not zero;
+- a write with ``PSTRB`` other than ``4'hF``;
+- a write to a register marked RO;
+- a write to a register of a locked group (see `Lock groups`_);
+- a write whose value is refused (the *refused values* column of each
+  register), listed together here:
+
+  * CLK_CFG with a DIV outside 1 to 64, or a SRC that the slice's rail does
+    not own (a slice may take RO, REF or its own rail's PLL, and COMPUTE
+    slices may name PLL0 or PLL1);
+  * FAILOVER_DIV or RO_DIV outside 1 to 64;
+  * RUSH_LIMIT above 4 (the whole 32-bit word compared);
+  * OPP_REQ above 7 (the whole 32-bit word compared);
+  * MON_WINDOW or MON_LIMIT of a meter whose CLKMON_EN bit is 1;
+  * RST_REQ with the value 3.
+
+A read of an unmapped address returns PRDATA 0 with PSLVERR. A read of a WO
+register returns 0 without error. A PD_REQ_SET or PD_REQ_CLR that the
+scheduler rejects is not an error on the bus: the write completes normally
+and PD_ERR reports the outcome.
+
+Reset
+~~~~~
+
+PREADY is low while ``core_rst_n`` is asserted. A transfer whose access phase
+begins during reset waits, and it is decoded and completed after release
+like any other transfer. A reset asserted during a transfer abandons it. The
+transfer starts again from the first step after release, so a master that
+keeps PSEL and PENABLE high across a cold reset sees its access performed
+once after the release.
+
+Power requests
+~~~~~~~~~~~~~~
+
+A write to PD_REQ_SET or PD_REQ_CLR presents the request to shp_pd_sched
+(``pd_cfg_o.req``, valid held) and PREADY stays low until the scheduler
+answers (``pd_stat_i.rsp.done``). PD_REQ_SET sends the mask with
+``power_off`` 1, PD_REQ_CLR with ``power_off`` 0. Both send ``exact`` 0. A
+read that follows sees PD_TARGET and PD_ERR with the outcome.
+
+Always-on window
+~~~~~~~~~~~~~~~~
+
+An access to 0x100 to 0x17F that passes the checks in shp_regs (mapped
+address, strobes, RO, lock) is forwarded to shp_aon_ctl. shp_regs raises
+``aon_valid_o`` with ``aon_req_o`` (write, address, data) and holds both until
+``aon_done_i``. shp_aon_ctl checks the value (RST_REQ, RO_DIV) and answers
+with ``aon_rsp_i`` (read data, error). The crossing is a four-phase
+handshake with two-flop synchronizers in each direction, and its latency is:
+
+- request to the always-on side: 1 ``sys_clk`` cycle plus 2 to 3 ``ref_clk``
+  cycles;
+- register access and acknowledge: 2 ``ref_clk`` cycles;
+- acknowledge back: 2 to 3 ``sys_clk`` cycles.
+
+With ``sys_clk`` at 450 MHz an access completes in about 60 ns. A second
+window access cannot start its crossing until the acknowledge of the first
+has returned low, which adds another 3 ``ref_clk`` and 3 ``sys_clk`` cycles
+when two window accesses follow each other directly.
+
+Lock groups
+-----------
+
+LOCK holds one bit per group. A bit is set by writing 1 and stays set until
+the next cold reset (any reset of ``core_rst_n``). While a bit is set, a
+write to any register of the group ends with PSLVERR and changes nothing.
+Reads are never locked.
+
+===== ====== ========================================================
+bit   group  registers
+===== ====== ========================================================
+0     CLK    CLK_CFG, FAILOVER_DIV, CLKMON_EN, MON_WINDOW, MON_LIMIT,
+             RO_TRIM, RO_DIV
+1     DVFS   OPP table (VCODE, PLL, LIMIT), PLL_LOCK_TIMEOUT,
+             VREG_TIMEOUT
+2     THERM  THERM_TRIP, THERM_MAP, THERM_CAP, THERM_CFG, THERM_RANGE,
+             THERM_STALE
+3     RST    RST_CFG, RST_STAGE_CYCLES
+===== ====== ========================================================
+
+The lock of RO_TRIM, RO_DIV, RST_CFG and RST_STAGE_CYCLES is checked in
+shp_regs before the window crossing, because the lock bits live on
+``sys_clk``. A cold reset clears LOCK but not these four registers.
+
+Events and interrupts
+---------------------
+
+Flag registers marked W1C are set by a unit event and cleared by writing 1 to
+the bit. When a set and a clear meet in the same cycle the set wins, so no
+event is lost. Each event also sets its bit in IRQ_STATUS. The interrupt
+``irq_o`` is a level, the OR of IRQ_STATUS masked by IRQ_ENABLE. Inputs,
+flags and the OR are each registered, so ``irq_o`` rises in the third
+``sys_clk`` cycle after a unit's event pulse and falls in the second cycle
+after the write that clears the last enabled cause.
+
+===== ============ ===============================================================
+bit   cause        set by
+===== ============ ===============================================================
+0     PD_DONE      any domain controller finishing a power-up or power-down
+1     PD_ERR       a scheduler error event, a quiesce deny or a switch-ack timeout
+2     LPI_ERR      an LPI handshake timeout
+3     CLK_FAIL     a clock meter failure
+4     DVFS_DONE    a rail finishing an OPP transition
+5     DVFS_ERR     a rail aborting or refusing an OPP transition
+6     THERM_WARN   a sensor entering warn
+7     THERM_CRIT   a sensor entering crit
+8     THERM_FAULT  a sensor fault (range or stale)
+9     SYS_MODE     shp_aon_ctl resolving a SYS_MODE write (see the always-on notes)
+===== ============ ===============================================================
+
+Clearing a unit flag (for example a bit of PD_DONE) does not clear
+IRQ_STATUS, and the other way round.
+
+Register map
+------------
+
+Access types: RW read and write, RO read only (a write is an error), WO write
+only (reads 0), W1C write 1 to clear, W1S write 1 to set. Arrays are listed
+once with the address of element 0 and the stride.
+
+Global
+~~~~~~
+
+====== ============ ====== ============= ===== ================================
+offset name         access reset         lock  fields
+====== ============ ====== ============= ===== ================================
+0x000  ID           RO     0x53480100    -     [31:0] block identifier
+0x004  LOCK         W1S    0x0           -     [0] CLK, [1] DVFS, [2] THERM,
+                                                 [3] RST
+0x008  IRQ_STATUS   W1C    0x0           -     [9:0] causes (table above)
+0x00C  IRQ_ENABLE   RW     0x0           -     [9:0] enables
+====== ============ ====== ============= ===== ================================
+
+Power
+~~~~~
+
+====== ============== ====== ========= =====================================================
+offset name           access reset     fields
+====== ============== ====== ========= =====================================================
+0x040  PD_REQ_SET     WO     -         [23:0] domains to power down
+0x044  PD_REQ_CLR     WO     -         [23:0] domains to power up
+0x048  PD_TARGET      RO     0x0       [23:0] accepted target, 1 is on (scheduler)
+0x04C  PD_ERR         mixed  0x0       [0] DEP W1C, [1] STATE W1C, [2] DENY W1C,
+                                       [3] TIMEOUT W1C, [9:8] SRC RO, [20:16] DOMAIN RO
+0x050  PD_DONE        W1C    0x0       [23:0] domain finished a power-up or power-down
+0x054  PD_FAULT       RO     0x0       [23:0] domain is in FAULT
+0x058  RUSH_LIMIT     RW     0x4       [2:0] domains ramping at once, 0 to 4 (above 4 refused)
+0x05C  PWRGOOD_CNT    RW     0x40      [15:0] power-good count, ``sys_clk`` cycles
+0x060  SW_TIMEOUT     RW     0x32      [15:0] switch-ack timeout, microseconds
+0x064  DENY_BACKOFF   RW     0x100     [15:0] wait before retrying a denied quiesce, ``sys_clk`` cycles
+0x068  LPI_TIMEOUT    RW     0x14      [15:0] LPI handshake timeout, microseconds
+0x06C  LPI_ERR        W1C    0x0       [23:0] LPI handshake timed out
+0x070  LPI_FORCED     W1C    0x0       [23:0] LPI handshake forced after timeout
+0x074  RET_EN         RW     0x0       [23:0] save to retention on power-down
+0x078  SRAM_OFF       RW     0x0       [23:0] SRAM pins to off instead of retention
+0x080  PD_STAT[d]     RO     0x0       [3:0] STATE (pd_state_e), [8] TARGET;
+                                       d = 0..23, stride 4 (0x080..0x0DC)
+====== ============== ====== ========= =====================================================
+
+PD_ERR keeps the last event. DOMAIN is written by every error event and SRC
+only by scheduler events (DEP, STATE and any DENY or TIMEOUT the scheduler
+reports), because a deny or switch timeout raised by a domain controller has
+no request source. When several domain controllers raise events in the same
+cycle, DOMAIN takes the lowest domain index, and a scheduler event in that
+cycle takes priority. SRC uses req_src_e (0 firmware, 1 boot, 2 system mode,
+3 hot shutdown). A rejected PD_REQ_SET or PD_REQ_CLR shows as DEP or STATE
+with SRC 0.
+
+Power registers have no lock group.
+
+Always-on window
+~~~~~~~~~~~~~~~~
+
+These live in shp_aon_ctl and reset with ``aon_rst_n``. Fields that only
+hold a value in this release are described in the always-on notes.
+
+====== ================= ====== ========= ===== ================================================
+offset name              access reset     lock  fields
+====== ================= ====== ========= ===== ================================================
+0x100  RST_REQ           WO     -         -     [1:0] 1 cold, 2 warm, 0 no action (3 refused)
+0x104  RST_CAUSE         RO     -         -     [2:0] rst_cause_e: 0 POR, 1 brownout,
+                                                2 watchdog, 3 software, 4 debug, 5 thermal
+0x108  RST_CFG           RW     0x0       RST   [0] WDOG_COLD, [1] DBG_COLD
+0x10C  RST_STAGE_CYCLES  RW     0x8       RST   [7:0] release extender length, cycles of
+                                                each reset's own clock
+0x140  SYS_MODE          RW     0x0       -     [1:0] sys_mode_e: 0 ACTIVE, 1 IDLE, 2 SLEEP,
+                                                3 OFF
+0x144  SYS_STAT          RO     0x0       -     [1:0] MODE in effect, [3:2] REQUESTED,
+                                                [4] NOT_ENTERED, [8] BOOT_DONE
+0x148  IDLE_MASK         RW     0x0       -     [23:0] domains quiesced in IDLE
+0x14C  SLEEP_MASK        RW     0x0       -     [23:0] domains powered down in SLEEP
+0x150  WAKE_EN           RW     0x1       -     [0] PIN, [1] HOST, [2] TIMER, [3] DEVICE
+0x154  AON_TIMER         RW     0x0       -     [31:0] wake timer, counts down once per
+                                                microsecond to 0
+0x158  OTP_STAT          RO     0x0       -     [0] DONE, [1] CLOCK_ERR, [2] CLOCK_TIMEOUT,
+                                                [3] LIST_ERR, [4] LIST_TIMEOUT, [5] BLANK,
+                                                [6] DIV_INVALID, [7] LIST_REJECTED
+0x15C  OTP_PDLIST        RO     0x0       -     [23:0] boot power-down list in use
+0x160  RO_TRIM           RW     0x80      CLK   [7:0] ring oscillator trim code
+0x164  RO_DIV            RW     0x20      CLK   [6:0] RO pre-divider, 1 to 64
+====== ================= ====== ========= ===== ================================================
+
+RO_TRIM and RO_DIV show their reset value only until the boot sequence has
+applied the OTP values. RST_CAUSE has no reset value of its own, it reads the
+cause log of shp_rst.
+
+Clocks
+~~~~~~
+
+====== ================== ====== ============ ===== ==========================================
+offset name               access reset        lock  fields
+====== ================== ====== ============ ===== ==========================================
+0x200  CLK_CFG[c]         RW     0x100        CLK   [2:0] SRC (clk_src_e), [14:8] DIV 1 to 64;
+                                                    c = 0..39, stride 4 (0x200..0x29C)
+0x2A0  CLK_STAT[c]        RO     -            -     [2:0] SRC, [14:8] DIV, [16] BUSY,
+                                                    [17] FAILOVER, [18] PARKED, [19] GATED;
+                                                    c = 0..39, stride 4 (0x2A0..0x33C)
+0x340  FAILOVER_DIV       RW     0x4          CLK   [6:0] failover divider, 1 to 64
+0x344  CLK_FAIL           W1C    0x0          -     [12:0] meter failed, [13] reference lost
+0x348  CLKMON_EN          RW     0x0          CLK   [12:0] meter enabled
+0x380  MON_WINDOW[m]      RW     0x7D0        CLK   [15:0] window, ``ref_clk`` cycles;
+                                                    m = 0..12, stride 16 (0x380..0x440)
+0x384  MON_LIMIT[m]       RW     0xFFFF0000   CLK   [15:0] LO, [31:16] HI count limits
+0x388  MON_COUNT[m]       RO     -            -     [15:0] last count, [16] FAIL, [17] LOST
+====== ================== ====== ============ ===== ==========================================
+
+CLK_CFG holds the last accepted write and reads it back. Its reset value
+(SRC RO, DIV 1) is the boot setting of every slice. CLK_STAT reads what the
+slice is actually doing. Every accepted CLK_CFG write pulses
+``clk_cfg_o.cfg_we`` for one cycle with the slice index, source and divider,
+even when the value is unchanged. Writing 1 to a CLK_FAIL bit also pulses
+``mon_cfg_o.fail_clr`` for that meter, which releases the sticky failure in
+shp_clkmon. Bit 13 is the reference-loss flag of shp_clkmon, and writing 1 to
+it pulses ``mon_cfg_o.ref_fail_clr``. MON_COUNT.FAIL and MON_COUNT.LOST are the live state from
+shp_clkmon.
+
+Meters 0 to 4 measure RO, PLL0, PLL1, PLL2 and PLL3. Meters 5 to 12 measure
+the generated clocks SYS, CL0_CORE, CL7_CORE, NOC, MEMCTL, L2, HOST and
+MGMT_CPU.
+
+DVFS
+~~~~
+
+====== ================== ====== ============ ===== ==========================================
+offset name               access reset        lock  fields
+====== ================== ====== ============ ===== ==========================================
+0x500  OPP_REQ[r]         RW     0x0          -     [2:0] requested OPP; r = 0..2, stride 4
+0x510  OPP_STAT[r]        RO     -            -     [2:0] CUR, [6:4] TARGET, [8] BUSY,
+                                                    [9] ACTIVE_PLL (COMPUTE only); stride 4
+0x520  DVFS_ERR           W1C    0x0          -     per rail r at bit 4r: [4r] LOCK_TIMEOUT,
+                                                    [4r+1] LOCK_LOST, [4r+2] VREG_TIMEOUT,
+                                                    [4r+3] REFUSED
+0x524  DVFS_DONE          W1C    0x0          -     [2:0] rail finished a transition
+0x528  PLL_LOCK_TIMEOUT   RW     0x64         DVFS  [15:0] microseconds
+0x52C  VREG_TIMEOUT       RW     0xC8         DVFS  [15:0] microseconds
+0x600  OPP_VCODE[r][e]    RW     see below    DVFS  [7:0] regulator code
+0x604  OPP_PLL[r][e]      RW     see below    DVFS  [5:0] REFDIV, [19:8] FBDIV, [26:24] POSTDIV
+0x608  OPP_LIMIT[r][e]    RW     see below    DVFS  [15:0] meter LO, [31:16] meter HI
+====== ================== ====== ============ ===== ==========================================
+
+Rails are 0 COMPUTE, 1 NOC, 2 SOC. The OPP table entry e of rail r is at
+0x600 + 0x80 r + 0x10 e, e = 0..7. An accepted OPP_REQ write pulses
+``dvfs_cfg_o.opp_we`` for its rail, even when the value is unchanged.
+
+The OPP table resets to the reset table of the DVFS section: REFDIV 1 and
+POSTDIV 2 in every entry, FBDIV 2 + e on COMPUTE and NOC and 9 on SOC, the
+regulator codes and the meter limits (5 % either side of the nominal count
+of a 2000-cycle window) listed there.
+
+Thermal
+~~~~~~~
+
+====== ================== ====== ============ ===== ==========================================
+offset name               access reset        lock  fields
+====== ================== ====== ============ ===== ==========================================
+0x800  THERM_TRIP[s]      RW     0x40E00C00   THERM [11:0] WARN, [23:12] CRIT, [31:24] HYST;
+                                                    s = 0..7, stride 4
+0x820  THERM_MAP          RW     0xFFFFFF     THERM sensor s caps rail r when bit 3s + r is 1
+0x824  THERM_CAP          RW     0x333        THERM OPP cap on warn, rail r at [4r+2:4r]
+0x828  THERM_STAT         RO     -            -     [7:0] WARN, [15:8] CRIT, [23:16] FAULT
+0x82C  THERM_CFG          RW     0x2          THERM [1:0] FILTER_SHIFT
+0x830  THERM_RANGE        RW     0x0FFF0000   THERM [11:0] LO, [27:16] HI valid sensor codes
+0x834  THERM_STALE        RW     0x3E8        THERM [15:0] sample age limit, microseconds
+0x840  THERM_TEMP[s]      RO     -            -     [11:0] filtered code; s = 0..7, stride 4
+====== ================== ====== ============ ===== ==========================================
+
+Configuration outputs
+---------------------
+
+Every RW register outside the always-on window drives its unit directly from
+its flops (``pd_cfg_o``, ``clk_cfg_o.failover_div``, ``mon_cfg_o``,
+``dvfs_cfg_o``, ``therm_cfg_o``), so a new value reaches the unit in the cycle
+after the write. Meter settings change only while the meter is disabled,
+which the refused-value rule above enforces.
+
+Always-on control
+=================
+
+shp_aon_ctl runs on ``ref_clk`` (100 MHz) and is reset by ``aon_rst_n``
+(POR or brownout). It brings the chip up after power-on, holds the register
+window 0x100 to 0x17F, generates the microsecond tick and carries the system
+mode FSM. Its outputs to the ring oscillator (``ro_en_o``, ``ro_trim_o``,
+``ro_div_o``) change only at the boot steps below or on a write to RO_TRIM or
+RO_DIV. ``aon_por_n`` is not used: a brownout reruns the whole boot,
+including the OTP read.
+
+Boot sequence
+-------------
+
+Cycle counts are ``ref_clk`` cycles unless marked otherwise. Step 1 starts in
+the first cycle after ``aon_rst_n`` is released.
+
+#. The ring oscillator runs untrimmed from reset (``ro_en_o`` 1,
+   ``ro_trim_o`` 0x80, ``ro_div_o`` 32), so every generated clock runs at
+   RO/32. ``boot_release_o`` is 0. The sequence waits for
+   ``ro_div_reloaded_i``.
+#. OTP word 0 is read. ``otp_req_o`` rises in the cycle after step 1 ends,
+   with ``otp_addr_o`` 0, and falls in the cycle after ``otp_ack_i``. If no
+   acknowledge has come after 64 cycles of request, the request falls and
+   the word takes its defaults.
+#. One cycle with ``otp_req_o`` low.
+#. OTP word 1 is read the same way, unless word 0 was read without error and
+   marks the part blank, in which case the list is empty and no read is
+   made.
+#. The trim and the boot divider are applied to ``ro_trim_o`` and
+   ``ro_div_o`` in one cycle.
+#. The sequence waits for the pre-divider to take the new value. It first
+   waits up to 16 cycles for ``ro_div_reloaded_i`` to fall, because the
+   clock generator reports the change only after its own synchronizers, then
+   waits for ``ro_div_reloaded_i`` high.
+#. ``boot_release_o`` rises and stays 1 until the next POR or brownout.
+   shp_rst then releases ``core_rst_n``.
+#. An ALL_ON request (``pd_req_o`` with mask all ones, ``power_off`` 0,
+   ``exact`` 1, ``pd_src_o`` REQ_BOOT) crosses into ``sys_clk``. It reaches
+   shp_pd_sched once ``core_rst_n`` is released and is held until
+   ``pd_rsp_i.done``. ALL_ON is always a valid target.
+#. The sequence waits for ``mgmt_released_i``, which shp_rst raises when the
+   release chain has let the MGMT CPU out of reset.
+#. If the boot power-down list is not empty it is submitted as an ordinary
+   request (mask the list, ``power_off`` 1, ``exact`` 0, REQ_BOOT). If the
+   scheduler rejects it, shp_pd_sched records PD_ERR with SRC boot,
+   OTP_STAT.LIST_REJECTED is set, and the chip runs with every domain on.
+#. SYS_STAT.BOOT_DONE is set and the mode FSM is in ACTIVE.
+
+Steps 2 to 5 take 6 cycles when the OTP acknowledges in the cycle after each
+request. The new trim and divider reach ``ro_trim_o`` and ``ro_div_o`` in the
+first cycle of step 6. Step 6 then takes at most 16 cycles plus the time the
+clock generator needs to report the reload, and ``boot_release_o`` rises in
+the cycle after ``ro_div_reloaded_i`` is seen high.
+
+The request of step 8 crosses through a four-phase handshake (2 ``sys_clk``
+cycles in, 2 ``ref_clk`` cycles back), so ``pd_req_o.valid`` rises 3 to 4
+``sys_clk`` cycles after the request is raised on the ``ref_clk`` side, or
+after ``core_rst_n`` release if that is later.
+
+Cold reset
+~~~~~~~~~~
+
+A cold reset other than POR or brownout (``cold_rst_i`` high) does not reset
+shp_aon_ctl. The sequence returns to step 8 once ``cold_rst_i`` has fallen
+and any boot request still in the crossing has been answered. The OTP is not
+read again and ``boot_release_o`` stays 1, so RO_TRIM and RO_DIV keep
+whatever value they had before the reset. A request in the crossing when the
+core reset asserts is presented again to the scheduler after the release,
+because the scheduler side of the handshake is reset with ``core_rst_n``.
+
+OTP words
+---------
+
+========= ============ =========================================================
+word      bits         use
+========= ============ =========================================================
+0 CLOCK   [7:0]        RO trim code
+0 CLOCK   [14:8]       boot divider, valid 1 to 64
+0 CLOCK   [31]         programmed flag, 0 means a blank part
+1 PDLIST  [23:0]       boot power-down list, 1 is a domain powered down
+========= ============ =========================================================
+
+Defaults and their record in OTP_STAT:
+
+============================== ============================================ ===================
+case                           values used                                  OTP_STAT
+============================== ============================================ ===================
+word 0 read error              trim 0x80, divider 4                         CLOCK_ERR
+word 0 timeout (64 cycles)     trim 0x80, divider 4                         CLOCK_TIMEOUT
+word 0 bit 31 clear            trim 0x80, divider 4, empty list, no read    BLANK
+boot divider 0 or above 64     OTP trim, divider 4                          DIV_INVALID
+word 1 read error              empty list                                   LIST_ERR
+word 1 timeout (64 cycles)     empty list                                   LIST_TIMEOUT
+============================== ============================================ ===================
+
+OTP_STAT.DONE is set when the values have been applied (step 5).
+OTP_PDLIST reads the list in use, 0 when a default was taken. Reserved bits
+of both words are ignored. An acknowledge that arrives while no request is
+open is ignored.
+
+Microsecond tick
+----------------
+
+A counter on ``ref_clk`` pulses ``us_tick_ref_o`` for one cycle every 100
+cycles, the first time in the 100th cycle after reset release.
+``us_tick_sys_o`` is the same pulse carried into ``sys_clk`` by a pulse
+synchronizer, 2 to 3 ``sys_clk`` cycles later. A tick that finds the
+synchronizer still busy is dropped rather than queued. This only happens
+while ``core_rst_n`` holds the ``sys_clk`` side in reset, so no tick is lost
+after boot as long as ``sys_clk`` runs above about 3 MHz.
+
+AON_TIMER loads on a write and counts down by one on each ``us_tick_ref_o``
+until it reaches 0.
+
+Register window
+---------------
+
+The window registers are listed with the rest of the map. Each access from
+shp_regs is answered in the ``ref_clk`` cycle in which it arrives from the
+crossing. shp_aon_ctl answers with an error for an unmapped offset, a
+write to a read-only register, RST_REQ = 3 and RO_DIV outside 1 to 64, and
+in those cases changes nothing. shp_regs has already refused strobes, locked
+groups and read-only targets before the crossing.
+
+============== ==============================================================
+register       effect of a write
+============== ==============================================================
+RST_REQ        1 or 2 requests a cold or warm reset from shp_rst
+               (``sw_rst_req_o``, one-cycle ``sw_rst_req_valid_o``)
+RST_CFG        drives ``rst_wdog_cold_o`` and ``rst_dbg_cold_o``
+RST_STAGE      drives ``rst_stage_cycles_o``
+SYS_MODE       starts a mode change (next section)
+RO_TRIM        drives ``ro_trim_o`` from the next cycle
+RO_DIV         drives ``ro_div_o`` from the next cycle
+============== ==============================================================
+
+The reset request of RST_REQ is passed to shp_rst 32 ``ref_clk`` cycles after
+the write has been answered. A cold reset asserts ``core_rst_n``, and
+without the delay it could cut off the APB transfer that asked for it. The
+delay covers the return of the acknowledge for ``sys_clk`` down to about
+15 MHz.
+
+System mode
+-----------
+
+The mode FSM keeps the mode in effect (SYS_STAT.MODE) and the last mode
+requested (SYS_MODE, also SYS_STAT.REQUESTED). Only ACTIVE is built in this
+release:
+
+- A SYS_MODE write of ACTIVE is entered at once and NOT_ENTERED is cleared.
+- A SYS_MODE write of IDLE, SLEEP or OFF is stored and reads back, but the
+  mode is not entered. SYS_STAT.MODE stays ACTIVE and SYS_STAT.NOT_ENTERED
+  is set.
+- Every SYS_MODE write raises the SYS_MODE event (``irq_evt_o``, IRQ_STATUS
+  bit 9) once SYS_STAT shows its outcome.
+- A warm reset (``warm_rst_i``) returns the FSM and the SYS_MODE register to
+  ACTIVE and clears NOT_ENTERED.
+
+Not built
+~~~~~~~~~
+
+- IDLE, SLEEP and OFF entry and exit, with ``idle_req_o``, ``pll_park_o``
+  and mode requests through ``pd_req_o`` (REQ_MODE). ``idle_req_o`` and
+  ``pll_park_o`` are held at 0.
+- Wake sources (``wake_pin_i``, ``host_wake_i``, AON timer expiry,
+  ``lpi_wake_i``). WAKE_EN, IDLE_MASK and SLEEP_MASK only hold their values.
+- Exit from a hot shutdown (``hot_shutdown_i``, ``hot_shutdown_done_i``)
+  through a wake event and a cold boot.
+
+Power domains (shp_pd_ctl, shp_pd_sched)
+========================================
+
+Each of the 24 power domains has its own controller, shp_pd_ctl, which runs
+the power-down and power-up sequences at the domain's pins. One scheduler,
+shp_pd_sched, owns the target vector (one bit per domain, 1 is on), checks
+every request against the dependency graph and the table of valid power
+states, orders the domains and hands out the rush tokens. Both run on
+``sys_clk`` and are reset by ``core_rst_n``. The state sequence follows the
+power state controller of "Power Reset & Clock Management" (section Power
+State Controller FSM), with the quiesce, clock and retention steps that this
+chip adds.
+
+All cycle counts below are ``sys_clk`` cycles. "At entry" means at the edge
+that loads the new state, so a registered output changes in the same cycle
+as ``state_o``.
+
+Domain controller
+-----------------
+
+After ``core_rst_n`` every controller is in OFF with both switches open,
+isolation on, the soft reset held, clocks stopped, ``q_stop_req_o`` 1 and
+the SRAM pins at ``SRAM_OFF``. Every output is a flop.
+
+States and outputs
+~~~~~~~~~~~~~~~~~~
+
+The table gives the outputs of each state on the normal paths. Columns:
+trickle and main switch enables, ``iso_en_o``, ``soft_rst_hold_o``,
+``clk_stop_req_o``, ``clk_stop_arm_o``, ``q_stop_req_o``. ``state_o`` uses
+``pd_state_e``. Code 7 (PD_QEXIT) is never reported, because the Q-Channel
+exit is requested at the entry to NORMAL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - trk
+     - main
+     - iso
+     - rst
+     - stop
+     - arm
+     - q
+     - Leaves when
+   * - OFF (0)
+     - 0
+     - 0
+     - 1
+     - 1
+     - 1
+     - 0
+     - 1
+     - target on, token, hold-off 0, both chain acks low: TRICKLE
+   * - TRICKLE (1)
+     - 1
+     - 0
+     - 1
+     - 1
+     - 1
+     - 0
+     - 1
+     - trickle ack: MAIN
+   * - MAIN (2)
+     - 1
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+     - 1
+     - main ack: WTGOOD
+   * - WTGOOD (3)
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 1
+     - count done and ``parents_normal_i``: ISO_OFF
+   * - ISO_OFF (4)
+     - 1
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
+     - 1
+     - ``clk_running_i``: RESET
+   * - RESET (5)
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1
+     - ``rst_released_i``: RESTORE if a save is valid, else NORMAL
+   * - RESTORE (6)
+     - 1
+     - 1
+     - 0
+     - 0
+     - see below
+     - 0
+     - 1
+     - restore steps done: NORMAL
+   * - NORMAL (8)
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - target off, ``children_off_i``, ``q_running_i``, no backoff: QUIESCE
+   * - QUIESCE (9)
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 1
+     - 1
+     - ``q_stopped_i``: CLK_STOP
+   * - CLK_STOP (10)
+     - 1
+     - 1
+     - 0
+     - 0
+     - 1
+     - 1
+     - 1
+     - ``clk_stopped_i``: ISO_EN
+   * - ISO_EN (11)
+     - 1
+     - 1
+     - 1
+     - 0
+     - 1
+     - 0
+     - 1
+     - one cycle: SAVE
+   * - SAVE (12)
+     - 1
+     - 1
+     - 1
+     - 0
+     - 1
+     - 0
+     - 1
+     - two cycles with a retention save, else one: POWEROFF
+   * - POWEROFF (13)
+     - 1
+     - 0
+     - 1
+     - 1
+     - 1
+     - 0
+     - 1
+     - one cycle: OFF
+   * - FAULT (14)
+     - 0
+     - 0
+     - 1
+     - 1
+     - 1
+     - 0
+     - 1
+     - target off or hold-off: OFF. Token with target on, acks low: TRICKLE
+
+Notes on the table:
+
+- The switch-off order is main then trickle. POWEROFF drops the main enable
+  and asserts the soft reset. The trickle enable drops at the entry to OFF,
+  one cycle later. PD_STAT reads OFF without waiting for the chain acks to
+  fall. A later power-up waits in OFF until both synchronized acks are low,
+  because a stale ack would let the main stage close before the trickle
+  stage has ramped again.
+- WTGOOD drops ``clk_stop_req_o`` at its entry, which is after the main
+  chain ack, so the clock restart runs during the power-good count. The
+  domain is still isolated and its resets are held, so a running clock
+  changes no state there. ISO_OFF then usually finds ``clk_running_i``
+  already 1.
+- ``clk_stop_arm_o`` is 1 in QUIESCE and stays 1 in CLK_STOP, so that it
+  overlaps ``clk_stop_req_o``. The two are synchronized separately in each
+  slice, and a gap between them would let a clock pulse through after the
+  device has accepted.
+- ``q_stop_req_o`` is 0 only in NORMAL. PD_STAT reads NORMAL from the cycle
+  the Q-Channel exit is requested. The controller does not wait for the
+  device's QACCEPTn, but it starts a power-down from NORMAL only while
+  ``q_running_i`` is 1, so a new quiesce never overlaps an unfinished exit.
+  This also holds a power-down while the domain is stopped for IDLE mode or
+  a warm reset.
+- ``token_hold_o`` is 1 from the entry to TRICKLE until the power-good count
+  expires. It is also 1 while a domain in OFF or FAULT holds its token and
+  waits for the chains to open. It is 0 everywhere else.
+- ``powering_up_o`` is 1 from the entry to TRICKLE until the exit from RESET,
+  and drops on any exit to OFF or FAULT. An unwind through ISO_OFF and RESET
+  (below) does not raise it.
+
+Power-up order
+~~~~~~~~~~~~~~
+
+From OFF (or FAULT on a retry) with ``target_on_i``, ``token_i`` and
+``hold_off_i`` 0, and once both synchronized chain acks are 0. While either
+ack is still 1 the controller stays in OFF (or FAULT) with ``token_hold_o``
+1, under the switch timeout below.
+
+1. TRICKLE: trickle enable 1, ``token_hold_o`` 1. Wait for the trickle
+   chain ack.
+2. MAIN: main enable 1. Wait for the main chain ack.
+3. WTGOOD: ``clk_stop_req_o`` 0. The count is loaded with PWRGOOD_CNT at the
+   entry and the state lasts PWRGOOD_CNT cycles (1 if PWRGOOD_CNT is 0) when
+   the parents are already NORMAL. ``token_hold_o`` drops when the count
+   expires. The state then waits for ``parents_normal_i``.
+4. ISO_OFF: isolation off. Wait for ``clk_running_i``.
+5. RESET: soft reset hold 0. Wait for ``rst_released_i``.
+6. RESTORE, only with a valid save: ``clk_stop_req_o`` 1 and wait for
+   ``clk_stopped_i``, then ``ret_restore_o`` 1 for 2 cycles, then
+   ``clk_stop_req_o`` 0 and wait for ``clk_running_i``. The save is then
+   no longer valid.
+7. NORMAL: ``q_stop_req_o`` 0, ``done_evt_o``.
+
+The SRAM pins return to ``SRAM_NORMAL`` at the entry to ISO_OFF.
+
+Power-down order
+~~~~~~~~~~~~~~~~
+
+From NORMAL with ``target_on_i`` 0, ``children_off_i`` 1, ``q_running_i`` 1
+and no deny backoff running (or ``force_i`` 1). RET_EN and SRAM_OFF of the
+domain are sampled at this point and used for the whole sequence.
+
+1. QUIESCE: ``q_stop_req_o`` 1, ``clk_stop_arm_o`` 1. Wait for
+   ``q_stopped_i``.
+2. CLK_STOP: ``clk_stop_req_o`` 1. Wait for ``clk_stopped_i``.
+3. ISO_EN: isolation on, one cycle.
+4. SAVE: with RET_EN (and the ``HasRetention`` parameter 1), ``ret_save_o``
+   is 1 for the 2 cycles of the state and the save becomes valid. Without
+   RET_EN the state lasts one cycle and any earlier save is dropped. The SRAM
+   pins go to ``SRAM_OFF`` when SRAM_OFF is set for the domain, else to
+   ``SRAM_RET``, at the entry to SAVE.
+5. POWEROFF: main enable 0, soft reset hold 1, one cycle.
+6. OFF: trickle enable 0, ``done_evt_o``.
+
+Switch timeouts and FAULT
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+TRICKLE and MAIN load a timer with SW_TIMEOUT at their entry, and so does
+the wait for open chains in OFF or FAULT. The timer counts down on
+``us_tick_i``. The timer expires on the tick that finds it at 1 or 0,
+so the wait lasts between SW_TIMEOUT - 1 and SW_TIMEOUT microseconds (one
+tick with SW_TIMEOUT 0 or 1). On expiry the controller enters FAULT:
+
+- both switches open, isolation on, soft reset held, clocks stopped,
+  ``q_stop_req_o`` 1, SRAM pins ``SRAM_OFF``, ``token_hold_o`` 0;
+- ``timeout_evt_o`` pulses for one cycle (shp_regs sets PD_ERR.timeout and
+  raises the interrupt);
+- any retention save is dropped.
+
+A domain in FAULT leaves it:
+
+- for OFF when its target is off or it is held off (a power-down request
+  acknowledges the fault, with ``done_evt_o``);
+- for TRICKLE when it gets a token with its target on. The scheduler grants
+  a FAULT domain a token only after a new request that asks for it to be on
+  (a retry). The token is ignored in the first cycle of FAULT, in which the
+  scheduler still shows the token of the failed ramp.
+
+The switch acks are asynchronous pins. Each passes a ``shp_sync_2ff``, so
+the state changes at the second or third edge after the ack rises. A
+cancelled power-up takes the cancel path below even if its timer expires in
+the same cycle.
+
+Deny
+~~~~
+
+A ``q_denied_i`` pulse in QUIESCE:
+
+- without ``force_i``: ``deny_evt_o`` pulses, the controller returns to
+  NORMAL (``q_stop_req_o`` 0) without ``done_evt_o`` and starts the deny
+  backoff. The target is untouched. When DENY_BACKOFF cycles have passed in
+  NORMAL the power-down starts again if the target is still off. A target
+  that turns on cancels the backoff. ``force_i`` ends the backoff at once.
+- with ``force_i``: ``deny_evt_o`` pulses and the controller stays in
+  QUIESCE with ``q_stop_req_o`` 1, because shp_lpi retries a forced deny
+  itself.
+
+Cancel rules
+~~~~~~~~~~~~
+
+A request that is overtaken ends in the nearest safe state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where the target changes
+     - Path
+   * - QUIESCE, target on
+     - NORMAL (the Q-Channel is released; shp_lpi finishes the handshake)
+   * - CLK_STOP, ISO_EN or SAVE, target on
+     - ISO_OFF, RESET, NORMAL. The soft reset was never asserted, so RESET
+       passes as soon as ``rst_released_i`` reads 1. A save made in SAVE is
+       dropped and the SRAM pins return to ``SRAM_NORMAL``.
+   * - POWEROFF or OFF, target on
+     - a full power-up from OFF, with a new token
+   * - TRICKLE or MAIN, target off or hold-off
+     - POWEROFF, OFF
+   * - WTGOOD, target off or hold-off
+     - CLK_STOP (clocks stopped again), ISO_EN, SAVE without a save,
+       POWEROFF, OFF
+   * - ISO_OFF, RESET or RESTORE, target off
+     - the power-up completes to NORMAL, then the power-down starts
+   * - FAULT, target off
+     - OFF
+
+A cancelled power-up keeps an earlier valid save, because the retention
+state was never overwritten.
+
+Retention and SRAM pins
+~~~~~~~~~~~~~~~~~~~~~~~
+
+One save-valid flag per domain is set in SAVE with RET_EN and cleared by
+RESTORE, by a power-down without RET_EN, by FAULT and by an unwind from
+SAVE. RESTORE runs after the reset release, so the restored values are not
+overwritten by the reset. ``ret_save_o`` and ``ret_restore_o`` are each 1
+for exactly 2 cycles. ``sram_pm_o`` changes only at the entries to SAVE,
+ISO_OFF, FAULT and the unwind to ISO_OFF, and holds its value through OFF.
+
+Events
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Pulse when
+   * - ``done_evt_o``
+     - the state enters NORMAL or OFF from another state, except the return
+       to NORMAL after an unforced deny (PD_DONE)
+   * - ``deny_evt_o``
+     - ``q_denied_i`` in QUIESCE (PD_ERR.deny)
+   * - ``timeout_evt_o``
+     - entry to FAULT, including a FAULT that fails again while it waits for
+       open chains (PD_ERR.timeout)
+
+Scheduler
+---------
+
+Request sources
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - ``req_src_e``
+     - Port
+   * - firmware (PD_REQ_SET, PD_REQ_CLR)
+     - REQ_FW
+     - ``fw_req_i``, ``fw_rsp_o``
+   * - boot and system mode (shp_aon_ctl)
+     - ``aon_src_i`` (REQ_BOOT or REQ_MODE)
+     - ``aon_req_i``, ``aon_rsp_o``
+   * - hot shutdown (shp_therm)
+     - REQ_HOT
+     - ``hot_shutdown_i``
+
+A request (``pd_req_t``) is held with ``valid`` 1 until the scheduler
+answers with ``done`` 1 for one cycle and ``accepted``. The requester drops
+``valid`` in the cycle after ``done``. The candidate target is:
+
+- ``exact`` 1: ``mask`` with ``power_off`` 0, ``~mask`` with ``power_off``
+  1;
+- ``exact`` 0: the current target with the mask bits cleared
+  (``power_off`` 1) or set (``power_off`` 0).
+
+The rising edge of ``hot_shutdown_i`` creates one internal request with
+source REQ_HOT and the candidate all off.
+
+Arbitration
+~~~~~~~~~~~
+
+The pipeline holds one request at a time, because every stage reads the
+target that the request before it may change. A new request is taken when
+the pipeline and the response cycle are empty. Among waiting requests the
+hot shutdown goes first, then firmware and shp_aon_ctl alternate
+round-robin, firmware first after reset. A hot request does not go twice
+in a row while another request waits, so a toggling ``hot_shutdown_i``
+cannot starve the other ports. A request that loses waits, holding
+``valid``, and is checked against the target left by the winner. A held
+request is therefore answered at most 15 cycles after ``valid`` rises.
+
+While ``hot_shutdown_i`` is 1, firmware and shp_aon_ctl requests still pass
+the pipeline but are refused (``accepted`` 0) and reported as PD_ERR.state
+with their source.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - t
+     - source picked, candidate target formed and registered
+   * - t+1
+     - parent check on the candidate, registered
+   * - t+2
+     - valid-state match, registered into the target, the response and the
+       error event
+   * - t+3
+     - ``target_o`` holds the new target, ``done`` is 1
+   * - t+4
+     - the next request can be picked
+
+The parent check fails when some domain is on in the candidate while one of
+its parents is off. The state match fails when the candidate matches no row
+of the valid power state table (``PSTATE_ROWS``). The SYSTEM_OFF row counts
+only for REQ_MODE and REQ_HOT, so firmware and boot can never reach it. A
+request that fails is dropped whole: the target does not change and
+``accepted`` is 0. An empty or unchanged request that passes is accepted.
+
+Error events
+~~~~~~~~~~~~
+
+``err_evt_o`` pulses with ``err_o`` (one event a cycle):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Fields
+   * - request fails the parent check
+     - ``dep`` 1, ``src`` of the request, ``domain`` the lowest index that is
+       on with a parent off
+   * - request fails the state match, or is refused during a hot shutdown
+     - ``state`` 1, ``src`` of the request, ``domain`` 31
+   * - a domain with its target on becomes held off
+     - ``dep`` 1, ``src`` of the last accepted request, ``domain`` the held
+       domain
+
+A request error is reported at t+3. Held-off reports wait for a cycle
+without a request error and leave lowest index first. ``deny`` and
+``timeout`` are 0 here: they come from the domain controllers.
+
+Dependency order
+~~~~~~~~~~~~~~~~
+
+``children_off_o[d]`` is 1 when every child of ``d`` is OFF or FAULT, and
+``parents_normal_o[d]`` when every parent of ``d`` is NORMAL. Both are
+registered from ``state_i``, so they lag the states by one cycle. A domain
+with no children or no parents reads 1. Together with the controller rules
+this gives:
+
+- children before parents on the way down (a parent leaves NORMAL only when
+  its children are OFF or FAULT);
+- parents before children on the way up at isolation release. The ramp
+  itself is not ordered, so a child may ramp beside its parent.
+
+Rush tokens
+~~~~~~~~~~~
+
+A domain needs a token when its target is on, it is not held off, and it is
+in OFF, or in FAULT with a retry pending. A retry is pending for a domain
+once an accepted request names it on (``exact`` 1 with its bit on, or
+``exact`` 0, ``power_off`` 0 with its mask bit) and until it gets a token or
+its target turns off.
+
+- Tokens in use are the ``token_o`` bits that are 1. A new grant is made
+  only while that count is below the limit, at most one grant a cycle. The
+  limit is ``rush_limit_i``, and any value above 4 is taken as 4. A limit of
+  0 stops new grants. Lowering the limit never takes a token back.
+- Grants go in arrival order. A domain arrives in the cycle its need appears
+  and leaves the queue on its grant or when the need goes. Domains that
+  arrive in the same cycle are ordered by level (NOC first) and then by
+  index. A domain that arrives and wins gets its token in that same cycle's
+  grant, visible in ``token_o`` one cycle after the target changes.
+- ``token_o[d]`` stays 1 until ``token_hold_i[d]`` has risen and fallen, or
+  until, before it has risen, the target of ``d`` is off or ``d`` is held
+  off.
+- A power-down needs no token.
+
+With every domain asked on together (the boot request ALL_ON), NOC and the
+three lowest cluster memories get the first four tokens in four consecutive
+cycles, and the 24 domains ramp in 6 waves with never more than 4 ramping.
+A waiting domain is passed by at most ceil((N-1)/RUSH_LIMIT) token holds.
+
+Hold-off after a fault
+~~~~~~~~~~~~~~~~~~~~~~
+
+``hold_off_o[d]`` is 1 when some ancestor of ``d`` (parent, parent of a
+parent, and so on) is in FAULT, one cycle after the state. A held-off domain
+in OFF stays there, one that is powering up before ISO_OFF returns to OFF,
+and it needs no token. The release chain in shp_rst skips it because its
+``powering_up_o`` is 0. The scheduler reports PD_ERR.dep once for each held
+domain whose target is on (at the rise of hold-off with target on). When the
+ancestor leaves FAULT, on a retry, hold-off drops and the domain starts
+again on its own if its target is still on.
+
+Hot shutdown
+~~~~~~~~~~~~
+
+At the rise of ``hot_shutdown_i`` the scheduler queues the REQ_HOT request,
+which is accepted through the SYSTEM_OFF row, so every target turns off.
+``force_o`` is 1 on every domain from the cycle after ``hot_shutdown_i``
+rises until the cycle after it falls. ``hot_shutdown_done_o`` is 1 while
+``hot_shutdown_i`` is 1, the hot request has been applied and every domain
+is OFF or FAULT, one cycle after the states.
+
+Boot and system mode
+~~~~~~~~~~~~~~~~~~~~
+
+Boot asks for ALL_ON with ``exact`` 1, which always passes. The OTP list
+then arrives as an ordinary power-down request from the boot source
+(``exact`` 0), and an invalid list only raises PD_ERR with REQ_BOOT. System
+mode entry and exit send their targets with ``exact`` 1 from REQ_MODE.
+
+Budgets
+-------
+
+Power-up is counted from the setup cycle of the PD_REQ_CLR write (cycle 0,
+PSEL 1 and PENABLE 0) to the first cycle PD_STAT reads NORMAL, for one
+domain with nothing else pending, its parents NORMAL and no valid save.
+Figures for shp_regs, shp_rst and shp_clkgen are those of their own
+sections. REF is a domain clock on the 100 MHz reference with ``sys_clk`` at
+450 MHz, PLL is a domain clock on its PLL at about the ``sys_clk`` rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - PLL
+     - REF
+   * - APB setup and access, request to the scheduler
+     - 3
+     - 3
+   * - scheduler pipeline to ``target_o``
+     - 3
+     - 3
+   * - token grant
+     - 1
+     - 1
+   * - controller to TRICKLE, trickle enable high
+     - 1
+     - 1
+   * - trickle ack synchronizer and step to MAIN
+     - 3
+     - 3
+   * - main ack synchronizer and step to WTGOOD
+     - 3
+     - 3
+   * - power-good count
+     - PWRGOOD_CNT
+     - PWRGOOD_CNT
+   * - ISO_OFF, clocks already running
+     - 1
+     - 1
+   * - reset release of a single domain
+     - 6
+     - 13
+   * - step to NORMAL
+     - 1
+     - 1
+   * - overhead, budget 48
+     - 22
+     - 29
+
+The switch ack times are counted from the enable rise to the ack rise. The
+clock restart (shp_clkgen, about 6 cycles on PLL and 17 on REF) overlaps the
+power-good count. With PWRGOOD_CNT below the restart time the difference is
+added, at most 17 cycles, which still closes at 46. A power-up with a valid
+save adds the RESTORE steps, two clock handshakes and 2 cycles (about 14 on
+PLL and 36 on REF), and is not covered by the budget on REF.
+
+Power-down is counted from the setup cycle of the PD_REQ_SET write to the
+first cycle PD_STAT reads OFF, children already OFF. The quiesce time is
+from the fall of QREQn to the fall of QACCEPTn at the device.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - PLL
+     - REF
+   * - APB and scheduler, to ``target_o``
+     - 6
+     - 6
+   * - controller to QUIESCE
+     - 1
+     - 1
+   * - shp_lpi drops QREQn
+     - 1
+     - 1
+   * - device quiesce time
+     - Q
+     - Q
+   * - slices gated from QACCEPTn, ``clk_stopped_i`` (shp_clkgen), step to
+       ISO_EN
+     - 7
+     - 18
+   * - ISO_EN, SAVE with a retention save, POWEROFF
+     - 4
+     - 4
+   * - overhead, budget 32
+     - 19
+     - 30
+
+``q_stopped_i`` arrives 2 to 3 cycles after QACCEPTn falls and overlaps the
+clock stop. The figures assume the gate closes within 3 periods of the slice
+source after QACCEPTn falls, as shp_clkgen specifies.
+
+Ports
+-----
+
+shp_pd_ctl
+~~~~~~~~~~
+
+Parameter ``HasRetention`` (default 1): 0 removes the retention save and
+restore of the domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``us_tick_i``
+     - in
+     - microsecond tick in ``sys_clk``, one cycle
+   * - ``target_on_i``, ``token_i``, ``children_off_i``,
+       ``parents_normal_i``, ``hold_off_i``, ``force_i``
+     - in
+     - from the scheduler, levels
+   * - ``pwrgood_cnt_i``, ``sw_timeout_us_i``, ``deny_backoff_i``,
+       ``ret_en_i``, ``sram_off_i``
+     - in
+     - PWRGOOD_CNT, SW_TIMEOUT, DENY_BACKOFF, RET_EN[d], SRAM_OFF[d]
+   * - ``sw_trickle_ack_i``, ``sw_main_ack_i``
+     - in
+     - switch chain acks, asynchronous
+   * - ``q_stopped_i``, ``q_denied_i``, ``q_running_i``
+     - in
+     - shp_lpi state of the domain's Q-Channel
+   * - ``clk_stopped_i``, ``clk_running_i``
+     - in
+     - shp_clkgen, every clock of the domain gated or running
+   * - ``rst_released_i``
+     - in
+     - shp_rst, every reset of the domain released
+   * - ``state_o``
+     - out
+     - ``pd_state_e``, PD_STAT
+   * - ``token_hold_o``, ``powering_up_o``
+     - out
+     - as above
+   * - ``sw_trickle_en_o``, ``sw_main_en_o``, ``iso_en_o``,
+       ``ret_save_o``, ``ret_restore_o``, ``sram_pm_o``
+     - out
+     - domain pins
+   * - ``q_stop_req_o``, ``clk_stop_req_o``, ``clk_stop_arm_o``,
+       ``soft_rst_hold_o``
+     - out
+     - to shp_lpi, shp_clkgen and shp_rst
+   * - ``done_evt_o``, ``deny_evt_o``, ``timeout_evt_o``
+     - out
+     - one-cycle events to shp_regs
+
+shp_pd_sched
+~~~~~~~~~~~~
+
+Parameters ``NumDomains`` (24), ``Parents`` (``DOM_PARENTS``), ``Levels``
+(``DOM_LEVEL``), ``NumRows`` (5), ``Rows`` (``PSTATE_ROWS``) and
+``SystemOffRow`` (4). Every per-domain port is ``NumDomains`` bits wide, and
+only the low ``NumDomains`` bits of a request mask are used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``fw_req_i``, ``fw_rsp_o``
+     - in, out
+     - firmware request and response
+   * - ``aon_req_i``, ``aon_src_i``, ``aon_rsp_o``
+     - in, out
+     - shp_aon_ctl request, its source and response
+   * - ``hot_shutdown_i``, ``hot_shutdown_done_o``
+     - in, out
+     - hot shutdown level and its completion
+   * - ``rush_limit_i``
+     - in
+     - RUSH_LIMIT
+   * - ``state_i``, ``token_hold_i``
+     - in
+     - from the domain controllers
+   * - ``target_o``, ``token_o``, ``children_off_o``, ``parents_normal_o``,
+       ``hold_off_o``, ``force_o``
+     - out
+     - to the domain controllers, registered
+   * - ``err_evt_o``, ``err_o``
+     - out
+     - PD_ERR event
+
+Formal checks
+-------------
+
+The harness builds the scheduler with four domain controllers: a root
+(level 0), two children of the root (level 1) and one domain on the first
+child and the root (level 2). The rows are all on, root on, and all off
+(SYSTEM_OFF). PWRGOOD_CNT is 3, and every other controller input (switch
+acks, Q-Channel, clock and reset answers, requests, RUSH_LIMIT,
+``hot_shutdown_i``) is free. Every property is also a concurrent assertion
+in the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Engine
+     - Result
+   * - shutdown order: clock stop only after the quiesce ack, isolation only
+       with clocks stopped, save only while isolated, main switch off only
+       isolated with reset held and clocks stopped, trickle off after main
+     - PDR
+     - proved, unbounded
+   * - power-up order: isolation off only after PWRGOOD_CNT cycles with the
+       main ack seen, reset released only with isolation off and clocks
+       running, main only with trickle
+     - PDR
+     - proved, unbounded
+   * - no domain out of isolation unless every parent is NORMAL
+     - PDR
+     - proved, unbounded
+   * - one grant a cycle, only below the limit of that cycle, every ramping
+       domain holds a token (RUSH_LIMIT free)
+     - PDR
+     - proved, unbounded
+   * - at most 2 tokens and 2 domains ramping with RUSH_LIMIT held at 2
+     - PDR
+     - proved, unbounded
+   * - a request held by its port is answered within 15 cycles (14 fails)
+     - PDR
+     - proved, unbounded
+   * - reachability of NORMAL, OFF after NORMAL, FAULT and three domains
+       ramping
+     - smtbmc cover
+     - all reached within 22 steps
+
+Not proved: that a domain reaches its target within a bound once the models
+answer within 4 cycles. The request bound above covers the scheduler's
+answer only.
+
+Low-power interfaces (shp_lpi)
+==============================
+
+shp_lpi holds one Q-Channel controller per power domain (24) and the eight
+cluster P-Channel ports. Every controller is the same small state machine
+on sys_clk, reset by ``core_rst_n``. The device side of each channel runs in
+the domain's own clock, so ``qacceptn_i``, ``qdeny_i`` and ``qactive_i``
+pass a two-flop synchronizer (``shp_sync_2ff``) per bit before the state
+machine reads them. ``qreqn_o`` comes straight from a flop.
+
+The P-Channels are not built yet. ``preq_o`` is held low and ``pstate_o``
+at 0, which is the protocol-idle state, and ``paccept_i``, ``pdeny_i`` and
+``pactive_i`` are ignored. A cluster power-down therefore uses only its
+Q-Channel.
+
+Controller states
+-----------------
+
+The controller state is the AMBA Low Power Interface Q-Channel state, seen
+from the controller's side with the synchronized device inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``qreqn_o``
+     - Device inputs expected
+     - Reported to shp_pd_ctl
+   * - Q_RUN
+     - 1
+     - QACCEPTn 1, QDENY 0
+     - ``q_running_o`` 1
+   * - Q_REQUEST
+     - 0
+     - QACCEPTn 1, QDENY 0
+     - none
+   * - Q_STOPPED
+     - 0
+     - QACCEPTn 0, QDENY 0
+     - ``q_stopped_o`` 1
+   * - Q_EXIT
+     - 1
+     - QACCEPTn 0, QDENY 0
+     - none
+   * - Q_DENIED
+     - 0
+     - QACCEPTn 1, QDENY 1
+     - ``q_denied_o`` 1 (one cycle)
+   * - Q_CONTINUE
+     - 1
+     - QACCEPTn 1, QDENY 1
+     - none
+
+After ``core_rst_n`` the controller is in Q_STOPPED with ``qreqn_o`` low,
+which matches a domain that starts OFF with its reset asserted.
+
+A stop is wanted when any of ``q_stop_req_i`` (shp_pd_ctl),
+``idle_req_i`` (IDLE mode, shp_aon_ctl) or ``warm_quiesce_req_i`` (warm
+reset, shp_rst) is 1. A request is forced when ``force_i`` (hot shutdown or
+warm reset, from shp_pd_sched) or ``warm_quiesce_req_i`` is 1.
+
+Transitions
+-----------
+
+Each row is taken at a sys_clk edge. The first matching row wins. "Accept"
+and "deny" mean the synchronized QACCEPTn is 0 and the synchronized QDENY
+is 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - Condition
+     - To
+   * - any but Q_STOPPED
+     - ``rst_asserted_i`` 1
+     - Q_STOPPED (follows the domain reset)
+   * - Q_RUN
+     - a stop is wanted and not blocked by an earlier deny
+     - Q_REQUEST
+   * - Q_REQUEST
+     - accept
+     - Q_STOPPED
+   * - Q_REQUEST
+     - deny
+     - Q_DENIED
+   * - Q_REQUEST
+     - timeout expired and the request is forced
+     - Q_STOPPED, forced
+   * - Q_DENIED
+     - always (one cycle)
+     - Q_CONTINUE
+   * - Q_CONTINUE
+     - QDENY low
+     - Q_RUN
+   * - Q_CONTINUE
+     - timeout expired and the request is forced
+     - Q_STOPPED, forced
+   * - Q_STOPPED
+     - ``rst_asserted_i`` 0, no stop wanted, not forced
+     - Q_EXIT
+   * - Q_STOPPED, forced
+     - ``rst_asserted_i`` 0 and no stop wanted
+     - Q_REQUEST
+   * - Q_EXIT
+     - QACCEPTn high
+     - Q_RUN
+
+The forced flag of Q_STOPPED clears when the domain reset is seen
+asserted, because the device then returns to its own Q_STOPPED with
+QACCEPTn low. A forced stop that is withdrawn before any reset arrives
+goes back to Q_REQUEST with ``qreqn_o`` still low, so the controller never
+withdraws a request that the device has not answered.
+
+A stop that becomes wanted during Q_EXIT waits for the exit to finish in
+Q_RUN and is then requested.
+
+Latency
+-------
+
+All figures are sys_clk edges.
+
+- ``qreqn_o`` falls at the first edge that samples a wanted stop in Q_RUN,
+  one cycle after shp_pd_ctl raises ``q_stop_req_o``.
+- A change of a device input is sampled by the first synchronizer flop,
+  reaches the state machine one edge later and changes the state at the
+  third edge. ``q_stopped_o``, ``q_denied_o`` and ``q_running_o`` are
+  decoded from the state flop, so they follow a device input after 2 to 3
+  cycles.
+- ``qreqn_o`` rises one edge after entering Q_DENIED, and at the first
+  edge that finds Q_STOPPED with no stop wanted.
+- ``rst_asserted_i`` moves the controller to Q_STOPPED at the next edge.
+
+Deny
+----
+
+A deny always ends in Q_RUN by the protocol: Q_DENIED for one cycle with
+``q_denied_o`` 1, then ``qreqn_o`` high in Q_CONTINUE until the device
+drops QDENY.
+
+- An unforced deny sets a block flag. The controller does not request
+  again until every stop source has dropped, so shp_pd_ctl must withdraw
+  ``q_stop_req_o`` and raise it again (after its DENY_BACKOFF) for a new
+  attempt.
+- A forced deny is retried at once: the controller passes through Q_RUN for
+  one cycle and returns to Q_REQUEST.
+
+Timeout
+-------
+
+A wait is timed on ``us_tick_i`` (one pulse per microsecond in sys_clk).
+The timer is loaded with LPI_TIMEOUT (``lpi_timeout_us_i``) and counts
+ticks while the controller is in Q_REQUEST, Q_DENIED, Q_CONTINUE or Q_EXIT,
+and in Q_RUN while a request is pending. It reloads in Q_STOPPED and in
+Q_RUN with nothing pending, so forced retries after a deny share one timer
+and a device that denies for ever is still forced.
+
+- The timer expires on the LPI_TIMEOUT-th tick after the wait began, so the
+  wait lasts between LPI_TIMEOUT - 1 and LPI_TIMEOUT microseconds. A value
+  of 0 behaves as 1.
+- On expiry ``timeout_evt_o`` pulses once for that wait (LPI_ERR and the
+  interrupt in shp_regs). An unforced request keeps waiting with
+  ``qreqn_o`` low, because the protocol does not allow a request to be
+  withdrawn.
+- A forced request in Q_REQUEST or Q_CONTINUE whose timer has expired
+  moves to Q_STOPPED with ``qreqn_o`` low and pulses ``forced_evt_o``
+  (LPI_FORCED). This also happens at once when the force arrives after an
+  unforced wait has already expired. From Q_CONTINUE this drives
+  ``qreqn_o`` low while QDENY may still be high, which the protocol does not
+  allow. It is accepted because the domain reset or power-off follows.
+- A timeout in Q_EXIT is reported and the controller keeps waiting.
+
+QACTIVE wake and IDLE
+---------------------
+
+``wake_o[d]`` is the synchronized QACTIVE while the controller is in
+Q_STOPPED and the domain reset is released. shp_aon_ctl takes it as a wake
+request. The controller does not leave Q_STOPPED on QACTIVE alone. It
+leaves only when every stop source has dropped.
+
+``idle_ack_o[d]`` is ``idle_req_i[d]`` and Q_STOPPED. IDLE mode itself is
+built in shp_aon_ctl.
+
+Warm-reset quiesce
+------------------
+
+``warm_quiesce_done_o`` is 1 when every domain with ``warm_quiesce_req_i``
+set is in Q_STOPPED, forced or not. It is decoded from the state flops in
+the same cycle, so it is 0 in the cycle a new domain is requested.
+
+Reset behaviour
+---------------
+
+``core_rst_n`` puts every controller in Q_STOPPED with ``qreqn_o`` low
+and clears its timer and flags. While ``rst_asserted_i[d]`` is 1 the
+controller stays in Q_STOPPED and ignores the stop sources. After the
+domain reset is released it moves to Q_EXIT only when no stop is wanted,
+and reports Q_RUN once the device raises QACCEPTn.
+
+Assertions
+----------
+
+Each controller checks, with the domain reset released:
+
+- ``qreqn_o`` falls only from Q_RUN, or on a forced stop;
+- ``qreqn_o`` rises only from Q_STOPPED (not forced) or Q_DENIED;
+- Q_STOPPED is entered only on an accept, a forced timeout or a domain
+  reset;
+- Q_EXIT ends in Q_RUN only with QACCEPTn high;
+- ``q_denied_o`` lasts exactly one cycle.
+
+Resets (shp_rst)
+================
+
+shp_rst takes the reset sources, keeps the reset cause, makes the three
+internal resets of the PRCM and drives the 32 functional resets of the
+chip. The source logic, the cause log and the core reset sequence run on
+ref_clk. The per-domain release control, the staged release chain and the
+warm-reset sequence run on sys_clk under ``core_rst_n``. Each of the 32
+outputs ``rst_no[r]`` leaves through its own ``shp_rst_sync`` (two flops)
+in generated clock ``RST_CLOCK[r]``, so it asserts asynchronously and
+releases on the second edge of its own clock. A reset therefore releases
+only while its clock runs.
+
+We follow the reset sequence of "Power Reset & Clock Management" (section
+Reset Sequencing): a first extender that holds the core until the boot
+divider has reloaded, a shift chain that releases the modules one stage at
+a time, and the CPU last.
+
+Sources and classes
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Input
+     - Class
+     - Taken as
+   * - POR
+     - ``por_ni`` low
+     - power-on
+     - asynchronous, resets everything
+   * - brownout
+     - ``brownout_i`` high
+     - power-on but keeps the cause
+     - asynchronous, resets all but ``aon_por_n`` logic
+   * - watchdog
+     - ``wdog_req_i`` rising
+     - warm, cold when RST_CFG sets ``wdog_cold_i``
+     - two-flop synchronizer on ref_clk, rising edge
+   * - debug
+     - ``dbg_req_i`` rising
+     - warm, cold when RST_CFG sets ``dbg_cold_i``
+     - two-flop synchronizer on ref_clk, rising edge
+   * - software
+     - ``sw_rst_req_valid_i`` rising with ``sw_rst_req_i`` COLD or WARM
+     - as written to RST_REQ
+     - ref_clk, one request per rising edge of the valid
+   * - thermal
+     - ``therm_rst_i`` pulse (sys_clk)
+     - cause only
+     - pulse synchronizer into ref_clk
+
+``wdog_req_i`` and ``dbg_req_i`` must stay high for at least two ref_clk
+cycles to be seen. A level that stays high counts once. The thermal source
+asserts no reset: the hot shutdown itself is run by shp_pd_sched and the
+later cold boot by shp_aon_ctl. A software request with
+``sw_rst_req_i`` = NONE is ignored.
+
+Reset cause
+-----------
+
+``rst_cause_o`` (RST_CAUSE) sits on ref_clk under ``aon_por_n`` only, so it
+survives every reset but POR. POR sets it to POR. Every accepted request
+writes its source. When several arrive in the same ref_clk cycle the
+highest wins, in this order: POR, brownout, thermal, watchdog, debug,
+software. A request that is merged into a reset already running (see
+"Requests that meet") does not change the cause. Brownout is recorded
+from ``brownout_i`` through a two-flop synchronizer under ``aon_por_n``.
+
+Internal resets
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Asserted (asynchronously) by
+     - Released
+   * - ``aon_por_no``
+     - ``por_ni`` low
+     - second ref_clk edge after ``por_ni`` rises
+   * - ``aon_rst_no``
+     - ``por_ni`` low or ``brownout_i`` high
+     - second ref_clk edge after both are inactive
+   * - ``core_rst_no``
+     - ``aon_rst_no``, or the core hold of a cold reset
+     - second sys_clk edge after the core hold drops
+
+The core hold is a ref_clk flop. After ``aon_rst_no`` releases it waits
+until ``boot_release_i`` and ``ro_div_reloaded_i`` are both 1, then counts
+the first extender of 8 ref_clk cycles and drops. sys_clk at that point is
+the RO boot clock, which runs because the divider has reloaded.
+
+Domain reset control
+--------------------
+
+Each reset ``r`` belongs to domain ``RST_DOMAIN[r]`` and release stage
+``RST_STAGE[r]``. A sys_clk flop per reset, the release enable, drives the
+asynchronous reset input of the output synchronizer. It is cleared by
+``core_rst_n`` and never set while ``core_rst_n`` is low.
+
+- The enable clears at the sys_clk edge after ``soft_rst_hold_i[d]`` is
+  seen high, and at the assert step of a warm reset. Clearing asserts
+  ``rst_no[r]`` at once, without a clock.
+- It is set by the release chain, or by the domain's own extender, as
+  below. A domain is ready when ``soft_rst_hold_i[d]`` is 0 and
+  ``clk_running_i[d]`` is 1. No path sets the enable of a domain that is not
+  ready.
+
+Every ``rst_no[r]`` comes back into sys_clk through a two-flop
+synchronizer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``rst_released_o[d]``
+     - every reset of ``d`` has its enable set and reads released in
+       sys_clk
+   * - ``rst_asserted_o[d]``
+     - not ``rst_released_o[d]``: some reset of ``d`` is asserted or still
+       on its way out
+   * - ``mgmt_released_o``
+     - ``rst_no[20]`` (MGMT CPU) through a two-flop synchronizer on ref_clk
+
+Release of a single domain
+--------------------------
+
+A domain that is not part of a running chain releases through its own
+extender. It must be ready at two consecutive sys_clk edges. The enable of
+every reset of the domain is set at the second, and the domain's resets
+leave together. From the edge at which shp_pd_ctl drops
+``soft_rst_hold_o`` (clocks already running) the path is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - extender, two ready samples
+     - 2 sys_clk
+   * - output synchronizer in the reset's clock
+     - 1 to 2 periods of that clock
+   * - synchronizer back into sys_clk
+     - 1 to 2 sys_clk
+   * - ``rst_released_o`` decode
+     - 0
+
+That is at most 4 sys_clk cycles plus two periods of the reset's clock:
+6 cycles with the domain clock on a PLL at the sys_clk rate, and 13 cycles
+with the domain clock on the 100 MHz reference and sys_clk at 450 MHz.
+
+Two cycles are enough because the long hold already happened: the domain's
+reset was asserted through POWEROFF, the switch ramp and the whole
+PWRGOOD_CNT count, and its clocks run under reset from ISO_OFF on. The
+extender only makes sure that the clocks run at two common edges before the
+release. The staged extender of the chain, RST_STAGE_CYCLES, spreads many
+domains apart and is not needed for one.
+
+Staged release chain
+--------------------
+
+The chain runs the stages 0 to 4 in order. It starts in two cases:
+
+- group power-up: ``powering_up_i`` of NOC rises. Every domain depends on
+  NOC, so this happens only when the whole chip comes up (boot, cold reset,
+  OFF exit, the cold boot after a hot shutdown), and every domain is
+  expected to come up with it;
+- warm reset, at its release step.
+
+At the start the chain takes RST_STAGE_CYCLES (``stage_cycles_i``) and its
+member set: every domain for a group power-up, and for a warm reset the
+domains it asserted plus those powering up at that moment. Members are not
+released by their own extender until the chain has passed their last
+stage.
+
+.. list-table:: Per stage s
+   :header-rows: 1
+
+   * - Step
+     - Exit condition
+   * - wait
+     - every member domain with a reset in stage s is ready or skipped
+   * - release
+     - one cycle, sets the enables of the stage-s resets of the ready members
+   * - settle
+     - every reset set at this stage reads released in sys_clk
+   * - extend
+     - RST_STAGE_CYCLES sys_clk cycles (0 allowed)
+
+A member is skipped when it is not powering up and it is in FAULT or one of
+its parents is in FAULT (the domain is held off). For a warm-reset chain a
+member is also skipped when it is not powering up and has left NORMAL
+(a power-down started). A member in OFF that is not skipped is waited for,
+because in a group power-up it is waiting for its rush token. Resets of a
+member that the chain skipped are released later by the domain's own
+extender.
+
+Stage membership comes from the reset table: stage 0 NOC, stage 1 the
+memories, MEMCTL, L2, BOOTROM and PERIPH, stage 2 the cluster fabrics,
+stage 3 HOST, DMA and the cluster cores, stage 4 the MGMT CPU.
+
+A ready member is released only at its stage, and a domain only becomes
+ready in RESET after its parents are NORMAL, so a parent's reset is always
+released first. The chain does not release a stage until the clocks of its
+ready members run, which covers a warm reset that arrives while the system
+is in IDLE: shp_aon_ctl returns the mode to ACTIVE on ``warm_rst_o`` and
+the chain waits for the clocks to come back.
+
+With the stage count at its reset value of 8 and every clock on a PLL at
+the sys_clk rate, a stage with all members ready takes 1 (wait) + 1
+(release) + 4 to 6 (settle) + 8 cycles.
+
+Cold reset
+----------
+
+A cold reset other than POR and brownout (software cold, or a watchdog or
+debug request configured cold) runs on ref_clk:
+
+1. ``cold_rst_o`` rises at the edge after the request. shp_clkgen returns
+   every slice to its boot setting through the glitch-free path and raises
+   ``clk_boot_done_i``.
+2. The core hold waits for ``clk_boot_done_i`` (two-flop synchronizer) or
+   for 256 ref_clk cycles from the rise of ``cold_rst_o``, whichever comes
+   first.
+3. The core hold rises and asserts ``core_rst_no`` at once. Every domain
+   reset asserts with it, and shp_pd_ctl returns every domain to OFF.
+4. After 8 ref_clk cycles ``cold_rst_o`` drops.
+5. The core hold then waits, as at boot, for ``boot_release_i`` and
+   ``ro_div_reloaded_i``, counts the 8-cycle first extender and drops.
+   shp_aon_ctl redoes the boot from the core release, and the group
+   power-up that follows runs the chain.
+
+Warm reset
+----------
+
+A warm reset touches no clock, PLL, rail, power state, retention or
+configuration, and it does not assert ``core_rst_n``. HOST's reset is cold
+only, so the PCIe link stays up. The ref_clk side holds a request flag that
+crosses into sys_clk through a two-flop synchronizer. The sequence on
+sys_clk:
+
+1. Start, once no chain is running. ``warm_rst_o`` rises. The warm set is
+   every domain in NORMAL with at least one warm-class reset (every domain
+   but HOST).
+2. Quiesce. ``warm_quiesce_req_o`` is the warm set. shp_lpi stops each
+   Q-Channel with denies retried at once and forces a stop after
+   LPI_TIMEOUT, logged in LPI_FORCED. The step ends when
+   ``warm_quiesce_done_i`` has been 1 at an edge at least two cycles after
+   the request rose.
+3. Assert. The enables of the warm-class resets of the warm set clear in
+   one cycle. ``warm_quiesce_req_o`` drops, and the Q-Channels stay stopped
+   because they follow the domain reset.
+4. Hold, until every asserted reset reads asserted in sys_clk, then
+   RST_STAGE_CYCLES cycles.
+5. Release through the chain.
+6. ``warm_rst_o`` drops once the chain has finished and the ref_clk request
+   flag has cleared.
+
+The ref_clk flag clears when it sees ``warm_rst_o``, so a request that
+arrives while a warm reset is in progress is merged into it.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Running
+     - New request
+     - Outcome
+   * - any
+     - POR or brownout
+     - everything resets, cause POR or brownout
+   * - nothing
+     - two or more in one cycle
+     - cold if any is cold, else warm; cause by priority
+   * - warm reset
+     - warm
+     - merged, cause unchanged
+   * - warm reset
+     - cold
+     - the cold reset starts, its ``core_rst_n`` ends the warm one, cause
+       written
+   * - cold reset, or core held at boot
+     - warm or cold
+     - dropped, cause unchanged
+   * - release chain
+     - warm
+     - the warm reset starts when the chain ends
+   * - any
+     - thermal
+     - cause written, no reset
+
+Reset of one domain alone
+-------------------------
+
+- ``aon_por_no``: only the cause log and the POR-only values in shp_aon_ctl.
+  It never asserts alone, because POR asserts all three.
+- ``aon_rst_no`` (brownout): the source logic, the cold sequence and,
+  through the core hold, ``core_rst_no`` and every domain reset. The cause
+  survives.
+- ``core_rst_no`` (cold reset): the per-domain release enables clear, so
+  every output reset asserts. The warm sequence and the chain return to
+  idle and sys_clk inputs are ignored until release. Nothing on ref_clk is
+  affected.
+- A generated clock that stops: its resets can still assert, and their
+  release waits for the clock.
+- ``rst_no[r]`` itself resets nothing in the PRCM.
+
+Assertions
+----------
+
+- No release enable is 1 in the cycle after its domain held soft reset, and
+  an enable rises only when its domain was ready.
+- The warm assert step never changes the enable of a cold-only reset.
+- The chain stage only increases while the chain runs, and MGMT, when it is
+  a chain member, is released only at the last stage.
+- ``warm_quiesce_req_o`` is 0 outside a warm reset.
+- The core hold drops only with ``boot_release_i`` and
+  ``ro_div_reloaded_i`` at 1, and stays set through the cold hold.
+- ``cold_rst_o`` rises only on a cold request taken while the core runs,
+  and no warm request is pending while it is high.
+
+Clock generator (shp_clkgen)
+============================
+
+shp_clkgen makes the 40 generated clocks from six sources: the ring
+oscillator after its pre-divider (RO), the reference (REF) and PLL0 to PLL3.
+Each generated clock has its own slice, built from three stages in a row:
+
+- a glitch-free mux over the six sources,
+- an integer divider from 1 to 64,
+- a clock gate for the clock-stop handshake and the thermal throttle.
+
+The mux output is called the slice's undivided clock. The divider, the gate
+and every handshake of the gate run on it. The choice of source and divider
+is made on ``sys_clk`` by a small sequencer per slice, and the source-side
+halves of the mux run on their own source clocks.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - clock
+     - meaning
+   * - ``ro_div_i`` / ``ro_div_reloaded_o``
+     - ``ref_clk``
+     - pre-divider setting, and 1 while the running value equals it
+   * - ``ro_div_clk_o``
+     - clock
+     - RO after the pre-divider, to the slices and the RO meter
+   * - ``cold_rst_i`` / ``clk_boot_done_o``
+     - ``ref_clk``
+     - cold reset in progress, and every slice back at its boot setting
+   * - ``cfg_i``
+     - ``sys_clk``
+     - CLK_CFG write pulse with slice, source and divider, and FAILOVER_DIV
+   * - ``slice_stat_o``, ``mon_mask_o``
+     - ``sys_clk``
+     - per-slice status and monitor mask
+   * - ``src_fail_i``, ``gen_fail_i``
+     - ``sys_clk`` (``SRC_REF`` bit from the RO domain)
+     - failover requests from shp_clkmon
+   * - ``park_i``, ``compute_pll_sel_i``
+     - ``sys_clk``
+     - DVFS park on REF, and the active PLL of the COMPUTE pair
+   * - ``throttle_i``
+     - ``sys_clk``
+     - thermal throttle of the COMPUTE slices
+   * - ``clk_stop_req_i``, ``clk_stop_arm_i``
+     - ``sys_clk``
+     - per-domain stop request and quiesce arm from shp_pd_ctl
+   * - ``dev_qacceptn_i``
+     - device
+     - per-domain QACCEPTn, used while armed
+   * - ``clk_stopped_o``, ``clk_running_o``
+     - ``sys_clk``
+     - every clock of the domain gated, or every clock running
+   * - ``gen_clk_o``
+     - clocks
+     - the 40 generated clocks
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - logic
+     - clock
+     - reset
+   * - RO pre-divider
+     - ``ro_clk_i``
+     - ``aon_rst_ni`` through ``shp_rst_sync`` in ``ro_clk_i``
+   * - mux leg of source *s* (request synchronizer, leg status)
+     - source *s*
+     - ``aon_rst_ni`` through one ``shp_rst_sync`` per source
+   * - divider, gate enable, stop and throttle synchronizers
+     - the slice's undivided clock
+     - ``aon_rst_ni`` through the slice's own ``shp_rst_sync``
+   * - dead-source timers
+     - ``ref_clk_i``, and ``ro_div_clk_o`` for the REF leg
+     - ``aon_rst_ni`` through ``shp_rst_sync``
+   * - sequencer, per-slice source and divider settings
+     - ``sys_clk_i``
+     - ``aon_rst_ni`` through ``shp_rst_sync`` in ``sys_clk_i``
+   * - ``slice_stat_o``, ``mon_mask_o``, ``clk_stopped_o``,
+       ``clk_running_o``
+     - ``sys_clk_i``
+     - ``core_rst_ni``
+
+The sequencer keeps its state through a cold reset because a live mux must
+never be reset. While the sequencer itself is in reset, the RO leg is
+requested directly from its reset, because the sequencer of SYS runs on the
+clock that this request starts. A reset of ``sys_clk`` alone
+(``core_rst_ni``) clears only the
+status outputs, which show the true state again two cycles after release.
+A warm reset does not reach shp_clkgen.
+
+RO pre-divider
+--------------
+
+The pre-divider is the only logic on ``ro_clk_i``. It is a 6-bit counter
+with a registered output, and for a divider of 1 the RO passes through a
+clock gate instead. Its output ``ro_div_clk_o`` is the RO source of every
+slice and of the RO meter.
+
+- ``aon_rst_ni`` sets the divider to 32 (RO_DIV_BOOT).
+- ``ro_div_i`` (``ref_clk``, 1 to 64) is synchronized into ``ro_clk_i``. A new
+  value is taken only at the reload point, the last RO cycle of an output
+  period, and only when the synchronized value has been the same for two RO
+  cycles. Values 0 and above 64 are ignored.
+- ``ro_div_reloaded_o`` (``ref_clk`` level) is 1 while the running divider,
+  synchronized back into ``ref_clk``, equals ``ro_div_i``. After a change of
+  ``ro_div_i`` it rises within one output period plus about 6 ``ref_clk``
+  cycles.
+
+The duty cycle follows the slice divider below.
+
+Source selection
+----------------
+
+Each slice has a source and divider setting, written by ``cfg_i.cfg_we``
+with ``cfg_idx``. Every setting resets to RO with divider 1. shp_regs has
+already refused a divider outside 1 to 64 and a source that the slice's rail
+does not own (``shp_pkg::rail_owns_src``). shp_clkgen does not check the rail
+again.
+
+The target of each slice is chosen on ``sys_clk`` in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - priority
+     - condition
+     - source
+     - divider
+   * - 1
+     - failover: ``src_fail_i`` of the source chosen by rows 2 to 4, or
+       ``gen_fail_i[c]``
+     - RO, or REF when ``src_fail_i[SRC_RO]`` is 1
+     - ``cfg_i.failover_div``
+   * - 2
+     - cold reset (``cold_rst_i``, synchronized)
+     - RO
+     - 1
+   * - 3
+     - ``park_i[c]``
+     - REF
+     - the CLK_CFG divider
+   * - 4
+     - otherwise
+     - the CLK_CFG source
+     - the CLK_CFG divider
+
+On a COMPUTE slice, a setting of PLL0 or PLL1 means the active PLL of the
+pair: PLL0 when ``compute_pll_sel_i`` is 0 and PLL1 when it is 1. When
+``compute_pll_sel_i`` changes, every such slice switches to the other PLL
+through the glitch-free mux. A divider of 0 in ``failover_div`` acts as 1
+and a value above 64 acts as 64.
+
+``src_fail_i[SRC_REF]`` comes from the RO domain of shp_clkmon and is
+synchronized into ``sys_clk`` here. The other ``src_fail_i`` bits and
+``gen_fail_i`` are ``sys_clk`` flops. A failover holds while the flag is 1
+and the slice returns to its setting when firmware clears the flag.
+
+Source switch
+-------------
+
+The mux has one leg per source. A leg has a request synchronizer of two
+flops in the source clock, a clock gate (``shp_clk_gate`` inside
+``shp_clk_mux_gate``) and a copy flop on the falling edge of the source that
+records what the gate's latch holds. Each leg reports two flags, both
+synchronized into ``sys_clk``:
+
+- *up*: the synchronizer output is 1.
+- *on*: up, or the latch still holds a 1.
+
+The synchronizer samples the request ANDed with "no other leg is on", where
+a killed leg (see below) does not count. The mux output is the OR of the
+legs.
+
+The sequencer requests one leg at a time. A switch from source A to
+source B runs like this:
+
+#. The sequencer drops the request of A and raises the request of B in the
+   same ``sys_clk`` cycle.
+#. A's synchronizer sees the drop after two A edges. Its gate closes at
+   the next low phase of A, so A's last pulse is whole, and A reads off on
+   that falling edge.
+#. B's synchronizer sees A off after two B edges. B's gate opens at the
+   next low phase of B and the first B pulse follows.
+#. The switch ends when the sequencer sees B up and no other leg on.
+
+After the last falling edge of A, the output stays low for at most three B
+periods, plus one B period when the synchronizer resolves late. Before
+that, A keeps running for two to three A periods after the request drops,
+so the mux gap is at most four periods of the new source. The divided
+clock also finishes its current period, so the gap of a generated clock is
+at most four new-source periods plus one divided period.
+
+A new target (a CLK_CFG write, a park, a failover or a change of
+``compute_pll_sel_i``) is kept as the target and applied as follows. In
+every case the target leg must read off or be cleared.
+
+- With no switch in flight, it is requested once no dropped leg is still
+  on.
+- During a switch whose new leg has not been seen up, it is requested at
+  once and the switch is abandoned.
+- During a switch whose new leg is up, it waits for the switch to end.
+
+A leg that is dropped before it has been seen up is cleared in the same
+cycle (see below), because its synchronizer may hold a request that has
+not yet reached its output. A leg that has been dropped is not requested
+again until it reads off, because a request that falls and rises again
+within two source edges can leave a hole in the synchronizer. A switch to a
+source that never starts leaves the output low until the target changes,
+normally by a failover.
+
+Leaving a dead source
+---------------------
+
+A leg whose request has dropped but which still reads on is a lingering
+leg. While a leg lingers the sequencer runs a timer, which restarts
+whenever another leg starts to linger.
+
+- **Clear.** When the source's ``src_fail_i`` bit is 1, or at the first
+  timeout, the sequencer clears the leg: the leg's synchronizer is reset
+  asynchronously, which forces the enable into its gate to 0. The gate's
+  latch is open only while the source is low, so the clear takes effect at
+  the next low phase and a clock that still toggles is never cut mid-pulse.
+  A source stopped low is cleared at once.
+- **Kill.** At the second timeout the sequencer kills the leg: the source
+  clock into the gate is forced low. This ends a high phase that has lasted
+  at least the difference of the two timeouts, and then the latch takes the
+  cleared enable. A killed leg no longer blocks the other legs.
+- **Release.** Clear and kill drop when the leg reads down and either it is
+  not requested and reads off (the source came back and its latch has
+  dropped), or it is requested again while every other leg is off or
+  killed.
+
+The slowest legal source is RO/64 of a 1 GHz RO, 15.6 MHz (64 ns period).
+Three of its periods are 192 ns. The timers are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - lingering leg
+     - timer clock
+     - first timeout (clear)
+     - second timeout (kill)
+   * - RO, PLL0..3
+     - ``ref_clk_i``
+     - 32 cycles (320 ns)
+     - 64 cycles (640 ns)
+   * - REF
+     - ``ro_div_clk_o``
+     - 256 cycles
+     - 512 cycles
+
+The timer start crosses into the timer clock through two flops and the
+result returns through two ``sys_clk`` flops, so each timeout is longer than
+shown by up to 3 timer cycles and 3 ``sys_clk`` cycles.
+
+The REF leg is timed on the pre-divided RO because a timer on REF stops with
+REF. 256 pre-divided RO cycles are at least 171 ns (RO at 1.5 GHz, divider
+1), more than three REF periods plus the synchronizers, and 8.2 µs with the
+1 GHz RO at the boot divider of 32. When more than one leg lingers, the REF
+timer is used only if REF is the only lingering leg.
+
+Divider
+-------
+
+The divider counts undivided clock cycles. For a divider N from 2 to 64
+the output is a registered flop, high for floor(N/2) undivided cycles and
+low for ceil(N/2) cycles from the start of each period. An odd N therefore
+has a duty cycle of (N-1)/(2N), for example 1/3 at N = 3 and 31/63 at
+N = 63. For N = 1 the undivided clock passes through a clock gate with its
+own duty cycle.
+
+- The sequencer's divider crosses into the undivided clock through two
+  flops per bit. The divider takes it only at the reload point, the end of
+  its current output period, and only when it has been the same for two
+  cycles.
+- From N = 1 to N >= 2, the last undivided pulse still passes and the first
+  divided period starts one undivided cycle later. From N >= 2 to N = 1, the
+  output stays low for one extra undivided cycle after the divided period.
+- The running divider returns to ``sys_clk`` the same way, and a divider
+  change is in flight (busy) until it reads back as requested.
+
+While the mux is switching, the undivided clock does not run and the
+divider holds its count.
+
+Clock gate and clock-stop handshake
+-----------------------------------
+
+The gate closes and opens only while the divided clock is low, and its
+enable changes only on undivided edges where the divided clock stays or goes
+low. Every domain slice syncs three domain signals into its undivided clock
+through two flops each: ``clk_stop_req_i[d]`` (reset value 1),
+``clk_stop_arm_i[d]`` and ``dev_qacceptn_i[d]`` (reset value 1). The slice
+stops when
+
+``stop = clk_stop_req | (clk_stop_arm & !dev_qacceptn)``
+
+so the gate closes on the device's accept while pd_ctl is in QUIESCE,
+without waiting for ``clk_stop_req``.
+
+- **Stop.** On the first undivided edge after ``stop`` is synchronized, the
+  enable goes low. If the divided clock is high at that edge, the divided
+  period ends early: the output falls on that edge, after a high phase of at
+  least one undivided period. The counter is set to its reload point.
+- **Run.** On the first undivided edge after ``stop`` falls, the enable
+  rises while the divided clock is low. One undivided cycle later the
+  divider starts a new period with a rising edge.
+
+Latency, in periods of the undivided clock: the last pulse starts at most 3
+periods after ``stop`` rises, and the slice reports gated one period later.
+After ``stop`` falls the first pulse starts within 4 periods, or 5 for a
+divider of 1, and the slice reports running 3 periods after ``stop`` falls.
+
+``clk_stopped_o[d]`` is 1 when every slice of domain d reports gated and
+``clk_running_o[d]`` is 1 when every slice of d reports running. The slice
+flag passes a two-flop synchronizer and two registers, so the outputs follow
+it after three to four ``sys_clk`` cycles. While the slices of a domain
+disagree, both outputs are 0.
+
+SYS (0) and OBS (39) belong to no domain and are never gated. Every
+domain slice starts gated, because ``clk_stop_req_i`` resets to 1, and runs
+once its domain powers up.
+
+Thermal throttle
+----------------
+
+On every COMPUTE slice (1 to 16) ``throttle_i`` is synchronized into the
+undivided clock through two flops. While it is 1 the gate swallows one
+divided pulse of every two: the enable is updated once per divided period,
+at the edge where the divided clock falls (at every edge for N = 1), and
+alternates between closed and open, starting closed. The first swallowed
+pulse is the first divided rising edge after that update, so it comes at
+most 3 undivided periods plus one divided period after ``throttle_i``
+rises. The pattern stops, with the gate open, at the first update after
+``throttle_i`` falls. A stop takes priority over the throttle, and the
+throttle does not change the gated or running flags.
+
+Resets
+------
+
+- **POR and brownout** (``aon_rst_ni``): every slice starts on RO with
+  divider 1, the RO leg on and the others off. The pre-divider starts at 32.
+  The domain slices start gated. The assertion of ``aon_rst_ni`` is
+  asynchronous and may cut a pulse, but everything that uses the clocks is
+  in reset too.
+- **Cold reset** (``cold_rst_i``, ``ref_clk`` level): the settings of every
+  slice return to RO with divider 1, writes are ignored while it lasts, and
+  park no longer applies. Each slice moves through the normal switch and
+  divider change. ``clk_boot_done_o`` (``ref_clk`` level) is 1 while the cold
+  reset is seen on ``sys_clk`` and every slice runs RO with divider 1 with
+  no switch or divider change in flight. A slice held on failover keeps
+  ``clk_boot_done_o`` low. The gates follow ``clk_stop_req_i`` as always.
+- **Warm reset** changes nothing here.
+
+Status
+------
+
+``slice_stat_o[c]`` and ``mon_mask_o[c]`` are ``sys_clk`` registers, one
+cycle after the sequencer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``src``
+     - the leg the sequencer has requested, with the compute pair resolved
+       to PLL0 or PLL1
+   * - ``div``
+     - the running divider as read back from the undivided clock
+   * - ``busy``
+     - the target differs from the requested leg or divider, a switch is in
+       flight, a leg lingers, or the divider has not yet read back as
+       requested
+   * - ``failover``
+     - the target comes from row 1 of the priority table
+   * - ``parked``
+     - the target comes from row 3. It changes in the same cycle as the
+       target, so when ``park_i`` drops, ``busy`` rises in the cycle that
+       ``parked`` falls
+   * - ``gated``
+     - the slice's gated flag, synchronized
+
+``mon_mask_o[c]`` is ``parked | busy | gated | failover``, and on a COMPUTE
+slice also ``throttle_i``, because a throttled clock counts half its rate.
+
+Minimum pulse width
+-------------------
+
+No generated clock and no ``ro_div_clk_o`` carries a high or low phase
+shorter than half the period of the faster source involved, in any switch,
+divider change, stop, run, throttle or failover, and in a cold reset. The
+only exceptions are the assertion of ``aon_rst_ni`` and a kill, which cuts
+only a high phase longer than the difference of the two timeouts (320 ns on
+the reference, 256 pre-divided RO cycles for REF). This assumes that a
+source which toggles holds each level for at least half its own period.
+
+Formal check
+------------
+
+The harness in ``formal/clk`` builds one slice at two sources (RO leg and
+REF leg) from the unit's own modules: the sequencer, both timers, the mux
+and the divider with its gate. The two source clocks and the sequencer
+clock are free inputs. A step is one tick of the global formal clock, and a
+monitor on that clock counts how many steps each signal has held its level.
+The assumptions are:
+
+- source 0 holds each level for at least 2 steps and source 1 for at least
+  3, the sequencer clock for at least 1, and each may stay at one level for
+  ever and resume later,
+- both sources are low while the reset is asserted (the first 2 steps),
+- the target, divider (1 to 3), loss flags, stop and throttle are free at
+  every sequencer edge, so a loss flag may also come for a live source,
+- the timers are shortened to 1 and 2 timer cycles.
+
+The assertions are that every level of the mux output and of the divided and
+gated output lasts at least 2 steps, the shorter of the two source half
+periods. The bounded check runs to 60 steps. A switch to REF completes by
+step 50, a kill is reached by step 44 and a divided output by step 39
+(cover runs), so the depth covers a full switch and a dead-source exit but
+not every long sequence of them.
+
+Known limitations
+-----------------
+
+- The sequencer runs on ``sys_clk``. While SYS itself switches, ``sys_clk``
+  pauses for the mux gap and the switch completes in the source domains
+  without it. If the source under SYS stops, ``sys_clk`` stops with it and
+  no failover of SYS can happen until an ``aon_rst_ni`` reset.
+- The kill relies on a source stuck high for the whole second timeout. A
+  source that toggles far below the slowest legal frequency can still have
+  a long high phase cut, never a short one.
+- A clear reaches the gate's enable asynchronously. On a source that still
+  runs (a loss flag for a live source, a timeout on a source slower than
+  legal, or an abandoned switch) the enable can therefore change close to a
+  rising edge, which the latch must tolerate. This is the accepted cost of
+  leaving a dead source without its own clock.
+
+Clock monitor (shp_clkmon)
+==========================
+
+The clock monitor measures 13 clocks against the reference clock and fails a
+clock over when it stops or runs outside its limits. Each meter counts the
+rising edges of its clock in a Gray counter that runs in the measured clock
+(``shp_gray_sync``). The reference side samples that counter at the end of
+every window and sends the difference to sys_clk, where the limits and the
+failure state are kept. A separate watchdog on the
+pre-divided ring oscillator detects the loss of the reference itself.
+
+Meters
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - meter
+     - measured clock
+     - limits used
+   * - 0
+     - RO after its pre-divider (``ro_div_clk``)
+     - ``cfg_i.meter[0].lo/hi``
+   * - 1..4
+     - PLL0..PLL3
+     - ``pll_lo_i[k]``, ``pll_hi_i[k]`` (active OPP entry of the rail)
+   * - 5..12
+     - generated clocks ``MON_CLK[m-5]`` (SYS, CL0_CORE, CL7_CORE, NOC,
+       MEMCTL, L2, HOST, MGMT_CPU)
+     - on a PLL: the PLL's ``pll_lo_i/pll_hi_i``; on RO or REF: their own
+       ``cfg_i.meter[m].lo/hi``
+
+``cfg_i.meter[m].lo/hi`` of meters 1..4 are not used.
+
+Windows and counts
+------------------
+
+A window is ``cfg_i.meter[m].window`` reference cycles long. Values below 32
+act as 32. While ``cfg_i.enable[m]`` is 0 the meter keeps no window, and the
+first window starts within three reference cycles of the enable rising. At
+the end of each window the meter takes the number of rising edges of its
+clock since the end of the previous window. Because the counter is sampled
+through a two-flop synchronizer, a clock of frequency *f* reads
+``f * window / 100 MHz`` plus or minus one. The count is 16 bits and wraps,
+so ``f * window / 100 MHz`` must stay below 65536 (at most 4369 reference
+cycles for the RO at 1.5 GHz).
+
+The count reaches sys_clk as a toggle and held data. It is held for a whole
+window, so a window must be longer than three sys_clk periods. The toggle
+passes a two-flop synchronizer, and the failure state is updated on the third
+sys_clk edge after the synchronized toggle changes (capture, scaling, check).
+``stat_o.count[m]`` shows the raw count of the last window whether or not the
+meter is masked.
+
+``cfg_i.meter[m]`` (window and limits) may be written only while
+``cfg_i.enable[m]`` is 0. The window is read in the reference clock without
+synchronization.
+
+Limits and the divider
+----------------------
+
+A generated clock on a PLL is compared as ``count * div`` against the PLL's
+limits, where ``div`` and the source are taken from ``slice_stat_i`` of the
+slice when its count arrives. The product is 23 bits wide and any product
+above 65535 is above every limit. The PLL's limits are counts per window of
+the PLL's own meter, so the generated clock's meter must be given the same
+window as that PLL's meter. The product is exact only to within one divider
+period, so the limits must allow ``div`` counts of margin. For COMPUTE slices
+the source is the active PLL of the pair as reported in ``slice_stat_i``.
+
+A generated clock on RO or REF is compared as ``count`` against its own
+``lo`` and ``hi``.
+
+Checks
+------
+
+For each unmasked result of an enabled meter, in this order:
+
+- ``count == 0``: the clock is lost. The meter fails at once and
+  ``stat_o.lost[m]`` is set.
+- ``count * div < lo`` or ``count * div > hi`` (``div`` = 1 where no divider
+  applies): the window is out of range. The meter fails when the previous
+  checked window of the same meter was also out of range.
+- otherwise the window is good and the out-of-range history is cleared.
+
+A masked result, a result of a disabled meter and any result after the meter
+is disabled clear the out-of-range history. A disabled meter never fails.
+Disabling a meter does not clear a failure that is already recorded.
+
+Masking
+-------
+
+Planned changes are masked so that they never reach CLK_FAIL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - meter
+     - masked while
+   * - 0
+     - ``src_mask_i[SRC_RO]``
+   * - 1..4
+     - ``src_mask_i[SRC_PLL0 + k]``
+   * - 5..12
+     - ``gen_mask_i[MON_CLK[m-5]]`` (parked, switching, gated or failed
+       over), or the slice runs on a PLL whose ``src_mask_i`` bit is 1
+
+COMPUTE slices under the thermal throttle lose one pulse in two, so
+shp_clkgen must also raise ``mon_mask_o`` for CL0_CORE and CL7_CORE while the
+throttle is applied.
+
+The mask is combined in sys_clk, registered and synchronized into the
+reference clock, where it is sampled every cycle. A window during which the
+synchronized mask was 1 at any time is masked, and so are the next two full
+windows. The first checked window therefore starts at least two full
+windows after the mask drops. The mask must rise no later than the change
+it covers.
+
+Failure outputs and clear
+-------------------------
+
+All of these are sys_clk registers reset by ``core_rst_ni``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - meaning
+   * - ``stat_o.fail[m]``
+     - level, set by a lost or out-of-range meter, held until
+       ``cfg_i.fail_clr[m]``
+   * - ``stat_o.fail_evt[m]``
+     - one sys_clk cycle when a failure is recorded while ``fail[m]`` is 0,
+       or in the cycle of its clear
+   * - ``stat_o.lost[m]``
+     - level, the failure was a lost clock, cleared with ``fail[m]``
+   * - ``stat_o.count[m]``
+     - raw count of the last window
+   * - ``src_fail_o[s]``
+     - ``fail`` of meter 0 for ``SRC_RO`` and of meters 1..4 for
+       ``SRC_PLL0..3``, the REF-loss flag for ``SRC_REF`` (see below)
+   * - ``gen_fail_o[c]``
+     - ``fail`` of the meter of monitored clock ``c``, 0 for every other
+       clock
+
+A failure seen in the same cycle as its clear wins, so the bit stays set.
+After a clear the failed-over slice returns to its source, which raises its
+mask, so the meter is checked again only two full windows after the switch
+ends. ``src_fail_o`` (other than ``SRC_REF``) and ``gen_fail_o`` are
+sys_clk flops, and shp_clkgen synchronizes them into each slice's own clock.
+
+Loss of the reference
+---------------------
+
+The meters stop when the reference stops, so the reference is watched from
+the ring oscillator side. A reference-clock flop toggles every 32 reference
+cycles. Its level is synchronized into ``ro_div_clk_i`` and a 10-bit counter
+in that clock restarts on every change. When the counter reaches 1023 without
+a change, the REF-loss flag is set. With the RO pre-divided to at most
+1.5 GHz a live reference changes the toggle every 480 RO cycles at most, so
+the margin is twice. The detection time is 1024 pre-divided RO periods plus
+up to 640 ns.
+
+``src_fail_o[SRC_REF]`` is driven straight from the REF-loss flop in the
+``ro_div_clk_i`` domain and is not passed through sys_clk, because sys_clk
+may itself be running on the reference. shp_clkgen must synchronize this bit
+from the RO domain.
+
+The flag is held until firmware clears it with CLK_FAIL bit 13
+(``cfg_i.ref_fail_clr``), carried into the RO domain by a pulse synchronizer.
+A clear that arrives while the previous one is still crossing is dropped. If
+the reference is still missing, the flag is set again 1024 RO periods later.
+A copy synchronized into sys_clk is reported as ``stat_o.ref_fail``, and its
+rising edge as ``stat_o.ref_fail_evt``, which sets CLK_FAIL bit 13 and the
+CLK_FAIL interrupt.
+
+Resets
+------
+
+The reference side runs on ``aon_rst_ni``. Each measured clock resets its
+counter through its own ``shp_rst_sync`` from ``aon_rst_ni``, so a clock that
+is stopped at reset keeps its counter at 0 and reads lost. The sys_clk side
+runs on ``core_rst_ni``. A reset of sys_clk alone clears every failure and
+out-of-range history. The windows, the mask holds and the REF-loss flag are
+on ``aon_rst_ni`` and are kept, and checking resumes with the next window
+result after the reset ends.
+
+DVFS (shp_dvfs)
+===============
+
+shp_dvfs moves the three voltage rails between their operating points (OPPs).
+Each rail has its own controller and its own state machine, so COMPUTE, NOC
+and SOC can be in transition at the same time. A controller owns its rail's
+regulator port and the PLLs of the rail (PLL0 and PLL1 for COMPUTE, PLL2 for
+NOC, PLL3 for SOC). It never changes the voltage below what the frequency
+running on the rail needs: a raise changes the voltage first and the
+frequency second, a lower does the reverse.
+
+The unit runs on sys_clk and is reset by ``core_rst_n``. ``pll_lock_i`` and
+``vreg_ack_i`` are synchronized with a two-flop synchronizer, so a change of
+either is acted on two or three sys_clk cycles after it happens.
+
+OPP entries
+-----------
+
+Every rail has eight entries in ``cfg_i.table_entry[rail][opp]``, held in the
+register block. An entry contains:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``vcode``
+     - 8
+     - regulator code sent with the request
+   * - ``pll.refdiv``, ``pll.fbdiv``, ``pll.postdiv``
+     - 6, 12, 3
+     - PLL configuration, f = REF * fbdiv / refdiv / postdiv
+   * - ``mon_lo``, ``mon_hi``
+     - 16 each
+     - limits of the rail PLL's meter while this entry runs on it
+
+The controller orders operations by the entry index, so a table must be
+non-decreasing in both ``vcode`` and frequency from entry 0 to entry 7, and a
+higher code must mean a higher voltage. An entry is read when a transition
+starts and the values are kept until it ends, so a table write during a
+transition affects the next one only. A PLL keeps the meter limits of the
+entry it was configured with, whatever is written to the table later.
+
+Reset table
+-----------
+
+The reset contents are the constant ``OPP_TABLE_RESET`` of ``shp_dvfs_pkg``.
+All entries use refdiv 1 and postdiv 2, so the frequency is 50 MHz times
+fbdiv with a VCO between 200 and 900 MHz. The codes assume 5 mV per step
+above 400 mV. The meter limits are 5 % either side of the nominal count for
+a meter window of 2000 reference cycles (20 us), which leaves room for the
+one-divider-period error of a generated clock divided by 64. A meter window
+other than 2000 reference cycles needs new limits in the table.
+
+.. list-table:: COMPUTE (PLL0, PLL1) and NOC (PLL2)
+   :header-rows: 1
+
+   * - OPP
+     - frequency (MHz)
+     - fbdiv
+     - vcode
+     - voltage (mV)
+     - mon_lo
+     - mon_hi
+   * - 0
+     - 100
+     - 2
+     - 30
+     - 550
+     - 1900
+     - 2100
+   * - 1
+     - 150
+     - 3
+     - 35
+     - 575
+     - 2850
+     - 3150
+   * - 2
+     - 200
+     - 4
+     - 40
+     - 600
+     - 3800
+     - 4200
+   * - 3
+     - 250
+     - 5
+     - 45
+     - 625
+     - 4750
+     - 5250
+   * - 4
+     - 300
+     - 6
+     - 50
+     - 650
+     - 5700
+     - 6300
+   * - 5
+     - 350
+     - 7
+     - 55
+     - 675
+     - 6650
+     - 7350
+   * - 6
+     - 400
+     - 8
+     - 60
+     - 700
+     - 7600
+     - 8400
+   * - 7
+     - 450
+     - 9
+     - 65
+     - 725
+     - 8550
+     - 9450
+
+.. list-table:: SOC (PLL3)
+   :header-rows: 1
+
+   * - OPP
+     - PLL3 (MHz)
+     - fbdiv
+     - vcode
+     - voltage (mV)
+     - highest SOC slice clock supported (MHz)
+   * - 0
+     - 450
+     - 9
+     - 40
+     - 600
+     - 200
+   * - 1
+     - 450
+     - 9
+     - 45
+     - 625
+     - 250
+   * - 2
+     - 450
+     - 9
+     - 50
+     - 650
+     - 300
+   * - 3
+     - 450
+     - 9
+     - 55
+     - 675
+     - 350
+   * - 4
+     - 450
+     - 9
+     - 60
+     - 700
+     - 400
+   * - 5
+     - 450
+     - 9
+     - 65
+     - 725
+     - 450
+   * - 6
+     - 450
+     - 9
+     - 65
+     - 725
+     - 450
+   * - 7
+     - 450
+     - 9
+     - 65
+     - 725
+     - 450
+
+Every SOC entry has the limits 8550 and 9450.
+
+PLL3 runs at 450 MHz in every SOC OPP, so a SOC OPP change is a voltage change
+only and PLL3 is never relocked. The clocks that cannot tolerate a change of
+rate under traffic (HOST_PIPE for the PCIe PIPE, UART, and on the NOC rail
+MEMCTL_PHY) therefore keep their frequency. SOC frequency scaling is done by
+firmware with the slice dividers. Firmware raises the SOC OPP before it
+raises a SOC divider output above what the current OPP supports, and lowers
+the dividers before it lowers the OPP. The fixed-rate SOC clocks must not run
+above 200 MHz, so every SOC OPP supports them (for example HOST_PIPE at
+PLL3 / 3 = 150 MHz).
+
+Effective target
+----------------
+
+Each rail keeps OPP_REQ, written by ``cfg_i.opp_we[rail]`` with
+``cfg_i.opp_req[rail]`` (reset 0). The effective target is the lower of
+OPP_REQ and the thermal cap ``therm_cap_i[rail]`` (7 means no cap). Both are
+registered, so the effective target follows a write or a cap change by two
+cycles, and a transition starts on the third cycle after the write.
+
+- One transition runs per rail. A transition starts from IDLE when the
+  effective target differs from the current OPP, and its destination is
+  fixed when it starts.
+- Requests and cap changes during a transition are not queued. When the
+  transition ends, the controller compares the newest effective target with
+  the OPP it reached and starts again if they differ, so intermediate values
+  are skipped.
+- After an aborted transition the rail waits. It starts again only after a
+  new OPP_REQ write to the rail or a change of its cap. A write or cap change
+  that arrived while the aborted transition was running counts, so the newest
+  target is still taken.
+
+Status
+------
+
+.. list-table:: ``stat_o`` per rail
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``rail[r].cur``
+     - OPP whose frequency runs on the rail; the voltage is at least that
+       entry's code
+   * - ``rail[r].target``
+     - effective target, min(OPP_REQ, cap)
+   * - ``rail[r].busy``
+     - a transition (including the boot transition and an abort) is running,
+       or one is about to start because the effective target differs from
+       ``cur`` and the rail is not waiting after an error
+   * - ``rail[r].active_pll``
+     - COMPUTE only: 0 PLL0, 1 PLL1 (equals ``compute_pll_sel_o``); 0 on the
+       other rails
+   * - ``done_evt[r]``
+     - one cycle when a transition ends without an error (DVFS_DONE)
+   * - ``err_evt[r]``
+     - one cycle when a transition ends with an error (DVFS_ERR)
+   * - ``err[r]``
+     - causes of the last failed transition, valid with ``err_evt`` and held
+       until the next transition ends
+
+``err[r]`` has ``lock_timeout``, ``lock_lost``, ``vreg_timeout`` and
+``refused``. More than one of the first three can be set, because an abort
+can itself meet a second failure. ``refused`` is set alone when the
+transition was refused (see NOC and SOC relock) and nothing was changed.
+
+After reset
+-----------
+
+Each rail runs a boot transition to OPP 0 as soon as ``core_rst_n`` is
+released. It is an ordinary raise from nothing: the regulator request with
+entry 0's code, then entry 0's PLL configuration on PLL0, PLL2 and PLL3,
+enable and lock. PLL1 stays disabled as the spare and ``compute_pll_sel_o``
+stays 0. Every slice runs on the RO at this point, so nothing is parked or
+moved. The boot transition ends with DVFS_DONE, or with DVFS_ERR if the
+regulator or the PLL times out. Firmware must wait for ``busy`` to clear on
+a rail before it moves slices onto the rail's PLL.
+
+A boot transition that fails leaves the PLL disabled. The rail then counts
+as having no running PLL, and the next transition that starts on it (after an
+OPP_REQ write, to any OPP including 0) relocks the PLL whatever the table
+says.
+
+Raise and lower
+---------------
+
+A transition from OPP *a* to OPP *b* with *b* > *a* is a raise, *b* < *a* a
+lower. A relock is needed when the PLL configuration of entry *b* differs
+from the configuration running on the rail's PLL, or the rail has no running
+PLL. Without a relock the transition is only the regulator step.
+
+Raise:
+
+#. Regulator step with entry *b*'s code.
+#. PLL step with entry *b*'s configuration, if a relock is needed.
+#. DVFS_DONE, ``cur`` = *b*.
+
+Lower:
+
+#. PLL step with entry *b*'s configuration, if a relock is needed.
+#. Regulator step with entry *b*'s code.
+#. DVFS_DONE, ``cur`` = *b*.
+
+Regulator step
+--------------
+
+The regulator port is a four-phase handshake per rail with the code held.
+
+#. The controller waits until the synchronized ``vreg_ack_i`` is low, in case
+   the previous handshake has not returned to zero.
+#. It drives the new code on ``vreg_code_o`` with ``vreg_req_o`` low.
+#. One cycle later it raises ``vreg_req_o``.
+#. When the synchronized ack is high the voltage has settled. The controller
+   drops ``vreg_req_o`` and the step is done. It does not wait for the ack
+   to fall, which overlaps the return to zero with the PLL step.
+
+``vreg_code_o`` changes only while ``vreg_req_o`` and the synchronized ack
+are both low. The whole step (steps 1 to 4) has a timeout of
+``cfg_i.vreg_timeout_us`` microsecond ticks (reset 200).
+
+PLL step on COMPUTE
+-------------------
+
+PLL0 and PLL1 form a ping-pong pair. The active PLL is ``compute_pll_sel_o``,
+the other one (the spare) is disabled. COMPUTE slices that select PLL0 or
+PLL1 run on the active PLL.
+
+#. The spare's configuration is written on ``pll_cfg_o`` while its
+   ``pll_en_o`` is low, and its meter limits are set from the entry.
+#. Once the synchronized lock of the spare reads low, ``pll_en_o`` of the
+   spare rises (one cycle after the configuration at the earliest).
+#. The controller waits for the synchronized lock. The lock timeout of
+   ``cfg_i.lock_timeout_us`` microsecond ticks (reset 100) counts from step
+   1.
+#. Lock must then stay high for 16 cycles. A drop in this window is a lost
+   lock.
+#. ``compute_pll_sel_o`` flips. clkgen moves every COMPUTE slice that
+   selects the pair onto the new PLL through the glitch-free mux, so a
+   cluster clock stops for at most the mux gap.
+#. The controller waits until no COMPUTE slice reports the old PLL in
+   ``slice_stat_i[c].src`` and no COMPUTE slice is busy. This wait has no
+   timeout of its own because clkgen leaves a dead source within its own
+   timeout.
+#. ``pll_en_o`` of the old PLL drops. It is now the spare.
+
+The spare is not used while it is disabled, so its configuration is free to
+change at step 1. A write of a COMPUTE slice onto the pair during a
+transition is harmless, because it always lands on the active PLL.
+
+PLL step on NOC and SOC
+-----------------------
+
+The rail has one PLL, so the slices running on it are parked on the reference
+while it relocks.
+
+#. Park: ``park_o[c]`` rises for every slice of the rail that reports the
+   rail's PLL as its source or is busy. Until step 6 the controller keeps
+   adding slices of the rail that start to report the PLL or become busy.
+   SYS is parked like any other SOC slice. It slows to the reference rate
+   and never stops beyond the mux gap.
+#. The controller waits until every parked slice reports ``parked`` (or
+   ``failover``) and is not busy.
+#. ``pll_en_o`` drops.
+#. The new configuration is written on ``pll_cfg_o`` and the meter limits
+   are set from the entry.
+#. Once the synchronized lock reads low, ``pll_en_o`` rises. The controller
+   waits for lock with the lock timeout counted from step 4, and lock must
+   stay high for 16 cycles as on COMPUTE.
+#. Return: every ``park_o`` bit drops. The controller waits until every
+   slice it had parked reports neither ``parked`` nor busy.
+
+clkgen must hold ``slice_stat_o[c].parked`` until the slice has left the
+reference after ``park_i[c]`` drops (or mark it busy before it clears
+``parked``), because the controller takes "neither parked nor busy" as the
+end of the return.
+
+Firmware must not select the rail's PLL on a slice of that rail while the
+rail is busy. Such a write is caught when the slice reports busy and the slice
+is parked then, but until that is seen the slice may switch towards a PLL
+that is disabled.
+
+NOC and SOC relock rule
+-----------------------
+
+DDR and PCIe traffic cannot follow a change of MEMCTL_PHY or HOST_PIPE, and
+a UART loses characters. A transition that needs a relock of PLL2 or PLL3 is
+therefore refused while one of these clocks runs on the PLL:
+
+- NOC: MEMCTL_PHY reports PLL2 as its source and is not gated.
+- SOC: HOST_PIPE or UART reports PLL3 as its source and is not gated.
+
+A refused transition changes nothing: no regulator request, no park, ``cur``
+stays, and ``err_evt`` is raised with only ``err.refused`` set. The rail then
+waits as after an abort. With the reset SOC table no SOC transition needs a
+relock, so the rule never refuses one. An NOC relock is possible while
+MEMCTL is powered down or MEMCTL_PHY is gated or runs on another source.
+Coordinating a relock with DDR self-refresh is later work.
+
+Aborts
+------
+
+Three failures abort a transition: a lock timeout, a lock lost before the
+switch (step 4 above), and a regulator timeout. The controller records the
+cause, puts the rail back as described below and raises ``err_evt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - failure
+     - what the controller does
+     - state left
+   * - regulator timeout in a raise
+     - drops ``vreg_req_o``, no PLL step
+     - ``cur`` = old OPP, frequency unchanged, voltage between the old and
+       the new code
+   * - regulator timeout in a lower
+     - drops ``vreg_req_o``; the frequency has already moved
+     - ``cur`` = new OPP, voltage between the old and the new code, which
+       is at least what the new frequency needs
+   * - lock timeout or lock lost on COMPUTE
+     - disables the spare; in a raise, a regulator step back to the old code
+     - ``cur`` = old OPP on the old active PLL, ``compute_pll_sel_o``
+       unchanged, old voltage
+   * - lock timeout or lock lost on NOC or SOC
+     - disables the PLL, writes the old configuration, relocks with the same
+       lock rules and returns the slices; in a raise, a regulator step back
+       to the old code
+     - ``cur`` = old OPP on the old configuration, old voltage
+   * - the relock to the old configuration fails too
+     - disables the PLL, slices stay parked on the reference; in a raise,
+       the regulator step back
+     - ``cur`` = old OPP, clocks on the reference, the rail has no running
+       PLL
+   * - the regulator step back times out
+     - drops ``vreg_req_o``
+     - as above with the voltage between the two codes, never below the old
+       one
+
+A failure during a boot transition leaves the PLL disabled and is not
+followed by a relock or a regulator step back. A lock lost after the switch
+is not a DVFS abort; the meter of the PLL reports it through CLK_FAIL.
+
+Meter masking and limits
+------------------------
+
+``src_mask_o[SRC_PLL0 + p]`` is 1 while PLL *p* is disabled, and from the
+cycle its configuration is written until the switch onto it (the COMPUTE
+flip or the NOC and SOC return). ``src_mask_o[SRC_RO]`` and
+``src_mask_o[SRC_REF]`` are always 0. The clock monitor masks the meter until
+two full windows after the bit drops. Parked and switching slices are masked
+by clkgen, not here.
+
+``pll_lo_o[p]`` and ``pll_hi_o[p]`` hold ``mon_lo`` and ``mon_hi`` of the
+entry PLL *p* was last configured with (0 until the first configuration).
+
+Timeouts
+--------
+
+A timeout counts rising ``us_tick_i`` pulses from the start of its step and
+expires on the tick that brings the count to the limit, so it lasts between
+limit - 1 and limit microseconds. A limit of 0 expires on the first cycle of
+the step. The limits are read from ``cfg_i`` while they count.
+
+PLL port
+--------
+
+``pll_cfg_o[p]`` is held while ``pll_en_o[p]`` is 1 and changes only while it
+is 0, at least one cycle before the enable rises. ``pll_lock_i[p]`` is
+asynchronous and is only looked at during a PLL step. An enabled PLL keeps
+its configuration until it is disabled.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - sys_clk cycles beyond the model's own time
+   * - regulator step
+     - about 6 (synchronizer and register stages)
+   * - COMPUTE PLL step
+     - about 22 plus the lock time and the slice move
+   * - OPP_REQ write to the start of the transition
+     - 3
+
+A COMPUTE raise with every cluster on the pair therefore ends within the
+regulator settle time, the lock time and the 200-cycle budget, as long as
+the slice move (two synchronizer stages on each side of the mux, and the
+status synchronizer back into sys_clk) takes less than about 150 cycles.
+
+Reset
+-----
+
+``core_rst_n`` clears every register of the unit: all four ``pll_en_o`` drop,
+``vreg_req_o`` drops, ``park_o`` and ``compute_pll_sel_o`` return to 0. A
+core reset asserted during a regulator handshake withdraws the request, and
+the regulator must keep its output at the last settled voltage until the next
+request. Because a cold reset first returns every slice to its boot setting
+on the RO, no slice runs on a PLL when the PLLs are disabled. After the
+release the boot transition runs as described above. A warm reset does not
+reach shp_dvfs.
+
+Not built
+---------
+
+System OFF entry (``aon_park_i``, ``aon_parked_o``) is not built.
+``aon_parked_o`` is held at 0 (nothing parked) and ``aon_park_i`` is ignored.
+
+Thermal monitor (shp_therm)
+===========================
+
+The thermal monitor reads eight temperature sensors, keeps a filtered value
+and a warn and crit state per sensor, caps the OPP of the rails that a hot
+sensor maps to, throttles the COMPUTE clocks on a crit and starts a hot
+shutdown. Everything runs on sys_clk and is reset by ``core_rst_ni``. Sensor
+codes are unsigned 12-bit values and every comparison is unsigned.
+
+Channel pipeline
+----------------
+
+Edge E0 is the sys_clk edge that samples ``tsens_valid_i[s] = 1`` together
+with ``tsens_code_i[s]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - edge
+     - stage
+     - registered at that edge
+   * - E0
+     - capture
+     - the raw code and a valid bit
+   * - E1
+     - range check and filter update
+     - range result, new filtered value, raw code against crit and against
+       the crit clear level
+   * - E2
+     - trip compare
+     - warn, crit and fault state, ``throttle_o``, ``hot_shutdown_o``,
+       ``therm_rst_o``, event pulses
+   * - E3
+     - policy
+     - ``cap_o``
+
+``throttle_o`` is therefore 1 after E2, two sys_clk cycles after the
+sampling edge. That leaves 14 of the 16 cycles of the crit budget to
+shp_clkgen's synchronizer and gate on the undivided source.
+
+Range and staleness
+-------------------
+
+A sample is in range when ``cfg_i.range_lo <= code <= cfg_i.range_hi``. A
+sample out of range sets the sensor's range fault and is dropped: it does not
+enter the filter and changes no trip state. The next sample in range clears
+the range fault.
+
+A counter per sensor counts ``us_tick_i`` pulses since the last valid sample
+(in range or not). When it reaches ``cfg_i.stale_us`` the sensor is stale.
+The next valid sample clears the stale state and restarts the counter. The
+stale state therefore begins between ``stale_us - 1`` and ``stale_us``
+microseconds after the last sample. ``stale_us = 0`` turns the check off.
+The counter starts at reset, so a sensor that never reports becomes stale.
+
+``stat_o.fault[s]`` is the range fault or the stale state. While a sensor is
+faulty its warn and crit states and filtered value hold their last values.
+
+Filter
+------
+
+The filter is first order with a power-of-two weight, with
+``k = cfg_i.filter_shift`` (0..3):
+
+``y = y + floor((x - y) / 2**k)``
+
+where ``x`` is the in-range sample and the difference is a 13-bit signed
+value shifted arithmetically. ``k = 0`` passes the sample. The first
+in-range sample after reset loads ``y = x``. Because of the floor, a rising
+input settles up to ``2**k - 1`` below a steady code and a falling input
+settles on it. ``stat_o.temp[s]`` is ``y``.
+
+Warn and crit with hysteresis
+-----------------------------
+
+Each sensor has ``cfg_i.trip[s] = {warn, crit, hyst}``. The clear level of a
+trip is ``warn - hyst`` (and ``crit - hyst``), or 0 when ``hyst`` is larger
+than the trip point, in which case the trip never clears. The clear levels
+are registered from the configuration, so a new trip setting is used one
+cycle after it is written. Only in-range samples update the state, at E2.
+
+- warn is set when ``y >= warn`` and cleared when ``y < warn - hyst``.
+- crit is set when ``x >= crit`` or ``y >= crit``, and cleared when both
+  ``x < crit - hyst`` and ``y < crit - hyst``.
+- otherwise each state holds.
+
+Crit is taken on the raw sample as well as the filtered value, so that the
+filter never delays a crit beyond the 16-cycle budget. One in-range sample
+at or above crit is enough to start a hot shutdown.
+
+``stat_o.warn_evt``, ``stat_o.crit_evt`` and
+``stat_o.fault_evt`` are one-cycle pulses when any sensor's bit rises.
+
+Cap policy
+----------
+
+A sensor is hot when its warn, crit or fault bit is set. ``cap_o[r]`` is
+``cfg_i.cap[r]`` when any hot sensor ``s`` has ``cfg_i.map[s][r] = 1``, and 7
+(no cap) otherwise. The cap is released when the last mapped sensor clears
+with its hysteresis and its fault.
+
+Throttle and hot shutdown
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - behaviour
+   * - ``throttle_o``
+     - level, 1 while any sensor is in crit
+   * - ``hot_shutdown_o``
+     - level, set with the first crit and held until ``core_rst_ni``
+   * - ``therm_rst_o``
+     - one sys_clk cycle, the cycle ``hot_shutdown_o`` rises
+   * - ``cap_o[r]``
+     - level, as above
+
+Leaving hot shutdown needs the OFF mode of shp_aon_ctl, which is not built
+yet. Until then only a cold reset ends it.
