@@ -2491,7 +2491,9 @@ slice and of the RO meter.
   period, and only when the synchronized value has been the same for two RO
   cycles. Values 0 and above 64 are ignored.
 - ``ro_div_reloaded_o`` (``ref_clk`` level) is 1 while the running divider,
-  synchronized back into ``ref_clk``, equals ``ro_div_i``. After a change of
+  synchronized back into ``ref_clk``, equals ``ro_div_i``. It is 0 while
+  ``aon_rst_ni`` is asserted and until the running divider has been read
+  back after the release. After a change of
   ``ro_div_i`` it rises within one output period plus about 6 ``ref_clk``
   cycles.
 
@@ -2744,7 +2746,9 @@ Status
 ------
 
 ``slice_stat_o[c]`` and ``mon_mask_o[c]`` are ``sys_clk`` registers, one
-cycle after the sequencer.
+cycle after the sequencer. While ``core_rst_ni`` is asserted the status reads the
+boot setting (RO, divider 1, not busy, no failover, not parked) and the mask
+is 1.
 
 .. list-table::
    :header-rows: 1

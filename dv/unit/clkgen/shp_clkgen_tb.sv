@@ -708,7 +708,15 @@ module shp_clkgen_tb;
     end
     clear_figures();
 
-    #100;
+    // Outputs while both resets are asserted
+    #50;
+    check(ro_div_reloaded === 1'b0, "reset: reloaded low while the always-on reset is asserted");
+    for (int c = 0; c < NUM_CLOCKS; c++) begin
+      check(slice_stat[c].src == SRC_RO && slice_stat[c].div == DIV_W'(1) && !slice_stat[c].busy
+            && !slice_stat[c].failover && !slice_stat[c].parked,
+            $sformatf("reset: slice %0d status reads the boot setting", c));
+    end
+    #50;
     aon_rst_n = 1'b1;
     #200;
     pulse_check_en = 1'b1;
