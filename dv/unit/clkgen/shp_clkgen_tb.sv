@@ -683,8 +683,9 @@ module shp_clkgen_tb;
     ref_stop_level   = 1'b0;
     pll_stop         = '0;
     pll_stop_level   = '0;
-    aon_rst_n        = 1'b0;
-    core_rst_n       = 1'b0;
+    // The resets fall after time 0, so every asynchronous reset sees an edge.
+    aon_rst_n        = 1'b1;
+    core_rst_n       = 1'b1;
     ro_div           = RO_DIV_BOOT;
     cold_rst         = 1'b0;
     cfg              = '0;
@@ -707,9 +708,12 @@ module shp_clkgen_tb;
       last_fall[c] = 0.0;
     end
     clear_figures();
+    #1;
+    aon_rst_n  = 1'b0;
+    core_rst_n = 1'b0;
 
     // Outputs while both resets are asserted
-    #50;
+    #49;
     check(ro_div_reloaded === 1'b0, "reset: reloaded low while the always-on reset is asserted");
     for (int c = 0; c < NUM_CLOCKS; c++) begin
       check(slice_stat[c].src == SRC_RO && slice_stat[c].div == DIV_W'(1) && !slice_stat[c].busy
