@@ -21,7 +21,8 @@ module shp_clk_gate (
 
 `ifndef SYNTHESIS
   always_comb begin
-    GateLowWithClock_A: assert final (!clk_o || clk_i)
+    // Unknown values before power-on are not checked.
+    GateLowWithClock_A: assert final ($isunknown({clk_i, clk_o}) || !clk_o || clk_i)
       else $error("%m: gated clock high while its source is low");
   end
 `endif

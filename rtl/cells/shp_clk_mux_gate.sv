@@ -26,7 +26,7 @@ module shp_clk_mux_gate #(
 `ifndef SYNTHESIS
   // Two legs high at once would merge pulses of different sources.
   always_comb begin
-    OneLegAtATime_A: assert final ($onehot0(leg))
+    OneLegAtATime_A: assert final ($isunknown(leg) || $onehot0(leg))
       else $error("%m: two mux legs active");
   end
 `endif

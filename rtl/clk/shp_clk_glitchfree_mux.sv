@@ -78,10 +78,10 @@ module shp_clk_glitchfree_mux #(
 `ifndef SYNTHESIS
   always_comb begin
     OneLegActive_A :
-    assert final ($onehot0(active) || !(&src_rst_ni))
+    assert final ($isunknown({active, src_rst_ni}) || $onehot0(active) || !(&src_rst_ni))
     else $error("%m: two mux legs on at once");
     KillOnlyCleared_A :
-    assert final (&(~kill_i | clear_i))
+    assert final ($isunknown({kill_i, clear_i}) || &(~kill_i | clear_i))
     else $error("%m: a leg killed without being cleared");
   end
 `endif

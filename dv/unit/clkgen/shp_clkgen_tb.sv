@@ -684,8 +684,15 @@ module shp_clkgen_tb;
     pll_stop         = '0;
     pll_stop_level   = '0;
     // The resets fall after time 0, so every asynchronous reset sees an edge.
+    // Four-state simulation starts them unknown so that no check runs on the
+    // unknown state before power-on; two-state simulation needs a 1 there.
+`ifdef VERILATOR
     aon_rst_n        = 1'b1;
     core_rst_n       = 1'b1;
+`else
+    aon_rst_n        = 1'bx;
+    core_rst_n       = 1'bx;
+`endif
     ro_div           = RO_DIV_BOOT;
     cold_rst         = 1'b0;
     cfg              = '0;
