@@ -1,0 +1,181 @@
+// Transaction-level model of the power, dependency and reset rules, and the event scoreboard.
+`timescale 1ns / 1ps
+
+package shp_ref_model;
+
+  import shp_pkg::*;
+  import shp_tb_pkg::*;
+
+  typedef enum int {
+    VERDICT_ACCEPT,
+    VERDICT_DEP,
+    VERDICT_STATE
+  } verdict_e;
+
+  typedef pin_event_e event_list_t[$];
+
+  // Events that the scoreboard compares in order; reset edges are checked on their own
+  function automatic bit ordered_kind(pin_event_e kind);
+    return kind != EV_RST_ON && kind != EV_RST_OFF && kind != EV_CLK_ON;
+  endfunction
+
+  class shp_power_model;
+
+    dom_vec_t target;
+    dom_vec_t saved;        // domain holds a valid retention save
+    dom_vec_t ret_en;
+    int unsigned rush_limit;
+
+    function new();
+      reset_cold();
+    endfunction
+
+    // Every domain is off at a cold reset and the boot asks for ALL_ON
+    function void reset_cold();
+      target     = '0;
+      saved      = '0;
+      ret_en     = '0;
+      rush_limit = RUSH_LIMIT_MAX;
+    endfunction
+
+    // VALIDITY
+    function bit parents_ok(dom_vec_t candidate);
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (candidate[d] && ((candidate & dom_parents(d)) != dom_parents(d))) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // PD_REQ never reaches SYSTEM_OFF
+    function bit row_ok(dom_vec_t candidate, bit allow_system_off);
+      for (int r = 0; r < NUM_PSTATE_ROWS; r++) begin
+        if (r == ROW_SYSTEM_OFF && !allow_system_off) continue;
+        if ((candidate & PSTATE_ROWS[r].must_on) == PSTATE_ROWS[r].must_on
+            && (candidate & PSTATE_ROWS[r].must_off) == '0) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function verdict_e judge(dom_vec_t candidate);
+      if (!parents_ok(candidate)) return VERDICT_DEP;
+      if (!row_ok(candidate, 1'b0)) return VERDICT_STATE;
+      return VERDICT_ACCEPT;
+    endfunction
+
+    // PD_REQ_SET powers the mask down, PD_REQ_CLR powers it up
+    function verdict_e request(bit power_off, dom_vec_t mask, output dom_vec_t next_target);
+      dom_vec_t candidate;
+      verdict_e verdict;
+      candidate = power_off ? (target & ~mask) : (target | mask);
+      verdict   = judge(candidate);
+      next_target = verdict == VERDICT_ACCEPT ? candidate : target;
+      return verdict;
+    endfunction
+
+    function verdict_e apply(bit power_off, dom_vec_t mask);
+      dom_vec_t next_target;
+      verdict_e verdict;
+      verdict = request(power_off, mask, next_target);
+      target  = next_target;
+      return verdict;
+    endfunction
+
+    // Boot: ALL_ON, then the OTP list as an ordinary power-down request
+    function verdict_e boot(dom_vec_t otp_list);
+      target = DOM_ALL;
+      if (otp_list == '0) return VERDICT_ACCEPT;
+      return apply(1'b1, otp_list);
+    endfunction
+
+    // EVENT PREDICTION
+    function event_list_t power_down(int d);
+      event_list_t events;
+      events.push_back(EV_QREQ_LO);
+      events.push_back(EV_QACCEPT);
+      events.push_back(EV_ISO_ON);
+      if (ret_en[d]) events.push_back(EV_SAVE);
+      events.push_back(EV_MAIN_OFF);
+      events.push_back(EV_TRICKLE_OFF);
+      return events;
+    endfunction
+
+    // Call when the power-down has ended; the save is kept for the next power-up
+    function void power_down_done(int d);
+      saved[d] = ret_en[d];
+    endfunction
+
+    function event_list_t power_up(int d);
+      event_list_t events;
+      events.push_back(EV_TRICKLE_ON);
+      events.push_back(EV_TRICKLE_ACK);
+      events.push_back(EV_MAIN_ON);
+      events.push_back(EV_MAIN_ACK);
+      events.push_back(EV_ISO_OFF);
+      if (saved[d]) events.push_back(EV_RESTORE);
+      events.push_back(EV_QREQ_HI);
+      return events;
+    endfunction
+
+    function void power_up_done(int d);
+      saved[d] = 1'b0;
+    endfunction
+
+    // Power-up at boot from the reset state: no save exists
+    function event_list_t boot_up(int d);
+      return power_up(d);
+    endfunction
+
+    // A domain that denies: request, deny, back to running
+    function event_list_t denied(int d);
+      event_list_t events;
+      events.push_back(EV_QREQ_LO);
+      events.push_back(EV_QREQ_HI);
+      return events;
+    endfunction
+
+    // Order in which domains of a power-down mask leave NORMAL: children first
+    function int unsigned down_level(int d);
+      return NUM_LEVELS - 1 - dom_level(d);
+    endfunction
+
+    // Ramp slots needed by a group of power-ups that all start together
+    function int unsigned ramp_waves(int unsigned domains);
+      return (domains + rush_limit - 1) / rush_limit;
+    endfunction
+
+  endclass
+
+  // SCOREBOARD
+  // Compares the ordered pin events of one domain with the prediction and reports both.
+  function automatic bit compare_log(int d, event_list_t expected, string what);
+    event_list_t seen;
+    string       seen_text;
+    string       expected_text;
+    bit          same;
+    for (int i = 0; i < event_log[d].size(); i++) begin
+      if (ordered_kind(event_log[d][i].kind)) seen.push_back(event_log[d][i].kind);
+    end
+    seen_text     = "";
+    expected_text = "";
+    foreach (seen[i]) seen_text = {seen_text, " ", seen[i].name()};
+    foreach (expected[i]) expected_text = {expected_text, " ", expected[i].name()};
+    same = seen.size() == expected.size();
+    if (same) foreach (seen[i]) if (seen[i] != expected[i]) same = 1'b0;
+    check(same, $sformatf("%s %s: events [%s ] expected [%s ]", dom_name(d), what, seen_text,
+                          expected_text));
+    return same;
+  endfunction
+
+  // Time between two logged events in sys cycles, or -1 when either is missing
+  function automatic longint cycles_between(int d, pin_event_e first, pin_event_e last);
+    longint a;
+    longint b;
+    a = event_cycle(d, first);
+    b = event_cycle(d, last);
+    if (a < 0 || b < 0) return -1;
+    return b - a;
+  endfunction
+
+endpackage

@@ -1,0 +1,68 @@
+// Behavioural voltage regulator on a four-phase request and acknowledge.
+`timescale 1ns / 1ps
+
+module shp_tb_vreg_model #(
+    parameter int Index = 0
+) (
+  input  logic [7:0] code_i,
+  input  logic       req_i,
+  output logic       ack_o
+);
+
+  localparam int RELEASE_NS = 5;
+
+  // STATE
+  int            settle_ns = 500;
+  bit            no_ack;
+  logic    [7:0] applied_code;  // voltage the rail has settled at
+  realtime       ack_time;
+  int            ack_count;
+  int            protocol_errors;
+
+  task automatic set_settle_ns(int value);
+    settle_ns = value;
+  endtask
+
+  task automatic set_no_ack(bit value);
+    no_ack = value;
+  endtask
+
+  initial begin
+    ack_o        = 1'b0;
+    applied_code = '0;
+  end
+
+  // HANDSHAKE
+  always @(posedge req_i) begin
+    if (ack_o) begin
+      protocol_errors++;
+      $error("VREG%0d: request raised before the previous acknowledge fell", Index);
+    end
+    if (!no_ack) begin
+      #(settle_ns);
+      if (req_i === 1'b1 && !no_ack) begin
+        applied_code = code_i;
+        ack_o        = 1'b1;
+        ack_time     = $realtime;
+        ack_count++;
+      end
+    end
+  end
+
+  always @(negedge req_i) begin
+    if (ack_o) begin
+      #(RELEASE_NS);
+      if (req_i === 1'b0) ack_o = 1'b0;
+    end
+  end
+
+  initial
+    forever begin
+      @(code_i);
+      if (req_i === 1'b1) begin
+        protocol_errors++;
+        $error("VREG%0d: code changed to 'h%0h while the request is high", Index, code_i);
+      end
+    end
+
+endmodule

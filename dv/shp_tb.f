@@ -1,0 +1,16 @@
++incdir+${SHP_ROOT}/dv/tb
++incdir+${SHP_ROOT}/dv/tests
+${SHP_ROOT}/dv/tb/shp_tb_pkg.sv
+${SHP_ROOT}/dv/model/shp_ref_model.sv
+${SHP_ROOT}/dv/model/shp_ref_clock.sv
+${SHP_ROOT}/dv/models/shp_tb_ro_model.sv
+${SHP_ROOT}/dv/models/shp_tb_pll_model.sv
+${SHP_ROOT}/dv/models/shp_tb_vreg_model.sv
+${SHP_ROOT}/dv/models/shp_tb_tsens_model.sv
+${SHP_ROOT}/dv/models/shp_tb_clk_checker.sv
+${SHP_ROOT}/dv/models/shp_tb_apb_master.sv
+${SHP_ROOT}/dv/models/shp_tb_switch_chain.sv
+${SHP_ROOT}/dv/models/shp_tb_otp_model.sv
+${SHP_ROOT}/dv/models/shp_tb_qdev_model.sv
+${SHP_ROOT}/dv/models/shp_tb_pdev_model.sv
+${SHP_ROOT}/dv/tb/shp_tb.sv

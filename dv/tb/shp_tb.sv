@@ -1,0 +1,569 @@
+// Top-level testbench of the PRCM: clocks, pin models, pin monitors and the test dispatcher.
+`timescale 1ns / 1ps
+
+module shp_tb;
+
+  import shp_pkg::*;
+  import shp_tb_pkg::*;
+
+  // PIN MONITOR AND WATCHDOG FIGURES
+  localparam int unsigned RAMP_MARGIN_CYCLES = 2;
+  localparam int unsigned REF_PER_SYS_WORST  = 4;
+
+  // CLOCKS
+  logic ref_clk;
+  logic ro_clk;
+  logic sys_clk;
+  logic [NUM_PLLS-1:0] pll_clk;
+
+  initial begin
+    ref_clk = 1'b0;
+    forever #5ns ref_clk = ~ref_clk;
+  end
+
+  // RESET, WAKE AND APB PINS
+  logic por_n;
+  logic brownout;
+  logic wdog_req;
+  logic dbg_req;
+  logic wake_pin;
+  logic host_wake;
+
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [3:0]            pstrb;
+  logic [2:0]            pprot;
+  logic                  pready;
+  logic [APB_DATA_W-1:0] prdata;
+  logic                  pslverr;
+
+  // DUT PINS
+  dom_vec_t                              sw_trickle_en;
+  dom_vec_t                              sw_trickle_ack;
+  dom_vec_t                              sw_main_en;
+  dom_vec_t                              sw_main_ack;
+  dom_vec_t                              iso_en;
+  dom_vec_t                              ret_save;
+  dom_vec_t                              ret_restore;
+  sram_pm_e [NUM_DOMAINS-1:0]            sram_pm;
+  dom_vec_t                              qreqn;
+  dom_vec_t                              qacceptn;
+  dom_vec_t                              qdeny;
+  dom_vec_t                              qactive;
+  logic [NUM_CLUSTERS-1:0]               preq;
+  logic [NUM_CLUSTERS-1:0][PSTATE_W-1:0] pstate;
+  logic [NUM_CLUSTERS-1:0]               paccept;
+  logic [NUM_CLUSTERS-1:0]               pdeny;
+  logic [NUM_CLUSTERS-1:0][PACTIVE_W-1:0] pactive;
+  clk_vec_t                              gen_clk;
+  rst_vec_t                              rst_n;
+  logic [NUM_PLLS-1:0]                   pll_en;
+  pll_cfg_t [NUM_PLLS-1:0]               pll_cfg;
+  logic [NUM_PLLS-1:0]                   pll_lock;
+  logic [NUM_RAILS-1:0][VCODE_W-1:0]     vreg_code;
+  logic [NUM_RAILS-1:0]                  vreg_req;
+  logic [NUM_RAILS-1:0]                  vreg_ack;
+  logic [NUM_SENSORS-1:0][TEMP_W-1:0]    tsens_code;
+  logic [NUM_SENSORS-1:0]                tsens_valid;
+  logic                                  otp_req;
+  logic [OTP_ADDR_W-1:0]                 otp_addr;
+  logic                                  otp_ack;
+  logic [31:0]                           otp_rdata;
+  logic                                  otp_err;
+  logic                                  ro_en;
+  logic [RO_TRIM_W-1:0]                  ro_trim;
+  logic                                  irq;
+
+  // The chip returns SYS through its clock tree
+  assign sys_clk = gen_clk[C_SYS];
+
+  // DUT
+  shp_prcm_top u_dut (
+    .ref_clk_i        (ref_clk),
+    .sys_clk_i        (sys_clk),
+    .ro_clk_i         (ro_clk),
+    .pll_clk_i        (pll_clk),
+    .por_ni           (por_n),
+    .brownout_i       (brownout),
+    .wdog_rst_req_i   (wdog_req),
+    .dbg_rst_req_i    (dbg_req),
+    .wake_pin_i       (wake_pin),
+    .host_wake_i      (host_wake),
+    .psel_i           (psel),
+    .penable_i        (penable),
+    .pwrite_i         (pwrite),
+    .paddr_i          (paddr),
+    .pwdata_i         (pwdata),
+    .pstrb_i          (pstrb),
+    .pprot_i          (pprot),
+    .pready_o         (pready),
+    .prdata_o         (prdata),
+    .pslverr_o        (pslverr),
+    .sw_trickle_en_o  (sw_trickle_en),
+    .sw_trickle_ack_i (sw_trickle_ack),
+    .sw_main_en_o     (sw_main_en),
+    .sw_main_ack_i    (sw_main_ack),
+    .iso_en_o         (iso_en),
+    .ret_save_o       (ret_save),
+    .ret_restore_o    (ret_restore),
+    .sram_pm_o        (sram_pm),
+    .qreqn_o          (qreqn),
+    .qacceptn_i       (qacceptn),
+    .qdeny_i          (qdeny),
+    .qactive_i        (qactive),
+    .preq_o           (preq),
+    .pstate_o         (pstate),
+    .paccept_i        (paccept),
+    .pdeny_i          (pdeny),
+    .pactive_i        (pactive),
+    .gen_clk_o        (gen_clk),
+    .rst_no           (rst_n),
+    .pll_en_o         (pll_en),
+    .pll_cfg_o        (pll_cfg),
+    .pll_lock_i       (pll_lock),
+    .vreg_code_o      (vreg_code),
+    .vreg_req_o       (vreg_req),
+    .vreg_ack_i       (vreg_ack),
+    .tsens_code_i     (tsens_code),
+    .tsens_valid_i    (tsens_valid),
+    .otp_req_o        (otp_req),
+    .otp_addr_o       (otp_addr),
+    .otp_ack_i        (otp_ack),
+    .otp_rdata_i      (otp_rdata),
+    .otp_err_i        (otp_err),
+    .ro_en_o          (ro_en),
+    .ro_trim_o        (ro_trim),
+    .irq_o            (irq)
+  );
+
+  // MONITOR ENABLES
+  bit      mon_en;                       // pin event log and invariants
+  bit      apb_mon_en;
+  bit      clk_check_en[NUM_CLOCKS];
+  realtime clk_min_pulse[NUM_CLOCKS];
+
+  // A 450 MHz half period rounds to 1.111 ns on the 1 ps grid, so the default limit sits just
+  // below it. POR and brownout reset the clock datapath, so the checkers rest during both.
+  initial begin
+    for (int c = 0; c < NUM_CLOCKS; c++) begin
+      clk_check_en[c]  = 1'b1;
+      clk_min_pulse[c] = 1.105ns;
+    end
+  end
+
+  // Errors that the clock-side models report with $error are added to the report
+  int unsigned source_model_errors[NUM_PLLS + NUM_RAILS];
+
+  // SOURCE MODELS
+  shp_tb_ro_model u_ro (
+    .en_i   (ro_en),
+    .trim_i (ro_trim),
+    .clk_o  (ro_clk)
+  );
+
+  for (genvar p = 0; p < NUM_PLLS; p++) begin : g_pll
+    shp_tb_pll_model #(
+      .Index (p)
+    ) u_pll (
+      .ref_clk_i (ref_clk),
+      .en_i      (pll_en[p]),
+      .cfg_i     (pll_cfg[p]),
+      .clk_o     (pll_clk[p]),
+      .lock_o    (pll_lock[p])
+    );
+    always @(u_pll.cfg_change_errors) source_model_errors[p] = u_pll.cfg_change_errors;
+  end
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_vreg
+    shp_tb_vreg_model #(
+      .Index (r)
+    ) u_vreg (
+      .code_i (vreg_code[r]),
+      .req_i  (vreg_req[r]),
+      .ack_o  (vreg_ack[r])
+    );
+    always @(u_vreg.protocol_errors) begin
+      source_model_errors[NUM_PLLS + r] = u_vreg.protocol_errors;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SENSORS; s++) begin : g_tsens
+    shp_tb_tsens_model #(
+      .Index (s)
+    ) u_tsens (
+      .clk_i   (sys_clk),
+      .code_o  (tsens_code[s]),
+      .valid_o (tsens_valid[s])
+    );
+  end
+
+  for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_clk_check
+    shp_tb_clk_checker #(
+      .Index (c)
+    ) u_check (
+      .clk_i       (gen_clk[c]),
+      .enable_i    (clk_check_en[c] && por_n === 1'b1 && brownout === 1'b0),
+      .min_pulse_i (clk_min_pulse[c])
+    );
+  end
+
+  // POWER-SIDE MODELS
+  shp_tb_apb_master u_apb (
+    .pclk_i       (sys_clk),
+    .monitor_en_i (apb_mon_en),
+    .psel_o       (psel),
+    .penable_o    (penable),
+    .pwrite_o     (pwrite),
+    .paddr_o      (paddr),
+    .pwdata_o     (pwdata),
+    .pstrb_o      (pstrb),
+    .pprot_o      (pprot),
+    .pready_i     (pready),
+    .prdata_i     (prdata),
+    .pslverr_i    (pslverr)
+  );
+
+  shp_tb_switch_chain u_switch (
+    .trickle_en_i  (sw_trickle_en),
+    .trickle_ack_o (sw_trickle_ack),
+    .main_en_i     (sw_main_en),
+    .main_ack_o    (sw_main_ack)
+  );
+
+  shp_tb_otp_model u_otp (
+    .clk_i   (ref_clk),
+    .req_i   (otp_req),
+    .addr_i  (otp_addr),
+    .ack_o   (otp_ack),
+    .rdata_o (otp_rdata),
+    .err_o   (otp_err)
+  );
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_qdev
+    shp_tb_qdev_model #(
+      .Domain (d)
+    ) u_dev (
+      .clk_i      (gen_clk[rst_clock(d)]),
+      .rst_ni     (rst_n[d]),
+      .iso_en_i   (iso_en[d]),
+      .powered_i  (sw_main_ack[d]),
+      .qreqn_i    (qreqn[d]),
+      .qacceptn_o (qacceptn[d]),
+      .qdeny_o    (qdeny[d]),
+      .qactive_o  (qactive[d])
+    );
+  end
+
+  shp_tb_pdev_model u_pdev (
+    .clk_i      (sys_clk),
+    .check_en_i (mon_en),
+    .preq_i     (preq),
+    .pstate_i   (pstate),
+    .paccept_o  (paccept),
+    .pdeny_o    (pdeny),
+    .pactive_o  (pactive)
+  );
+
+  // SYS CYCLE COUNT
+  always @(posedge sys_clk) sys_cycles++;
+
+  // PIN EVENT MONITORS
+  bit       clk_live[NUM_DOMAINS];
+  int       clk_isolated_errors;
+  dom_vec_t dom_rst_released;
+
+  always_comb begin
+    dom_rst_released = '1;
+    for (int r = 0; r < NUM_RESETS; r++) begin
+      if (rst_n[r] !== 1'b1) dom_rst_released[rst_domain(r)] = 1'b0;
+    end
+  end
+
+  // Clocks may run under a held reset while isolated (power-up), never with the resets released
+  function automatic void clock_edge(int d);
+    if (!models_armed) return;
+    if (iso_en[d] === 1'b1 && dom_rst_released[d]) begin
+      clk_isolated_errors++;
+      if (clk_isolated_errors <= 10) fail($sformatf("%s clock runs while isolated out of reset", dom_name(d)));
+    end
+    if (ret_restore[d] === 1'b1) fail($sformatf("%s clock runs during the restore pulse", dom_name(d)));
+    if (!clk_live[d]) begin
+      clk_live[d] = 1'b1;
+      log_event(d, EV_CLK_ON);
+    end
+  endfunction
+
+  for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_clk_mon
+    if (clk_domain(c) < NUM_DOMAINS) begin : g_dom
+      always @(posedge gen_clk[c]) clock_edge(clk_domain(c));
+    end
+  end
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_mon
+    always @(qreqn[d]) if (mon_en) log_event(d, qreqn[d] === 1'b1 ? EV_QREQ_HI : EV_QREQ_LO);
+    always @(negedge qacceptn[d]) if (mon_en && iso_en[d] === 1'b0) log_event(d, EV_QACCEPT);
+    always @(iso_en[d]) begin
+      if (mon_en) begin
+        log_event(d, iso_en[d] === 1'b1 ? EV_ISO_ON : EV_ISO_OFF);
+      end
+      if (iso_en[d] === 1'b1) clk_live[d] = 1'b0;
+    end
+    always @(posedge ret_save[d]) if (mon_en) log_event(d, EV_SAVE);
+    always @(posedge ret_restore[d]) if (mon_en) log_event(d, EV_RESTORE);
+    always @(sw_trickle_en[d]) if (mon_en) log_event(d, sw_trickle_en[d] === 1'b1 ? EV_TRICKLE_ON : EV_TRICKLE_OFF);
+    always @(sw_main_en[d]) if (mon_en) log_event(d, sw_main_en[d] === 1'b1 ? EV_MAIN_ON : EV_MAIN_OFF);
+    always @(posedge sw_trickle_ack[d]) if (mon_en) log_event(d, EV_TRICKLE_ACK);
+    always @(posedge sw_main_ack[d]) if (mon_en) log_event(d, EV_MAIN_ACK);
+    always @(dom_rst_released[d]) if (mon_en) log_event(d, dom_rst_released[d] ? EV_RST_OFF : EV_RST_ON);
+  end
+
+  // RAMP ACCOUNTING
+  // A domain ramps from its trickle enable until PWRGOOD_CNT sys cycles after its main ack.
+  // The count starts at the ack pin, ahead of the controller's synchronized copy, so the
+  // window here closes a few cycles before the rush token is returned.
+  bit          ramp_check_en;
+  int unsigned pwrgood_cnt_tb = PWRGOOD_CNT_RESET;
+  int unsigned rush_limit_tb = RUSH_LIMIT_MAX;
+  dom_vec_t    ramping;
+  int unsigned ramp_count[NUM_DOMAINS];
+  int unsigned ramp_wave[NUM_DOMAINS];
+  int unsigned completed_wave;
+  int unsigned ramping_now;
+
+  always_comb ramping_now = $countones(ramping);
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_ramp
+    always @(posedge sw_trickle_en[d]) begin
+      if (ramp_check_en) begin
+        check(ramping_now < rush_limit_tb,
+              $sformatf("%s starts ramping with %0d domains ramping, limit %0d", dom_name(d),
+                        ramping_now, rush_limit_tb));
+        ramp_wave[d] = completed_wave + 1;
+        if (ramp_wave[d] > ramp_waves) ramp_waves = ramp_wave[d];
+        ramp_starts++;
+      end
+      ramping[d]    = 1'b1;
+      ramp_count[d] = 0;
+      if (ramping_now > max_ramping) max_ramping = ramping_now;
+    end
+
+    always @(negedge sw_trickle_en[d]) ramping[d] = 1'b0;
+
+    always @(posedge sys_clk) begin
+      if (ramping[d] && sw_main_ack[d] === 1'b1) begin
+        ramp_count[d]++;
+        if (ramp_count[d] >= pwrgood_cnt_tb + RAMP_MARGIN_CYCLES) begin
+          ramping[d] = 1'b0;
+          if (ramp_wave[d] > completed_wave) completed_wave = ramp_wave[d];
+        end
+      end
+    end
+  end
+
+  RampBudget_A: assert property (@(posedge sys_clk) disable iff (!ramp_check_en)
+                                 ramping_now <= RUSH_LIMIT_MAX)
+    else fail($sformatf("%0d domains ramping at once", ramping_now));
+
+  function automatic void start_ramp_stats();
+    clear_ramp_stats();
+    completed_wave = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) ramp_wave[d] = 0;
+  endfunction
+
+  // WATCHDOG
+  // The sys limit is the test's budget; the ref limit catches a dead sys_clk.
+  longint unsigned watchdog_sys_limit = 400_000;
+  longint unsigned watchdog_start;
+  string           test_name;
+
+  task automatic set_watchdog(longint unsigned sys_limit);
+    watchdog_sys_limit = sys_limit;
+    watchdog_start     = sys_cycles;
+  endtask
+
+  initial begin
+    longint unsigned ref_count;
+    ref_count = 0;
+    forever begin
+      @(posedge ref_clk);
+      ref_count++;
+      if (sys_cycles - watchdog_start > watchdog_sys_limit
+          || ref_count > (watchdog_sys_limit + 20_000) * REF_PER_SYS_WORST) begin
+        fail($sformatf("watchdog: test ran past %0d sys cycles (%0d ref cycles)",
+                       watchdog_sys_limit, ref_count));
+        report();
+      end
+    end
+  end
+
+  // Progress line for hang hunting
+  initial begin
+    if ($test$plusargs("HEARTBEAT")) begin
+      forever begin
+        #1us;
+        $display("%t heartbeat: %0d sys cycles, resets %h, iso %h, trickle %h, QREQn %h, PREADY %b",
+                 $realtime, sys_cycles, rst_n, iso_en, sw_trickle_en, qreqn, pready);
+        $fflush();
+      end
+    end
+  end
+
+  // REPORT
+  function automatic int unsigned model_errors();
+    int unsigned total;
+    total = 0;
+    foreach (source_model_errors[i]) total += source_model_errors[i];
+    return total;
+  endfunction
+
+  // Every clock checker must end a test without a violation
+  int unsigned clk_violations[NUM_CLOCKS];
+
+  for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_clk_result
+    always @(g_clk_check[c].u_check.violations) clk_violations[c] = g_clk_check[c].u_check.violations;
+  end
+
+  function automatic void check_clock_checkers();
+    for (int c = 0; c < NUM_CLOCKS; c++) begin
+      check(clk_violations[c] == 0, $sformatf("clock %0d: %0d pulse violations", c, clk_violations[c]));
+    end
+  endfunction
+
+  task automatic report();
+    int unsigned errors;
+    int unsigned test_checks;
+    test_checks = check_count;
+    check_clock_checkers();
+    errors = error_count + model_errors();
+    if (test_checks == 0) begin
+      $display("%t ERROR: no checks were made", $realtime);
+      errors++;
+    end
+    $display("checks %0d, errors %0d", check_count, errors);
+    // Some simulators run on past $finish to the end of the time step, hence the else
+    if (errors == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s (%0d errors)", test_name, errors);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  // COMMON STEPS FOR TESTS
+  task automatic wait_sys(int unsigned cycles);
+    repeat (cycles) @(posedge sys_clk);
+  endtask
+
+  task automatic wait_ref(int unsigned cycles);
+    repeat (cycles) @(posedge ref_clk);
+  endtask
+
+  task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+    bit err;
+    u_apb.write(addr, data, err);
+    check(!err, $sformatf("write 'h%03h = 'h%08h answered PSLVERR", addr, data));
+    if (!err && addr == REG_PWRGOOD_CNT) pwrgood_cnt_tb = data[CNT_W-1:0];
+    if (!err && addr == REG_RUSH_LIMIT) rush_limit_tb = data[2:0];
+  endtask
+
+  task automatic reg_write_err(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+    bit err;
+    u_apb.write(addr, data, err);
+    check(err, $sformatf("write 'h%03h = 'h%08h expected PSLVERR", addr, data));
+  endtask
+
+  task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    bit err;
+    u_apb.read(addr, data, err);
+    check(!err, $sformatf("read 'h%03h answered PSLVERR", addr));
+  endtask
+
+  task automatic reg_read_check(logic [APB_ADDR_W-1:0] addr, logic [31:0] expected,
+                                logic [31:0] mask = '1);
+    logic [31:0] data;
+    reg_read(addr, data);
+    check((data & mask) === (expected & mask),
+          $sformatf("read 'h%03h = 'h%08h, expected 'h%08h under mask 'h%08h", addr, data,
+                    expected, mask));
+  endtask
+
+  task automatic reg_read_err(logic [APB_ADDR_W-1:0] addr);
+    logic [31:0] data;
+    bit          err;
+    u_apb.read(addr, data, err);
+    check(err, $sformatf("read 'h%03h expected PSLVERR", addr));
+  endtask
+
+  // Apply POR for a few reference cycles; the pin monitors start once the reset values settle
+  task automatic power_on_reset(int unsigned ref_cycles = 20, bit count_ramps = 1'b0);
+    mon_en        = 1'b0;
+    apb_mon_en    = 1'b0;
+    ramp_check_en = 1'b0;
+    models_armed  = 1'b0;
+
+    // A falling edge is needed: a two-state start at 0 would never fire the asynchronous resets
+    por_n = 1'b1;
+    #1ns;
+    por_n = 1'b0;
+    wait_ref(ref_cycles);
+    mon_en        = 1'b1;
+    ramp_check_en = count_ramps;
+    clear_all_logs();
+    for (int d = 0; d < NUM_DOMAINS; d++) clk_live[d] = 1'b0;
+    por_n = 1'b1;
+    wait_ref(2);
+    apb_mon_en = 1'b1;
+
+    // Flops that started from a two-state value take their reset at the first clock edges,
+    // so those settling edges are dropped from the event log
+    repeat (4) @(posedge sys_clk);
+    clear_all_logs();
+    models_armed = 1'b1;
+  endtask
+
+  // Boot ends when the MGMT CPU reset is released
+  task automatic wait_mgmt_released(int unsigned ref_limit = 200_000);
+    int unsigned waited;
+    waited = 0;
+    while (rst_n[R_MGMT] !== 1'b1 && waited < ref_limit) begin
+      @(posedge ref_clk);
+      waited++;
+    end
+    check(rst_n[R_MGMT] === 1'b1, "MGMT reset not released after boot");
+  endtask
+
+  // TESTS
+  `include "shp_tests_power.svh"
+  `include "shp_tests_clock.svh"
+
+  // DISPATCH
+  initial begin
+    bit known;
+    por_n     = 1'b0;
+    brownout  = 1'b0;
+    wdog_req  = 1'b0;
+    dbg_req   = 1'b0;
+    wake_pin  = 1'b0;
+    host_wake = 1'b0;
+    verbose   = $test$plusargs("VERBOSE");
+    $timeformat(-9, 1, " ns", 14);
+    switch_defaults();
+    otp_blank();
+    qdev_defaults();
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "none";
+      fail("no +TEST=<name> given");
+      report();
+    end
+    watchdog_start = 0;
+    run_power_test(test_name, known);
+    if (!known) run_clock_test(test_name, known);
+    if (!known) fail($sformatf("unknown test %s", test_name));
+    report();
+  end
+
+endmodule

@@ -1,0 +1,217 @@
+// Check counting, reporting and pin-model settings shared by the PRCM testbench.
+`timescale 1ns / 1ps
+
+package shp_tb_pkg;
+
+  import shp_pkg::*;
+
+  // RESULT COUNTERS
+  int unsigned error_count;
+  int unsigned check_count;
+  int unsigned figure_count;
+  bit          verbose;
+
+  // Every failure is counted; only the first ones are printed to keep logs readable
+  localparam int unsigned PRINTED_ERRORS = 50;
+
+  function automatic void check(bit condition, string message);
+    check_count++;
+    if (!condition) begin
+      error_count++;
+      if (error_count <= PRINTED_ERRORS) $display("%t ERROR: %s", $realtime, message);
+      if (error_count == PRINTED_ERRORS) $display("%t ERROR: further errors are counted only", $realtime);
+    end
+  endfunction
+
+  function automatic void check_eq(longint seen, longint expected, string message);
+    check(seen == expected, $sformatf("%s: seen 'h%0h, expected 'h%0h", message, seen, expected));
+  endfunction
+
+  function automatic void fail(string message);
+    check(1'b0, message);
+  endfunction
+
+  function automatic void note(string message);
+    if (verbose) $display("%t NOTE: %s", $realtime, message);
+  endfunction
+
+  function automatic void info(string message);
+    $display("%t INFO: %s", $realtime, message);
+  endfunction
+
+  // A target figure is a check of its own; a miss fails the test
+  function automatic void figure(string name, longint value, longint limit);
+    figure_count++;
+    $display("FIGURE %s %0d %0d", name, value, limit);
+    check(value <= limit, $sformatf("figure %s = %0d over its limit %0d", name, value, limit));
+  endfunction
+
+  // Pin models check protocol only once the reset values have settled
+  bit models_armed;
+
+  // SWITCH CHAIN SETTINGS (per domain)
+  int unsigned sw_trickle_delay_ns[NUM_DOMAINS];
+  int unsigned sw_main_delay_ns[NUM_DOMAINS];
+  bit          sw_trickle_no_ack[NUM_DOMAINS];
+  bit          sw_main_no_ack[NUM_DOMAINS];
+
+  function automatic void switch_defaults();
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      sw_trickle_delay_ns[d] = 200;
+      sw_main_delay_ns[d]    = 300;
+      sw_trickle_no_ack[d]   = 1'b0;
+      sw_main_no_ack[d]      = 1'b0;
+    end
+  endfunction
+
+  // OTP SETTINGS
+  localparam int unsigned OTP_WORDS = 16;
+  logic [31:0] otp_word[OTP_WORDS];
+  bit          otp_read_err[OTP_WORDS];
+  bit          otp_no_ack[OTP_WORDS];
+  int unsigned otp_delay_cycles;
+  int unsigned otp_reads[OTP_WORDS];
+
+  function automatic void otp_blank();
+    for (int w = 0; w < OTP_WORDS; w++) begin
+      otp_word[w]     = '0;
+      otp_read_err[w] = 1'b0;
+      otp_no_ack[w]   = 1'b0;
+    end
+    otp_delay_cycles = 3;
+  endfunction
+
+  // Programmed part: trim, boot divider and power-down list
+  function automatic void otp_program(logic [7:0] trim, logic [6:0] boot_div, dom_vec_t pd_list);
+    otp_blank();
+    otp_word[OTP_WORD_CLOCK]  = (32'd1 << OTP_PROGRAMMED_BIT) | (32'(boot_div) << 8) | 32'(trim);
+    otp_word[OTP_WORD_PDLIST] = 32'(pd_list);
+  endfunction
+
+  // Q-CHANNEL DEVICE SETTINGS (per domain)
+  typedef enum int {
+    QDEV_ACCEPT,
+    QDEV_DENY,
+    QDEV_STALL
+  } qdev_mode_e;
+
+  qdev_mode_e  qdev_mode[NUM_DOMAINS];
+  int unsigned qdev_delay_cycles[NUM_DOMAINS];   // device clock cycles before the answer
+  bit          qdev_qactive[NUM_DOMAINS];
+  bit          qdev_traffic_en[NUM_DOMAINS];
+  bit          qdev_allow_forced[NUM_DOMAINS];   // isolation or reset without an accept is expected
+  int unsigned qdev_traffic[NUM_DOMAINS];        // transfers made
+  int unsigned qdev_accepts[NUM_DOMAINS];
+  int unsigned qdev_denies[NUM_DOMAINS];
+  int unsigned qdev_first_access[NUM_DOMAINS];   // accesses in the first cycle after reset
+
+  function automatic void qdev_defaults();
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      qdev_mode[d]         = QDEV_ACCEPT;
+      qdev_delay_cycles[d] = 2;
+      qdev_qactive[d]      = 1'b0;
+      qdev_traffic_en[d]   = 1'b1;
+      qdev_allow_forced[d] = 1'b0;
+    end
+  endfunction
+
+  // PIN EVENT LOG
+  typedef enum int {
+    EV_QREQ_LO,
+    EV_QACCEPT,
+    EV_ISO_ON,
+    EV_SAVE,
+    EV_MAIN_OFF,
+    EV_TRICKLE_OFF,
+    EV_TRICKLE_ON,
+    EV_TRICKLE_ACK,
+    EV_MAIN_ON,
+    EV_MAIN_ACK,
+    EV_ISO_OFF,
+    EV_CLK_ON,
+    EV_RST_OFF,
+    EV_RESTORE,
+    EV_QREQ_HI,
+    EV_RST_ON
+  } pin_event_e;
+
+  typedef struct {
+    pin_event_e kind;
+    realtime    time_ns;
+    longint     sys_cycle;
+  } pin_event_t;
+
+  pin_event_t event_log[NUM_DOMAINS][$];
+  longint     sys_cycles;   // sys_clk edges since time zero
+
+  function automatic void log_event(int d, pin_event_e kind);
+    pin_event_t entry;
+    entry.kind      = kind;
+    entry.time_ns   = $realtime;
+    entry.sys_cycle = sys_cycles;
+    event_log[d].push_back(entry);
+    note($sformatf("domain %0d event %s", d, kind.name()));
+  endfunction
+
+  function automatic void clear_log(int d);
+    event_log[d].delete();
+  endfunction
+
+  function automatic void clear_all_logs();
+    for (int d = 0; d < NUM_DOMAINS; d++) event_log[d].delete();
+  endfunction
+
+  // Time of the last logged event of a kind, or -1
+  function automatic realtime event_time(int d, pin_event_e kind);
+    realtime found;
+    found = -1.0;
+    for (int i = 0; i < event_log[d].size(); i++) begin
+      if (event_log[d][i].kind == kind) found = event_log[d][i].time_ns;
+    end
+    return found;
+  endfunction
+
+  function automatic longint event_cycle(int d, pin_event_e kind);
+    longint found;
+    found = -1;
+    for (int i = 0; i < event_log[d].size(); i++) begin
+      if (event_log[d][i].kind == kind) found = event_log[d][i].sys_cycle;
+    end
+    return found;
+  endfunction
+
+  function automatic string log_string(int d);
+    string text;
+    text = "";
+    for (int i = 0; i < event_log[d].size(); i++) text = {text, " ", event_log[d][i].kind.name()};
+    return text;
+  endfunction
+
+  // RAMP ACCOUNTING
+  int unsigned max_ramping;
+  int unsigned ramp_waves;
+  int unsigned ramp_starts;
+
+  function automatic void clear_ramp_stats();
+    max_ramping = 0;
+    ramp_waves  = 0;
+    ramp_starts = 0;
+  endfunction
+
+  // DOMAIN NAMES
+  function automatic string dom_name(int d);
+    if (d < 8) return $sformatf("CL%0d", d);
+    if (d < 16) return $sformatf("CL%0d_MEM", d - 8);
+    case (d)
+      D_NOC:     return "NOC";
+      D_MEMCTL:  return "MEMCTL";
+      D_L2:      return "L2";
+      D_HOST:    return "HOST";
+      D_MGMT:    return "MGMT";
+      D_BOOTROM: return "BOOTROM";
+      D_DMA:     return "DMA";
+      default:   return "PERIPH";
+    endcase
+  endfunction
+
+endpackage
