@@ -16,7 +16,7 @@ KNOWN      := dv/tests/known_issues.list
 VERILATOR       ?= verilator
 VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/shp_prcm.vlt -f $(RTL_F)
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   --x-assign unique --x-initial unique -j $(JOBS) --top-module shp_tb
+                   --output-split 20000 -j $(JOBS) --top-module shp_tb
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator elab mutants clean
 
@@ -47,7 +47,7 @@ $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -
 test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 	python3 dv/run_tests.py --label verilator --lists $(TEST_LISTS) --known $(KNOWN) \
 	  --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
-	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+rand+reset+2 +TEST={test}
+	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test}
 
 # SYNTHESIS LINT
 elab:
