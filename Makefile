@@ -42,7 +42,9 @@ test-top-sim:
 	  --logs $(BUILD)/top-sim --jobs $(JOBS) --seed $(SEED) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
 
 $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -e 's|$${SHP_ROOT}|$(SHP_ROOT)|' | grep -v '^+')
-	$(VERILATOR_TB) -f $(RTL_F) -f $(TB_F) -Mdir $(BUILD)/top-verilator
+	@mkdir -p $(BUILD)
+	$(VERILATOR_TB) -f $(RTL_F) -f $(TB_F) -Mdir $(BUILD)/top-verilator > $(BUILD)/top-verilator.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/top-verilator.log; exit 1; }
 
 test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 	python3 dv/run_tests.py --label verilator --lists $(TEST_LISTS) --known $(KNOWN) \
