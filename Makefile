@@ -60,12 +60,14 @@ FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budge
                power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:bmc clk/clk_pulse.sby:cover
 
 formal:
+	@mkdir -p $(BUILD)
 	@set -e; for job in $(FORMAL_JOBS); do \
 	  file=$${job%%:*}; task=$$( [ "$$job" = "$$file" ] || echo $${job#*:} ); \
+	  log=$(BUILD)/formal-$$(echo $$job | tr '/:' '__').log; \
 	  echo "formal: $$file $$task"; \
-	  ( cd formal/$$(dirname $$file) && sby -f $$(basename $$file) $$task ) > $(BUILD)/formal-$$(echo $$job | tr '/:' '__').log 2>&1 \
-	    || { tail -n 20 $(BUILD)/formal-$$(echo $$job | tr '/:' '__').log; exit 1; }; \
-	  grep -E "DONE \((PASS|FAIL)" $(BUILD)/formal-$$(echo $$job | tr '/:' '__').log | tail -n 1; \
+	  ( cd formal/$$(dirname $$file) && sby -f $$(basename $$file) $$task ) > $$log 2>&1 \
+	    || { tail -n 20 $$log; exit 1; }; \
+	  grep -E "DONE \((PASS|FAIL)" $$log | tail -n 1; \
 	done
 
 # MUTANTS
