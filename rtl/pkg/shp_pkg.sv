@@ -171,6 +171,13 @@ package shp_pkg;
     RST_REQ_WARM = 2'd2
   } rst_req_e;
 
+  // Cluster P-Channel states, PSTATE encoding
+  typedef enum logic [PSTATE_W-1:0] {
+    PST_OFF = 4'h0,
+    PST_RET = 4'h1,
+    PST_ON  = 4'h8
+  } pstate_e;
+
   // DOMAIN TABLE
   function automatic dom_vec_t dom_parents(int unsigned d);
     dom_vec_t p;
