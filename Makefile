@@ -16,9 +16,10 @@ KNOWN      := dv/tests/known_issues.list
 VERILATOR       ?= verilator
 VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/shp_prcm.vlt -f $(RTL_F)
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   --output-split 20000 -j $(JOBS) --top-module shp_tb
+                   --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb
 
-.PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator elab mutants clean
+.PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
+        verilator-top elab synth mutants clean
 
 all: lint test elab
 
@@ -28,9 +29,19 @@ lint:
 	slang -Werror --top $(TOP) -f $(RTL_F)
 
 # TESTS
-test: test-unit test-top
+# The unit testbenches, the top-level runs in the simulator and the Verilator
+# build of the top-level testbench run side by side; the Verilator runs follow
+# their build. Every part runs even if another fails.
+TEST_SLOTS ?= 4
 
-VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS)
+test:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target test-unit test-top-sim verilator-top \
+	  || status=1; \
+	$(MAKE) --no-print-directory test-top-verilator || status=1; \
+	exit $$status
+
+VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2
 
 include dv/unit/units.mk
 $(foreach u,$(UNIT_TBS),$(eval $(call unit_rules,$(u))))
@@ -45,6 +56,8 @@ $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -
 	@mkdir -p $(BUILD)
 	$(VERILATOR_TB) -f $(RTL_F) -f $(TB_F) -Mdir $(BUILD)/top-verilator > $(BUILD)/top-verilator.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/top-verilator.log; exit 1; }
+
+verilator-top: $(BUILD)/top-verilator/Vshp_tb
 
 test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 	python3 dv/run_tests.py --label verilator --lists $(TEST_LISTS) --known $(KNOWN) \
@@ -72,7 +85,7 @@ formal:
 
 # MUTANTS
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	python3 scripts/mutants.py run --jobs 1 --parallel $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

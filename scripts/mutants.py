@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into the mutant table and run each on a copy of the tree."""
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -156,6 +157,29 @@ def prove_equivalent(row, work, target):
     return "equivalent" if proc.returncode == 0 and "DONE (PASS" in proc.stdout else "survived"
 
 
+def locate(lines, row):
+    """Line index of the row's text: its recorded line, else the nearest line holding the same text."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and row["old"] in lines[number]:
+        return number
+    found = [i for i, text in enumerate(lines) if text.strip() == row["old"].strip()]
+    return min(found, key=lambda i: abs(i - number)) if found else None
+
+
+def relocate(args):
+    rows = load()
+    for row in rows:
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            number = locate(handle.readlines(), row)
+        if number is None:
+            print(f"mutant {row['id']:>3} {row['file']}:{row['line']} line gone")
+        elif number + 1 != int(row["line"]):
+            print(f"mutant {row['id']:>3} {row['file']}:{row['line']} moved to line {number + 1}")
+            row["line"] = str(number + 1)
+    save(rows)
+    return 0
+
+
 def run_row(row, jobs):
     work = os.path.join(ROOT, "build", "mutants", f"m{int(row['id']):02d}")
     shutil.rmtree(work, ignore_errors=True)
@@ -163,8 +187,8 @@ def run_row(row, jobs):
     target = os.path.join(work, row["file"])
     with open(target) as handle:
         lines = handle.readlines()
-    number = int(row["line"]) - 1
-    if number >= len(lines) or row["old"] not in lines[number]:
+    number = locate(lines, row)
+    if number is None:
         return "line gone"
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
@@ -188,11 +212,13 @@ def run(args):
         print("mutants: no rows with a test to run")
         return 1
     outcome = {}
-    for row in rows:
-        result = run_row(row, args.jobs)
-        outcome[row["id"]] = result
-        print(f"mutant {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:16} {result}",
-              flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        futures = {pool.submit(run_row, row, args.jobs): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome[row["id"]] = future.result()
+            print(f"mutant {row['id']:>3} {row['unit']:8} {row['file']}:{row['line']} {row['operator']:16} "
+                  f"{outcome[row['id']]}", flush=True)
     killed = sum(1 for v in outcome.values() if v == "killed")
     equivalent = sum(1 for v in outcome.values() if v == "equivalent")
     waived = [r for r in rows if outcome[r["id"]] == "survived" and r["waiver"]
@@ -218,9 +244,11 @@ def main():
     d.add_argument("--test", required=True, help="make arguments that run the catching test")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=2)
+    r.add_argument("--parallel", type=int, default=1, help="rows run side by side")
     r.add_argument("--ids", nargs="*", default=None, help="run only these rows")
+    sub.add_parser("relocate", help="move each row to the line that now holds its text")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "relocate": relocate}[args.command](args)
 
 
 if __name__ == "__main__":
