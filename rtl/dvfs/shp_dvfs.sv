@@ -53,7 +53,19 @@ module shp_dvfs
       .q_o   (ack_sync)
   );
 
+  // SYSTEM OFF REQUEST (ref_clk level)
+  logic park_sync;
+
+  shp_sync_2ff u_park_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (aon_park_i),
+      .q_o   (park_sync)
+  );
+
   // RAIL CONTROLLERS
+  logic [NUM_RAILS-1:0] rail_off;
+
   clk_vec_t       compute_park;
   clk_vec_t       noc_park;
   clk_vec_t       soc_park;
@@ -78,6 +90,8 @@ module shp_dvfs
       .slice_stat_i     (slice_stat_i),
       .pll_lock_i       (lock_sync[PllCompute+:2]),
       .vreg_ack_i       (ack_sync[RAIL_COMPUTE]),
+      .off_i            (park_sync),
+      .off_o            (rail_off[RAIL_COMPUTE]),
       .stat_o           (stat_o.rail[RAIL_COMPUTE]),
       .done_evt_o       (stat_o.done_evt[RAIL_COMPUTE]),
       .err_evt_o        (stat_o.err_evt[RAIL_COMPUTE]),
@@ -108,6 +122,8 @@ module shp_dvfs
       .slice_stat_i     (slice_stat_i),
       .pll_lock_i       (lock_sync[PllNoc]),
       .vreg_ack_i       (ack_sync[RAIL_NOC]),
+      .off_i            (park_sync),
+      .off_o            (rail_off[RAIL_NOC]),
       .stat_o           (stat_o.rail[RAIL_NOC]),
       .done_evt_o       (stat_o.done_evt[RAIL_NOC]),
       .err_evt_o        (stat_o.err_evt[RAIL_NOC]),
@@ -138,6 +154,8 @@ module shp_dvfs
       .slice_stat_i     (slice_stat_i),
       .pll_lock_i       (lock_sync[PllSoc]),
       .vreg_ack_i       (ack_sync[RAIL_SOC]),
+      .off_i            (park_sync),
+      .off_o            (rail_off[RAIL_SOC]),
       .stat_o           (stat_o.rail[RAIL_SOC]),
       .done_evt_o       (stat_o.done_evt[RAIL_SOC]),
       .err_evt_o        (stat_o.err_evt[RAIL_SOC]),
@@ -154,7 +172,7 @@ module shp_dvfs
   );
 
   // MERGED OUTPUTS
-  assign park_o = noc_park | soc_park;
+  assign park_o = compute_park | noc_park | soc_park;
 
   always_comb begin
     src_mask_o           = '0;
@@ -164,15 +182,29 @@ module shp_dvfs
     src_mask_o[SRC_PLL3] = soc_mask;
   end
 
-  // System OFF parking is not built: report nothing parked
-  assign aon_parked_o = 1'b0;
+  // Four-phase with aon_park_i: rises once every rail is parked, falls once every rail is back
+  logic parked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q <= 1'b0;
+    end else if (park_sync && (&rail_off)) begin
+      parked_q <= 1'b1;
+    end else if (!park_sync && (rail_off == '0)) begin
+      parked_q <= 1'b0;
+    end
+  end
+
+  assign aon_parked_o = parked_q;
 
   logic unused;
-  assign unused = ^{aon_park_i, noc_sel, soc_sel, compute_park};
+  assign unused = ^{noc_sel, soc_sel};
 
   // ASSERTIONS
-  `SHP_ASSERT(ParkRailsDisjoint_A, (noc_park & soc_park) == '0, clk_i, rst_ni)
-  `SHP_ASSERT(ComputeNeverParks_A, compute_park == '0, clk_i, rst_ni)
+  `SHP_ASSERT(ParkRailsDisjoint_A, ((noc_park & soc_park) | (compute_park & (noc_park | soc_park)))
+              == '0, clk_i, rst_ni)
+  `SHP_ASSERT(ParkedOnlyWhenAsked_A, $rose(aon_parked_o) |-> park_sync, clk_i, rst_ni)
+  `SHP_ASSERT(ParkedPllsOff_A, aon_parked_o && park_sync |-> pll_en_o == '0, clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(MaskKnown_A, src_mask_o, clk_i, rst_ni)
 
 endmodule

@@ -51,4 +51,7 @@ package shp_dvfs_pkg;
   // Lock must hold this many sys_clk cycles before the clocks move onto the PLL
   localparam int unsigned LOCK_SETTLE_CYCLES = 16;
 
+  // Microsecond ticks the slices get to report a park, a move or a return
+  localparam logic [CNT_W-1:0] SWITCH_TIMEOUT_US = 16'd10;
+
 endpackage

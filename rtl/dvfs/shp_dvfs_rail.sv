@@ -19,6 +19,8 @@ module shp_dvfs_rail
     input  slice_stat_t [NUM_CLOCKS-1:0]                  slice_stat_i,
     input  logic        [   NumPlls-1:0]                  pll_lock_i,
     input  logic                                          vreg_ack_i,
+    input  logic                                          off_i,
+    output logic                                          off_o,
     output rail_stat_t                                    stat_o,
     output logic                                          done_evt_o,
     output logic                                          err_evt_o,
@@ -60,9 +62,14 @@ module shp_dvfs_rail
   endfunction
 
   localparam clk_vec_t RailMask = rail_mask();
+
+  function automatic logic on_rail_pll(clk_src_e src);
+    if (Pair) return (src == SRC_PLL0) | (src == SRC_PLL1);
+    return src == RailSrc;
+  endfunction
   localparam clk_vec_t FixedMask = fixed_rate_mask();
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_START,
     ST_VREG_CODE,
@@ -76,8 +83,18 @@ module shp_dvfs_rail
     ST_MOVE,
     ST_OLD_OFF,
     ST_RETURN,
-    ST_DONE
+    ST_DONE,
+    ST_OFF_PARK,
+    ST_OFF_PLL,
+    ST_OFF
   } rail_state_e;
+
+  // System OFF phase of the controller
+  typedef enum logic [1:0] {
+    OFF_NONE,
+    OFF_ENTRY,
+    OFF_EXIT
+  } off_mode_e;
 
   // TARGET REGISTERS
   opp_idx_t opp_req_q;
@@ -134,7 +151,7 @@ module shp_dvfs_rail
         if (FixedMask[c] && slice_stat_i[c].src == RailSrc && !slice_stat_i[c].gated) begin
           fixed_on_pll_q <= 1'b1;
         end
-        candidate_q[c] <= RailMask[c] & ((slice_stat_i[c].src == RailSrc) | slice_stat_i[c].busy);
+        candidate_q[c] <= RailMask[c] & (on_rail_pll(slice_stat_i[c].src) | slice_stat_i[c].busy);
         settled_q[c] <= (slice_stat_i[c].parked | slice_stat_i[c].failover) & ~slice_stat_i[c].busy;
         returned_q[c] <= ~slice_stat_i[c].parked & ~slice_stat_i[c].busy;
       end
@@ -176,6 +193,8 @@ module shp_dvfs_rail
   logic [SettleW-1:0] settle_q;
   clk_vec_t park_q;
   clk_vec_t park_set_q;
+  off_mode_e off_mode_q;
+  logic off_pll_q;  // a PLL ran on the rail when the OFF entry started
 
   // STEP DECISIONS
   logic active_pll;
@@ -186,6 +205,8 @@ module shp_dvfs_rail
   logic lock;
   logic vreg_expired;
   logic lock_expired;
+  logic switch_expired;
+  logic off_exit;
   logic parked_all;
   logic returned_all;
   logic moved_off_old;
@@ -194,12 +215,14 @@ module shp_dvfs_rail
 
   assign active_pll    = Pair ? sel_q : 1'b0;
   assign active_down   = ~en_q[active_pll];
-  assign start         = ~hold_q & ((eff_q != cur_q) | active_down);
+  assign start         = ~hold_q & ~off_i & ((eff_q != cur_q) | active_down);
   assign start_entry   = table_i[eff_q];
   assign relock_needed = active_down | (entry_q.pll != cfg_q[active_pll]);
   assign refuse        = !Pair && relock_needed && fixed_on_pll_q;
   assign vreg_expired  = timer_q >= vreg_timeout_us_i;
   assign lock_expired  = timer_q >= lock_timeout_us_i;
+  assign switch_expired = timer_q >= shp_dvfs_pkg::SWITCH_TIMEOUT_US;
+  assign off_exit      = off_mode_q == OFF_EXIT;
   assign parked_all    = &(~(park_set_q | candidate_q) | settled_q);
   assign returned_all  = &(~park_set_q | returned_q);
   // After a failed relock in a raise the voltage goes back to the old code
@@ -218,11 +241,23 @@ module shp_dvfs_rail
   logic lock_good_q;
   logic lock_seen_q;
   logic lock_abort;
+  logic move_back;
   logic timer_restart;
 
   assign lock_abort = ~lock_good_q | ~lock_seen_q;
-  assign timer_restart = (state_d != state_q)
-                         & ((state_d == ST_VREG_CODE) | (state_d == ST_PLL_CFG));
+  // A COMPUTE move that times out goes back to the old PLL once, in the same state
+  assign move_back = (state_q == ST_MOVE) & ~moved_off_old & switch_expired & ~restoring_q;
+  assign timer_restart = move_back
+                       | ((state_d != state_q)
+                          & (state_d inside {ST_VREG_CODE, ST_PLL_CFG, ST_PARK, ST_MOVE, ST_RETURN,
+                                             ST_OFF_PARK}));
+
+  // Step after the regulator in an OFF entry or exit
+  function automatic rail_state_e off_after_vreg(logic settled);
+    if (off_mode_q == OFF_ENTRY) return ST_OFF;
+    if (!settled || !off_pll_q) return ST_DONE;
+    return ST_PLL_CFG;
+  endfunction
 
   // Next step from the pending flags, voltage first on a raise
   function automatic rail_state_e next_step(logic v_first, logic need_v, logic need_f);
@@ -236,21 +271,29 @@ module shp_dvfs_rail
     state_d = state_q;
     unique case (state_q)
       ST_IDLE: begin
-        if (start) state_d = ST_START;
+        if (off_i) state_d = ST_OFF_PARK;
+        else if (start) state_d = ST_START;
       end
       ST_START: begin
         state_d = refuse ? ST_DONE : next_step(raise_q, 1'b1, relock_needed);
       end
       ST_VREG_CODE: begin
-        if (vreg_expired) state_d = ST_DONE;
+        if (vreg_expired) state_d = (off_mode_q != OFF_NONE) ? off_after_vreg(1'b0) : ST_DONE;
         else if (!vreg_ack_i) state_d = ST_VREG_REQ;
       end
       ST_VREG_REQ: begin
-        if (vreg_ack_i) state_d = next_step(raise_q, 1'b0, need_f_q);
-        else if (vreg_expired) state_d = ST_DONE;
+        if (off_mode_q != OFF_NONE) begin
+          if (vreg_ack_i) state_d = off_after_vreg(1'b1);
+          else if (vreg_expired) state_d = off_after_vreg(1'b0);
+        end else if (vreg_ack_i) begin
+          state_d = next_step(raise_q, 1'b0, need_f_q);
+        end else if (vreg_expired) begin
+          state_d = ST_DONE;
+        end
       end
       ST_PARK: begin
         if (parked_all) state_d = ST_PLL_OFF;
+        else if (switch_expired) state_d = ST_RETURN;
       end
       ST_PLL_OFF: begin
         state_d = ST_PLL_CFG;
@@ -267,10 +310,13 @@ module shp_dvfs_rail
         if (!lock || settle_q == SettleLast) state_d = ST_SWITCH;
       end
       ST_SWITCH: begin
-        if (lock_abort) begin
+        if (off_exit) begin
+          state_d = lock_abort ? ST_DONE : ST_RETURN;
+        end else if (lock_abort) begin
           if (!Pair && had_pll_q && !restoring_q) state_d = ST_PLL_CFG;
           else state_d = next_step(1'b0, aborting_q ? need_v_q : abort_need_v, 1'b0);
-        end else if (!Pair) begin
+        end else if (!Pair || (in_place_q && park_set_q != '0)) begin
+          // A pair left parked by a failed OFF exit returns its slices too
           state_d = ST_RETURN;
         end else if (!in_place_q) begin
           state_d = ST_MOVE;
@@ -279,16 +325,31 @@ module shp_dvfs_rail
         end
       end
       ST_MOVE: begin
-        if (moved_off_old) state_d = ST_OLD_OFF;
+        if (moved_off_old || (switch_expired && restoring_q)) state_d = ST_OLD_OFF;
       end
       ST_OLD_OFF: begin
         state_d = next_step(raise_q, need_v_q, 1'b0);
       end
       ST_RETURN: begin
-        if (returned_all) state_d = next_step(raise_q, need_v_q, 1'b0);
+        if (off_exit) begin
+          if (returned_all || switch_expired) state_d = ST_DONE;
+        end else if (returned_all || (switch_expired && (aborting_q || restoring_q))) begin
+          state_d = next_step(raise_q, need_v_q, 1'b0);
+        end else if (switch_expired) begin
+          state_d = ST_DONE;
+        end
       end
       ST_DONE: begin
         state_d = ST_IDLE;
+      end
+      ST_OFF_PARK: begin
+        if (parked_all || switch_expired) state_d = ST_OFF_PLL;
+      end
+      ST_OFF_PLL: begin
+        state_d = ST_VREG_CODE;
+      end
+      ST_OFF: begin
+        if (!off_i) state_d = ST_VREG_CODE;
       end
       default: begin
         state_d = ST_IDLE;
@@ -336,6 +397,8 @@ module shp_dvfs_rail
       settle_q     <= '0;
       park_q       <= '0;
       park_set_q   <= '0;
+      off_mode_q   <= OFF_NONE;
+      off_pll_q    <= 1'b0;
       lock_good_q  <= 1'b0;
       lock_seen_q  <= 1'b0;
     end else begin
@@ -358,7 +421,24 @@ module shp_dvfs_rail
 
       unique case (state_q)
         ST_IDLE: begin
-          if (start) begin
+          if (off_i) begin
+            // Keep what runs now, the exit puts it back
+            dst_q              <= cur_q;
+            old_entry_q.vcode  <= vcode_q;
+            old_entry_q.pll    <= cfg_q[active_pll];
+            old_entry_q.mon_lo <= lo_q[active_pll];
+            old_entry_q.mon_hi <= hi_q[active_pll];
+            raise_q            <= 1'b0;
+            off_pll_q          <= ~active_down;
+            in_place_q         <= 1'b1;
+            restoring_q        <= 1'b0;
+            moved_q            <= 1'b0;
+            aborting_q         <= 1'b0;
+            refused_q          <= 1'b0;
+            pending_q          <= 1'b0;
+            err_evt_q          <= '0;
+            off_mode_q         <= OFF_ENTRY;
+          end else if (start) begin
             dst_q              <= eff_q;
             entry_q            <= start_entry;
             old_entry_q.vcode  <= vcode_q;
@@ -406,8 +486,19 @@ module shp_dvfs_rail
         end
 
         ST_PARK: begin
-          park_set_q <= park_set_q | candidate_q;
-          park_q     <= park_set_q | candidate_q;
+          if (parked_all || !switch_expired) begin
+            park_set_q <= park_set_q | candidate_q;
+            park_q     <= park_set_q | candidate_q;
+          end else begin
+            // The PLL is untouched, so the abort only returns the slices
+            park_q                   <= '0;
+            err_evt_q.switch_timeout <= 1'b1;
+            aborting_q               <= 1'b1;
+            entry_q                  <= old_entry_q;
+            raise_q                  <= 1'b0;
+            need_f_q                 <= 1'b0;
+            need_v_q                 <= abort_need_v;
+          end
         end
 
         ST_PLL_OFF: begin
@@ -437,7 +528,17 @@ module shp_dvfs_rail
 
         ST_SWITCH: begin
           relocking_q[target_pll_q] <= 1'b0;
-          if (lock_abort) begin
+          if (off_exit) begin
+            // No second attempt on the exit: the slices stay on the reference
+            if (lock_abort) begin
+              en_q[target_pll_q] <= 1'b0;
+              if (lock_seen_q) err_evt_q.lock_lost <= 1'b1;
+              else err_evt_q.lock_timeout <= 1'b1;
+              aborting_q <= 1'b1;
+            end else begin
+              park_q <= '0;
+            end
+          end else if (lock_abort) begin
             // Abort: drop the new PLL and put back what ran before
             en_q[target_pll_q] <= 1'b0;
             if (lock_seen_q) err_evt_q.lock_lost <= 1'b1;
@@ -456,22 +557,68 @@ module shp_dvfs_rail
             need_f_q <= 1'b0;
             if (!restoring_q) moved_q <= 1'b1;
             if (Pair && !in_place_q) sel_q <= ~sel_q;
-            if (!Pair) park_q <= '0;
+            park_q <= '0;
           end
         end
 
-        ST_MOVE: ;
+        ST_MOVE: begin
+          if (move_back) begin
+            sel_q                    <= ~sel_q;
+            restoring_q              <= 1'b1;
+            moved_q                  <= 1'b0;
+            err_evt_q.switch_timeout <= 1'b1;
+            aborting_q               <= 1'b1;
+            entry_q                  <= old_entry_q;
+            raise_q                  <= 1'b0;
+            need_v_q                 <= abort_need_v;
+          end else if (!moved_off_old && switch_expired) begin
+            err_evt_q.switch_timeout <= 1'b1;
+          end
+        end
 
         ST_OLD_OFF: begin
           en_q[~sel_q] <= 1'b0;
         end
 
         ST_RETURN: begin
-          if (returned_all) park_set_q <= '0;
+          if (returned_all || switch_expired) park_set_q <= '0;
+          if (!returned_all && switch_expired) begin
+            err_evt_q.switch_timeout <= 1'b1;
+            aborting_q               <= 1'b1;
+          end
+        end
+
+        ST_OFF_PARK: begin
+          park_set_q <= park_set_q | candidate_q;
+          park_q     <= park_set_q | candidate_q;
+          if (!parked_all && switch_expired) begin
+            err_evt_q.switch_timeout <= 1'b1;
+            aborting_q               <= 1'b1;
+          end
+        end
+
+        ST_OFF_PLL: begin
+          en_q          <= '0;
+          relocking_q   <= '0;
+          entry_q.vcode <= table_i[0].vcode;
+        end
+
+        ST_OFF: begin
+          if (!off_i) begin
+            entry_q    <= old_entry_q;
+            off_mode_q <= OFF_EXIT;
+          end
         end
 
         ST_DONE: begin
-          if (!aborting_q && !refused_q) begin
+          if (off_mode_q != OFF_NONE) begin
+            off_mode_q <= OFF_NONE;
+            if (aborting_q) begin
+              err_q       <= err_evt_q;
+              err_pulse_q <= 1'b1;
+              hold_q      <= ~pending_q & ~request_q;
+            end
+          end else if (!aborting_q && !refused_q) begin
             cur_q        <= dst_q;
             done_pulse_q <= 1'b1;
           end else begin
@@ -496,6 +643,7 @@ module shp_dvfs_rail
   assign err_evt_o         = err_pulse_q;
   assign err_o             = err_q;
   assign park_o            = park_q;
+  assign off_o             = state_q == ST_OFF;
   assign pll_sel_o         = sel_q;
   assign vreg_code_o       = vcode_q;
   assign vreg_req_o        = vreq_q;
@@ -525,6 +673,8 @@ module shp_dvfs_rail
       if (vreg_req_o && vreg_ack_i) floor_code_q <= vreg_code_o;
       else if (vreg_req_o && vreg_code_o < floor_code_q) floor_code_q <= vreg_code_o;
       if (freq_switch) run_code_q <= entry_q.vcode;
+      else if (move_back) run_code_q <= old_entry_q.vcode;
+      else if (state_q == ST_OFF_PLL) run_code_q <= '0;
     end
   end
 `endif
@@ -541,13 +691,18 @@ module shp_dvfs_rail
   `SHP_COVER(Abort_C, err_evt_o && err_o != '0, clk_i, rst_ni)
   `SHP_COVER(Refused_C, err_evt_o && err_o == '0, clk_i, rst_ni)
   `SHP_COVER(Done_C, done_evt_o, clk_i, rst_ni)
+  `SHP_COVER(SwitchTimeout_C, err_evt_o && err_o.switch_timeout, clk_i, rst_ni)
+  `SHP_COVER(OffParked_C, off_o, clk_i, rst_ni)
+  `SHP_ASSERT(NoStartInOff_A, off_i && state_q == ST_IDLE |=> state_q == ST_OFF_PARK, clk_i, rst_ni)
+  `SHP_ASSERT(OffPllsDisabled_A, off_o |-> pll_en_o == '0 && !vreg_req_o, clk_i, rst_ni)
 
   if (Pair) begin : g_pair_assert
     `SHP_ASSERT(Pll1CfgHeld_A, pll_en_o[1] |-> $stable(pll_cfg_o[1]), clk_i, rst_ni)
     `SHP_ASSERT(FlipOntoLockedPll_A,
                 $changed(pll_sel_o) |-> pll_en_o[pll_sel_o] && pll_lock_i[pll_sel_o], clk_i, rst_ni)
     `SHP_ASSERT(SpareOffWhenIdle_A, !stat_o.busy |-> !pll_en_o[~pll_sel_o], clk_i, rst_ni)
-    `SHP_ASSERT(PairNeverParks_A, park_o == '0, clk_i, rst_ni)
+    `SHP_ASSERT(PairParksOnlyForOff_A, (park_o & ~$past(park_o)) != '0 |-> $past(
+                state_q == ST_OFF_PARK), clk_i, rst_ni)
     `SHP_COVER(Flip_C, $changed(pll_sel_o), clk_i, rst_ni)
   end
 

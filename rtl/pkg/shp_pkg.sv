@@ -524,6 +524,7 @@ package shp_pkg;
   } rail_stat_t;
 
   typedef struct packed {
+    logic switch_timeout;  // slices did not report a park, move or return in time
     logic lock_timeout;
     logic lock_lost;
     logic vreg_timeout;
