@@ -643,7 +643,7 @@ module shp_dvfs_rail
   assign err_evt_o         = err_pulse_q;
   assign err_o             = err_q;
   assign park_o            = park_q;
-  assign off_o             = state_q == ST_OFF;
+  assign off_o             = (state_q == ST_OFF) | off_exit;
   assign pll_sel_o         = sel_q;
   assign vreg_code_o       = vcode_q;
   assign vreg_req_o        = vreq_q;
@@ -694,7 +694,7 @@ module shp_dvfs_rail
   `SHP_COVER(SwitchTimeout_C, err_evt_o && err_o.switch_timeout, clk_i, rst_ni)
   `SHP_COVER(OffParked_C, off_o, clk_i, rst_ni)
   `SHP_ASSERT(NoStartInOff_A, off_i && state_q == ST_IDLE |=> state_q == ST_OFF_PARK, clk_i, rst_ni)
-  `SHP_ASSERT(OffPllsDisabled_A, off_o |-> pll_en_o == '0 && !vreg_req_o, clk_i, rst_ni)
+  `SHP_ASSERT(OffPllsDisabled_A, state_q == ST_OFF |-> pll_en_o == '0 && !vreg_req_o, clk_i, rst_ni)
 
   if (Pair) begin : g_pair_assert
     `SHP_ASSERT(Pll1CfgHeld_A, pll_en_o[1] |-> $stable(pll_cfg_o[1]), clk_i, rst_ni)

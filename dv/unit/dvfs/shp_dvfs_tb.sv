@@ -89,6 +89,7 @@ module shp_dvfs_tb;
   logic        [ NUM_SRCS-1:0]                  src_mask;
   logic        [ NUM_PLLS-1:0][METER_CNT_W-1:0] pll_lo;
   logic        [ NUM_PLLS-1:0][METER_CNT_W-1:0] pll_hi;
+  logic                                         aon_park;
   logic                                         aon_parked;
   logic        [ NUM_PLLS-1:0]                  pll_en;
   pll_cfg_t    [ NUM_PLLS-1:0]                  pll_cfg;
@@ -110,7 +111,7 @@ module shp_dvfs_tb;
       .src_mask_o       (src_mask),
       .pll_lo_o         (pll_lo),
       .pll_hi_o         (pll_hi),
-      .aon_park_i       (1'b0),
+      .aon_park_i       (aon_park),
       .aon_parked_o     (aon_parked),
       .pll_en_o         (pll_en),
       .pll_cfg_o        (pll_cfg),
@@ -213,6 +214,7 @@ module shp_dvfs_tb;
   int       busy_count[NumC];
   bit       gated     [NumC];
   bit       parked_st [NumC];
+  bit       stuck     [NumC];  // reports busy and never moves
   longint   flip_at;
   logic     pll_sel_q;
 
@@ -228,6 +230,10 @@ module shp_dvfs_tb;
     pll_sel_q <= pll_sel;
     if (pll_sel != pll_sel_q) flip_at = cycle;
     for (int c = 0; c < NumC; c++) begin
+      if (stuck[c]) begin
+        slice_stat[c].busy <= 1'b1;
+        continue;
+      end
       if (busy_count[c] > 0) begin
         if (busy_count[c] == 1) begin
           cur_src[c]   = pend_src[c];
@@ -247,9 +253,16 @@ module shp_dvfs_tb;
     end
   end
 
+  function automatic clk_vec_t rail_clocks(int rail);
+    clk_vec_t v;
+    for (int c = 0; c < NumC; c++) v[c] = int'(CLK_RAIL[c]) == rail;
+    return v;
+  endfunction
+
   // CONTINUOUS CHECKS
   // A slice may run only on a live PLL, and never faster than its rail's voltage allows.
   bit allow_dead_pll;
+  bit off_test;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -272,14 +285,24 @@ module shp_dvfs_tb;
                   ));
           end
         end
-        if (park[c]) check(CLK_RAIL[c] != RAIL_COMPUTE, $sformatf("COMPUTE slice %0d parked", c));
+        if (park[c] && !off_test) begin
+          check(CLK_RAIL[c] != RAIL_COMPUTE, $sformatf("COMPUTE slice %0d parked", c));
+        end
       end
       check(src_mask[SRC_RO] == 1'b0 && src_mask[SRC_REF] == 1'b0, "RO or REF meter masked");
       for (int p = 0; p < NUM_PLLS; p++) begin
         if (!pll_en[p])
           check(src_mask[SRC_PLL0+p], $sformatf("PLL%0d disabled but its meter unmasked", p));
       end
-      check(aon_parked == 1'b0, "system OFF parking reported");
+      if (!off_test) check(aon_parked == 1'b0, "system OFF parking reported");
+      // From the end of the OFF entry, a PLL stays masked until its rail's slices leave the park
+      if (off_test && aon_parked) begin
+        for (int p = 0; p < NUM_PLLS; p++) begin
+          if (aon_park || (park & rail_clocks(p == 3 ? Soc : (p == 2 ? Noc : Compute))) != '0) begin
+            check(src_mask[SRC_PLL0+p], $sformatf("PLL%0d meter unmasked in OFF", p));
+          end
+        end
+      end
     end
   end
 
@@ -300,6 +323,43 @@ module shp_dvfs_tb;
         last_err[r] = stat.err[r];
       end
     end
+  end
+
+  // OFF EPISODE RECORD
+  longint   park_rise_at  [NUM_RAILS];
+  longint   park_fall_at  [NUM_RAILS];
+  longint   exit_ack_at   [NUM_RAILS];
+  int       exit_code     [NUM_RAILS];
+  longint   exit_en_at    [ NUM_PLLS];
+  longint   parked_fall_at;
+  clk_vec_t park_prev;
+  logic     aon_park_q;
+  logic     aon_parked_q;
+
+  always @(posedge clk) begin
+    park_prev    <= park;
+    aon_park_q   <= aon_park;
+    aon_parked_q <= aon_parked;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if ((park & rail_clocks(r)) != '0 && (park_prev & rail_clocks(r)) == '0) park_rise_at[r] = cycle;
+      if ((park & rail_clocks(r)) == '0 && (park_prev & rail_clocks(r)) != '0) park_fall_at[r] = cycle;
+    end
+    if (aon_park && !aon_park_q) begin
+      for (int r = 0; r < NUM_RAILS; r++) exit_ack_at[r] = 0;
+      for (int p = 0; p < NUM_PLLS; p++) exit_en_at[p] = 0;
+    end
+    if (!aon_park && aon_parked) begin
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (vreg_ack[r] && exit_ack_at[r] == 0) begin
+          exit_ack_at[r] = cycle;
+          exit_code[r]   = int'(vreg_code[r]);
+        end
+      end
+      for (int p = 0; p < NUM_PLLS; p++) begin
+        if (pll_en[p] && !pll_en_q[p] && exit_en_at[p] == 0) exit_en_at[p] = cycle;
+      end
+    end
+    if (!aon_parked && aon_parked_q) parked_fall_at = cycle;
   end
 
   // HELPERS
@@ -633,6 +693,238 @@ module shp_dvfs_tb;
     check(done_count[Compute] == 1 && done_count[Noc] == 1, "reset: boot DVFS_DONE");
   endtask
 
+  function automatic int event_total(input int count[NUM_RAILS]);
+    return count[0] + count[1] + count[2];
+  endfunction
+
+  function automatic int active_pll_of(int rail);
+    if (rail == Compute) return pll_sel ? 1 : 0;
+    return rail + 1;
+  endfunction
+
+  task automatic wait_parked(input bit level, input int limit);
+    int n;
+    n = 0;
+    while (aon_parked != level && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    check(aon_parked == level, $sformatf("aon_parked_o not %0d after %0d cycles", level, limit));
+  endtask
+
+  task automatic set_park(input bit level);
+    @(negedge clk);
+    aon_park = level;
+  endtask
+
+  // A NOC slice that never reports parked aborts the relock before the PLL is touched
+  task automatic test_park_timeout();
+    longint fall_before;
+    clear_counts();
+    place_slices();
+    write_opp(Noc, 2);
+    wait_idle(Noc, 80000);
+    clear_counts();
+    fall_before = en_fall_at[2];
+    stuck[C_L2] = 1'b1;
+    write_opp(Noc, 4);
+    wait_idle(Noc, 80000);
+    check(err_count[Noc] == 1 && last_err[Noc].switch_timeout && !last_err[Noc].lock_timeout,
+          "park timeout: DVFS_ERR switch_timeout");
+    check(stat.rail[Noc].cur == 2, "park timeout: old OPP");
+    check(en_fall_at[2] == fall_before && pll_en[2] && pll_cfg[2] == spec_entry(Noc, 2).pll,
+          "park timeout: PLL2 never relocked");
+    check(requests[Noc] == 2 && last_code[Noc] == spec_vcode(Noc, 2),
+          "park timeout: voltage back to the old code");
+    check(park == '0 && cur_src[C_NOC] == SRC_PLL2, "park timeout: slices returned");
+    wait_cycles(2000);
+    check(!stat.rail[Noc].busy && err_count[Noc] == 1, "park timeout: no retry without a request");
+    stuck[C_L2] = 1'b0;
+    write_opp(Noc, 4);
+    wait_idle(Noc, 80000);
+    check(done_count[Noc] == 1 && stat.rail[Noc].cur == 4, "park timeout: retry succeeds");
+  endtask
+
+  // A COMPUTE slice that never leaves the old PLL sends the pair back to it
+  task automatic test_move_timeout();
+    bit     sel_before;
+    longint fall_before;
+    int     opp_before;
+    clear_counts();
+    sel_before  = pll_sel;
+    opp_before  = stat.rail[Compute].cur;
+    fall_before = en_fall_at[sel_before];
+    stuck[C_CL0_CORE+3] = 1'b1;
+    write_opp(Compute, opp_before + 3);
+    wait_idle(Compute, 80000);
+    check(err_count[Compute] == 1 && last_err[Compute].switch_timeout,
+          "move timeout: DVFS_ERR switch_timeout");
+    check(stat.rail[Compute].cur == opp_before && pll_sel == sel_before,
+          "move timeout: old OPP on the old PLL");
+    check(pll_en[sel_before] && !pll_en[~sel_before] && en_fall_at[sel_before] == fall_before,
+          "move timeout: old PLL kept, new PLL disabled");
+    check(last_code[Compute] == spec_vcode(Compute, opp_before),
+          "move timeout: voltage back to the old code");
+    for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+      check(cur_src[c] == (sel_before ? SRC_PLL1 : SRC_PLL0), $sformatf(
+            "move timeout: slice %0d on the old PLL", c));
+    end
+    stuck[C_CL0_CORE+3] = 1'b0;
+    write_opp(Compute, opp_before + 3);
+    wait_idle(Compute, 80000);
+    check(done_count[Compute] == 1 && stat.rail[Compute].cur == opp_before + 3,
+          "move timeout: retry succeeds");
+  endtask
+
+  // A NOC slice that parks but never returns ends a lower at the new OPP without the voltage step
+  task automatic test_return_timeout();
+    clear_counts();
+    fork
+      begin
+        while (!park[C_L2]) @(posedge clk);
+        while (park[C_L2]) @(posedge clk);
+        stuck[C_L2] = 1'b1;
+      end
+      write_opp(Noc, 3);
+    join
+    wait_idle(Noc, 80000);
+    check(err_count[Noc] == 1 && last_err[Noc].switch_timeout,
+          "return timeout: DVFS_ERR switch_timeout");
+    check(stat.rail[Noc].cur == 3 && pll_en[2] && pll_cfg[2] == spec_entry(Noc, 3).pll,
+          $sformatf("return timeout: new OPP runs on PLL2 (cur %0d en %0d fbdiv %0d)",
+                    stat.rail[Noc].cur, pll_en[2], pll_cfg[2].fbdiv));
+    check(requests[Noc] == 0 && last_code[Noc] == spec_vcode(Noc, 4),
+          "return timeout: voltage left at the higher code");
+    check(park == '0, "return timeout: park released");
+    stuck[C_L2] = 1'b0;
+    wait_cycles(50);
+    check(cur_src[C_L2] == SRC_PLL2, "return timeout: slice returns once it answers");
+  endtask
+
+  // System OFF entry and exit on every rail
+  task automatic test_off_park();
+    clk_src_e src_before [NumC];
+    pll_cfg_t cfg_before [NUM_RAILS];
+    int       opp_before [NUM_RAILS];
+    int       code_before[NUM_RAILS];
+    bit       sel_before;
+    off_test = 1'b1;
+    write_opp(Compute, 5);
+    write_opp(Soc, 2);
+    wait_idle(Compute, 80000);
+    wait_idle(Soc, 80000);
+    clear_counts();
+    sel_before = pll_sel;
+    for (int c = 0; c < NumC; c++) src_before[c] = cur_src[c];
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      opp_before[r]  = stat.rail[r].cur;
+      code_before[r] = last_code[r];
+      cfg_before[r]  = pll_cfg[active_pll_of(r)];
+    end
+
+    set_park(1'b1);
+    wait_parked(1'b1, 20000);
+    check(pll_en == '0, "off: every PLL disabled");
+    check(src_mask[SRC_PLL3:SRC_PLL0] == '1, "off: every PLL meter masked");
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      int p;
+      p = (r == Compute) ? (sel_before ? 1 : 0) : r + 1;
+      check(en_fall_at[p] > park_rise_at[r], $sformatf("off: rail %0d parked before its PLL stops", r));
+      check(req_at[r] > en_fall_at[p], $sformatf("off: rail %0d voltage after its PLL stops", r));
+      check(requests[r] == 1 && last_code[r] == spec_vcode(r, 0), $sformatf(
+            "off: rail %0d at the OPP 0 code", r));
+      check(stat.rail[r].busy && stat.rail[r].cur == opp_before[r], $sformatf(
+            "off: rail %0d busy and keeps its OPP", r));
+    end
+    for (int c = 0; c < NumC; c++) begin
+      if (int'(src_before[c]) >= int'(SRC_PLL0)) begin
+        check(park[c] && cur_src[c] == SRC_REF, $sformatf("off: slice %0d parked on REF", c));
+      end
+    end
+    check(cur_src[C_SYS] == SRC_REF, "off: SYS on the reference");
+    check(event_total(done_count) == 0 && event_total(err_count) == 0, "off: no DVFS event");
+
+    // An OPP request during OFF waits for the exit
+    write_opp(Noc, 5);
+    wait_cycles(2000);
+    check(aon_parked && requests[Noc] == 1 && stat.rail[Noc].cur == opp_before[Noc],
+          "off: request held while parked");
+
+    set_park(1'b0);
+    wait_parked(1'b0, 40000);
+    wait_cycles(2);
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      int p;
+      p = (r == Compute) ? (sel_before ? 1 : 0) : r + 1;
+      check(exit_code[r] == code_before[r], $sformatf("exit: rail %0d back to its old code", r));
+      check(exit_ack_at[r] != 0 && exit_ack_at[r] < exit_en_at[p], $sformatf(
+            "exit: rail %0d voltage before its PLL", r));
+      check(exit_en_at[p] < park_fall_at[r] && park_fall_at[r] <= parked_fall_at, $sformatf(
+            "exit: rail %0d unparked after the lock and before the end", r));
+      check(cfg_at_en[p] == cfg_before[r], $sformatf("exit: rail %0d PLL at its old setting", r));
+    end
+    check(pll_sel == sel_before && !pll_en[~sel_before], "exit: same active PLL, spare off");
+    wait_cycles(50);
+    for (int c = 0; c < NumC; c++) begin
+      if (CLK_RAIL[c] != RAIL_NOC) begin
+        check(cur_src[c] == src_before[c], $sformatf("exit: slice %0d back on its source", c));
+      end
+    end
+    check(event_total(err_count) == 0 && done_count[Compute] == 0 && done_count[Soc] == 0,
+          "exit: no DVFS event on COMPUTE and SOC");
+    wait_idle(Noc, 80000);
+    check(stat.rail[Noc].cur == 5 && done_count[Noc] == 1, "exit: held NOC request taken after");
+    check(cur_src[C_NOC] == SRC_PLL2, "exit: NOC back on PLL2");
+    off_test = 1'b0;
+  endtask
+
+  // A park request that meets a running transition waits for its end
+  task automatic test_off_meets_transition();
+    off_test = 1'b1;
+    clear_counts();
+    write_opp(Compute, 7);
+    wait_cycles(20);
+    check(stat.rail[Compute].busy && vreg_req[Compute], "meet: transition running");
+    set_park(1'b1);
+    wait_parked(1'b1, 40000);
+    check(done_count[Compute] == 1 && stat.rail[Compute].cur == 7, "meet: transition completed");
+    check(park_rise_at[Compute] > done_at[Compute], "meet: park after the transition ends");
+    set_park(1'b0);
+    wait_parked(1'b0, 40000);
+    check(exit_code[Compute] == spec_vcode(Compute, 7), "meet: exit to the new OPP code");
+    check(pll_cfg[active_pll_of(Compute)] == spec_entry(Compute, 7).pll,
+          "meet: exit relocks the new OPP");
+    check(event_total(err_count) == 0, "meet: no DVFS_ERR");
+    off_test = 1'b0;
+  endtask
+
+  // A lock timeout on the exit leaves that rail on the reference and ends the exit
+  task automatic test_off_exit_lock_timeout();
+    off_test = 1'b1;
+    clear_counts();
+    cfg.lock_timeout_us = 16'd10;
+    set_park(1'b1);
+    wait_parked(1'b1, 40000);
+    never_lock[2] = 1'b1;
+    set_park(1'b0);
+    wait_parked(1'b0, 40000);
+    check(err_count[Noc] == 1 && last_err[Noc].lock_timeout && !last_err[Noc].switch_timeout,
+          "exit lock: NOC DVFS_ERR lock_timeout");
+    check(err_count[Compute] == 0 && err_count[Soc] == 0, "exit lock: other rails clean");
+    check(!pll_en[2] && park[C_NOC] && cur_src[C_NOC] == SRC_REF,
+          "exit lock: PLL2 off, NOC stays on the reference");
+    check(pll_en[3] && cur_src[C_SYS] == SRC_PLL3, "exit lock: SOC restored");
+    wait_cycles(2000);
+    check(!stat.rail[Noc].busy, "exit lock: NOC waits for a request");
+    never_lock[2] = 1'b0;
+    cfg.lock_timeout_us = PLL_LOCK_TIMEOUT_US_RESET;
+    write_opp(Noc, stat.rail[Noc].cur);
+    wait_idle(Noc, 80000);
+    check(done_count[Noc] == 1 && pll_en[2] && park == '0 && cur_src[C_NOC] == SRC_PLL2,
+          "exit lock: same OPP request relocks and returns the slices");
+    off_test = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -660,6 +952,9 @@ module shp_dvfs_tb;
       en_fall_at[p]  = 0;
     end
     allow_dead_pll = 1'b0;
+    off_test = 1'b0;
+    aon_park = 1'b0;
+    for (int c = 0; c < NumC; c++) stuck[c] = 1'b0;
 
     test_boot();
     test_compute_raise();
@@ -675,6 +970,12 @@ module shp_dvfs_tb;
     test_noc_restore();
     test_noc_double_fail();
     test_reset_mid();
+    test_park_timeout();
+    test_move_timeout();
+    test_return_timeout();
+    test_off_park();
+    test_off_meets_transition();
+    test_off_exit_lock_timeout();
 
     if (checks == 0) errors++;
     if (errors == 0) $display("TEST PASSED shp_dvfs_tb (%0d checks)", checks);
