@@ -21,6 +21,9 @@ module shp_regs
     input  pd_stat_t                      pd_stat_i,
     input  dom_vec_t                      pd_deny_evt_i,
     input  dom_vec_t                      pd_timeout_evt_i,
+    input  req_src_e     [NUM_DOMAINS-1:0] pd_dom_src_i,
+    input  logic                          chain_err_evt_i,
+    input  logic         [ DOM_IDX_W-1:0] chain_err_dom_i,
     output clk_cfg_t                      clk_cfg_o,
     input  slice_stat_t  [NUM_CLOCKS-1:0] slice_stat_i,
     output mon_cfg_t                      mon_cfg_o,
@@ -50,6 +53,13 @@ module shp_regs
   localparam logic [DIV_W-1:0] DIV_MAX = 7'd64;
   localparam logic [METER_CNT_W-1:0] MON_WINDOW_RESET = 16'd2000;
   localparam logic [METER_CNT_W-1:0] LIMIT_HI_RESET = 16'hFFFF;
+
+  // Longest windows whose count stays below the saturated value for the fastest legal clock
+  // of the meter (RO at 1.5 GHz, which every generated clock can select, and a PLL at 450 MHz)
+  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX = 16'd4368;
+  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX_PLL = 16'd14562;
+  localparam int unsigned METER_PLL0 = 1;
+  localparam int unsigned METER_PLL3 = 4;
 
 
   // APB TRANSFER STATE
@@ -118,6 +128,8 @@ module shp_regs
   logic                           div_bad;
   logic                           src_bad;
   logic                           lock_bad;
+  logic                           meter_on;
+  logic                           window_bad;
   logic                           value_bad;
   logic                           err;
   logic                           exec;
@@ -134,13 +146,27 @@ module shp_regs
     src_bad      = !rail_owns_src(slice_rail, wr_src);
     lock_bad     = |(dec_q.lock_group & lock_q);
 
+    meter_on     = 1'b0;
+    window_bad   = 1'b0;
+    for (int m = 0; m < NUM_METERS; m++) begin
+      if (dec_q.index == REG_IDX_W'(m)) begin
+        meter_on = clkmon_en_q[m];
+        if (m >= METER_PLL0 && m <= METER_PLL3) begin
+          window_bad = wdata_q[METER_CNT_W-1:0] > MON_WINDOW_MAX_PLL;
+        end else begin
+          window_bad = wdata_q[METER_CNT_W-1:0] > MON_WINDOW_MAX;
+        end
+      end
+    end
+
     value_bad    = 1'b0;
     case (dec_q.kind)
       RK_CLK_CFG: value_bad = div_bad || src_bad;
       RK_FAILOVER_DIV: value_bad = (wdata_q[DIV_W-1:0] == '0) || (wdata_q > APB_DATA_W'(DIV_MAX));
       RK_RUSH_LIMIT: value_bad = wdata_q > APB_DATA_W'(RUSH_LIMIT_MAX);
       RK_OPP_REQ: value_bad = wdata_q > APB_DATA_W'(NUM_OPPS - 1);
-      RK_MON_WINDOW, RK_MON_LIMIT: value_bad = clkmon_en_q[dec_q.index[3:0]];
+      RK_MON_WINDOW: value_bad = meter_on || window_bad;
+      RK_MON_LIMIT: value_bad = meter_on;
       default: value_bad = 1'b0;
     endcase
 
@@ -384,6 +410,9 @@ module shp_regs
       .pd_err_i         (pd_stat_i.err),
       .pd_deny_evt_i    (pd_deny_evt_i),
       .pd_timeout_evt_i (pd_timeout_evt_i),
+      .pd_dom_src_i     (pd_dom_src_i),
+      .chain_err_evt_i  (chain_err_evt_i),
+      .chain_err_dom_i  (chain_err_dom_i),
       .lpi_timeout_evt_i(pd_stat_i.lpi_timeout_evt),
       .lpi_forced_evt_i (pd_stat_i.lpi_forced_evt),
       .mon_fail_evt_i   ({mon_stat_i.ref_fail_evt, mon_stat_i.fail_evt}),

@@ -14,6 +14,9 @@ module shp_regs_events
     input pd_err_evt_t                  pd_err_i,
     input dom_vec_t                     pd_deny_evt_i,
     input dom_vec_t                     pd_timeout_evt_i,
+    input req_src_e [NUM_DOMAINS-1:0]   pd_dom_src_i,
+    input logic                         chain_err_evt_i,
+    input logic        [DOM_IDX_W-1:0]  chain_err_dom_i,
     input dom_vec_t                     lpi_timeout_evt_i,
     input dom_vec_t                     lpi_forced_evt_i,
     input logic        [NUM_FAIL_BITS-1:0] mon_fail_evt_i,
@@ -46,12 +49,15 @@ module shp_regs_events
 );
 
   localparam int unsigned DVFS_ERR_STRIDE = 4;
+  localparam int unsigned DVFS_ERR_SWITCH = 12;  // SWITCH_TIMEOUT of rail r at 12 + r
 
   // PD_ERR word layout
   localparam int unsigned PD_ERR_DEP = 0;
   localparam int unsigned PD_ERR_STATE = 1;
   localparam int unsigned PD_ERR_DENY = 2;
   localparam int unsigned PD_ERR_TIMEOUT = 3;
+  localparam int unsigned PD_ERR_CHAIN = 4;
+  localparam int unsigned PD_ERR_FLAGS = 5;
   localparam int unsigned PD_ERR_SRC = 8;
   localparam int unsigned PD_ERR_DOMAIN = 16;
 
@@ -60,6 +66,9 @@ module shp_regs_events
   pd_err_evt_t                  sched_err_q;
   dom_vec_t                     deny_evt_q;
   dom_vec_t                     timeout_evt_q;
+  req_src_e [NUM_DOMAINS-1:0]   dom_src_q;
+  logic                         chain_evt_q;
+  logic        [DOM_IDX_W-1:0]  chain_dom_q;
   dom_vec_t                     done_evt_q;
   dom_vec_t                     lpi_timeout_evt_q;
   dom_vec_t                     lpi_forced_evt_q;
@@ -78,6 +87,9 @@ module shp_regs_events
       sched_err_q       <= '0;
       deny_evt_q        <= '0;
       timeout_evt_q     <= '0;
+      dom_src_q         <= '0;
+      chain_evt_q       <= 1'b0;
+      chain_dom_q       <= '0;
       done_evt_q        <= '0;
       lpi_timeout_evt_q <= '0;
       lpi_forced_evt_q  <= '0;
@@ -94,6 +106,9 @@ module shp_regs_events
       sched_err_q       <= pd_err_i;
       deny_evt_q        <= pd_deny_evt_i;
       timeout_evt_q     <= pd_timeout_evt_i;
+      dom_src_q         <= pd_dom_src_i;
+      chain_evt_q       <= chain_err_evt_i;
+      chain_dom_q       <= chain_err_dom_i;
       done_evt_q        <= pd_done_evt_i;
       lpi_timeout_evt_q <= lpi_timeout_evt_i;
       lpi_forced_evt_q  <= lpi_forced_evt_i;
@@ -132,19 +147,33 @@ module shp_regs_events
   // PD_ERR
   dom_vec_t                 ctl_evt;
   logic     [DOM_IDX_W-1:0] ctl_domain;
+  req_src_e                 ctl_src;
+  req_src_e                 chain_src;
 
   assign ctl_evt = deny_evt_q | timeout_evt_q;
 
+  // Lowest domain with an event, and the source that last moved its target
   always_comb begin
     ctl_domain = '0;
+    ctl_src    = REQ_FW;
     for (int d = NUM_DOMAINS - 1; d >= 0; d--) begin
-      if (ctl_evt[d]) ctl_domain = DOM_IDX_W'(d);
+      if (ctl_evt[d]) begin
+        ctl_domain = DOM_IDX_W'(d);
+        ctl_src    = dom_src_q[d];
+      end
     end
   end
 
-  logic     [          3:0] pd_err_flags_d;
-  logic     [          3:0] pd_err_flags_q;
-  logic     [          3:0] pd_err_set;
+  always_comb begin
+    chain_src = REQ_FW;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (chain_dom_q == DOM_IDX_W'(d)) chain_src = dom_src_q[d];
+    end
+  end
+
+  logic     [PD_ERR_FLAGS-1:0] pd_err_flags_d;
+  logic     [PD_ERR_FLAGS-1:0] pd_err_flags_q;
+  logic     [PD_ERR_FLAGS-1:0] pd_err_set;
   req_src_e                 pd_err_src_q;
   logic     [DOM_IDX_W-1:0] pd_err_domain_q;
 
@@ -158,9 +187,10 @@ module shp_regs_events
     end
     pd_err_set[PD_ERR_DENY]    = pd_err_set[PD_ERR_DENY] | (|deny_evt_q);
     pd_err_set[PD_ERR_TIMEOUT] = pd_err_set[PD_ERR_TIMEOUT] | (|timeout_evt_q);
+    pd_err_set[PD_ERR_CHAIN]   = chain_evt_q;
 
     pd_err_flags_d = pd_err_flags_q;
-    if (clear_pd_err) pd_err_flags_d = pd_err_flags_d & ~wdata_i[3:0];
+    if (clear_pd_err) pd_err_flags_d = pd_err_flags_d & ~wdata_i[PD_ERR_FLAGS-1:0];
     pd_err_flags_d = pd_err_flags_d | pd_err_set;
   end
 
@@ -175,14 +205,18 @@ module shp_regs_events
         pd_err_src_q    <= sched_err_q.src;
         pd_err_domain_q <= sched_err_q.domain;
       end else if (|ctl_evt) begin
+        pd_err_src_q    <= ctl_src;
         pd_err_domain_q <= ctl_domain;
+      end else if (chain_evt_q) begin
+        pd_err_src_q    <= chain_src;
+        pd_err_domain_q <= chain_dom_q;
       end
     end
   end
 
   always_comb begin
     pd_err_o = '0;
-    pd_err_o[3:0] = pd_err_flags_q;
+    pd_err_o[PD_ERR_FLAGS-1:0] = pd_err_flags_q;
     pd_err_o[PD_ERR_SRC+:2] = pd_err_src_q;
     pd_err_o[PD_ERR_DOMAIN+:DOM_IDX_W] = pd_err_domain_q;
   end
@@ -201,7 +235,9 @@ module shp_regs_events
     dvfs_err_mask = '0;
     for (int r = 0; r < NUM_RAILS; r++) begin
       dvfs_err_mask[r*DVFS_ERR_STRIDE+:4] = 4'b1111;
+      dvfs_err_mask[DVFS_ERR_SWITCH+r]    = 1'b1;
       if (dvfs_err_evt_q[r]) begin
+        dvfs_err_set[DVFS_ERR_SWITCH+r]   = dvfs_err_q[r].switch_timeout;
         dvfs_err_set[r*DVFS_ERR_STRIDE+0] = dvfs_err_q[r].lock_timeout;
         dvfs_err_set[r*DVFS_ERR_STRIDE+1] = dvfs_err_q[r].lock_lost;
         dvfs_err_set[r*DVFS_ERR_STRIDE+2] = dvfs_err_q[r].vreg_timeout;
@@ -244,7 +280,7 @@ module shp_regs_events
   always_comb begin
     irq_set                  = '0;
     irq_set[IRQ_PD_DONE]     = |done_evt_q;
-    irq_set[IRQ_PD_ERR]      = sched_evt_q | (|ctl_evt);
+    irq_set[IRQ_PD_ERR]      = sched_evt_q | (|ctl_evt) | chain_evt_q;
     irq_set[IRQ_LPI_ERR]     = |lpi_timeout_evt_q;
     irq_set[IRQ_CLK_FAIL]    = |mon_fail_evt_q;
     irq_set[IRQ_DVFS_DONE]   = |dvfs_done_evt_q;

@@ -117,6 +117,15 @@ module shp_prcm_top
   aon_bus_rsp_t aon_bus_rsp;
   logic         aon_irq_evt;
 
+  // Inputs of shp_regs whose sources are not built yet, held at their idle values
+  req_src_e [NUM_DOMAINS-1:0] pd_dom_src;
+  logic                       chain_err_evt;
+  logic [DOM_IDX_W-1:0]       chain_err_dom;
+
+  assign pd_dom_src    = '0;
+  assign chain_err_evt = 1'b0;
+  assign chain_err_dom = '0;
+
   // POWER PATH
   pd_req_t      aon_pd_req;
   req_src_e     aon_pd_src;
@@ -489,6 +498,9 @@ module shp_prcm_top
     .pd_stat_i    (pd_stat),
     .pd_deny_evt_i(pd_deny_evt),
     .pd_timeout_evt_i(pd_timeout_evt),
+    .pd_dom_src_i (pd_dom_src),
+    .chain_err_evt_i(chain_err_evt),
+    .chain_err_dom_i(chain_err_dom),
     .clk_cfg_o    (clk_cfg),
     .slice_stat_i (slice_stat),
     .mon_cfg_o    (mon_cfg),

@@ -39,6 +39,9 @@ module shp_regs_tb;
   pd_stat_t                      pd_stat;
   dom_vec_t                      pd_deny_evt;
   dom_vec_t                      pd_timeout_evt;
+  req_src_e     [NUM_DOMAINS-1:0] pd_dom_src;
+  logic                          chain_err_evt;
+  logic         [ DOM_IDX_W-1:0] chain_err_dom;
   clk_cfg_t                      clk_cfg;
   slice_stat_t  [NUM_CLOCKS-1:0] slice_stat;
   mon_cfg_t                      mon_cfg;
@@ -71,6 +74,9 @@ module shp_regs_tb;
       .pd_stat_i       (pd_stat),
       .pd_deny_evt_i   (pd_deny_evt),
       .pd_timeout_evt_i(pd_timeout_evt),
+      .pd_dom_src_i    (pd_dom_src),
+      .chain_err_evt_i (chain_err_evt),
+      .chain_err_dom_i (chain_err_dom),
       .clk_cfg_o       (clk_cfg),
       .slice_stat_i    (slice_stat),
       .mon_cfg_o       (mon_cfg),
@@ -130,7 +136,7 @@ module shp_regs_tb;
     add("PD_REQ_SET", 'h040, AccWO, 0, 32'hFF_FFFF, -1);
     add("PD_REQ_CLR", 'h044, AccWO, 0, 32'hFF_FFFF, -1);
     add("PD_TARGET", 'h048, AccStatus, 0, 32'hFF_FFFF, -1);
-    add("PD_ERR", 'h04C, AccW1C, 0, 32'h001F_030F, -1);
+    add("PD_ERR", 'h04C, AccW1C, 0, 32'h001F_031F, -1);
     add("PD_DONE", 'h050, AccW1C, 0, 32'hFF_FFFF, -1);
     add("PD_FAULT", 'h054, AccStatus, 0, 32'hFF_FFFF, -1);
     add("RUSH_LIMIT", 'h058, AccRW, 4, 32'h7, -1);
@@ -191,7 +197,7 @@ module shp_regs_tb;
             32'hFFFF_FFFF, 1);
       end
     end
-    add("DVFS_ERR", 'h520, AccW1C, 0, 32'hFFF, -1);
+    add("DVFS_ERR", 'h520, AccW1C, 0, 32'h7FFF, -1);
     add("DVFS_DONE", 'h524, AccW1C, 0, 32'h7, -1);
     add("PLL_LOCK_TIMEOUT", 'h528, AccRW, 'h64, 32'hFFFF, 1);
     add("VREG_TIMEOUT", 'h52C, AccRW, 'hC8, 32'hFFFF, 1);
@@ -228,6 +234,11 @@ module shp_regs_tb;
   logic [31:0] model_value[int];  // expected contents of RW registers outside the window
   logic [ 3:0] model_lock;
 
+  // Longest MON_WINDOW of each meter: PLL meters see at most 450 MHz, the others 1.5 GHz
+  function automatic int window_max(input int meter);
+    return (meter >= 1 && meter <= 4) ? 14562 : 4368;
+  endfunction
+
   function automatic bit value_refused(input int addr, input logic [31:0] data);
     if (addr >= 'h200 && addr < 'h2A0) begin
       return data[14:8] == 0 || data[14:8] > 64 || !src_allowed((addr - 'h200) / 4, data[2:0]);
@@ -235,7 +246,10 @@ module shp_regs_tb;
     if (addr == 'h340 || addr == 'h164) return data[6:0] == 0 || data > 64;
     if (addr == 'h058) return data > 4;
     if (addr >= 'h500 && addr < 'h50C) return data > 7;
-    if (addr >= 'h380 && addr < 'h450 && ((addr - 'h380) % 16) < 8) begin
+    if (addr >= 'h380 && addr < 'h450 && ((addr - 'h380) % 16) == 0) begin
+      return model_value['h348][(addr-'h380)/16] || data[15:0] > window_max((addr - 'h380) / 16);
+    end
+    if (addr >= 'h380 && addr < 'h450 && ((addr - 'h380) % 16) == 4) begin
       return model_value['h348][(addr-'h380)/16];
     end
     if (addr == 'h100) return data[1:0] == 3;
@@ -382,6 +396,9 @@ module shp_regs_tb;
         if (a >= 'h200 && a < 'h2A0 && pass == 2) begin
           value[14:8] = 7'($urandom_range(1, 64));
           value[2:0]  = 3'(clock_rail((a - 'h200) / 4) == 1 ? 4 : 1);
+        end
+        if (a >= 'h380 && a < 'h450 && ((a - 'h380) % 16) == 0 && pass == 2) begin
+          value = $urandom_range(0, window_max((a - 'h380) / 16));
         end
         if ((a == 'h058 || (a >= 'h500 && a < 'h50C) || a == 'h340) && pass == 2) begin
           value = $urandom_range(1, a == 'h058 ? 4 : 7);
@@ -534,6 +551,30 @@ module shp_regs_tb;
     check(!err && rdata == 0, "PD_REQ_SET reads 0");
   endtask
 
+  // MON_WINDOW above the meter's longest window is refused, the limit itself is accepted
+  task automatic test_mon_window_limit();
+    logic [31:0] held;
+    apb_write('h348, 32'h0, err);
+    for (int m = 0; m < 13; m++) begin
+      int addr;
+      addr = 'h380 + 16 * m;
+      apb_write(addr, window_max(m), err);
+      check(!err, $sformatf("MON_WINDOW%0d at its longest window accepted", m));
+      apb_read(addr, held, err);
+      apb_write(addr, window_max(m) + 1, err);
+      check(err, $sformatf("MON_WINDOW%0d one cycle longer refused", m));
+      apb_write(addr, 32'hFFFF_0000 | (window_max(m) + 1), err);
+      check(err, $sformatf("MON_WINDOW%0d refused on the field, upper bits ignored", m));
+      apb_read(addr, rdata, err);
+      check(rdata == held && rdata == window_max(m), $sformatf(
+            "MON_WINDOW%0d keeps its value after a refusal", m));
+      check(mon_cfg.meter[m].window == 16'(window_max(m)), $sformatf(
+            "MON_WINDOW%0d output holds the accepted window", m));
+      apb_write(addr, 32'h7D0, err);
+      model_value[addr] = 32'h7D0;
+    end
+  endtask
+
   task automatic test_lock();
     int count_before;
     // LOCK is W1S and each group refuses writes
@@ -661,11 +702,45 @@ module shp_regs_tb;
     repeat (3) @(negedge clk);
     check(!irq, "W1C of IRQ_STATUS drops irq");
 
-    // PD_ERR from domain controllers, lowest domain wins
+    // PD_ERR from domain controllers, lowest domain wins and brings its source
+    for (int d = 0; d < NUM_DOMAINS; d++) pd_dom_src[d] = REQ_MODE;
+    pd_dom_src[5] = REQ_HOT;
     pulse_events('0, 24'h10_0400, 24'h00_0020);
     apb_read('h04C, rdata, err);
-    check(rdata[3:0] == 4'b1100 && rdata[20:16] == 5, $sformatf(
-          "PD_ERR deny and timeout, domain 5 (%h)", rdata));
+    check(rdata == 32'h0005_030C, $sformatf(
+          "PD_ERR deny and timeout, domain 5, src hot shutdown (%h)", rdata));
+    pd_dom_src[5] = REQ_FW;
+    pulse_events('0, 24'h00_0000, 24'h00_0020);
+    apb_read('h04C, rdata, err);
+    check(rdata == 32'h0005_000C, $sformatf("PD_ERR timeout, domain 5, src firmware (%h)", rdata));
+
+    // Release chain timeout: CHAIN with the domain it waited for
+    apb_write('h04C, 32'h1F, err);
+    apb_write('h008, 32'h3FF, err);
+    @(negedge clk);
+    chain_err_evt = 1'b1;
+    chain_err_dom = 5'd9;
+    @(negedge clk);
+    chain_err_evt = 1'b0;
+    repeat (3) @(negedge clk);
+    apb_read('h04C, rdata, err);
+    check(rdata == 32'h0009_0210, $sformatf("PD_ERR CHAIN, domain 9, src system mode (%h)", rdata));
+    apb_read('h008, rdata, err);
+    check(rdata == 32'h2, $sformatf("IRQ_STATUS PD_ERR from the chain alone (%h)", rdata));
+    // A domain controller event in the same cycle names its own domain
+    @(negedge clk);
+    chain_err_evt = 1'b1;
+    chain_err_dom = 5'd12;
+    pd_deny_evt   = 24'h00_0040;
+    @(negedge clk);
+    chain_err_evt = 1'b0;
+    pd_deny_evt   = '0;
+    repeat (3) @(negedge clk);
+    apb_read('h04C, rdata, err);
+    check(rdata == 32'h0006_0214, $sformatf("PD_ERR CHAIN and DENY, domain 6 (%h)", rdata));
+    apb_write('h04C, 32'h10, err);
+    apb_read('h04C, rdata, err);
+    check(rdata == 32'h0006_0204, $sformatf("PD_ERR W1C of CHAIN alone (%h)", rdata));
     // scheduler event takes priority and sets the source
     @(negedge clk);
     pd_stat.err_evt     = 1'b1;
@@ -681,7 +756,7 @@ module shp_regs_tb;
     pd_deny_evt     = '0;
     repeat (3) @(negedge clk);
     apb_read('h04C, rdata, err);
-    check(rdata == 32'h0011_010D, $sformatf(
+    check(rdata == 32'h0011_0105, $sformatf(
           "PD_ERR dep from the scheduler, src boot, domain 17 (%h)", rdata));
     apb_write('h04C, 32'hFFFF_FFFF, err);
     apb_read('h04C, rdata, err);
@@ -698,12 +773,14 @@ module shp_regs_tb;
     dvfs_stat.done_evt = 3'b100;
     dvfs_stat.err_evt = 3'b110;
     dvfs_stat.err[1] = '{
+        switch_timeout: 1'b0,
         lock_timeout: 1'b0,
         lock_lost: 1'b1,
         vreg_timeout: 1'b1,
         refused: 1'b0
     };
     dvfs_stat.err[2] = '{
+        switch_timeout: 1'b1,
         lock_timeout: 1'b0,
         lock_lost: 1'b0,
         vreg_timeout: 1'b0,
@@ -734,8 +811,11 @@ module shp_regs_tb;
     apb_read('h524, rdata, err);
     check(rdata == 32'h4, "DVFS_DONE");
     apb_read('h520, rdata, err);
-    check(rdata == 32'h860, $sformatf(
-          "DVFS_ERR rail 1 lost and regulator, rail 2 refused (%h)", rdata));
+    check(rdata == 32'h4860, $sformatf(
+          "DVFS_ERR rail 1 lost and regulator, rail 2 refused and switch timeout (%h)", rdata));
+    apb_write('h520, 32'h4000, err);
+    apb_read('h520, rdata, err);
+    check(rdata == 32'h0860, $sformatf("DVFS_ERR W1C of SWITCH_TIMEOUT alone (%h)", rdata));
     apb_read('h008, rdata, err);
     check(rdata == 32'h3FE, $sformatf("IRQ_STATUS every other cause (%h)", rdata));
     fail_clr_seen = '0;
@@ -881,6 +961,9 @@ module shp_regs_tb;
     pd_stat = '0;
     pd_deny_evt = '0;
     pd_timeout_evt = '0;
+    pd_dom_src = '0;
+    chain_err_evt = 1'b0;
+    chain_err_dom = '0;
     slice_stat = '0;
     mon_stat = '0;
     dvfs_stat = '0;
@@ -897,6 +980,7 @@ module shp_regs_tb;
     test_read_write();
     test_outputs();
     test_errors();
+    test_mon_window_limit();
     test_aon_window();
     test_pd_request();
     test_events();
