@@ -74,8 +74,12 @@ module shp_clkmon
       automatic clk_src_e       src = slice_stat_i[MON_CLK[g]].src;
       automatic logic           on_pll = (src >= SRC_PLL0) && (src <= SRC_PLL3);
       automatic logic     [1:0] pll = 2'(src - SRC_PLL0);
+      automatic logic           pll_masked = 1'b0;
 
-      mask_d[MeterGen0+g] = gen_mask_i[MON_CLK[g]] || (on_pll && src_mask_i[src]);
+      for (int k = 0; k < NUM_PLLS; k++) begin
+        if (pll == 2'(k)) pll_masked = src_mask_i[int'(SRC_PLL0)+k];
+      end
+      mask_d[MeterGen0+g] = gen_mask_i[MON_CLK[g]] || (on_pll && pll_masked);
       if (on_pll) begin
         lo[MeterGen0+g]    = pll_lo_i[pll];
         hi[MeterGen0+g]    = pll_hi_i[pll];

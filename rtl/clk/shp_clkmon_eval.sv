@@ -36,6 +36,7 @@ module shp_clkmon_eval
   logic                   valid2_q;
   logic                   masked2_q;
   logic                   zero2_q;
+  logic                   full2_q;
   logic [   ProductW-1:0] product2_q;
   logic [METER_CNT_W-1:0] lo2_q;
   logic [METER_CNT_W-1:0] hi2_q;
@@ -96,6 +97,7 @@ module shp_clkmon_eval
       valid2_q   <= 1'b0;
       masked2_q  <= 1'b0;
       zero2_q    <= 1'b0;
+      full2_q    <= 1'b0;
       product2_q <= '0;
       lo2_q      <= '0;
       hi2_q      <= '0;
@@ -104,6 +106,7 @@ module shp_clkmon_eval
       if (valid1_q) begin
         masked2_q  <= masked1_q;
         zero2_q    <= (count1_q == '0);
+        full2_q    <= (count1_q == '1);
         product2_q <= ProductW'(count1_q) * ProductW'(scale1_q);
         lo2_q      <= lo1_q;
         hi2_q      <= hi1_q;
@@ -113,7 +116,8 @@ module shp_clkmon_eval
 
   // STAGE 3: CHECK AND FAILURE STATE
   assign checked      = valid2_q && enable_i && !masked2_q;
-  assign out_of_range = (product2_q < ProductW'(lo2_q)) || (product2_q > ProductW'(hi2_q));
+  // A saturated count is above every limit, whatever HI says
+  assign out_of_range = (product2_q < ProductW'(lo2_q)) || (product2_q > ProductW'(hi2_q)) || full2_q;
   assign set_lost     = checked && zero2_q;
   assign set_range    = checked && !zero2_q && out_of_range && range_prev_q;
   assign set_fail     = set_lost || set_range;

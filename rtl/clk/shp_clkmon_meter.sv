@@ -20,8 +20,14 @@ module shp_clkmon_meter
   localparam int unsigned HoldW = 2;
   localparam logic [HoldW-1:0] HoldWindows = 2'd2;
 
+  // Four spare bits keep the difference exact up to 16 edges per reference cycle over the
+  // longest window, so a count can saturate but never wrap.
+  localparam int unsigned EdgeW = METER_CNT_W + 4;
+  localparam logic [METER_CNT_W-1:0] CountMax = '1;
+
   logic                   meas_rst_n;
-  logic [METER_CNT_W-1:0] sample;
+  logic [      EdgeW-1:0] sample;
+  logic [      EdgeW-1:0] edges;
   logic                   enable_ref;
   logic                   mask_ref;
 
@@ -30,7 +36,7 @@ module shp_clkmon_meter
   logic                   mask_seen;
 
   logic [METER_CNT_W-1:0] window_cnt_q;
-  logic [METER_CNT_W-1:0] prev_q;
+  logic [      EdgeW-1:0] prev_q;
   logic                   mask_seen_q;
   logic [      HoldW-1:0] hold_q;
   logic                   toggle_q;
@@ -45,7 +51,7 @@ module shp_clkmon_meter
   );
 
   shp_gray_sync #(
-      .Width(METER_CNT_W)
+      .Width(EdgeW)
   ) u_count (
       .src_clk_i  (meas_clk_i),
       .src_rst_ni (meas_rst_n),
@@ -98,6 +104,8 @@ module shp_clkmon_meter
   end
 
   // RESULT, HELD FOR SYS_CLK
+  assign edges = sample - prev_q;
+
   always_ff @(posedge ref_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       toggle_q <= 1'b0;
@@ -105,7 +113,7 @@ module shp_clkmon_meter
       masked_q <= 1'b0;
     end else if (window_end) begin
       toggle_q <= ~toggle_q;
-      count_q  <= sample - prev_q;
+      count_q  <= (edges > EdgeW'(CountMax)) ? CountMax : edges[METER_CNT_W-1:0];
       masked_q <= mask_seen || (hold_q != '0);
     end
   end

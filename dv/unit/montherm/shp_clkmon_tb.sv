@@ -428,6 +428,42 @@ module shp_clkmon_tb;
     check(!src_fail[SRC_REF], "REF loss stays clear with a live reference");
   endtask
 
+  // A count above 16 bits saturates and reads out of range instead of wrapping
+  task automatic test_saturation();
+    realtime window_ns;
+    realtime t0;
+    real     expected;
+    restart();
+    pll_half[3] = 0.35;  // about 1.43 GHz, far above any legal source
+    pll_lo[3] = 16'd0;
+    pll_hi[3] = 16'hFFFF;
+    cfg.meter[4].window = 16'd4000;
+    window_ns = 40000.0;
+    @(posedge sys_clk);
+    cfg.enable <= 13'h1 << 4;
+    #(4 * window_ns);
+    expected = window_ns / 0.7;
+    check(real'(stat.count[4]) >= expected - 1.5 && real'(stat.count[4]) <= expected + 1.5,
+          $sformatf("saturation: 4000-cycle window counts %0d, expected %0.1f", stat.count[4],
+                    expected));
+    check(stat.fail == '0, "saturation: a count below the saturated value passes");
+
+    @(posedge sys_clk);
+    cfg.enable <= '0;
+    #(500);
+    cfg.meter[4].window = 16'd6000;
+    window_ns = 60000.0;
+    t0 = $realtime;
+    @(posedge sys_clk);
+    cfg.enable <= 13'h1 << 4;
+    while (!stat.fail[4] && $realtime < t0 + 4 * window_ns) @(posedge sys_clk);
+    check(stat.count[4] == 16'hFFFF, $sformatf("saturation: 6000-cycle window reads %h",
+                                                stat.count[4]));
+    check(stat.fail[4] && !stat.lost[4] && src_fail[SRC_PLL3],
+          "saturation: saturated count fails as out of range with HI at 0xFFFF");
+    check($realtime - t0 >= 1.9 * window_ns, "saturation: failure needs two windows");
+  endtask
+
   task automatic test_core_reset();
     restart();
     enable_all();
@@ -464,6 +500,7 @@ module shp_clkmon_tb;
     test_disabled();
     test_ref_loss();
     test_core_reset();
+    test_saturation();
     if (errors == 0 && checks > 0) $display("TEST PASSED shp_clkmon_tb (%0d checks)", checks);
     else begin
       $display("TEST FAILED shp_clkmon_tb (%0d errors)", errors);
