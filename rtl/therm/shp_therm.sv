@@ -13,6 +13,7 @@ module shp_therm
     input  logic        [NUM_SENSORS-1:0]             tsens_valid_i,
     output logic        [  NUM_RAILS-1:0][ OPP_W-1:0] cap_o,
     output logic                                      throttle_o,
+    output logic                                      cool_o,
     output logic                                      hot_shutdown_o,
     output logic                                      therm_rst_o
 );
@@ -23,6 +24,8 @@ module shp_therm
   logic [NUM_SENSORS-1:0]             warn;
   logic [NUM_SENSORS-1:0]             crit;
   logic [NUM_SENSORS-1:0]             crit_next;
+  logic [NUM_SENSORS-1:0]             crit_raw;
+  logic [NUM_SENSORS-1:0]             cool;
   logic [NUM_SENSORS-1:0]             fault;
   logic [NUM_SENSORS-1:0]             warn_rise;
   logic [NUM_SENSORS-1:0]             crit_rise;
@@ -33,6 +36,7 @@ module shp_therm
   logic [  NUM_RAILS-1:0][ OPP_W-1:0] cap_q;
   logic                               any_crit;
   logic                               throttle_q;
+  logic                               cool_q;
   logic                               hot_shutdown_q;
   logic                               therm_rst_q;
 
@@ -53,6 +57,8 @@ module shp_therm
         .warn_o        (warn[s]),
         .crit_o        (crit[s]),
         .crit_next_o   (crit_next[s]),
+        .crit_raw_o    (crit_raw[s]),
+        .cool_o        (cool[s]),
         .fault_o       (fault[s]),
         .warn_rise_o   (warn_rise[s]),
         .crit_rise_o   (crit_rise[s]),
@@ -61,16 +67,19 @@ module shp_therm
   end
 
   // THROTTLE AND HOT SHUTDOWN
-  // Taken from the channels' next crit so that both leave on the trip edge.
+  // Taken from the channels' next crit so that both leave on the trip edge. The throttle also
+  // takes a raw sample at crit straight from the filter stage, one edge ahead of the trip state.
   assign any_crit = |crit_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       throttle_q     <= 1'b0;
+      cool_q         <= 1'b0;
       hot_shutdown_q <= 1'b0;
       therm_rst_q    <= 1'b0;
     end else begin
-      throttle_q     <= any_crit;
+      throttle_q     <= any_crit || (|crit_raw);
+      cool_q         <= (&cool) && !(|crit_raw);
       hot_shutdown_q <= hot_shutdown_q || any_crit;
       therm_rst_q    <= any_crit && !hot_shutdown_q;
     end
@@ -101,6 +110,7 @@ module shp_therm
   // OUTPUTS
   assign cap_o            = cap_q;
   assign throttle_o       = throttle_q;
+  assign cool_o           = cool_q;
   assign hot_shutdown_o   = hot_shutdown_q;
   assign therm_rst_o      = therm_rst_q;
 
@@ -113,10 +123,13 @@ module shp_therm
   assign stat_o.fault_evt = |fault_rise;
 
   // ASSERTIONS
-  `SHP_ASSERT(ThrottleFollowsCrit_A, throttle_q == (|crit), clk_i, rst_ni)
+  `SHP_ASSERT(CritThrottles_A, (|crit) |-> throttle_q, clk_i, rst_ni)
+  `SHP_ASSERT(ThrottleLeadsCrit_A, throttle_q && !(|crit) |-> (|crit_next), clk_i, rst_ni)
+  `SHP_ASSERT(CoolNotCrit_A, cool_q |-> !(|crit) && !throttle_q, clk_i, rst_ni)
   `SHP_ASSERT(HotShutdownHeld_A, hot_shutdown_q |=> hot_shutdown_q, clk_i, rst_ni)
   `SHP_ASSERT(ThermRstOnRise_A, therm_rst_q == $rose(hot_shutdown_q), clk_i, rst_ni)
   `SHP_ASSERT(CritStartsShutdown_A, (|crit) |-> hot_shutdown_q, clk_i, rst_ni)
-  `SHP_ASSERT_KNOWN(OutputsKnown_A, {cap_q, throttle_q, hot_shutdown_q, therm_rst_q}, clk_i, rst_ni)
+  `SHP_ASSERT_KNOWN(OutputsKnown_A, {cap_q, throttle_q, cool_q, hot_shutdown_q, therm_rst_q}, clk_i,
+                    rst_ni)
 
 endmodule

@@ -18,6 +18,8 @@ module shp_therm_chan
     output logic               warn_o,
     output logic               crit_o,
     output logic               crit_next_o,     // crit as registered at the next edge
+    output logic               crit_raw_o,      // accepted sample at or above crit, stage 1
+    output logic               cool_o,          // below the crit clear level, next edge
     output logic               fault_o,
     output logic               warn_rise_o,
     output logic               crit_rise_o,
@@ -56,6 +58,7 @@ module shp_therm_chan
   logic        [ CNT_W-1:0] stale_cnt_d;
   logic                     stale_d;
   logic                     fault_d;
+  logic                     cool_d;
   logic                     warn_q;
   logic                     crit_q;
   logic                     range_fault_q;
@@ -154,6 +157,10 @@ module shp_therm_chan
   assign stale_d = (stale_us_i != '0) && (stale_cnt_d >= stale_us_i);
   assign fault_d = range_fault_d || stale_d;
 
+  // COOL
+  // The last accepted sample and the filtered value both lie below the crit clear level.
+  assign cool_d = seeded_q && !fault_d && !crit_d && raw_lt_crit_clr_q && (filt_q < crit_clr_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       warn_q        <= 1'b0;
@@ -180,6 +187,8 @@ module shp_therm_chan
   assign warn_o       = warn_q;
   assign crit_o       = crit_q;
   assign crit_next_o  = crit_d;
+  assign crit_raw_o   = accept && (sample_q >= trip_i.crit);
+  assign cool_o       = cool_d;
   assign fault_o      = fault_q;
   assign warn_rise_o  = warn_rise_q;
   assign crit_rise_o  = crit_rise_q;

@@ -122,6 +122,12 @@ module shp_prcm_top
   logic                       chain_err_evt;
   logic [DOM_IDX_W-1:0]       chain_err_dom;
 
+  // Output of shp_therm for the system mode FSM, which does not take it yet
+  logic                       therm_cool;
+  logic                       unused_therm_cool;
+
+  assign unused_therm_cool = therm_cool;
+
   assign pd_dom_src    = '0;
   assign chain_err_evt = 1'b0;
   assign chain_err_dom = '0;
@@ -476,6 +482,7 @@ module shp_prcm_top
     .tsens_valid_i  (tsens_valid_i),
     .cap_o          (therm_cap),
     .throttle_o     (throttle),
+    .cool_o         (therm_cool),
     .hot_shutdown_o (hot_shutdown),
     .therm_rst_o    (therm_rst)
   );

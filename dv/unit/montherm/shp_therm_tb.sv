@@ -36,6 +36,7 @@ module shp_therm_tb;
   logic        [NumS-1:0]             valid;
   logic        [NumR-1:0][ OPP_W-1:0] cap;
   logic                               throttle;
+  logic                               cool;
   logic                               hot_shutdown;
   logic                               therm_rst;
 
@@ -49,6 +50,7 @@ module shp_therm_tb;
       .tsens_valid_i (valid),
       .cap_o         (cap),
       .throttle_o    (throttle),
+      .cool_o        (cool),
       .hot_shutdown_o(hot_shutdown),
       .therm_rst_o   (therm_rst)
   );
@@ -69,6 +71,8 @@ module shp_therm_tb;
   bit            m_crit_evt;
   bit            m_fault_evt;
   bit            m_throttle;
+  bit            m_cool;
+  bit            m_raw_cool   [NumS];  // last accepted sample below the crit clear level
   bit            m_hot;
   bit            m_therm_rst;
   int            m_cap        [NumR];
@@ -93,7 +97,9 @@ module shp_therm_tb;
       m_range_fault[s] = 0;
       m_stale_cnt[s] = 0;
       m_fault[s] = 0;
+      m_raw_cool[s] = 0;
     end
+    m_cool = 0;
     for (int i = 0; i < 3; i++) hist_valid[i] = '0;
     m_warn_evt = 0;
     m_crit_evt = 0;
@@ -106,6 +112,8 @@ module shp_therm_tb;
 
   function automatic void model_step(bit tick);
     bit any_crit;
+    bit any_raw_crit;
+    bit all_cool;
     bit hot_s[NumS];
     int next_cap[NumR];
 
@@ -120,6 +128,8 @@ module shp_therm_tb;
     m_crit_evt = 0;
     m_fault_evt = 0;
     any_crit = 0;
+    any_raw_crit = 0;
+    all_cool = 1;
 
     for (int s = 0; s < NumS; s++) begin
       int x1;
@@ -162,18 +172,25 @@ module shp_therm_tb;
       m_crit[s]  = crit_n;
       m_fault[s] = fault_n;
       any_crit |= crit_n;
+      // cool: seeded, no fault, no crit, last raw sample and filtered value below the clear level
+      if (!m_seeded[s] || fault_n || crit_n || !m_raw_cool[s]
+          || m_y[s] >= clr_level(cfg.trip[s].crit, cfg.trip[s].hyst))
+        all_cool = 0;
 
       // filter stage: sample taken one edge ago
       x1  = hist_code[0][s];
       in1 = x1 >= cfg.range_lo && x1 <= cfg.range_hi;
       if (hist_valid[0][s] && in1) begin
+        if (x1 >= cfg.trip[s].crit) any_raw_crit = 1;
+        m_raw_cool[s] = x1 < clr_level(cfg.trip[s].crit, cfg.trip[s].hyst);
         if (!m_seeded[s]) m_y[s] = x1;
         else m_y[s] = m_y[s] + floor_shift(x1 - m_y[s], cfg.filter_shift);
         m_seeded[s] = 1;
       end
     end
 
-    m_throttle = any_crit;
+    m_throttle = any_crit || any_raw_crit;
+    m_cool = all_cool && !any_raw_crit;
     m_therm_rst = any_crit && !m_hot;
     m_hot = m_hot || any_crit;
     for (int r = 0; r < NumR; r++) m_cap[r] = next_cap[r];
@@ -217,6 +234,7 @@ module shp_therm_tb;
       if (rst_n) check(stat.crit_evt == m_crit_evt, $sformatf("c%0d crit_evt", cycle));
       if (rst_n) check(stat.fault_evt == m_fault_evt, $sformatf("c%0d fault_evt", cycle));
       if (rst_n) check(throttle == m_throttle, $sformatf("c%0d throttle", cycle));
+      if (rst_n) check(cool == m_cool, $sformatf("c%0d cool", cycle));
       if (rst_n) check(hot_shutdown == m_hot, $sformatf("c%0d hot_shutdown", cycle));
       if (rst_n) check(therm_rst == m_therm_rst, $sformatf("c%0d therm_rst", cycle));
       if (rst_n)
@@ -284,7 +302,7 @@ module shp_therm_tb;
       #0.2;
     end
     $display("FIGURE therm_crit_to_throttle_cycles %0d 16", edges);
-    check(edges <= 2, $sformatf("crit to throttle %0d edges, specified 2", edges));
+    check(edges <= 1, $sformatf("crit to throttle %0d edges, specified 1", edges));
     check(edges <= 16, "crit to throttle within the 16-cycle budget");
   endtask
 
@@ -362,6 +380,32 @@ module shp_therm_tb;
     sample (3, 200);
     idle(4);
     check(!throttle && hot_shutdown, "crit clears, hot shutdown holds");
+
+    // cool needs every sensor sampled, in range and below crit - hyst on both values
+    check(!cool, "not cool while sensors 4, 6 and 7 have no sample");
+    for (int s = 0; s < NumS; s++) sample (s, 500);
+    idle(6);
+    check(cool, "cool once every sensor reads below crit - hyst");
+    sample (6, 50);
+    idle(4);
+    check(!cool, "a range fault is not cool");
+    sample (6, 500);
+    idle(4);
+    check(cool, "cool again after the fault clears");
+    sample (4, 2950);
+    idle(4);
+    check(!cool && !stat.crit[4], "a raw sample inside the crit hysteresis is not cool");
+    sample (4, 2899);
+    idle(4);
+    check(cool, "cool below the clear level");
+    sample (7, 3100);
+    @(posedge clk);
+    #0.2;
+    check(!cool && throttle, "a crit sample drops cool as it raises the throttle");
+    idle(4);
+    sample (7, 500);
+    idle(4);
+    check(cool, "cool after the crit clears");
     m_model_on = 0;
   endtask
 
