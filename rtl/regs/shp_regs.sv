@@ -55,11 +55,10 @@ module shp_regs
   localparam logic [METER_CNT_W-1:0] LIMIT_HI_RESET = 16'hFFFF;
 
   // Longest windows whose count stays below the saturated value for the fastest legal clock
-  // of the meter (RO at 1.5 GHz, which every generated clock can select, and a PLL at 450 MHz)
-  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX = 16'd4368;
-  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX_PLL = 16'd14562;
-  localparam int unsigned METER_PLL0 = 1;
-  localparam int unsigned METER_PLL3 = 4;
+  // of the meter: the pre-divided RO at 1.5 GHz, every other clock at 450 MHz
+  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX_RO = 16'd4368;
+  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX = 16'd14562;
+  localparam int unsigned METER_RO = 0;
 
 
   // APB TRANSFER STATE
@@ -151,8 +150,8 @@ module shp_regs
     for (int m = 0; m < NUM_METERS; m++) begin
       if (dec_q.index == REG_IDX_W'(m)) begin
         meter_on = clkmon_en_q[m];
-        if (m >= METER_PLL0 && m <= METER_PLL3) begin
-          window_bad = wdata_q[METER_CNT_W-1:0] > MON_WINDOW_MAX_PLL;
+        if (m == METER_RO) begin
+          window_bad = wdata_q[METER_CNT_W-1:0] > MON_WINDOW_MAX_RO;
         end else begin
           window_bad = wdata_q[METER_CNT_W-1:0] > MON_WINDOW_MAX;
         end

@@ -234,9 +234,9 @@ module shp_regs_tb;
   logic [31:0] model_value[int];  // expected contents of RW registers outside the window
   logic [ 3:0] model_lock;
 
-  // Longest MON_WINDOW of each meter: PLL meters see at most 450 MHz, the others 1.5 GHz
+  // Longest MON_WINDOW of each meter: the RO meter sees up to 1.5 GHz, the others 450 MHz
   function automatic int window_max(input int meter);
-    return (meter >= 1 && meter <= 4) ? 14562 : 4368;
+    return (meter == 0) ? 4368 : 14562;
   endfunction
 
   function automatic bit value_refused(input int addr, input logic [31:0] data);
