@@ -634,6 +634,8 @@ request, no window crossing). The cases are:
   * RUSH_LIMIT above 4 (the whole 32-bit word compared);
   * OPP_REQ above 7 (the whole 32-bit word compared);
   * MON_WINDOW or MON_LIMIT of a meter whose CLKMON_EN bit is 1;
+  * MON_WINDOW whose WINDOW field is above the meter's longest window, 4368
+    for meter 0 and 14562 for meters 1 to 12 (see the clock monitor);
   * RST_REQ with the value 3.
 
 A read of an unmapped address returns PRDATA 0 with PSLVERR. A read of a WO
@@ -719,11 +721,13 @@ after the write that clears the last enabled cause.
 bit   cause        set by
 ===== ============ ===============================================================
 0     PD_DONE      any domain controller finishing a power-up or power-down
-1     PD_ERR       a scheduler error event, a quiesce deny or a switch-ack timeout
+1     PD_ERR       a scheduler error event, a quiesce deny, a switch-ack timeout or a
+                   release chain timeout
 2     LPI_ERR      an LPI handshake timeout
 3     CLK_FAIL     a clock meter failure
 4     DVFS_DONE    a rail finishing an OPP transition
-5     DVFS_ERR     a rail aborting or refusing an OPP transition
+5     DVFS_ERR     a rail aborting or refusing an OPP transition, or a failure in its
+                   system OFF entry or exit
 6     THERM_WARN   a sensor entering warn
 7     THERM_CRIT   a sensor entering crit
 8     THERM_FAULT  a sensor fault (range or stale)
@@ -763,7 +767,8 @@ offset name           access reset     fields
 0x044  PD_REQ_CLR     WO     -         [23:0] domains to power up
 0x048  PD_TARGET      RO     0x0       [23:0] accepted target, 1 is on (scheduler)
 0x04C  PD_ERR         mixed  0x0       [0] DEP W1C, [1] STATE W1C, [2] DENY W1C,
-                                       [3] TIMEOUT W1C, [9:8] SRC RO, [20:16] DOMAIN RO
+                                       [3] TIMEOUT W1C, [4] CHAIN W1C, [9:8] SRC RO,
+                                       [20:16] DOMAIN RO
 0x050  PD_DONE        W1C    0x0       [23:0] domain finished a power-up or power-down
 0x054  PD_FAULT       RO     0x0       [23:0] domain is in FAULT
 0x058  RUSH_LIMIT     RW     0x4       [2:0] domains ramping at once, 0 to 4 (above 4 refused)
@@ -779,14 +784,26 @@ offset name           access reset     fields
                                        d = 0..23, stride 4 (0x080..0x0DC)
 ====== ============== ====== ========= =====================================================
 
-PD_ERR keeps the last event. DOMAIN is written by every error event and SRC
-only by scheduler events (DEP, STATE and any DENY or TIMEOUT the scheduler
-reports), because a deny or switch timeout raised by a domain controller has
-no request source. When several domain controllers raise events in the same
-cycle, DOMAIN takes the lowest domain index, and a scheduler event in that
-cycle takes priority. SRC uses req_src_e (0 firmware, 1 boot, 2 system mode,
-3 hot shutdown). A rejected PD_REQ_SET or PD_REQ_CLR shows as DEP or STATE
-with SRC 0.
+PD_ERR keeps the last event, and every event writes both DOMAIN and SRC.
+There are three kinds:
+
+- A scheduler event (DEP, STATE, and any DENY or TIMEOUT the scheduler
+  reports) brings its own domain and source.
+- A quiesce deny or a switch-ack timeout of a domain controller sets DENY or
+  TIMEOUT. DOMAIN is that domain and SRC is the source of the accepted
+  request that last changed its target bit (``pd_dom_src_i`` of the
+  scheduler).
+- A release chain timeout of shp_rst (``chain_err_evt_i``) sets CHAIN.
+  DOMAIN is the domain the chain stopped waiting for
+  (``chain_err_dom_i``) and SRC is that domain's ``pd_dom_src_i``.
+
+Every flag of the events in one cycle is set. DOMAIN and SRC come from one
+of them, in this priority: the scheduler event, then the domain controller
+event of the lowest domain index, then the chain. SRC uses req_src_e
+(0 firmware, 1 boot, 2 system mode, 3 hot shutdown). A rejected PD_REQ_SET
+or PD_REQ_CLR shows as DEP or STATE with SRC 0. The inputs are registered
+together, so the source read for a domain is the one presented in the cycle
+of its event.
 
 Power registers have no lock group.
 
@@ -840,10 +857,12 @@ offset name               access reset        lock  fields
 0x340  FAILOVER_DIV       RW     0x4          CLK   [6:0] failover divider, 1 to 64
 0x344  CLK_FAIL           W1C    0x0          -     [12:0] meter failed, [13] reference lost
 0x348  CLKMON_EN          RW     0x0          CLK   [12:0] meter enabled
-0x380  MON_WINDOW[m]      RW     0x7D0        CLK   [15:0] window, ``ref_clk`` cycles;
+0x380  MON_WINDOW[m]      RW     0x7D0        CLK   [15:0] window, ``ref_clk`` cycles, at most
+                                                    4368 (m = 0) or 14562;
                                                     m = 0..12, stride 16 (0x380..0x440)
 0x384  MON_LIMIT[m]       RW     0xFFFF0000   CLK   [15:0] LO, [31:16] HI count limits
-0x388  MON_COUNT[m]       RO     -            -     [15:0] last count, [16] FAIL, [17] LOST
+0x388  MON_COUNT[m]       RO     -            -     [15:0] last count (0xFFFF saturated),
+                                                    [16] FAIL, [17] LOST
 ====== ================== ====== ============ ===== ==========================================
 
 CLK_CFG holds the last accepted write and reads it back. Its reset value
@@ -871,7 +890,7 @@ offset name               access reset        lock  fields
                                                     [9] ACTIVE_PLL (COMPUTE only); stride 4
 0x520  DVFS_ERR           W1C    0x0          -     per rail r at bit 4r: [4r] LOCK_TIMEOUT,
                                                     [4r+1] LOCK_LOST, [4r+2] VREG_TIMEOUT,
-                                                    [4r+3] REFUSED
+                                                    [4r+3] REFUSED; [12+r] SWITCH_TIMEOUT
 0x524  DVFS_DONE          W1C    0x0          -     [2:0] rail finished a transition
 0x528  PLL_LOCK_TIMEOUT   RW     0x64         DVFS  [15:0] microseconds
 0x52C  VREG_TIMEOUT       RW     0xC8         DVFS  [15:0] microseconds
@@ -2871,9 +2890,32 @@ first window starts within three reference cycles of the enable rising. At
 the end of each window the meter takes the number of rising edges of its
 clock since the end of the previous window. Because the counter is sampled
 through a two-flop synchronizer, a clock of frequency *f* reads
-``f * window / 100 MHz`` plus or minus one. The count is 16 bits and wraps,
-so ``f * window / 100 MHz`` must stay below 65536 (at most 4369 reference
-cycles for the RO at 1.5 GHz).
+``f * window / 100 MHz`` plus or minus one.
+
+The edge counter and the difference are 20 bits wide, so the difference is
+exact for any clock below 1.6 GHz over any window. The reported count is 16
+bits and saturates: a window with 65535 edges or more reads 0xFFFF. A
+saturated count is out of range whatever the limits (including HI 0xFFFF),
+so a clock that runs too fast for its window fails after two windows instead
+of wrapping to a plausible count. The register block refuses windows that
+can saturate with a legal clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - meters
+     - fastest legal clock
+     - longest window (``ref_clk`` cycles)
+   * - 0 (RO after its pre-divider, RO_DIV may be 1)
+     - 1.5 GHz
+     - 4368
+   * - 1..12 (PLLs and generated clocks)
+     - 450 MHz
+     - 14562
+
+The window is counted against ``f * window / 100 MHz + 1 <= 65534``, so a
+legal clock never reads the saturated value. shp_clkmon itself takes any
+window of 32 cycles or more.
 
 The count reaches sys_clk as a toggle and held data. It is held for a whole
 window, so a window must be longer than three sys_clk periods. The toggle
@@ -2908,9 +2950,10 @@ For each unmasked result of an enabled meter, in this order:
 
 - ``count == 0``: the clock is lost. The meter fails at once and
   ``stat_o.lost[m]`` is set.
-- ``count * div < lo`` or ``count * div > hi`` (``div`` = 1 where no divider
-  applies): the window is out of range. The meter fails when the previous
-  checked window of the same meter was also out of range.
+- ``count * div < lo``, ``count * div > hi`` (``div`` = 1 where no divider
+  applies) or ``count`` saturated at 0xFFFF: the window is out of range.
+  The meter fails when the previous checked window of the same meter was
+  also out of range.
 - otherwise the window is good and the out-of-range history is cleared.
 
 A masked result, a result of a disabled meter and any result after the meter
@@ -3242,9 +3285,10 @@ Status
    * - ``rail[r].target``
      - effective target, min(OPP_REQ, cap)
    * - ``rail[r].busy``
-     - a transition (including the boot transition and an abort) is running,
-       or one is about to start because the effective target differs from
-       ``cur`` and the rail is not waiting after an error
+     - a transition (including the boot transition and an abort) or a
+       system OFF entry, stay or exit is running, or a transition is about to
+       start because the effective target differs from ``cur`` and the rail
+       is not waiting after an error
    * - ``rail[r].active_pll``
      - COMPUTE only: 0 PLL0, 1 PLL1 (equals ``compute_pll_sel_o``); 0 on the
        other rails
@@ -3256,10 +3300,11 @@ Status
      - causes of the last failed transition, valid with ``err_evt`` and held
        until the next transition ends
 
-``err[r]`` has ``lock_timeout``, ``lock_lost``, ``vreg_timeout`` and
-``refused``. More than one of the first three can be set, because an abort
-can itself meet a second failure. ``refused`` is set alone when the
-transition was refused (see NOC and SOC relock) and nothing was changed.
+``err[r]`` has ``switch_timeout``, ``lock_timeout``, ``lock_lost``,
+``vreg_timeout`` and ``refused``. More than one of the first four can be
+set, because an abort can itself meet a second failure. ``refused`` is set
+alone when the transition was refused (see NOC and SOC relock) and nothing
+was changed.
 
 After reset
 -----------
@@ -3335,9 +3380,8 @@ PLL1 run on the active PLL.
    selects the pair onto the new PLL through the glitch-free mux, so a
    cluster clock stops for at most the mux gap.
 #. The controller waits until no COMPUTE slice reports the old PLL in
-   ``slice_stat_i[c].src`` and no COMPUTE slice is busy. This wait has no
-   timeout of its own because clkgen leaves a dead source within its own
-   timeout.
+   ``slice_stat_i[c].src`` and no COMPUTE slice is busy, with the switch
+   timeout (see Timeouts).
 #. ``pll_en_o`` of the old PLL drops. It is now the spare.
 
 The spare is not used while it is disabled, so its configuration is free to
@@ -3356,7 +3400,7 @@ while it relocks.
    SYS is parked like any other SOC slice. It slows to the reference rate
    and never stops beyond the mux gap.
 #. The controller waits until every parked slice reports ``parked`` (or
-   ``failover``) and is not busy.
+   ``failover``) and is not busy, with the switch timeout.
 #. ``pll_en_o`` drops.
 #. The new configuration is written on ``pll_cfg_o`` and the meter limits
    are set from the entry.
@@ -3364,7 +3408,8 @@ while it relocks.
    waits for lock with the lock timeout counted from step 4, and lock must
    stay high for 16 cycles as on COMPUTE.
 #. Return: every ``park_o`` bit drops. The controller waits until every
-   slice it had parked reports neither ``parked`` nor busy.
+   slice it had parked reports neither ``parked`` nor busy, with the switch
+   timeout.
 
 clkgen must hold ``slice_stat_o[c].parked`` until the slice has left the
 reference after ``park_i[c]`` drops (or mark it busy before it clears
@@ -3396,9 +3441,10 @@ Coordinating a relock with DDR self-refresh is later work.
 Aborts
 ------
 
-Three failures abort a transition: a lock timeout, a lock lost before the
-switch (step 4 above), and a regulator timeout. The controller records the
-cause, puts the rail back as described below and raises ``err_evt``.
+Four failures abort a transition: a lock timeout, a lock lost before the
+switch (step 4 above), a regulator timeout and a switch timeout (slices that
+do not report a park, a move or a return in time). The controller records
+the cause, puts the rail back as described below and raises ``err_evt``.
 
 .. list-table::
    :header-rows: 1
@@ -3432,6 +3478,25 @@ cause, puts the rail back as described below and raises ``err_evt``.
      - drops ``vreg_req_o``
      - as above with the voltage between the two codes, never below the old
        one
+   * - switch timeout in the park (NOC, SOC)
+     - drops every ``park_o`` bit and waits for the return, without touching
+       the PLL; in a raise, a regulator step back to the old code
+     - ``cur`` = old OPP on the old configuration, old voltage
+   * - switch timeout in the COMPUTE move
+     - flips ``compute_pll_sel_o`` back to the old PLL, which is still
+       enabled and locked, waits for the slices to leave the new PLL and
+       disables it; in a raise, a regulator step back to the old code
+     - ``cur`` = old OPP on the old active PLL, old voltage
+   * - switch timeout in the return (NOC, SOC)
+     - ends the transition; in a lower the regulator step is skipped
+     - ``cur`` = new OPP, the PLL runs the new configuration, the voltage is
+       the new code in a raise and the old, higher code in a lower
+   * - switch timeout in a wait that puts the rail back (the return after a
+       park timeout, the move back, a return after a failed relock)
+     - ends that wait and goes on with the next step of the abort; a slice
+       still on the new COMPUTE PLL is left to clkgen's dead-source switch
+       when that PLL is disabled
+     - as for the abort in progress
 
 A failure during a boot transition leaves the PLL disabled and is not
 followed by a relock or a regulator step back. A lock lost after the switch
@@ -3457,6 +3522,14 @@ A timeout counts rising ``us_tick_i`` pulses from the start of its step and
 expires on the tick that brings the count to the limit, so it lasts between
 limit - 1 and limit microseconds. A limit of 0 expires on the first cycle of
 the step. The limits are read from ``cfg_i`` while they count.
+
+The switch timeout is fixed at 10 microseconds (``SWITCH_TIMEOUT_US`` of
+``shp_dvfs_pkg``) and restarts at each wait for slice reports: the park, the
+COMPUTE move, the move back and the return. A slice switch costs two
+synchronizer stages in each of the old and new source domains, the divider's
+current period (at most 64 reference periods, 0.64 us) and clkgen's
+dead-source timeout, so 10 microseconds is only reached when clkgen does not
+answer.
 
 PLL port
 --------
@@ -3498,11 +3571,89 @@ on the RO, no slice runs on a PLL when the PLLs are disabled. After the
 release the boot transition runs as described above. A warm reset does not
 reach shp_dvfs.
 
-Not built
----------
+System OFF
+----------
 
-System OFF entry (``aon_park_i``, ``aon_parked_o``) is not built.
-``aon_parked_o`` is held at 0 (nothing parked) and ``aon_park_i`` is ignored.
+In system OFF shp_aon_ctl raises ``aon_park_i`` (its ``pll_park_o``, a
+``ref_clk`` level) once every domain is OFF. shp_dvfs synchronizes it with a
+two-flop synchronizer and answers on ``aon_parked_o``, a sys_clk flop, in a
+four-phase handshake. sys_clk never stops: SYS is parked on the reference
+like every other slice.
+
+Each rail controller takes the request when it is idle. Entry:
+
+#. Park: ``park_o[c]`` rises for every slice of the rail that reports one of
+   the rail's PLLs as its source or is busy, COMPUTE slices on PLL0 or PLL1
+   included. The controller waits until every parked slice reports
+   ``parked`` (or ``failover``) and is not busy, with the switch timeout.
+#. Every PLL of the rail is disabled (``pll_en_o`` low, so every PLL meter
+   is masked).
+#. Regulator step to the code of entry 0 of the rail's table.
+#. The rail is parked.
+
+``aon_parked_o`` rises when all three rails are parked and ``aon_park_i``
+is still high. When ``aon_park_i`` falls, each rail exits:
+
+#. Regulator step back to the code it had when the entry started.
+#. If a PLL ran on the rail at entry, that PLL (the active one of the
+   COMPUTE pair) is enabled with its unchanged configuration and meter
+   limits, and the lock rules of the PLL step apply (lock timeout, 16 stable
+   cycles). Its meter stays masked until the return.
+#. Return: every ``park_o`` bit drops and the controller waits for the
+   slices with the switch timeout.
+
+``aon_parked_o`` falls when every rail has finished its exit and
+``aon_park_i`` is low. Voltage therefore always rises before frequency, and
+the spare of the COMPUTE pair stays disabled throughout.
+``compute_pll_sel_o``, ``cur`` and the PLL configurations do not change, and
+neither DVFS_DONE nor a meter failure is raised: parked slices are masked by
+clkgen and disabled or relocking PLLs by ``src_mask_o``.
+
+.. list-table:: Requests that meet the OFF park
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - ``aon_park_i`` rises during an OPP transition
+     - the transition runs to its end (DVFS_DONE, or DVFS_ERR after an
+       abort), then the rail parks; the exit restores the OPP it reached
+   * - OPP_REQ write or cap change while parked or exiting
+     - held; the rail starts the transition after the exit, as for a request
+       during a transition
+   * - ``aon_park_i`` falls before ``aon_parked_o`` has risen
+     - each rail finishes its entry and exits at once; ``aon_parked_o``
+       stays low
+   * - core reset during OFF
+     - the rail starts from reset with no PLL running; if ``aon_park_i`` is
+       still high it parks from idle (only the regulator step, nothing to
+       park or disable) and its exit sends the code it held (0), after which
+       the boot transition runs
+
+.. list-table:: Failures in OFF
+   :header-rows: 1
+
+   * - failure
+     - outcome
+   * - switch timeout in the entry park
+     - the PLL is disabled anyway and clkgen moves a slice still on it with
+       its dead-source switch
+   * - regulator timeout in the entry
+     - the rail parks with the voltage between the two codes
+   * - regulator timeout in the exit
+     - the exit ends there: the PLL stays disabled, the slices stay parked
+       on the reference and the rail has no running PLL
+   * - lock timeout or lock lost in the exit
+     - no second attempt: the PLL is disabled, the slices stay parked on the
+       reference and the rail has no running PLL
+   * - switch timeout in the exit return
+     - the exit ends
+
+Any failure of an OFF episode is reported once, with all its causes, by
+``err_evt`` at the end of the exit, and the rail then waits as after an
+abort. A rail left without a running PLL relocks on the next OPP_REQ write
+(any OPP) and then returns its parked slices, as after a failed boot
+transition. ``aon_parked_o`` still falls, so the system leaves OFF with that
+rail's clocks on the reference.
 
 Thermal monitor (shp_therm)
 ===========================
@@ -3531,18 +3682,25 @@ with ``tsens_code_i[s]``.
    * - E1
      - range check and filter update
      - range result, new filtered value, raw code against crit and against
-       the crit clear level
+       the crit clear level; ``throttle_o`` for an in-range raw sample at or
+       above crit
    * - E2
      - trip compare
-     - warn, crit and fault state, ``throttle_o``, ``hot_shutdown_o``,
-       ``therm_rst_o``, event pulses
+     - warn, crit and fault state, ``throttle_o`` for a crit of the filtered
+       value, ``hot_shutdown_o``, ``therm_rst_o``, ``cool_o``, event pulses
    * - E3
      - policy
      - ``cap_o``
 
-``throttle_o`` is therefore 1 after E2, two sys_clk cycles after the
-sampling edge. That leaves 14 of the 16 cycles of the crit budget to
-shp_clkgen's synchronizer and gate on the undivided source.
+A crit sample therefore raises ``throttle_o`` at E1, one sys_clk cycle
+after the sampling edge. The raw compare, the range check and the OR over
+the eight sensors fit between the capture flop and the throttle flop at
+450 MHz. The capture flop stays, so the sensor ports see a plain register
+input. That leaves 15 of the 16 cycles of the crit budget to shp_clkgen's
+synchronizer and gate on the undivided source. A crit reached only through
+the filtered value (a slow rise with a filter weight above 0) raises
+``throttle_o`` at E2, and ``throttle_o`` and the crit state always fall
+together.
 
 Range and staleness
 -------------------
@@ -3614,7 +3772,11 @@ Throttle and hot shutdown
    * - output
      - behaviour
    * - ``throttle_o``
-     - level, 1 while any sensor is in crit
+     - level, 1 while any sensor is in crit, and from E1 of an in-range raw
+       sample at or above crit
+   * - ``cool_o``
+     - level, 1 while every sensor is cool and no sample at or above crit is
+       in the filter stage; registered at E2
    * - ``hot_shutdown_o``
      - level, set with the first crit and held until ``core_rst_ni``
    * - ``therm_rst_o``
@@ -3622,5 +3784,8 @@ Throttle and hot shutdown
    * - ``cap_o[r]``
      - level, as above
 
-Leaving hot shutdown needs the OFF mode of shp_aon_ctl, which is not built
-yet. Until then only a cold reset ends it.
+A sensor is cool when it has taken an in-range sample since reset, has no
+fault, is not in crit, and both its last in-range sample and its filtered
+value are below ``crit - hyst`` (the crit clear level, so a sensor with
+``hyst`` above ``crit`` is never cool). shp_aon_ctl uses ``cool_o`` to end a
+hot shutdown. ``hot_shutdown_o`` itself is held until ``core_rst_ni``.

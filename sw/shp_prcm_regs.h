@@ -51,6 +51,7 @@
 #define SHP_PRCM_PD_ERR_STATE           (1u << 1)
 #define SHP_PRCM_PD_ERR_DENY            (1u << 2)
 #define SHP_PRCM_PD_ERR_TIMEOUT         (1u << 3)
+#define SHP_PRCM_PD_ERR_CHAIN           (1u << 4)
 #define SHP_PRCM_PD_ERR_SRC_SHIFT       8u
 #define SHP_PRCM_PD_ERR_SRC_MASK        (0x3u << 8)
 #define SHP_PRCM_PD_ERR_DOMAIN_SHIFT    16u
@@ -176,6 +177,9 @@
 #define SHP_PRCM_MON_WINDOW(m)          (0x380u + 16u * (m))
 #define SHP_PRCM_MON_LIMIT(m)           (0x384u + 16u * (m))
 #define SHP_PRCM_MON_COUNT(m)           (0x388u + 16u * (m))
+#define SHP_PRCM_MON_WINDOW_MAX_RO      4368u   /* meter 0, longer is refused */
+#define SHP_PRCM_MON_WINDOW_MAX         14562u  /* meters 1 to 12, longer is refused */
+#define SHP_PRCM_MON_COUNT_SATURATED    0xFFFFu
 #define SHP_PRCM_LIMIT_LO_SHIFT         0u
 #define SHP_PRCM_LIMIT_LO_MASK          0xFFFFu
 #define SHP_PRCM_LIMIT_HI_SHIFT         16u
@@ -202,6 +206,7 @@
 #define SHP_PRCM_DVFS_ERR_LOCK_LOST(r)  (1u << (4u * (r) + 1u))
 #define SHP_PRCM_DVFS_ERR_VREG_TIMEOUT(r) (1u << (4u * (r) + 2u))
 #define SHP_PRCM_DVFS_ERR_REFUSED(r)    (1u << (4u * (r) + 3u))
+#define SHP_PRCM_DVFS_ERR_SWITCH_TIMEOUT(r) (1u << (12u + (r)))
 #define SHP_PRCM_DVFS_DONE              0x524u
 #define SHP_PRCM_PLL_LOCK_TIMEOUT       0x528u
 #define SHP_PRCM_VREG_TIMEOUT           0x52Cu
