@@ -288,6 +288,16 @@ module shp_therm_tb;
     valid <= '0;
   endtask
 
+  // Every sensor sampled on the same edge
+  task automatic sample_all(int value);
+    logic [NumS-1:0][TEMP_W-1:0] codes;
+    for (int s = 0; s < NumS; s++) codes[s] = TEMP_W'(value);
+    code  <= codes;
+    valid <= '1;
+    @(posedge clk);
+    valid <= '0;
+  endtask
+
   // Crit latency measured from the sampling edge to throttle_o high
   task automatic crit_latency(int s, int value);
     int edges;
@@ -383,7 +393,7 @@ module shp_therm_tb;
 
     // cool needs every sensor sampled, in range and below crit - hyst on both values
     check(!cool, "not cool while sensors 4, 6 and 7 have no sample");
-    for (int s = 0; s < NumS; s++) sample (s, 500);
+    sample_all(500);
     idle(6);
     check(cool, "cool once every sensor reads below crit - hyst");
     sample (6, 50);
