@@ -166,10 +166,10 @@ module shp_clkmon
   // OUTPUTS
   assign stat_o.ref_fail     = ref_fail_sys;
   assign stat_o.ref_fail_evt = ref_fail_sys && !ref_fail_sys_q;
-  assign stat_o.fail     = fail;
-  assign stat_o.fail_evt = fail_evt;
-  assign stat_o.lost     = lost;
-  assign stat_o.count    = count;
+  assign stat_o.fail         = fail;
+  assign stat_o.fail_evt     = fail_evt;
+  assign stat_o.lost         = lost;
+  assign stat_o.count        = count;
 
   always_comb begin
     src_fail_o          = '0;

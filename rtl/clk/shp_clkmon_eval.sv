@@ -115,12 +115,12 @@ module shp_clkmon_eval
   end
 
   // STAGE 3: CHECK AND FAILURE STATE
-  assign checked      = valid2_q && enable_i && !masked2_q;
+  assign checked = valid2_q && enable_i && !masked2_q;
   // A saturated count is above every limit, whatever HI says
   assign out_of_range = (product2_q < ProductW'(lo2_q)) || (product2_q > ProductW'(hi2_q)) || full2_q;
-  assign set_lost     = checked && zero2_q;
-  assign set_range    = checked && !zero2_q && out_of_range && range_prev_q;
-  assign set_fail     = set_lost || set_range;
+  assign set_lost = checked && zero2_q;
+  assign set_range = checked && !zero2_q && out_of_range && range_prev_q;
+  assign set_fail = set_lost || set_range;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

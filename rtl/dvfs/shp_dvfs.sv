@@ -64,16 +64,16 @@ module shp_dvfs
   );
 
   // RAIL CONTROLLERS
-  logic [NUM_RAILS-1:0] rail_off;
+  logic     [NUM_RAILS-1:0] rail_off;
 
-  clk_vec_t       compute_park;
-  clk_vec_t       noc_park;
-  clk_vec_t       soc_park;
-  logic           noc_sel;
-  logic           soc_sel;
-  logic     [1:0] compute_mask;
-  logic           noc_mask;
-  logic           soc_mask;
+  clk_vec_t                 compute_park;
+  clk_vec_t                 noc_park;
+  clk_vec_t                 soc_park;
+  logic                     noc_sel;
+  logic                     soc_sel;
+  logic     [          1:0] compute_mask;
+  logic                     noc_mask;
+  logic                     soc_mask;
 
   shp_dvfs_rail #(
       .Rail(RAIL_COMPUTE)
@@ -201,8 +201,8 @@ module shp_dvfs
   assign unused = ^{noc_sel, soc_sel};
 
   // ASSERTIONS
-  `SHP_ASSERT(ParkRailsDisjoint_A, ((noc_park & soc_park) | (compute_park & (noc_park | soc_park)))
-              == '0, clk_i, rst_ni)
+  `SHP_ASSERT(ParkRailsDisjoint_A,
+              ((noc_park & soc_park) | (compute_park & (noc_park | soc_park))) == '0, clk_i, rst_ni)
   `SHP_ASSERT(ParkedOnlyWhenAsked_A, $rose(aon_parked_o) |-> park_sync, clk_i, rst_ni)
   `SHP_ASSERT(ParkedPllsOff_A, aon_parked_o && park_sync |-> pll_en_o == '0, clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(MaskKnown_A, src_mask_o, clk_i, rst_ni)

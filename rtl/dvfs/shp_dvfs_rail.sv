@@ -205,7 +205,7 @@ module shp_dvfs_rail
   logic lock;
   logic vreg_expired;
   logic lock_expired;
-  logic switch_expired;
+  logic slices_late;
   logic off_exit;
   logic parked_all;
   logic returned_all;
@@ -221,7 +221,7 @@ module shp_dvfs_rail
   assign refuse        = !Pair && relock_needed && fixed_on_pll_q;
   assign vreg_expired  = timer_q >= vreg_timeout_us_i;
   assign lock_expired  = timer_q >= lock_timeout_us_i;
-  assign switch_expired = timer_q >= shp_dvfs_pkg::SWITCH_TIMEOUT_US;
+  assign slices_late   = timer_q >= shp_dvfs_pkg::SWITCH_TIMEOUT_US;
   assign off_exit      = off_mode_q == OFF_EXIT;
   assign parked_all    = &(~(park_set_q | candidate_q) | settled_q);
   assign returned_all  = &(~park_set_q | returned_q);
@@ -246,7 +246,7 @@ module shp_dvfs_rail
 
   assign lock_abort = ~lock_good_q | ~lock_seen_q;
   // A COMPUTE move that times out goes back to the old PLL once, in the same state
-  assign move_back = (state_q == ST_MOVE) & ~moved_off_old & switch_expired & ~restoring_q;
+  assign move_back = (state_q == ST_MOVE) & ~moved_off_old & slices_late & ~restoring_q;
   assign timer_restart = move_back
                        | ((state_d != state_q)
                           & (state_d inside {ST_VREG_CODE, ST_PLL_CFG, ST_PARK, ST_MOVE, ST_RETURN,
@@ -293,7 +293,7 @@ module shp_dvfs_rail
       end
       ST_PARK: begin
         if (parked_all) state_d = ST_PLL_OFF;
-        else if (switch_expired) state_d = ST_RETURN;
+        else if (slices_late) state_d = ST_RETURN;
       end
       ST_PLL_OFF: begin
         state_d = ST_PLL_CFG;
@@ -325,17 +325,17 @@ module shp_dvfs_rail
         end
       end
       ST_MOVE: begin
-        if (moved_off_old || (switch_expired && restoring_q)) state_d = ST_OLD_OFF;
+        if (moved_off_old || (slices_late && restoring_q)) state_d = ST_OLD_OFF;
       end
       ST_OLD_OFF: begin
         state_d = next_step(raise_q, need_v_q, 1'b0);
       end
       ST_RETURN: begin
         if (off_exit) begin
-          if (returned_all || switch_expired) state_d = ST_DONE;
-        end else if (returned_all || (switch_expired && (aborting_q || restoring_q))) begin
+          if (returned_all || slices_late) state_d = ST_DONE;
+        end else if (returned_all || (slices_late && (aborting_q || restoring_q))) begin
           state_d = next_step(raise_q, need_v_q, 1'b0);
-        end else if (switch_expired) begin
+        end else if (slices_late) begin
           state_d = ST_DONE;
         end
       end
@@ -343,7 +343,7 @@ module shp_dvfs_rail
         state_d = ST_IDLE;
       end
       ST_OFF_PARK: begin
-        if (parked_all || switch_expired) state_d = ST_OFF_PLL;
+        if (parked_all || slices_late) state_d = ST_OFF_PLL;
       end
       ST_OFF_PLL: begin
         state_d = ST_VREG_CODE;
@@ -486,7 +486,7 @@ module shp_dvfs_rail
         end
 
         ST_PARK: begin
-          if (parked_all || !switch_expired) begin
+          if (parked_all || !slices_late) begin
             park_set_q <= park_set_q | candidate_q;
             park_q     <= park_set_q | candidate_q;
           end else begin
@@ -571,7 +571,7 @@ module shp_dvfs_rail
             entry_q                  <= old_entry_q;
             raise_q                  <= 1'b0;
             need_v_q                 <= abort_need_v;
-          end else if (!moved_off_old && switch_expired) begin
+          end else if (!moved_off_old && slices_late) begin
             err_evt_q.switch_timeout <= 1'b1;
           end
         end
@@ -581,8 +581,8 @@ module shp_dvfs_rail
         end
 
         ST_RETURN: begin
-          if (returned_all || switch_expired) park_set_q <= '0;
-          if (!returned_all && switch_expired) begin
+          if (returned_all || slices_late) park_set_q <= '0;
+          if (!returned_all && slices_late) begin
             err_evt_q.switch_timeout <= 1'b1;
             aborting_q               <= 1'b1;
           end
@@ -591,7 +591,7 @@ module shp_dvfs_rail
         ST_OFF_PARK: begin
           park_set_q <= park_set_q | candidate_q;
           park_q     <= park_set_q | candidate_q;
-          if (!parked_all && switch_expired) begin
+          if (!parked_all && slices_late) begin
             err_evt_q.switch_timeout <= 1'b1;
             aborting_q               <= 1'b1;
           end
@@ -701,8 +701,8 @@ module shp_dvfs_rail
     `SHP_ASSERT(FlipOntoLockedPll_A,
                 $changed(pll_sel_o) |-> pll_en_o[pll_sel_o] && pll_lock_i[pll_sel_o], clk_i, rst_ni)
     `SHP_ASSERT(SpareOffWhenIdle_A, !stat_o.busy |-> !pll_en_o[~pll_sel_o], clk_i, rst_ni)
-    `SHP_ASSERT(PairParksOnlyForOff_A, (park_o & ~$past(park_o)) != '0 |-> $past(
-                state_q == ST_OFF_PARK), clk_i, rst_ni)
+    `SHP_ASSERT(PairParksOnlyForOff_A,
+                (park_o & ~$past(park_o)) != '0 |-> $past(state_q == ST_OFF_PARK), clk_i, rst_ni)
     `SHP_COVER(Flip_C, $changed(pll_sel_o), clk_i, rst_ni)
   end
 

@@ -5,39 +5,39 @@ module shp_regs
   import shp_pkg::*;
   import shp_regs_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          psel_i,
-    input  logic                          penable_i,
-    input  logic                          pwrite_i,
-    input  logic         [APB_ADDR_W-1:0] paddr_i,
-    input  logic         [APB_DATA_W-1:0] pwdata_i,
-    input  logic         [           3:0] pstrb_i,
-    input  logic         [           2:0] pprot_i,
-    output logic                          pready_o,
-    output logic         [APB_DATA_W-1:0] prdata_o,
-    output logic                          pslverr_o,
-    output pd_cfg_t                       pd_cfg_o,
-    input  pd_stat_t                      pd_stat_i,
-    input  dom_vec_t                      pd_deny_evt_i,
-    input  dom_vec_t                      pd_timeout_evt_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           psel_i,
+    input  logic                           penable_i,
+    input  logic                           pwrite_i,
+    input  logic         [ APB_ADDR_W-1:0] paddr_i,
+    input  logic         [ APB_DATA_W-1:0] pwdata_i,
+    input  logic         [            3:0] pstrb_i,
+    input  logic         [            2:0] pprot_i,
+    output logic                           pready_o,
+    output logic         [ APB_DATA_W-1:0] prdata_o,
+    output logic                           pslverr_o,
+    output pd_cfg_t                        pd_cfg_o,
+    input  pd_stat_t                       pd_stat_i,
+    input  dom_vec_t                       pd_deny_evt_i,
+    input  dom_vec_t                       pd_timeout_evt_i,
     input  req_src_e     [NUM_DOMAINS-1:0] pd_dom_src_i,
-    input  logic                          chain_err_evt_i,
-    input  logic         [ DOM_IDX_W-1:0] chain_err_dom_i,
-    output clk_cfg_t                      clk_cfg_o,
-    input  slice_stat_t  [NUM_CLOCKS-1:0] slice_stat_i,
-    output mon_cfg_t                      mon_cfg_o,
-    input  mon_stat_t                     mon_stat_i,
-    output dvfs_cfg_t                     dvfs_cfg_o,
-    input  dvfs_stat_t                    dvfs_stat_i,
-    output therm_cfg_t                    therm_cfg_o,
-    input  therm_stat_t                   therm_stat_i,
-    output logic                          aon_valid_o,
-    output aon_bus_req_t                  aon_req_o,
-    input  logic                          aon_done_i,
-    input  aon_bus_rsp_t                  aon_rsp_i,
-    input  logic                          aon_irq_evt_i,
-    output logic                          irq_o
+    input  logic                           chain_err_evt_i,
+    input  logic         [  DOM_IDX_W-1:0] chain_err_dom_i,
+    output clk_cfg_t                       clk_cfg_o,
+    input  slice_stat_t  [ NUM_CLOCKS-1:0] slice_stat_i,
+    output mon_cfg_t                       mon_cfg_o,
+    input  mon_stat_t                      mon_stat_i,
+    output dvfs_cfg_t                      dvfs_cfg_o,
+    input  dvfs_stat_t                     dvfs_stat_i,
+    output therm_cfg_t                     therm_cfg_o,
+    input  therm_stat_t                    therm_stat_i,
+    output logic                           aon_valid_o,
+    output aon_bus_req_t                   aon_req_o,
+    input  logic                           aon_done_i,
+    input  aon_bus_rsp_t                   aon_rsp_i,
+    input  logic                           aon_irq_evt_i,
+    output logic                           irq_o
 );
 
   // FIELD LAYOUTS AND RESET VALUES
@@ -158,7 +158,7 @@ module shp_regs
       end
     end
 
-    value_bad    = 1'b0;
+    value_bad = 1'b0;
     case (dec_q.kind)
       RK_CLK_CFG: value_bad = div_bad || src_bad;
       RK_FAILOVER_DIV: value_bad = (wdata_q[DIV_W-1:0] == '0) || (wdata_q > APB_DATA_W'(DIV_MAX));
@@ -393,13 +393,13 @@ module shp_regs
   dom_vec_t                  lpi_err;
   dom_vec_t                  lpi_forced;
   // The reference-loss level has no register of its own; its rising edge sets CLK_FAIL bit 13.
-  logic unused_ref_fail;
+  logic                      unused_ref_fail;
   assign unused_ref_fail = mon_stat_i.ref_fail;
 
-  logic     [NUM_FAIL_BITS-1:0] clk_fail;
-  logic     [APB_DATA_W-1:0] dvfs_err_word;
-  logic     [ NUM_RAILS-1:0] dvfs_done;
-  logic     [NUM_FAIL_BITS-1:0] fail_clr;
+  logic [NUM_FAIL_BITS-1:0] clk_fail;
+  logic [   APB_DATA_W-1:0] dvfs_err_word;
+  logic [    NUM_RAILS-1:0] dvfs_done;
+  logic [NUM_FAIL_BITS-1:0] fail_clr;
 
   shp_regs_events u_events (
       .clk_i            (clk_i),

@@ -9,24 +9,24 @@ module shp_regs_events
     input logic rst_ni,
 
     // UNIT EVENTS
-    input dom_vec_t                     pd_done_evt_i,
-    input logic                         pd_err_evt_i,
-    input pd_err_evt_t                  pd_err_i,
-    input dom_vec_t                     pd_deny_evt_i,
-    input dom_vec_t                     pd_timeout_evt_i,
-    input req_src_e [NUM_DOMAINS-1:0]   pd_dom_src_i,
-    input logic                         chain_err_evt_i,
-    input logic        [DOM_IDX_W-1:0]  chain_err_dom_i,
-    input dom_vec_t                     lpi_timeout_evt_i,
-    input dom_vec_t                     lpi_forced_evt_i,
+    input dom_vec_t                        pd_done_evt_i,
+    input logic                            pd_err_evt_i,
+    input pd_err_evt_t                     pd_err_i,
+    input dom_vec_t                        pd_deny_evt_i,
+    input dom_vec_t                        pd_timeout_evt_i,
+    input req_src_e    [  NUM_DOMAINS-1:0] pd_dom_src_i,
+    input logic                            chain_err_evt_i,
+    input logic        [    DOM_IDX_W-1:0] chain_err_dom_i,
+    input dom_vec_t                        lpi_timeout_evt_i,
+    input dom_vec_t                        lpi_forced_evt_i,
     input logic        [NUM_FAIL_BITS-1:0] mon_fail_evt_i,
-    input logic        [ NUM_RAILS-1:0] dvfs_done_evt_i,
-    input logic        [ NUM_RAILS-1:0] dvfs_err_evt_i,
-    input dvfs_err_t   [ NUM_RAILS-1:0] dvfs_err_i,
-    input logic                         therm_warn_evt_i,
-    input logic                         therm_crit_evt_i,
-    input logic                         therm_fault_evt_i,
-    input logic                         aon_irq_evt_i,
+    input logic        [    NUM_RAILS-1:0] dvfs_done_evt_i,
+    input logic        [    NUM_RAILS-1:0] dvfs_err_evt_i,
+    input dvfs_err_t   [    NUM_RAILS-1:0] dvfs_err_i,
+    input logic                            therm_warn_evt_i,
+    input logic                            therm_crit_evt_i,
+    input logic                            therm_fault_evt_i,
+    input logic                            aon_irq_evt_i,
 
     // REGISTER WRITE
     input logic                       write_i,  // one cycle
@@ -34,18 +34,18 @@ module shp_regs_events
     input logic      [APB_DATA_W-1:0] wdata_i,
 
     // READ BACK
-    output logic     [   NUM_IRQ-1:0] irq_status_o,
-    output logic     [   NUM_IRQ-1:0] irq_enable_o,
-    output dom_vec_t                  pd_done_o,
-    output logic     [APB_DATA_W-1:0] pd_err_o,
-    output dom_vec_t                  lpi_err_o,
-    output dom_vec_t                  lpi_forced_o,
+    output logic     [      NUM_IRQ-1:0] irq_status_o,
+    output logic     [      NUM_IRQ-1:0] irq_enable_o,
+    output dom_vec_t                     pd_done_o,
+    output logic     [   APB_DATA_W-1:0] pd_err_o,
+    output dom_vec_t                     lpi_err_o,
+    output dom_vec_t                     lpi_forced_o,
     output logic     [NUM_FAIL_BITS-1:0] clk_fail_o,
-    output logic     [APB_DATA_W-1:0] dvfs_err_o,
-    output logic     [ NUM_RAILS-1:0] dvfs_done_o,
+    output logic     [   APB_DATA_W-1:0] dvfs_err_o,
+    output logic     [    NUM_RAILS-1:0] dvfs_done_o,
 
     output logic [NUM_FAIL_BITS-1:0] fail_clr_o,
-    output logic                  irq_o
+    output logic                     irq_o
 );
 
   localparam int unsigned DVFS_ERR_STRIDE = 4;
@@ -62,24 +62,24 @@ module shp_regs_events
   localparam int unsigned PD_ERR_DOMAIN = 16;
 
   // INPUT STAGE
-  logic                         sched_evt_q;
-  pd_err_evt_t                  sched_err_q;
-  dom_vec_t                     deny_evt_q;
-  dom_vec_t                     timeout_evt_q;
-  req_src_e [NUM_DOMAINS-1:0]   dom_src_q;
-  logic                         chain_evt_q;
-  logic        [DOM_IDX_W-1:0]  chain_dom_q;
-  dom_vec_t                     done_evt_q;
-  dom_vec_t                     lpi_timeout_evt_q;
-  dom_vec_t                     lpi_forced_evt_q;
+  logic                            sched_evt_q;
+  pd_err_evt_t                     sched_err_q;
+  dom_vec_t                        deny_evt_q;
+  dom_vec_t                        timeout_evt_q;
+  req_src_e    [  NUM_DOMAINS-1:0] dom_src_q;
+  logic                            chain_evt_q;
+  logic        [    DOM_IDX_W-1:0] chain_dom_q;
+  dom_vec_t                        done_evt_q;
+  dom_vec_t                        lpi_timeout_evt_q;
+  dom_vec_t                        lpi_forced_evt_q;
   logic        [NUM_FAIL_BITS-1:0] mon_fail_evt_q;
-  logic        [ NUM_RAILS-1:0] dvfs_done_evt_q;
-  logic        [ NUM_RAILS-1:0] dvfs_err_evt_q;
-  dvfs_err_t   [ NUM_RAILS-1:0] dvfs_err_q;
-  logic                         warn_evt_q;
-  logic                         crit_evt_q;
-  logic                         fault_evt_q;
-  logic                         aon_evt_q;
+  logic        [    NUM_RAILS-1:0] dvfs_done_evt_q;
+  logic        [    NUM_RAILS-1:0] dvfs_err_evt_q;
+  dvfs_err_t   [    NUM_RAILS-1:0] dvfs_err_q;
+  logic                            warn_evt_q;
+  logic                            crit_evt_q;
+  logic                            fault_evt_q;
+  logic                            aon_evt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,8 +174,8 @@ module shp_regs_events
   logic     [PD_ERR_FLAGS-1:0] pd_err_flags_d;
   logic     [PD_ERR_FLAGS-1:0] pd_err_flags_q;
   logic     [PD_ERR_FLAGS-1:0] pd_err_set;
-  req_src_e                 pd_err_src_q;
-  logic     [DOM_IDX_W-1:0] pd_err_domain_q;
+  req_src_e                    pd_err_src_q;
+  logic     [   DOM_IDX_W-1:0] pd_err_domain_q;
 
   always_comb begin
     pd_err_set = '0;
@@ -222,13 +222,13 @@ module shp_regs_events
   end
 
   // PER-UNIT FLAGS
-  dom_vec_t                  pd_done_q;
-  dom_vec_t                  lpi_err_q;
-  dom_vec_t                  lpi_forced_q;
+  dom_vec_t                     pd_done_q;
+  dom_vec_t                     lpi_err_q;
+  dom_vec_t                     lpi_forced_q;
   logic     [NUM_FAIL_BITS-1:0] clk_fail_q;
-  logic     [ NUM_RAILS-1:0] dvfs_done_q;
-  logic     [APB_DATA_W-1:0] dvfs_err_set;
-  logic     [APB_DATA_W-1:0] dvfs_err_mask;
+  logic     [    NUM_RAILS-1:0] dvfs_done_q;
+  logic     [   APB_DATA_W-1:0] dvfs_err_set;
+  logic     [   APB_DATA_W-1:0] dvfs_err_mask;
 
   always_comb begin
     dvfs_err_set  = '0;

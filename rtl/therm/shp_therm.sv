@@ -129,7 +129,7 @@ module shp_therm
   `SHP_ASSERT(HotShutdownHeld_A, hot_shutdown_q |=> hot_shutdown_q, clk_i, rst_ni)
   `SHP_ASSERT(ThermRstOnRise_A, therm_rst_q == $rose(hot_shutdown_q), clk_i, rst_ni)
   `SHP_ASSERT(CritStartsShutdown_A, (|crit) |-> hot_shutdown_q, clk_i, rst_ni)
-  `SHP_ASSERT_KNOWN(OutputsKnown_A, {cap_q, throttle_q, cool_q, hot_shutdown_q, therm_rst_q}, clk_i,
-                    rst_ni)
+  `SHP_ASSERT_KNOWN(OutputsKnown_A, {cap_q, throttle_q, cool_q, hot_shutdown_q, therm_rst_q},
+                    clk_i, rst_ni)
 
 endmodule

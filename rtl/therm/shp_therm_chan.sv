@@ -159,7 +159,7 @@ module shp_therm_chan
 
   // COOL
   // The last accepted sample and the filtered value both lie below the crit clear level.
-  assign cool_d = seeded_q && !fault_d && !crit_d && raw_lt_crit_clr_q && (filt_q < crit_clr_q);
+  assign cool_d  = seeded_q && !fault_d && !crit_d && raw_lt_crit_clr_q && (filt_q < crit_clr_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
