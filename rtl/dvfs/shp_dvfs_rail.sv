@@ -62,12 +62,12 @@ module shp_dvfs_rail
   endfunction
 
   localparam clk_vec_t RailMask = rail_mask();
+  localparam clk_vec_t FixedMask = fixed_rate_mask();
 
   function automatic logic on_rail_pll(clk_src_e src);
     if (Pair) return (src == SRC_PLL0) | (src == SRC_PLL1);
     return src == RailSrc;
   endfunction
-  localparam clk_vec_t FixedMask = fixed_rate_mask();
 
   typedef enum logic [4:0] {
     ST_IDLE,
@@ -293,7 +293,7 @@ module shp_dvfs_rail
       end
       ST_PARK: begin
         if (parked_all) state_d = ST_PLL_OFF;
-        else if (slices_late) state_d = ST_RETURN;
+        else if (slices_late) state_d = had_pll_q ? ST_RETURN : next_step(1'b0, abort_need_v, 1'b0);
       end
       ST_PLL_OFF: begin
         state_d = ST_PLL_CFG;
@@ -490,8 +490,8 @@ module shp_dvfs_rail
             park_set_q <= park_set_q | candidate_q;
             park_q     <= park_set_q | candidate_q;
           end else begin
-            // The PLL is untouched, so the abort only returns the slices
-            park_q                   <= '0;
+            // The PLL is untouched, so the abort only returns the slices, and only to a live PLL
+            if (had_pll_q) park_q <= '0;
             err_evt_q.switch_timeout <= 1'b1;
             aborting_q               <= 1'b1;
             entry_q                  <= old_entry_q;
