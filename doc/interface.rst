@@ -131,13 +131,15 @@ synchronized inside the PRCM. Reset values are those seen while
      - 1
      - async
      - 
-     - wake pin; a rising edge is a wake event
+     - wake pin; a rising edge is a wake event, with low and high
+       phases of at least two ref_clk cycles each
    * - ``host_wake_i``
      - in
      - 1
      - async
      - 
-     - host wake request; a rising edge is a wake event
+     - host wake request; a rising edge is a wake event, with low and high
+       phases of at least two ref_clk cycles each
    * - ``irq_o``
      - out
      - 1
@@ -727,7 +729,7 @@ bit   cause        set by
 6     THERM_WARN   a sensor entering warn
 7     THERM_CRIT   a sensor entering crit
 8     THERM_FAULT  a sensor fault (range or stale)
-9     SYS_MODE     shp_aon_ctl resolving a SYS_MODE write (see the always-on notes)
+9     SYS_MODE     shp_aon_ctl ending a mode transition (see the always-on notes)
 ===== ============ ===============================================================
 
 Clearing a unit flag (for example a bit of PD_DONE) does not clear
@@ -806,12 +808,18 @@ offset name              access reset     lock  fields
 0x10C  RST_STAGE_CYCLES  RW     0x8       RST   [7:0] release extender length, cycles of
                                                 each reset's own clock
 0x140  SYS_MODE          RW     0x0       -     [1:0] sys_mode_e: 0 ACTIVE, 1 IDLE, 2 SLEEP,
-                                                3 OFF
+                                                3 OFF; reads REQUESTED (refused cases in
+                                                the system mode notes)
 0x144  SYS_STAT          RO     0x0       -     [1:0] MODE in effect, [3:2] REQUESTED,
-                                                [4] NOT_ENTERED, [8] BOOT_DONE
+                                                [4] ENTRY, [5] EXIT, [8] BOOT_DONE, [9] HOT,
+                                                [14:12] ABORT: 0 none, 1 wake, 2 deny,
+                                                3 refused, 4 warm reset; [20:16]
+                                                ABORT_DOMAIN (valid with ABORT deny)
 0x148  IDLE_MASK         RW     0x0       -     [23:0] domains quiesced in IDLE
 0x14C  SLEEP_MASK        RW     0x0       -     [23:0] domains powered down in SLEEP
-0x150  WAKE_EN           RW     0x1       -     [0] PIN, [1] HOST, [2] TIMER, [3] DEVICE
+0x150  WAKE_EN           mixed  0x1       -     [0] PIN, [1] HOST, [2] TIMER, [3] DEVICE
+                                                enables RW; [11:8] WAKE_CAUSE W1C, same
+                                                order
 0x154  AON_TIMER         RW     0x0       -     [31:0] wake timer, counts down once per
                                                 microsecond to 0
 0x158  OTP_STAT          RO     0x0       -     [0] DONE, [1] CLOCK_ERR, [2] CLOCK_TIMEOUT,
@@ -823,7 +831,10 @@ offset name              access reset     lock  fields
 ====== ================= ====== ========= ===== ================================================
 
 RO_TRIM and RO_DIV show their reset value only until the boot sequence has
-applied the OTP values. RST_CAUSE has no reset value of its own, it reads the
+applied the OTP values. ABORT and ABORT_DOMAIN keep the last abort until an
+accepted SYS_MODE write starts the next entry. A cold reset returns SYS_MODE
+and the MODE, REQUESTED, ENTRY, EXIT and HOT fields to 0 but keeps ABORT and
+WAKE_CAUSE. RST_CAUSE has no reset value of its own, it reads the
 cause log of shp_rst.
 
 Clocks
@@ -1061,29 +1072,422 @@ delay covers the return of the acknowledge for ``sys_clk`` down to about
 System mode
 -----------
 
-The mode FSM keeps the mode in effect (SYS_STAT.MODE) and the last mode
-requested (SYS_MODE, also SYS_STAT.REQUESTED). Only ACTIVE is built in this
-release:
+The mode FSM runs on ``ref_clk`` under ``aon_rst_n``. It takes SYS_MODE
+requests and wake events, moves the chip between ACTIVE, IDLE, SLEEP and
+OFF, and brings it back from a hot shutdown. It changes domain targets only
+through ``pd_req_o`` with source REQ_MODE, so every step passes the
+scheduler's checks and the domain controllers' cancel rules.
 
-- A SYS_MODE write of ACTIVE is entered at once and NOT_ENTERED is cleared.
-- A SYS_MODE write of IDLE, SLEEP or OFF is stored and reads back, but the
-  mode is not entered. SYS_STAT.MODE stays ACTIVE and SYS_STAT.NOT_ENTERED
-  is set.
-- Every SYS_MODE write raises the SYS_MODE event (``irq_evt_o``, IRQ_STATUS
-  bit 9) once SYS_STAT shows its outcome.
-- A warm reset (``warm_rst_i``) returns the FSM and the SYS_MODE register to
-  ACTIVE and clears NOT_ENTERED.
+We read the domain side through a snapshot crossing. The FSM asks for a
+snapshot, and the ``sys_clk`` side answers with one coherent copy of the
+target, the domain states, ``idle_ack_i``, ``clk_stopped_i`` and
+``clk_running_i``. Every wait below is a loop of snapshots that ends on the
+first copy meeting its condition. One snapshot takes 2 to 3 ``sys_clk`` plus
+4 to 6 ``ref_clk`` cycles. The per-domain terms used below are:
 
-Not built
-~~~~~~~~~
+- *down*: the domain is OFF or FAULT;
+- *up*: the domain is NORMAL or FAULT, or one of its parents is in FAULT
+  (so it is held off and will not power up);
+- *normal*: the domain is NORMAL.
 
-- IDLE, SLEEP and OFF entry and exit, with ``idle_req_o``, ``pll_park_o``
-  and mode requests through ``pd_req_o`` (REQ_MODE). ``idle_req_o`` and
-  ``pll_park_o`` are held at 0.
-- Wake sources (``wake_pin_i``, ``host_wake_i``, AON timer expiry,
-  ``lpi_wake_i``). WAKE_EN, IDLE_MASK and SLEEP_MASK only hold their values.
-- Exit from a hot shutdown (``hot_shutdown_i``, ``hot_shutdown_done_i``)
-  through a wake event and a cold boot.
+Modes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Domain set
+     - Entry
+     - Exit
+   * - IDLE
+     - IDLE_MASK domains that are NORMAL at entry
+     - Q-Channel stop (``idle_req_o``), then the clocks stop
+       (``idle_clk_stop_o``)
+     - clocks restart, then the Q-Channels leave through Q_EXIT
+   * - SLEEP
+     - SLEEP_MASK domains that are on in the target at entry
+     - retention forced on for the set (``sleep_ret_o``), then the set is
+       powered down
+     - the pre-entry targets are requested directly and the set powers up
+       with its retention restore
+   * - OFF
+     - every domain
+     - every domain powered down through the SYSTEM_OFF row, then the PLLs
+       parked (``pll_park_o``)
+     - PLLs restored, every domain on, the release chain, then the
+       pre-entry targets as a power-down request after MGMT is released
+
+At the start of every entry the FSM takes a snapshot and keeps its target as
+the *pre-entry targets*. IDLE_MASK and SLEEP_MASK are read at that moment
+only, so a later write affects the next entry. Firmware must not write
+PD_REQ_SET or PD_REQ_CLR while the mode is not ACTIVE. An exit restores the
+pre-entry targets and overrides any change made in between.
+
+States
+~~~~~~
+
+SYS_STAT.MODE is the mode last entered. It reads ACTIVE during an entry and
+the mode being left during an exit. REQUESTED is the mode the FSM is heading
+for, and the SYS_MODE register reads the same value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Outputs
+     - Leaves when
+     - MODE, REQUESTED, busy bit
+   * - ACTIVE
+     - all 0
+     - accepted SYS_MODE write of IDLE, SLEEP or OFF
+     - ACTIVE, ACTIVE, none
+   * - IDLE_QUIESCE
+     - ``idle_req_o`` = set
+     - ``idle_ack_i`` is 1 for every domain of the set: IDLE_STOP
+     - ACTIVE, IDLE, ENTRY
+   * - IDLE_STOP
+     - ``idle_req_o``, ``idle_clk_stop_o`` = set
+     - ``clk_stopped_i`` is 1 for every domain of the set: IDLE
+     - ACTIVE, IDLE, ENTRY
+   * - IDLE
+     - as IDLE_STOP
+     - wake: IDLE_RUN
+     - IDLE, IDLE, none
+   * - IDLE_RUN
+     - ``idle_req_o`` = set
+     - ``clk_running_i`` is 1 for every domain of the set: IDLE_EXIT
+     - IDLE, ACTIVE, EXIT
+   * - IDLE_EXIT
+     - all 0
+     - ``idle_ack_i`` is 0 for every domain of the set: ACTIVE
+     - IDLE, ACTIVE, EXIT
+   * - SLEEP_REQ
+     - ``sleep_ret_o`` = set, request exact, mask = pre-entry targets
+       without SLEEP_MASK
+     - accepted: SLEEP_DOWN; refused: ACTIVE (abort REFUSED)
+     - ACTIVE, SLEEP, ENTRY
+   * - SLEEP_DOWN
+     - ``sleep_ret_o``
+     - every domain of the set is down: SLEEP
+     - ACTIVE, SLEEP, ENTRY
+   * - SLEEP
+     - ``sleep_ret_o``
+     - wake: SLEEP_RESTORE
+     - SLEEP, SLEEP, none
+   * - SLEEP_RESTORE
+     - ``sleep_ret_o``, request exact, mask = pre-entry targets
+     - accepted: SLEEP_UP; refused: sent again
+     - SLEEP, ACTIVE, EXIT
+   * - SLEEP_UP
+     - ``sleep_ret_o``
+     - every domain of the set is up: ACTIVE
+     - SLEEP, ACTIVE, EXIT
+   * - OFF_REQ
+     - request exact, mask 0 (SYSTEM_OFF)
+     - accepted: OFF_DOWN; refused: ACTIVE (abort REFUSED)
+     - ACTIVE, OFF, ENTRY
+   * - OFF_DOWN
+     - none
+     - every domain is down: OFF_PARK
+     - ACTIVE, OFF, ENTRY
+   * - OFF_PARK
+     - ``pll_park_o`` 1
+     - ``pll_parked_i`` 1: OFF
+     - ACTIVE, OFF, ENTRY
+   * - OFF
+     - ``pll_park_o`` 1
+     - wake: OFF_UNPARK
+     - OFF, OFF, none
+   * - OFF_UNPARK
+     - ``pll_park_o`` 0
+     - ``pll_parked_i`` 0: OFF_ALL_ON
+     - OFF, ACTIVE, EXIT
+   * - OFF_ALL_ON
+     - request exact, mask all ones
+     - accepted: OFF_MGMT; refused: sent again
+     - OFF, ACTIVE, EXIT
+   * - OFF_MGMT
+     - none
+     - MGMT is normal and ``mgmt_released_i`` is 1, or MGMT is up but not
+       normal: OFF_RESTORE
+     - OFF, ACTIVE, EXIT
+   * - OFF_RESTORE
+     - request ``exact`` 0, ``power_off`` 1, mask = domains off in the
+       pre-entry targets (skipped when there are none)
+     - answered: ACTIVE
+     - OFF, ACTIVE, EXIT
+
+Every request is held until ``pd_rsp_i.done``. The SYSTEM_OFF row is valid
+only for REQ_MODE and REQ_HOT, so OFF_REQ needs that rule in shp_pd_sched.
+
+``pll_park_o`` is a four-phase handshake with shp_dvfs. It rises only while
+``pll_parked_i`` is 0 and falls only while ``pll_parked_i`` is 1. While it is
+1, shp_dvfs parks every slice that runs on a PLL on the reference (SYS
+included), disables the PLLs, lowers each rail to the regulator code of its
+OPP 0 and raises ``pll_parked_i``. When it falls, shp_dvfs raises each rail
+to its pre-entry OPP voltage, locks its PLL at that OPP, moves the slices
+back and drops ``pll_parked_i``. sys_clk keeps running on the reference the
+whole time.
+
+``sleep_ret_o`` is ORed into RET_EN and clears SRAM_OFF for its domains at
+the top, so the set saves its state and its SRAM pins go to retention. It is
+set before the SLEEP request is raised and held until the exit or the abort
+has ended. ``idle_clk_stop_o`` is ORed into ``clk_stop_req_i`` of
+shp_clkgen. It rises only after the Q-Channels of its domains have stopped
+and falls before they are asked to exit, so a device never has to answer a
+Q-Channel request without its clock.
+
+SYS_MODE writes
+~~~~~~~~~~~~~~~
+
+A write is answered in the cycle it arrives, like every window access. A
+refused write ends with PSLVERR and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FSM
+     - Written
+     - Outcome
+   * - boot not done (SYS_STAT.BOOT_DONE 0), or HOT set
+     - any
+     - refused
+   * - entry or exit in progress (ENTRY or EXIT set)
+     - any
+     - refused
+   * - ACTIVE
+     - ACTIVE
+     - accepted, no transition, SYS_MODE event
+   * - ACTIVE
+     - IDLE, SLEEP or OFF
+     - accepted, the entry starts in the next cycle; ABORT is cleared
+   * - IDLE, SLEEP or OFF entered
+     - ACTIVE
+     - accepted, the exit starts in the next cycle (a firmware wake, no
+       WAKE_CAUSE bit)
+   * - IDLE, SLEEP or OFF entered
+     - IDLE, SLEEP or OFF
+     - refused
+
+Wake sources
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - WAKE_EN, WAKE_CAUSE bit
+     - Event
+   * - wake pin (``wake_pin_i``)
+     - 0
+     - rising edge, after a two-flop synchronizer on ``ref_clk``
+   * - host wake (``host_wake_i``)
+     - 1
+     - rising edge, after a two-flop synchronizer on ``ref_clk``
+   * - AON timer
+     - 2
+     - the microsecond tick that takes AON_TIMER from 1 to 0
+   * - device activity (``lpi_wake_i``)
+     - 3
+     - ``lpi_wake_i`` is 1, after a two-flop synchronizer, for a domain of
+       the IDLE or SLEEP set (level)
+
+The wake pin and host wake are sampled, not captured, so each must stay low
+for at least two ``ref_clk`` periods (20 ns) and then high for at least two
+periods to make an edge. Shorter pulses can be missed. The FSM changes state
+at most 4 ``ref_clk`` cycles after such an edge.
+
+shp_lpi reports device activity only for a powered domain whose Q-Channel is
+stopped, so the device source wakes IDLE, and wakes SLEEP only from a domain
+of the set that has not yet powered down. Device activity does not apply to
+OFF.
+
+An event counts when its WAKE_EN bit is 1. A counted event sets its
+WAKE_CAUSE bit in every FSM state but ACTIVE. It is taken as a wake in the
+entry states (abort) and the entered modes (exit), and in HOT_OFF, and is
+ignored during an exit. WAKE_CAUSE bits are sticky until written with 1,
+and a set in the same cycle as the clear wins.
+
+Aborts
+~~~~~~
+
+A wake, a deny of a domain of the set or a warm reset during an entry aborts
+it. The first cause seen is recorded in SYS_STAT.ABORT, together with the
+domain for a deny, and the FSM leaves for the exit path from the nearest
+safe point. The domain controllers then end their own sequences by the
+cancel rules (nearest safe state, never mid-sequence).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Abort in
+     - Path
+   * - IDLE_QUIESCE, IDLE_STOP
+     - IDLE_RUN, IDLE_EXIT, ACTIVE
+   * - SLEEP_REQ
+     - the request is answered first; accepted: SLEEP_RESTORE, SLEEP_UP,
+       ACTIVE; refused: ACTIVE
+   * - SLEEP_DOWN
+     - SLEEP_RESTORE, SLEEP_UP, ACTIVE
+   * - OFF_REQ
+     - the request is answered first; accepted: OFF_ALL_ON and the rest of
+       the OFF exit; refused: ACTIVE
+   * - OFF_DOWN
+     - OFF_ALL_ON and the rest of the OFF exit
+   * - OFF_PARK
+     - waits for ``pll_parked_i``, then OFF_UNPARK and the rest of the OFF
+       exit
+
+An aborted OFF entry returns like an OFF exit, because MGMT may already be
+in reset and must boot from BOOTROM. A refused entry request changes no
+target, so that abort ends in ACTIVE at once.
+
+A deny is a ``pd_deny_evt_i`` or ``lpi_denied_i`` pulse of a domain of the
+set (IDLE: ``lpi_denied_i`` only). Both are ``sys_clk`` pulses, collected in
+a ``sys_clk`` register and carried to ``ref_clk`` by a handshake, so none is
+lost. ABORT_DOMAIN is the lowest denying index of the first collected word
+that holds a domain of the set.
+
+Every end of a transition raises the SYS_MODE event (``irq_evt_o``,
+IRQ_STATUS bit 9): an entry reaching its mode, an exit or an abort reaching
+ACTIVE, and an accepted write of ACTIVE in ACTIVE.
+
+Hot shutdown
+~~~~~~~~~~~~
+
+``hot_shutdown_i`` (synchronized) takes the FSM out of any state but the
+cold wait. SYS_STAT.HOT is set and SYS_MODE writes are refused.
+
+#. A request of the FSM still in the crossing is answered first. From the
+   IDLE states the FSM runs IDLE_RUN and IDLE_EXIT, because a domain whose
+   Q-Channel is stopped for IDLE cannot start its power-down.
+#. HOT_WAIT: the scheduler's REQ_HOT request takes every domain down. The
+   FSM waits for ``hot_shutdown_done_i``.
+#. HOT_PARK: the PLLs are parked as in OFF (``pll_park_o`` 1, wait for
+   ``pll_parked_i``). MODE reads OFF from here.
+#. HOT_OFF: the FSM waits until ``therm_cool_i`` reads 1 and an enabled wake
+   event has been counted in HOT_OFF (the two may come in either order).
+#. HOT_BOOT: ``therm_boot_req_o`` pulses for one cycle. shp_rst runs a cold
+   reset with RST_CAUSE thermal, and the cold wait below ends the hot path.
+
+A crit during an OFF entry therefore ends in the hot path and not in OFF,
+and a crit in OFF goes straight through HOT_WAIT to HOT_OFF, because the
+PLLs are already parked.
+
+Resets
+~~~~~~
+
+- A cold reset (``cold_rst_i``) moves the FSM from any state to the cold
+  wait. Every mode output drops at once, SYS_MODE and SYS_STAT return to
+  ACTIVE, and HOT and the busy bits clear. A request still in the crossing
+  is answered and dropped. The FSM returns to ACTIVE once ``cold_rst_i``
+  has fallen, and the boot sequence reruns from step 8. A mode request that
+  was in the crossing when ``core_rst_n`` asserted reaches the scheduler
+  again after the release, ahead of the boot's ALL_ON, so it is overridden.
+- A brownout or POR resets the FSM with the rest of the unit.
+- A warm reset (``warm_rst_i``, synchronized) sets SYS_MODE to ACTIVE. In
+  an IDLE state the FSM goes to IDLE_RUN at once, so the clocks restart and
+  the release chain of shp_rst, which waits for running clocks, can finish.
+  In a SLEEP or OFF entry it aborts the entry (ABORT WARM), and in SLEEP or
+  OFF it starts the exit. It is ignored during an exit and in the hot path,
+  and sets no WAKE_CAUSE bit.
+
+Ports
+~~~~~
+
+Ports of shp_aon_ctl for the system mode. Domain vectors are ``dom_vec_t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Clock
+     - Meaning
+   * - ``wake_pin_i``, ``host_wake_i``
+     - in
+     - async
+     - wake inputs
+   * - ``pd_req_o``, ``pd_src_o``, ``pd_rsp_i``
+     - out, out, in
+     - sys_clk
+     - boot and mode requests to shp_pd_sched (REQ_BOOT, REQ_MODE)
+   * - ``pd_target_i``, ``pd_state_i``
+     - in
+     - sys_clk
+     - scheduler target and domain states
+   * - ``idle_req_o``, ``idle_ack_i``
+     - out, in
+     - ref_clk, sys_clk
+     - IDLE stop request to shp_lpi and its answer
+   * - ``idle_clk_stop_o``
+     - out
+     - ref_clk
+     - ORed into ``clk_stop_req_i`` of shp_clkgen
+   * - ``clk_stopped_i``, ``clk_running_i``
+     - in
+     - sys_clk
+     - shp_clkgen, every clock of the domain gated or running
+   * - ``sleep_ret_o``
+     - out
+     - ref_clk
+     - ORed into RET_EN, clears SRAM_OFF, for the SLEEP set
+   * - ``pd_deny_evt_i``, ``lpi_denied_i``
+     - in
+     - sys_clk
+     - one-cycle denies of the domain controllers and of shp_lpi
+   * - ``lpi_wake_i``
+     - in
+     - sys_clk
+     - device activity of a stopped domain, shp_lpi ``wake_o``
+   * - ``pll_park_o``, ``pll_parked_i``
+     - out, in
+     - ref_clk, sys_clk
+     - park handshake with shp_dvfs (``aon_park_i``, ``aon_parked_o``)
+   * - ``hot_shutdown_i``, ``hot_shutdown_done_i``
+     - in
+     - sys_clk
+     - hot shutdown level and its completion, from shp_pd_sched
+   * - ``therm_cool_i``
+     - in
+     - sys_clk
+     - shp_therm: every sensor below crit minus hysteresis, no crit active
+   * - ``therm_boot_req_o``
+     - out
+     - ref_clk
+     - one-cycle request to shp_rst for a cold reset with cause thermal
+   * - ``warm_rst_i``
+     - in
+     - sys_clk
+     - shp_rst warm reset in progress
+   * - ``cold_rst_i``, ``mgmt_released_i``
+     - in
+     - ref_clk
+     - shp_rst cold reset in progress, MGMT CPU out of reset
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Running
+     - Arrives
+     - Outcome
+   * - boot request in the crossing
+     - mode request
+     - the crossing is shared; the mode request waits until the boot
+       request is answered (and the other way round)
+   * - entry
+     - wake, deny and warm reset in one cycle
+     - wake is recorded in ABORT, then deny, then warm reset
+   * - any
+     - cold reset and anything else
+     - the cold reset wins
+   * - any but the cold wait
+     - hot shutdown and a wake or warm reset
+     - the hot shutdown wins
 
 Power domains (shp_pd_ctl, shp_pd_sched)
 ========================================
