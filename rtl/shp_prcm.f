@@ -8,6 +8,9 @@ ${SHP_ROOT}/rtl/cells/shp_rst_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_gate.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_mux_gate.sv
 ${SHP_ROOT}/rtl/aon/shp_aon_boot.sv
+${SHP_ROOT}/rtl/aon/shp_aon_wake.sv
+${SHP_ROOT}/rtl/aon/shp_aon_mode_cdc.sv
+${SHP_ROOT}/rtl/aon/shp_aon_mode.sv
 ${SHP_ROOT}/rtl/aon/shp_aon_ctl.sv
 ${SHP_ROOT}/rtl/rst/shp_rst_src.sv
 ${SHP_ROOT}/rtl/rst/shp_rst_chain.sv

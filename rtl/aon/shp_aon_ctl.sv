@@ -42,26 +42,38 @@ module shp_aon_ctl
     input  pd_rsp_t                        pd_rsp_i,
     input  dom_vec_t                       pd_target_i,
     input  pd_state_e    [NUM_DOMAINS-1:0] pd_state_i,
+    input  dom_vec_t                       pd_deny_evt_i,
+    input  dom_vec_t                       lpi_denied_i,
     input  dom_vec_t                       lpi_wake_i,
     output dom_vec_t                       idle_req_o,
     input  dom_vec_t                       idle_ack_i,
+    output dom_vec_t                       idle_clk_stop_o,
+    input  dom_vec_t                       clk_stopped_i,
+    input  dom_vec_t                       clk_running_i,
+    output dom_vec_t                       sleep_ret_o,
     output logic                           pll_park_o,
     input  logic                           pll_parked_i,
     input  logic                           hot_shutdown_i,
-    input  logic                           hot_shutdown_done_i
+    input  logic                           hot_shutdown_done_i,
+    input  logic                           therm_cool_i,
+    output logic                           therm_boot_req_o
 );
 
   localparam int unsigned TICK_W = 7;
   localparam int unsigned RST_DELAY = 32;
   localparam int unsigned RST_DELAY_W = 5;
-  localparam int unsigned WAKE_EN_W = 4;
-  localparam logic [WAKE_EN_W-1:0] WAKE_EN_RESET = 4'b0001;
+  localparam logic [WAKE_SRC_NUM-1:0] WAKE_EN_RESET = 4'b0001;
+  localparam int unsigned WAKE_CAUSE_LSB = 8;
   localparam logic [RO_DIV_W-1:0] DIV_MAX = 7'd64;
 
   // SYS_STAT bits
   localparam int unsigned STAT_REQUESTED = 2;
-  localparam int unsigned STAT_NOT_ENTERED = 4;
+  localparam int unsigned STAT_ENTRY = 4;
+  localparam int unsigned STAT_EXIT = 5;
   localparam int unsigned STAT_BOOT_DONE = 8;
+  localparam int unsigned STAT_HOT = 9;
+  localparam int unsigned STAT_ABORT = 12;
+  localparam int unsigned STAT_ABORT_DOMAIN = 16;
 
   // MICROSECOND TICK
   logic [TICK_W-1:0] tick_count_q;
@@ -132,10 +144,46 @@ module shp_aon_ctl
   );
 
   // POWER REQUEST CROSSING INTO SYS_CLK
+  // Boot and mode requests share the crossing. The owner keeps it until its request is
+  // answered, and boot wins when both wait.
   localparam int unsigned PD_REQ_W = $bits(pd_req_t) - 1 + $bits(req_src_e);
 
+  typedef enum logic [1:0] {
+    OwnerNone,
+    OwnerBoot,
+    OwnerMode
+  } owner_e;
+
+  owner_e              owner_q;
+  logic                mode_req_valid;
+  pd_req_t             mode_req;
+  logic                req_done;
+  logic                req_accepted;
+  logic [PD_REQ_W-1:0] req_data;
   logic [PD_REQ_W-1:0] pd_req_data;
   logic                pd_req_valid;
+
+  always_ff @(posedge ref_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      owner_q <= OwnerNone;
+    end else if (owner_q == OwnerNone) begin
+      if (boot_req_valid) owner_q <= OwnerBoot;
+      else if (mode_req_valid) owner_q <= OwnerMode;
+    end else if (req_done) begin
+      owner_q <= OwnerNone;
+    end
+  end
+
+  always_comb begin
+    if (owner_q == OwnerMode) begin
+      req_data = {REQ_MODE, mode_req.power_off, mode_req.exact, mode_req.mask};
+    end else begin
+      req_data = {REQ_BOOT, boot_req.power_off, boot_req.exact, boot_req.mask};
+    end
+  end
+
+  assign boot_req_done      = req_done && owner_q == OwnerBoot;
+  assign boot_req_accepted  = req_accepted;
 
   shp_cdc_handshake #(
       .ReqWidth(PD_REQ_W),
@@ -143,10 +191,10 @@ module shp_aon_ctl
   ) u_pd_req_cdc (
       .src_clk_i  (ref_clk_i),
       .src_rst_ni (aon_rst_ni),
-      .src_valid_i(boot_req_valid),
-      .src_data_i ({REQ_BOOT, boot_req.power_off, boot_req.exact, boot_req.mask}),
-      .src_done_o (boot_req_done),
-      .src_rsp_o  (boot_req_accepted),
+      .src_valid_i(owner_q != OwnerNone),
+      .src_data_i (req_data),
+      .src_done_o (req_done),
+      .src_rsp_o  (req_accepted),
       .dst_clk_i  (sys_clk_i),
       .dst_rst_ni (core_rst_ni),
       .dst_valid_o(pd_req_valid),
@@ -189,6 +237,7 @@ module shp_aon_ctl
   logic win_ro;
   logic win_mapped;
   logic value_bad;
+  logic mode_write_ok;
 
   always_comb begin
     win_mapped = 1'b1;
@@ -198,9 +247,9 @@ module shp_aon_ctl
       REG_RST_REQ: value_bad = win_req.wdata[1:0] == 2'd3;
       REG_RO_DIV:
       value_bad = (win_req.wdata[RO_DIV_W-1:0] == '0) || (win_req.wdata > APB_DATA_W'(DIV_MAX));
+      REG_SYS_MODE: value_bad = !mode_write_ok;
       REG_RST_CFG,
       REG_RST_STAGE_CYCLES,
-      REG_SYS_MODE,
       REG_IDLE_MASK,
       REG_SLEEP_MASK,
       REG_WAKE_EN,
@@ -217,11 +266,9 @@ module shp_aon_ctl
   // WINDOW REGISTERS
   logic      [          1:0] rst_cfg_q;
   logic      [          7:0] stage_cycles_q;
-  sys_mode_e                 sys_mode_q;
-  logic                      not_entered_q;
   dom_vec_t                  idle_mask_q;
   dom_vec_t                  sleep_mask_q;
-  logic      [WAKE_EN_W-1:0] wake_en_q;
+  logic   [WAKE_SRC_NUM-1:0] wake_en_q;
   logic      [         31:0] aon_timer_q;
   logic      [RO_TRIM_W-1:0] ro_trim_q;
   logic      [ RO_DIV_W-1:0] ro_div_q;
@@ -256,7 +303,7 @@ module shp_aon_ctl
           REG_RST_STAGE_CYCLES: stage_cycles_q <= win_req.wdata[7:0];
           REG_IDLE_MASK:        idle_mask_q <= win_req.wdata[NUM_DOMAINS-1:0];
           REG_SLEEP_MASK:       sleep_mask_q <= win_req.wdata[NUM_DOMAINS-1:0];
-          REG_WAKE_EN:          wake_en_q <= win_req.wdata[WAKE_EN_W-1:0];
+          REG_WAKE_EN:          wake_en_q <= win_req.wdata[WAKE_SRC_NUM-1:0];
           REG_AON_TIMER:        aon_timer_q <= win_req.wdata;
           REG_RO_TRIM:          ro_trim_q <= win_req.wdata[RO_TRIM_W-1:0];
           REG_RO_DIV:           ro_div_q <= win_req.wdata[RO_DIV_W-1:0];
@@ -299,26 +346,170 @@ module shp_aon_ctl
   assign sw_rst_req_o       = rst_valid_q ? rst_code_q : RST_REQ_NONE;
   assign sw_rst_req_valid_o = rst_valid_q;
 
+  // WAKE SOURCES
+  logic                    timer_evt;
+  logic                    wake;
+  logic [WAKE_SRC_NUM-1:0] wake_cause;
+  logic [WAKE_SRC_NUM-1:0] wake_cause_clr;
+  dom_vec_t                device_mask;
+  logic                    record;
+
+  assign timer_evt = us_tick_ref_o && aon_timer_q == 32'd1
+                     && !(win_write && win_req.addr == REG_AON_TIMER);
+  assign wake_cause_clr = win_write && win_req.addr == REG_WAKE_EN ?
+                          win_req.wdata[WAKE_CAUSE_LSB+:WAKE_SRC_NUM] : '0;
+
+  shp_aon_wake u_wake (
+      .clk_i        (ref_clk_i),
+      .rst_ni       (aon_rst_ni),
+      .wake_pin_i   (wake_pin_i),
+      .host_wake_i  (host_wake_i),
+      .timer_evt_i  (timer_evt),
+      .device_i     (lpi_wake_i),
+      .device_mask_i(device_mask),
+      .enable_i     (wake_en_q),
+      .record_i     (record),
+      .cause_clr_i  (wake_cause_clr),
+      .wake_o       (wake),
+      .cause_o      (wake_cause)
+  );
+
   // SYSTEM MODE
-  // Only ACTIVE is built: any other request is stored and reported as not entered.
+  logic                 snap_want;
+  logic                 snap_launch;
+  logic                 snap_done;
+  dom_vec_t             snap_target;
+  dom_vec_t             snap_normal;
+  dom_vec_t             snap_down;
+  dom_vec_t             snap_up;
+  dom_vec_t             snap_idle_ack;
+  dom_vec_t             snap_clk_stopped;
+  dom_vec_t             snap_clk_running;
+  logic                 deny_valid;
+  dom_vec_t             deny;
+  logic                 parked;
+  logic                 hot;
+  logic                 hot_done;
+  logic                 cool;
+  logic                 idle_req;
+  logic                 idle_clk_stop;
+  dom_vec_t             mode_set;
+  dom_vec_t             sleep_ret;
+  logic                 pll_park;
+  sys_mode_e            mode;
+  sys_mode_e            requested;
+  logic                 entry;
+  logic                 exit_busy;
+  logic                 hot_busy;
+  logic [          2:0] abort;
+  logic [DOM_IDX_W-1:0] abort_domain;
+  logic                 mode_evt;
+
+  shp_aon_mode u_mode (
+      .clk_i             (ref_clk_i),
+      .rst_ni            (aon_rst_ni),
+      .boot_done_i       (boot_done),
+      .write_i           (win_write && win_req.addr == REG_SYS_MODE),
+      .write_mode_i      (sys_mode_e'(win_req.wdata[1:0])),
+      .write_ok_o        (mode_write_ok),
+      .idle_mask_i       (idle_mask_q),
+      .sleep_mask_i      (sleep_mask_q),
+      .wake_i            (wake),
+      .warm_rst_i        (warm_rst),
+      .cold_rst_i        (cold_rst_i),
+      .mgmt_released_i   (mgmt_released_i),
+      .snap_want_o       (snap_want),
+      .snap_launch_i     (snap_launch),
+      .snap_done_i       (snap_done),
+      .snap_target_i     (snap_target),
+      .snap_normal_i     (snap_normal),
+      .snap_down_i       (snap_down),
+      .snap_up_i         (snap_up),
+      .snap_idle_ack_i   (snap_idle_ack),
+      .snap_clk_stopped_i(snap_clk_stopped),
+      .snap_clk_running_i(snap_clk_running),
+      .deny_valid_i      (deny_valid),
+      .deny_i            (deny),
+      .parked_i          (parked),
+      .hot_i             (hot),
+      .hot_done_i        (hot_done),
+      .cool_i            (cool),
+      .req_valid_o       (mode_req_valid),
+      .req_o             (mode_req),
+      .req_done_i        (req_done && owner_q == OwnerMode),
+      .req_accepted_i    (req_accepted),
+      .idle_req_o        (idle_req),
+      .idle_clk_stop_o   (idle_clk_stop),
+      .set_o             (mode_set),
+      .sleep_ret_o       (sleep_ret),
+      .pll_park_o        (pll_park),
+      .therm_boot_req_o  (therm_boot_req_o),
+      .device_mask_o     (device_mask),
+      .record_o          (record),
+      .mode_o            (mode),
+      .requested_o       (requested),
+      .entry_o           (entry),
+      .exit_o            (exit_busy),
+      .hot_o             (hot_busy),
+      .abort_o           (abort),
+      .abort_domain_o    (abort_domain),
+      .evt_o             (mode_evt)
+  );
+
+  shp_aon_mode_cdc u_mode_cdc (
+      .ref_clk_i          (ref_clk_i),
+      .aon_rst_ni         (aon_rst_ni),
+      .sys_clk_i          (sys_clk_i),
+      .core_rst_ni        (core_rst_ni),
+      .snap_want_i        (snap_want),
+      .snap_launch_o      (snap_launch),
+      .snap_done_o        (snap_done),
+      .snap_target_o      (snap_target),
+      .snap_normal_o      (snap_normal),
+      .snap_down_o        (snap_down),
+      .snap_up_o          (snap_up),
+      .snap_idle_ack_o    (snap_idle_ack),
+      .snap_clk_stopped_o (snap_clk_stopped),
+      .snap_clk_running_o (snap_clk_running),
+      .deny_valid_o       (deny_valid),
+      .deny_o             (deny),
+      .parked_o           (parked),
+      .hot_o              (hot),
+      .hot_done_o         (hot_done),
+      .cool_o             (cool),
+      .idle_req_i         (idle_req),
+      .idle_set_i         (mode_set),
+      .idle_clk_stop_i    (idle_clk_stop),
+      .sleep_ret_i        (sleep_ret),
+      .pll_park_i         (pll_park),
+      .idle_req_o         (idle_req_o),
+      .idle_clk_stop_o    (idle_clk_stop_o),
+      .sleep_ret_o        (sleep_ret_o),
+      .pll_park_o         (pll_park_o),
+      .pd_target_i        (pd_target_i),
+      .pd_state_i         (pd_state_i),
+      .idle_ack_i         (idle_ack_i),
+      .clk_stopped_i      (clk_stopped_i),
+      .clk_running_i      (clk_running_i),
+      .pd_deny_evt_i      (pd_deny_evt_i),
+      .lpi_denied_i       (lpi_denied_i),
+      .pll_parked_i       (pll_parked_i),
+      .hot_shutdown_i     (hot_shutdown_i),
+      .hot_shutdown_done_i(hot_shutdown_done_i),
+      .therm_cool_i       (therm_cool_i)
+  );
+
+  // SYS_MODE EVENT
   logic evt_pending_q;
   logic evt_busy;
 
   always_ff @(posedge ref_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
-      sys_mode_q    <= MODE_ACTIVE;
-      not_entered_q <= 1'b0;
       evt_pending_q <= 1'b0;
-    end else begin
-      if (evt_pending_q && !evt_busy) evt_pending_q <= 1'b0;
-      if (warm_rst) begin
-        sys_mode_q    <= MODE_ACTIVE;
-        not_entered_q <= 1'b0;
-      end else if (win_write && win_req.addr == REG_SYS_MODE) begin
-        sys_mode_q    <= sys_mode_e'(win_req.wdata[1:0]);
-        not_entered_q <= sys_mode_e'(win_req.wdata[1:0]) != MODE_ACTIVE;
-        evt_pending_q <= 1'b1;
-      end
+    end else if (mode_evt) begin
+      evt_pending_q <= 1'b1;
+    end else if (evt_pending_q && !evt_busy) begin
+      evt_pending_q <= 1'b0;
     end
   end
 
@@ -341,16 +532,23 @@ module shp_aon_ctl
         REG_RST_CAUSE:        win_rsp.rdata[2:0] = rst_cause_i;
         REG_RST_CFG:          win_rsp.rdata[1:0] = rst_cfg_q;
         REG_RST_STAGE_CYCLES: win_rsp.rdata[7:0] = stage_cycles_q;
-        REG_SYS_MODE:         win_rsp.rdata[1:0] = sys_mode_q;
+        REG_SYS_MODE:         win_rsp.rdata[1:0] = requested;
         REG_SYS_STAT: begin
-          win_rsp.rdata[1:0]               = MODE_ACTIVE;
-          win_rsp.rdata[STAT_REQUESTED+:2] = sys_mode_q;
-          win_rsp.rdata[STAT_NOT_ENTERED]  = not_entered_q;
-          win_rsp.rdata[STAT_BOOT_DONE]    = boot_done;
+          win_rsp.rdata[1:0]                         = mode;
+          win_rsp.rdata[STAT_REQUESTED+:2]           = requested;
+          win_rsp.rdata[STAT_ENTRY]                  = entry;
+          win_rsp.rdata[STAT_EXIT]                   = exit_busy;
+          win_rsp.rdata[STAT_BOOT_DONE]              = boot_done;
+          win_rsp.rdata[STAT_HOT]                    = hot_busy;
+          win_rsp.rdata[STAT_ABORT+:3]               = abort;
+          win_rsp.rdata[STAT_ABORT_DOMAIN+:DOM_IDX_W] = abort_domain;
         end
         REG_IDLE_MASK:        win_rsp.rdata[NUM_DOMAINS-1:0] = idle_mask_q;
         REG_SLEEP_MASK:       win_rsp.rdata[NUM_DOMAINS-1:0] = sleep_mask_q;
-        REG_WAKE_EN:          win_rsp.rdata[WAKE_EN_W-1:0] = wake_en_q;
+        REG_WAKE_EN: begin
+          win_rsp.rdata[WAKE_SRC_NUM-1:0]              = wake_en_q;
+          win_rsp.rdata[WAKE_CAUSE_LSB+:WAKE_SRC_NUM] = wake_cause;
+        end
         REG_AON_TIMER:        win_rsp.rdata = aon_timer_q;
         REG_OTP_STAT:         win_rsp.rdata[7:0] = otp_stat;
         REG_OTP_PDLIST:       win_rsp.rdata[NUM_DOMAINS-1:0] = otp_list;
@@ -368,14 +566,9 @@ module shp_aon_ctl
   assign rst_wdog_cold_o    = rst_cfg_q[0];
   assign rst_dbg_cold_o     = rst_cfg_q[1];
   assign rst_stage_cycles_o = stage_cycles_q;
-  assign idle_req_o         = '0;
-  assign pll_park_o         = 1'b0;
 
-  // Inputs of the IDLE, SLEEP and OFF modes, wake sources and hot-shutdown exit, not built yet.
-  logic unused_mode_inputs;
-  assign unused_mode_inputs = ^{aon_por_ni, wake_pin_i, host_wake_i, pd_target_i, pd_state_i,
-                                lpi_wake_i, idle_ack_i, pll_parked_i, hot_shutdown_i,
-                                hot_shutdown_done_i, boot_req.valid};
+  logic unused_inputs;
+  assign unused_inputs = ^{aon_por_ni, boot_req.valid, mode_req.valid};
 
   // ASSERTIONS
   `SHP_ASSERT(RoDivLegal_A, ro_div_o != '0 && ro_div_o <= DIV_MAX, ref_clk_i, aon_rst_ni)

@@ -126,6 +126,13 @@ package shp_pkg;
     MODE_OFF    = 2'd3
   } sys_mode_e;
 
+  // Wake sources, in the bit order of WAKE_EN and WAKE_CAUSE
+  localparam int unsigned WAKE_SRC_NUM = 4;
+  localparam int unsigned WAKE_SRC_PIN = 0;
+  localparam int unsigned WAKE_SRC_HOST = 1;
+  localparam int unsigned WAKE_SRC_TIMER = 2;
+  localparam int unsigned WAKE_SRC_DEVICE = 3;
+
   typedef enum logic [2:0] {
     CAUSE_POR      = 3'd0,
     CAUSE_BROWNOUT = 3'd1,

@@ -185,6 +185,12 @@ module shp_prcm_top
   logic                 aon_pll_park;
   logic                 aon_pll_parked;
 
+  // SYSTEM MODE
+  dom_vec_t             aon_idle_clk_stop;
+  dom_vec_t             aon_sleep_ret;
+  logic                 therm_cool;
+  logic                 unused_therm_boot_req;
+
   // ALWAYS-ON CONTROL
   shp_aon_ctl u_aon_ctl (
     .ref_clk_i         (ref_clk_i),
@@ -225,14 +231,25 @@ module shp_prcm_top
     .pd_rsp_i          (aon_pd_rsp),
     .pd_target_i       (pd_target),
     .pd_state_i        (pd_state),
+    .pd_deny_evt_i     (pd_deny_evt),
+    .lpi_denied_i      (lpi_q_denied),
     .lpi_wake_i        (lpi_wake),
     .idle_req_o        (idle_req),
     .idle_ack_i        (idle_ack),
+    .idle_clk_stop_o   (aon_idle_clk_stop),
+    .clk_stopped_i     (clk_stopped),
+    .clk_running_i     (clk_running),
+    .sleep_ret_o       (aon_sleep_ret),
     .pll_park_o        (aon_pll_park),
     .pll_parked_i      (aon_pll_parked),
     .hot_shutdown_i    (hot_shutdown),
-    .hot_shutdown_done_i(hot_shutdown_done)
+    .hot_shutdown_done_i(hot_shutdown_done),
+    .therm_cool_i      (therm_cool),
+    .therm_boot_req_o  (unused_therm_boot_req)
   );
+
+  // The cool level and the thermal boot request join shp_therm and shp_rst once those ports exist.
+  assign therm_cool = 1'b0;
 
   // RESETS
   shp_rst u_rst (
@@ -324,8 +341,8 @@ module shp_prcm_top
       .pwrgood_cnt_i     (pd_cfg.pwrgood_cnt),
       .sw_timeout_us_i   (pd_cfg.sw_timeout_us),
       .deny_backoff_i    (pd_cfg.deny_backoff),
-      .ret_en_i          (pd_cfg.ret_en[d]),
-      .sram_off_i        (pd_cfg.sram_off[d]),
+      .ret_en_i          (pd_cfg.ret_en[d] | aon_sleep_ret[d]),
+      .sram_off_i        (pd_cfg.sram_off[d] & !aon_sleep_ret[d]),
       .sw_trickle_ack_i  (sw_trickle_ack_i[d]),
       .sw_main_ack_i     (sw_main_ack_i[d]),
       .q_stopped_i       (lpi_q_stopped[d]),
@@ -403,7 +420,7 @@ module shp_prcm_top
     .park_i            (dvfs_park),
     .compute_pll_sel_i (compute_pll_sel),
     .throttle_i        (throttle),
-    .clk_stop_req_i    (pd_clk_stop_req),
+    .clk_stop_req_i    (pd_clk_stop_req | aon_idle_clk_stop),
     .clk_stop_arm_i    (pd_clk_stop_arm),
     .dev_qacceptn_i    (qacceptn_i),
     .clk_stopped_o     (clk_stopped),
