@@ -1140,8 +1140,13 @@ for, and the SYS_MODE register reads the same value.
      - MODE, REQUESTED, busy bit
    * - ACTIVE
      - all 0
-     - accepted SYS_MODE write of IDLE, SLEEP or OFF
+     - accepted SYS_MODE write of IDLE, SLEEP or OFF: SNAPSHOT
      - ACTIVE, ACTIVE, none
+   * - SNAPSHOT
+     - all 0
+     - a snapshot: the pre-entry targets and the domain set are taken, and
+       the first entry state of the mode follows
+     - ACTIVE, requested mode, ENTRY
    * - IDLE_QUIESCE
      - ``idle_req_o`` = set
      - ``idle_ack_i`` is 1 for every domain of the set: IDLE_STOP
@@ -1229,6 +1234,12 @@ OPP 0 and raises ``pll_parked_i``. When it falls, shp_dvfs raises each rail
 to its pre-entry OPP voltage, locks its PLL at that OPP, moves the slices
 back and drops ``pll_parked_i``. sys_clk keeps running on the reference the
 whole time.
+
+``idle_req_o``, ``idle_clk_stop_o``, ``sleep_ret_o`` and ``pll_park_o``
+leave through a register on ``ref_clk`` and a two-flop synchronizer on
+``sys_clk`` (reset by ``core_rst_n``), so they reach the ``sys_clk`` units 2
+to 3 ``sys_clk`` cycles after the FSM moves. The FSM holds the domain set
+steady while these outputs are up, so each bit crosses on its own.
 
 ``sleep_ret_o`` is ORed into RET_EN and clears SRAM_OFF for its domains at
 the top, so the set saves its state and its SRAM pins go to retention. It is
@@ -1323,6 +1334,8 @@ cancel rules (nearest safe state, never mid-sequence).
 
    * - Abort in
      - Path
+   * - SNAPSHOT
+     - ACTIVE, nothing was changed
    * - IDLE_QUIESCE, IDLE_STOP
      - IDLE_RUN, IDLE_EXIT, ACTIVE
    * - SLEEP_REQ
@@ -1344,7 +1357,7 @@ in reset and must boot from BOOTROM. A refused entry request changes no
 target, so that abort ends in ACTIVE at once.
 
 A deny is a ``pd_deny_evt_i`` or ``lpi_denied_i`` pulse of a domain of the
-set (IDLE: ``lpi_denied_i`` only). Both are ``sys_clk`` pulses, collected in
+set, seen after SNAPSHOT. Both are ``sys_clk`` pulses, collected in
 a ``sys_clk`` register and carried to ``ref_clk`` by a handshake, so none is
 lost. ABORT_DOMAIN is the lowest denying index of the first collected word
 that holds a domain of the set.
@@ -1357,7 +1370,9 @@ Hot shutdown
 ~~~~~~~~~~~~
 
 ``hot_shutdown_i`` (synchronized) takes the FSM out of any state but the
-cold wait. SYS_STAT.HOT is set and SYS_MODE writes are refused.
+cold wait. SYS_STAT.HOT is set and SYS_MODE writes are refused. From ACTIVE
+and from every state that holds no request the FSM goes to HOT_WAIT at once,
+and REQUESTED reads OFF.
 
 #. A request of the FSM still in the crossing is answered first. From the
    IDLE states the FSM runs IDLE_RUN and IDLE_EXIT, because a domain whose
@@ -1365,7 +1380,9 @@ cold wait. SYS_STAT.HOT is set and SYS_MODE writes are refused.
 #. HOT_WAIT: the scheduler's REQ_HOT request takes every domain down. The
    FSM waits for ``hot_shutdown_done_i``.
 #. HOT_PARK: the PLLs are parked as in OFF (``pll_park_o`` 1, wait for
-   ``pll_parked_i``). MODE reads OFF from here.
+   ``pll_parked_i``). MODE reads OFF from here. A park that was already
+   raised when the hot shutdown came (OFF_PARK, OFF) is kept through
+   HOT_WAIT.
 #. HOT_OFF: the FSM waits until ``therm_cool_i`` reads 1 and an enabled wake
    event has been counted in HOT_OFF (the two may come in either order).
 #. HOT_BOOT: ``therm_boot_req_o`` pulses for one cycle. shp_rst runs a cold
@@ -1419,11 +1436,11 @@ Ports of shp_aon_ctl for the system mode. Domain vectors are ``dom_vec_t``.
      - scheduler target and domain states
    * - ``idle_req_o``, ``idle_ack_i``
      - out, in
-     - ref_clk, sys_clk
+     - sys_clk
      - IDLE stop request to shp_lpi and its answer
    * - ``idle_clk_stop_o``
      - out
-     - ref_clk
+     - sys_clk
      - ORed into ``clk_stop_req_i`` of shp_clkgen
    * - ``clk_stopped_i``, ``clk_running_i``
      - in
@@ -1431,7 +1448,7 @@ Ports of shp_aon_ctl for the system mode. Domain vectors are ``dom_vec_t``.
      - shp_clkgen, every clock of the domain gated or running
    * - ``sleep_ret_o``
      - out
-     - ref_clk
+     - sys_clk
      - ORed into RET_EN, clears SRAM_OFF, for the SLEEP set
    * - ``pd_deny_evt_i``, ``lpi_denied_i``
      - in
@@ -1443,7 +1460,7 @@ Ports of shp_aon_ctl for the system mode. Domain vectors are ``dom_vec_t``.
      - device activity of a stopped domain, shp_lpi ``wake_o``
    * - ``pll_park_o``, ``pll_parked_i``
      - out, in
-     - ref_clk, sys_clk
+     - sys_clk
      - park handshake with shp_dvfs (``aon_park_i``, ``aon_parked_o``)
    * - ``hot_shutdown_i``, ``hot_shutdown_done_i``
      - in
