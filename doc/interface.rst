@@ -1244,7 +1244,7 @@ steady while these outputs are up, so each bit crosses on its own.
 ``sleep_ret_o`` is ORed into RET_EN and clears SRAM_OFF for its domains at
 the top, so the set saves its state and its SRAM pins go to retention. It is
 set before the SLEEP request is raised and held until the exit or the abort
-has ended. ``idle_clk_stop_o`` is ORed into ``clk_stop_req_i`` of
+has ended. In the hot path it is held until the cold reset. ``idle_clk_stop_o`` is ORed into ``clk_stop_req_i`` of
 shp_clkgen. It rises only after the Q-Channels of its domains have stopped
 and falls before they are asked to exit, so a device never has to answer a
 Q-Channel request without its clock.

@@ -755,12 +755,16 @@ module shp_aon_tb;
 
   // OFF with a pin wake: park after every domain is off, ALL_ON after the unpark, then the
   // domains that were off go down again after MGMT is released.
-  task automatic test_off();
+  task automatic test_off(input int source);
     localparam dom_vec_t Off = dom_vec_t'((1 << 7) | (1 << 15));
     logic [31:0] stat;
+    bit          err;
     int          events;
 
     mode_setup("off");
+    write_reg(REG_WAKE_EN, CAUSE_CLEAR | 32'(1 << source), err);
+    // the timer is armed before the entry and expires in OFF
+    if (source == WAKE_SRC_TIMER) write_reg(REG_AON_TIMER, 32'd60, err);
     @(negedge sys_clk);
     sched_target = ~Off;
     for (int i = 0; i < 20000 && !(pd_state[7] == PD_OFF && pd_state[15] == PD_OFF); i++)
@@ -780,7 +784,8 @@ module shp_aon_tb;
 
     // a slow power-up, so that a list sent before the MGMT release would show
     up_cycles = 300;
-    pulse_pin();
+    if (source == WAKE_SRC_PIN) pulse_pin();
+    if (source == WAKE_SRC_HOST) pulse_host();
     wait_settled(MODE_ACTIVE, "off");
     check(pd_log.size() == 3, $sformatf("off: two exit requests (%0d)", pd_log.size()));
     if (pd_log.size() >= 3) begin
@@ -793,6 +798,8 @@ module shp_aon_tb;
     end
     check(!pll_park && !pll_parked, "off: park released");
     check(sched_target == ~Off, "off: pre-entry targets restored");
+    read_reg(REG_WAKE_EN, stat);
+    check(stat[11:8] == 4'(1 << source), $sformatf("off: WAKE_CAUSE %h", stat[11:8]));
     wait_normal(~Off, "off");
     repeat (10) @(posedge ref_clk);
     check(evt_pulses == events + 2, "off: entry and exit events");
@@ -844,6 +851,35 @@ module shp_aon_tb;
     wait_normal('1, name);
     repeat (10) @(posedge ref_clk);
     check(evt_pulses == events + 1, {name, ": one event for the abort"});
+  endtask
+
+  // A warm reset in SLEEP starts the exit; a domain that faults on the way up still ends it.
+  task automatic test_sleep_warm_fault();
+    localparam dom_vec_t Mask = dom_vec_t'((1 << 4) | (1 << 12));
+    logic [31:0] stat;
+    bit          err;
+
+    mode_setup("warm in SLEEP");
+    write_reg(REG_SLEEP_MASK, 32'(Mask), err);
+    mode_write(MODE_SLEEP, 1'b0, "warm in SLEEP");
+    wait_settled(MODE_SLEEP, "warm in SLEEP");
+    fault_arm[4] = 1'b1;
+    @(negedge sys_clk);
+    warm_rst = 1'b1;
+    repeat (10) @(posedge ref_clk);
+    read_reg(REG_SYS_MODE, stat);
+    check(stat == 32'(MODE_ACTIVE), "warm in SLEEP: SYS_MODE reads ACTIVE");
+    wait_settled(MODE_ACTIVE, "warm in SLEEP");
+    @(negedge sys_clk);
+    warm_rst = 1'b0;
+    check(pd_state[4] == PD_FAULT && pd_state[12] == PD_NORMAL && sleep_ret == '0,
+          "warm in SLEEP: exit ends with CL4 in FAULT");
+    read_reg(REG_SYS_STAT, stat);
+    read_reg(REG_WAKE_EN, stat);
+    check(stat[11:8] == 0, "warm in SLEEP: no WAKE_CAUSE for a reset");
+    @(negedge sys_clk);
+    sched_target[4] = 1'b0;
+    for (int i = 0; i < 1000 && pd_state[4] != PD_OFF; i++) @(posedge sys_clk);
   endtask
 
   task automatic test_sleep_deny();
@@ -1398,7 +1434,10 @@ module shp_aon_tb;
     test_idle(WAKE_SRC_DEVICE, "idle, device wake");
     test_idle(SRC_FIRMWARE, "idle, firmware exit");
     test_sleep();
-    test_off();
+    test_off(WAKE_SRC_PIN);
+    test_off(WAKE_SRC_HOST);
+    test_off(WAKE_SRC_TIMER);
+    test_sleep_warm_fault();
     test_off_wake(0);
     test_off_wake(1);
     test_off_wake(2);
