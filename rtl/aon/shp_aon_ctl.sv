@@ -154,14 +154,14 @@ module shp_aon_ctl
     OwnerMode
   } owner_e;
 
-  owner_e              owner_q;
-  logic                mode_req_valid;
-  pd_req_t             mode_req;
-  logic                req_done;
-  logic                req_accepted;
-  logic [PD_REQ_W-1:0] req_data;
-  logic [PD_REQ_W-1:0] pd_req_data;
-  logic                pd_req_valid;
+  owner_e                 owner_q;
+  logic                   mode_req_valid;
+  pd_req_t                mode_req;
+  logic                   req_done;
+  logic                   req_accepted;
+  logic    [PD_REQ_W-1:0] req_data;
+  logic    [PD_REQ_W-1:0] pd_req_data;
+  logic                   pd_req_valid;
 
   always_ff @(posedge ref_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
@@ -182,8 +182,8 @@ module shp_aon_ctl
     end
   end
 
-  assign boot_req_done      = req_done && owner_q == OwnerBoot;
-  assign boot_req_accepted  = req_accepted;
+  assign boot_req_done     = req_done && owner_q == OwnerBoot;
+  assign boot_req_accepted = req_accepted;
 
   shp_cdc_handshake #(
       .ReqWidth(PD_REQ_W),
@@ -264,15 +264,15 @@ module shp_aon_ctl
   end
 
   // WINDOW REGISTERS
-  logic      [          1:0] rst_cfg_q;
-  logic      [          7:0] stage_cycles_q;
-  dom_vec_t                  idle_mask_q;
-  dom_vec_t                  sleep_mask_q;
-  logic   [WAKE_SRC_NUM-1:0] wake_en_q;
-  logic      [         31:0] aon_timer_q;
-  logic      [RO_TRIM_W-1:0] ro_trim_q;
-  logic      [ RO_DIV_W-1:0] ro_div_q;
-  logic                      warm_rst;
+  logic     [             1:0] rst_cfg_q;
+  logic     [             7:0] stage_cycles_q;
+  dom_vec_t                    idle_mask_q;
+  dom_vec_t                    sleep_mask_q;
+  logic     [WAKE_SRC_NUM-1:0] wake_en_q;
+  logic     [            31:0] aon_timer_q;
+  logic     [   RO_TRIM_W-1:0] ro_trim_q;
+  logic     [    RO_DIV_W-1:0] ro_div_q;
+  logic                        warm_rst;
 
   shp_sync_2ff u_warm_sync (
       .clk_i (ref_clk_i),
@@ -347,12 +347,12 @@ module shp_aon_ctl
   assign sw_rst_req_valid_o = rst_valid_q;
 
   // WAKE SOURCES
-  logic                    timer_evt;
-  logic                    wake;
-  logic [WAKE_SRC_NUM-1:0] wake_cause;
-  logic [WAKE_SRC_NUM-1:0] wake_cause_clr;
-  dom_vec_t                device_mask;
-  logic                    record;
+  logic                        timer_evt;
+  logic                        wake;
+  logic     [WAKE_SRC_NUM-1:0] wake_cause;
+  logic     [WAKE_SRC_NUM-1:0] wake_cause_clr;
+  dom_vec_t                    device_mask;
+  logic                        record;
 
   assign timer_evt = us_tick_ref_o && aon_timer_q == 32'd1
                      && !(win_write && win_req.addr == REG_AON_TIMER);
@@ -375,35 +375,35 @@ module shp_aon_ctl
   );
 
   // SYSTEM MODE
-  logic                 snap_want;
-  logic                 snap_launch;
-  logic                 snap_done;
-  dom_vec_t             snap_target;
-  dom_vec_t             snap_normal;
-  dom_vec_t             snap_down;
-  dom_vec_t             snap_up;
-  dom_vec_t             snap_idle_ack;
-  dom_vec_t             snap_clk_stopped;
-  dom_vec_t             snap_clk_running;
-  logic                 deny_valid;
-  dom_vec_t             deny;
-  logic                 parked;
-  logic                 hot;
-  logic                 hot_done;
-  logic                 cool;
-  logic                 idle_req;
-  logic                 idle_clk_stop;
-  dom_vec_t             mode_set;
-  dom_vec_t             sleep_ret;
-  logic                 pll_park;
-  sys_mode_e            mode;
-  sys_mode_e            requested;
-  logic                 entry;
-  logic                 exit_busy;
-  logic                 hot_busy;
-  logic [          2:0] abort;
-  logic [DOM_IDX_W-1:0] abort_domain;
-  logic                 mode_evt;
+  logic                      snap_want;
+  logic                      snap_launch;
+  logic                      snap_done;
+  dom_vec_t                  snap_target;
+  dom_vec_t                  snap_normal;
+  dom_vec_t                  snap_down;
+  dom_vec_t                  snap_up;
+  dom_vec_t                  snap_idle_ack;
+  dom_vec_t                  snap_clk_stopped;
+  dom_vec_t                  snap_clk_running;
+  logic                      deny_valid;
+  dom_vec_t                  deny;
+  logic                      parked;
+  logic                      hot;
+  logic                      hot_done;
+  logic                      cool;
+  logic                      idle_req;
+  logic                      idle_clk_stop;
+  dom_vec_t                  mode_set;
+  dom_vec_t                  sleep_ret;
+  logic                      pll_park;
+  sys_mode_e                 mode;
+  sys_mode_e                 requested;
+  logic                      entry;
+  logic                      exit_busy;
+  logic                      hot_busy;
+  logic      [          2:0] abort;
+  logic      [DOM_IDX_W-1:0] abort_domain;
+  logic                      mode_evt;
 
   shp_aon_mode u_mode (
       .clk_i             (ref_clk_i),
@@ -534,19 +534,19 @@ module shp_aon_ctl
         REG_RST_STAGE_CYCLES: win_rsp.rdata[7:0] = stage_cycles_q;
         REG_SYS_MODE:         win_rsp.rdata[1:0] = requested;
         REG_SYS_STAT: begin
-          win_rsp.rdata[1:0]                         = mode;
-          win_rsp.rdata[STAT_REQUESTED+:2]           = requested;
-          win_rsp.rdata[STAT_ENTRY]                  = entry;
-          win_rsp.rdata[STAT_EXIT]                   = exit_busy;
-          win_rsp.rdata[STAT_BOOT_DONE]              = boot_done;
-          win_rsp.rdata[STAT_HOT]                    = hot_busy;
-          win_rsp.rdata[STAT_ABORT+:3]               = abort;
+          win_rsp.rdata[1:0]                          = mode;
+          win_rsp.rdata[STAT_REQUESTED+:2]            = requested;
+          win_rsp.rdata[STAT_ENTRY]                   = entry;
+          win_rsp.rdata[STAT_EXIT]                    = exit_busy;
+          win_rsp.rdata[STAT_BOOT_DONE]               = boot_done;
+          win_rsp.rdata[STAT_HOT]                     = hot_busy;
+          win_rsp.rdata[STAT_ABORT+:3]                = abort;
           win_rsp.rdata[STAT_ABORT_DOMAIN+:DOM_IDX_W] = abort_domain;
         end
         REG_IDLE_MASK:        win_rsp.rdata[NUM_DOMAINS-1:0] = idle_mask_q;
         REG_SLEEP_MASK:       win_rsp.rdata[NUM_DOMAINS-1:0] = sleep_mask_q;
         REG_WAKE_EN: begin
-          win_rsp.rdata[WAKE_SRC_NUM-1:0]              = wake_en_q;
+          win_rsp.rdata[WAKE_SRC_NUM-1:0]             = wake_en_q;
           win_rsp.rdata[WAKE_CAUSE_LSB+:WAKE_SRC_NUM] = wake_cause;
         end
         REG_AON_TIMER:        win_rsp.rdata = aon_timer_q;

@@ -8,12 +8,12 @@ module shp_aon_mode
     input logic rst_ni,
 
     // FIRMWARE
-    input  logic                       boot_done_i,
-    input  logic                       write_i,       // accepted SYS_MODE write
-    input  sys_mode_e                  write_mode_i,
-    output logic                       write_ok_o,    // a write of write_mode_i is accepted
-    input  dom_vec_t                   idle_mask_i,
-    input  dom_vec_t                   sleep_mask_i,
+    input  logic      boot_done_i,
+    input  logic      write_i,       // accepted SYS_MODE write
+    input  sys_mode_e write_mode_i,
+    output logic      write_ok_o,    // a write of write_mode_i is accepted
+    input  dom_vec_t  idle_mask_i,
+    input  dom_vec_t  sleep_mask_i,
 
     // EVENTS, ref_clk
     input logic wake_i,
@@ -56,14 +56,14 @@ module shp_aon_mode
     output logic     record_o,
 
     // STATUS
-    output sys_mode_e             mode_o,
-    output sys_mode_e             requested_o,
-    output logic                  entry_o,
-    output logic                  exit_o,
-    output logic                  hot_o,
-    output logic      [      2:0] abort_o,
+    output sys_mode_e                 mode_o,
+    output sys_mode_e                 requested_o,
+    output logic                      entry_o,
+    output logic                      exit_o,
+    output logic                      hot_o,
+    output logic      [          2:0] abort_o,
     output logic      [DOM_IDX_W-1:0] abort_domain_o,
-    output logic                  evt_o
+    output logic                      evt_o
 );
 
   localparam logic [2:0] ABORT_NONE = 3'd0;
@@ -124,11 +124,11 @@ module shp_aon_mode
   pd_req_t                     req_q;
 
   // STATE GROUPS
-  logic entry_state;
-  logic exit_state;
-  logic hot_state;
-  logic idle_down_state;
-  logic settle_state;
+  logic                        entry_state;
+  logic                        exit_state;
+  logic                        hot_state;
+  logic                        idle_down_state;
+  logic                        settle_state;
 
   always_comb begin
     entry_state = state_q inside {ModeSnap, ModeIdleQuiesce, ModeIdleStop, ModeSleepReq,
@@ -143,19 +143,19 @@ module shp_aon_mode
   end
 
   // CAUSES
-  logic                 hot_any;
-  logic                 deny_hit;
-  dom_vec_t             deny_set;
-  logic [DOM_IDX_W-1:0] deny_domain;
-  logic [          2:0] cause;
-  logic [DOM_IDX_W-1:0] cause_domain;
-  logic                 exit_req;
-  logic                 snap_ok;
+  logic                     hot_any;
+  logic                     deny_hit;
+  dom_vec_t                 deny_set;
+  logic     [DOM_IDX_W-1:0] deny_domain;
+  logic     [          2:0] cause;
+  logic     [DOM_IDX_W-1:0] cause_domain;
+  logic                     exit_req;
+  logic                     snap_ok;
 
   // Lowest set bit, isolated and then encoded.
   function automatic logic [DOM_IDX_W-1:0] lowest_index(input dom_vec_t bits);
-    dom_vec_t             onehot;
-    logic [DOM_IDX_W-1:0] index;
+    dom_vec_t                 onehot;
+    logic     [DOM_IDX_W-1:0] index;
     onehot = bits & (~bits + dom_vec_t'(1));
     index  = '0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -175,7 +175,7 @@ module shp_aon_mode
     else cause = ABORT_NONE;
     cause_domain = cause == ABORT_DENY ? deny_domain : '0;
     exit_req = wake_i || warm_rst_i || (write_i && write_mode_i == MODE_ACTIVE);
-    snap_ok  = snap_done_i && !moved_q && state_q == prev_q;
+    snap_ok = snap_done_i && !moved_q && state_q == prev_q;
   end
 
   // SNAPSHOT CONDITIONS

@@ -11,8 +11,8 @@ module shp_aon_mode_cdc
 
     // SNAPSHOT, ref_clk side
     input  logic     snap_want_i,
-    output logic     snap_launch_o,   // a new snapshot request is raised
-    output logic     snap_done_o,     // one cycle, the fields below are a new copy
+    output logic     snap_launch_o,       // a new snapshot request is raised
+    output logic     snap_done_o,         // one cycle, the fields below are a new copy
     output dom_vec_t snap_target_o,
     output dom_vec_t snap_normal_o,
     output dom_vec_t snap_down_o,
@@ -43,17 +43,17 @@ module shp_aon_mode_cdc
     output logic     pll_park_o,
 
     // SYS_CLK SIDE
-    input dom_vec_t                   pd_target_i,
+    input dom_vec_t                    pd_target_i,
     input pd_state_e [NUM_DOMAINS-1:0] pd_state_i,
-    input dom_vec_t                   idle_ack_i,
-    input dom_vec_t                   clk_stopped_i,
-    input dom_vec_t                   clk_running_i,
-    input dom_vec_t                   pd_deny_evt_i,
-    input dom_vec_t                   lpi_denied_i,
-    input logic                       pll_parked_i,
-    input logic                       hot_shutdown_i,
-    input logic                       hot_shutdown_done_i,
-    input logic                       therm_cool_i
+    input dom_vec_t                    idle_ack_i,
+    input dom_vec_t                    clk_stopped_i,
+    input dom_vec_t                    clk_running_i,
+    input dom_vec_t                    pd_deny_evt_i,
+    input dom_vec_t                    lpi_denied_i,
+    input logic                        pll_parked_i,
+    input logic                        hot_shutdown_i,
+    input logic                        hot_shutdown_done_i,
+    input logic                        therm_cool_i
 );
 
   localparam int unsigned SNAP_FIELDS = 7;

@@ -4,17 +4,17 @@
 module shp_aon_wake
   import shp_pkg::*;
 (
-    input  logic                          clk_i,           // ref_clk
-    input  logic                          rst_ni,
-    input  logic                          wake_pin_i,      // async
-    input  logic                          host_wake_i,     // async
-    input  logic                          timer_evt_i,     // AON_TIMER reached 0
-    input  dom_vec_t                      device_i,        // lpi_wake_i, sys_clk level
-    input  dom_vec_t                      device_mask_i,
+    input  logic                        clk_i,          // ref_clk
+    input  logic                        rst_ni,
+    input  logic                        wake_pin_i,     // async
+    input  logic                        host_wake_i,    // async
+    input  logic                        timer_evt_i,    // AON_TIMER reached 0
+    input  dom_vec_t                    device_i,       // lpi_wake_i, sys_clk level
+    input  dom_vec_t                    device_mask_i,
     input  logic     [WAKE_SRC_NUM-1:0] enable_i,
-    input  logic                          record_i,        // FSM outside ACTIVE
-    input  logic     [WAKE_SRC_NUM-1:0] cause_clr_i,     // W1C write of WAKE_CAUSE
-    output logic                          wake_o,          // a counted event this cycle
+    input  logic                        record_i,       // FSM outside ACTIVE
+    input  logic     [WAKE_SRC_NUM-1:0] cause_clr_i,    // W1C write of WAKE_CAUSE
+    output logic                        wake_o,         // a counted event this cycle
     output logic     [WAKE_SRC_NUM-1:0] cause_o
 );
 
@@ -55,12 +55,12 @@ module shp_aon_wake
   logic [WAKE_SRC_NUM-1:0] counted;
 
   always_comb begin
-    raw                = '0;
-    raw[WAKE_SRC_PIN]  = pins[0] && !pins_q[0];
-    raw[WAKE_SRC_HOST] = pins[1] && !pins_q[1];
-    raw[WAKE_SRC_TIMER] = timer_evt_i;
+    raw                  = '0;
+    raw[WAKE_SRC_PIN]    = pins[0] && !pins_q[0];
+    raw[WAKE_SRC_HOST]   = pins[1] && !pins_q[1];
+    raw[WAKE_SRC_TIMER]  = timer_evt_i;
     raw[WAKE_SRC_DEVICE] = |(device & device_mask_i);
-    counted            = raw & enable_i;
+    counted              = raw & enable_i;
   end
 
   assign wake_o = |counted;

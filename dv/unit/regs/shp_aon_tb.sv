@@ -35,53 +35,53 @@ module shp_aon_tb;
   end
 
   // DUT
-  logic                                  otp_req;
-  logic         [        OTP_ADDR_W-1:0] otp_addr;
-  logic                                  otp_ack;
-  logic         [                  31:0] otp_rdata;
-  logic                                  otp_err;
-  logic                                  ro_en;
-  logic         [         RO_TRIM_W-1:0] ro_trim;
-  logic         [          RO_DIV_W-1:0] ro_div;
-  logic                                  ro_div_reloaded;
-  logic                                  us_tick_ref;
-  logic                                  us_tick_sys;
-  logic                                  bus_valid;
-  aon_bus_req_t                          bus_req;
-  logic                                  bus_done;
-  aon_bus_rsp_t                          bus_rsp;
-  logic                                  irq_evt;
-  logic                                  boot_release;
-  logic                                  cold_rst;
-  logic                                  warm_rst;
-  logic                                  mgmt_released;
-  rst_req_e                              sw_rst_req;
-  logic                                  sw_rst_req_valid;
-  logic                                  rst_wdog_cold;
-  logic                                  rst_dbg_cold;
-  logic         [                   7:0] rst_stage_cycles;
-  pd_req_t                               pd_req;
-  req_src_e                              pd_src;
-  pd_rsp_t                               pd_rsp;
-  dom_vec_t                              sched_target;
-  pd_state_e    [       NUM_DOMAINS-1:0] pd_state;
-  dom_vec_t                              pd_deny_evt;
-  dom_vec_t                              lpi_denied;
-  dom_vec_t                              lpi_wake;
-  dom_vec_t                              idle_req;
-  dom_vec_t                              idle_ack;
-  dom_vec_t                              idle_clk_stop;
-  dom_vec_t                              clk_stopped;
-  dom_vec_t                              clk_running;
-  dom_vec_t                              sleep_ret;
-  logic                                  pll_park;
-  logic                                  pll_parked;
-  logic                                  hot_shutdown;
-  logic                                  hot_shutdown_done;
-  logic                                  therm_cool;
-  logic                                  therm_boot_req;
-  logic                                  wake_pin;
-  logic                                  host_wake;
+  logic                           otp_req;
+  logic         [ OTP_ADDR_W-1:0] otp_addr;
+  logic                           otp_ack;
+  logic         [           31:0] otp_rdata;
+  logic                           otp_err;
+  logic                           ro_en;
+  logic         [  RO_TRIM_W-1:0] ro_trim;
+  logic         [   RO_DIV_W-1:0] ro_div;
+  logic                           ro_div_reloaded;
+  logic                           us_tick_ref;
+  logic                           us_tick_sys;
+  logic                           bus_valid;
+  aon_bus_req_t                   bus_req;
+  logic                           bus_done;
+  aon_bus_rsp_t                   bus_rsp;
+  logic                           irq_evt;
+  logic                           boot_release;
+  logic                           cold_rst;
+  logic                           warm_rst;
+  logic                           mgmt_released;
+  rst_req_e                       sw_rst_req;
+  logic                           sw_rst_req_valid;
+  logic                           rst_wdog_cold;
+  logic                           rst_dbg_cold;
+  logic         [            7:0] rst_stage_cycles;
+  pd_req_t                        pd_req;
+  req_src_e                       pd_src;
+  pd_rsp_t                        pd_rsp;
+  dom_vec_t                       sched_target;
+  pd_state_e    [NUM_DOMAINS-1:0] pd_state;
+  dom_vec_t                       pd_deny_evt;
+  dom_vec_t                       lpi_denied;
+  dom_vec_t                       lpi_wake;
+  dom_vec_t                       idle_req;
+  dom_vec_t                       idle_ack;
+  dom_vec_t                       idle_clk_stop;
+  dom_vec_t                       clk_stopped;
+  dom_vec_t                       clk_running;
+  dom_vec_t                       sleep_ret;
+  logic                           pll_park;
+  logic                           pll_parked;
+  logic                           hot_shutdown;
+  logic                           hot_shutdown_done;
+  logic                           therm_cool;
+  logic                           therm_boot_req;
+  logic                           wake_pin;
+  logic                           host_wake;
 
   shp_aon_ctl u_dut (
       .ref_clk_i          (ref_clk),
@@ -282,10 +282,10 @@ module shp_aon_tb;
   int       up_cycles;
   int       down_cycles;
   int       poweroffs;
-  int       state_count   [NUM_DOMAINS];
-  bit       deny_arm      [NUM_DOMAINS];
-  bit       fault_arm     [NUM_DOMAINS];
-  int       backoff       [NUM_DOMAINS];
+  int       state_count [NUM_DOMAINS];
+  bit       deny_arm    [NUM_DOMAINS];
+  bit       fault_arm   [NUM_DOMAINS];
+  int       backoff     [NUM_DOMAINS];
   dom_vec_t qstop;
 
   function automatic bit is_down(input pd_state_e st);
@@ -367,8 +367,8 @@ module shp_aon_tb;
   // A stop for IDLE is accepted after six cycles, or denied once when armed; a denied channel
   // waits for the request to drop, as the block flag of shp_lpi does.
   localparam int Q_CYCLES = 6;
-  int       q_count    [NUM_DOMAINS];
-  bit       q_deny_arm [NUM_DOMAINS];
+  int       q_count       [NUM_DOMAINS];
+  bit       q_deny_arm    [NUM_DOMAINS];
   dom_vec_t q_blocked;
   dom_vec_t device_active;
 
@@ -413,7 +413,7 @@ module shp_aon_tb;
   // CLOCK GENERATOR MODEL
   // Domain clocks follow the IDLE stop and the power state clk_cycles late.
   int       clk_cycles;
-  int       clk_count [NUM_DOMAINS];
+  int       clk_count  [NUM_DOMAINS];
   dom_vec_t gate_want;
   dom_vec_t gated;
 
@@ -563,8 +563,8 @@ module shp_aon_tb;
   task automatic mode_write(input sys_mode_e mode, input bit expect_err, input string msg);
     bit err;
     write_reg(REG_SYS_MODE, 32'(mode), err);
-    check(err == expect_err, $sformatf("%s: SYS_MODE %s %s", msg, mode.name(),
-                                       expect_err ? "refused" : "accepted"));
+    check(err == expect_err, $sformatf(
+          "%s: SYS_MODE %s %s", msg, mode.name(), expect_err ? "refused" : "accepted"));
   endtask
 
   // Polls SYS_STAT until MODE reads the mode with neither busy bit set.
@@ -657,10 +657,16 @@ module shp_aon_tb;
     wait_settled(MODE_IDLE, name);
     read_reg(REG_SYS_MODE, rdata);
     check(rdata == 32'(MODE_IDLE), {name, ": SYS_MODE reads IDLE"});
-    check(idle_req == Mask && idle_clk_stop == Mask && (gated & Mask) == Mask
-          && (gated & ~Mask) == '0, $sformatf(
-          "%s: IDLE set quiesced and clocks stopped (req %h stop %h gated %h)", name, idle_req,
-          idle_clk_stop, gated));
+    check(
+        idle_req == Mask && idle_clk_stop == Mask && (gated & Mask) == Mask
+          && (gated & ~Mask) == '0,
+        $sformatf(
+        "%s: IDLE set quiesced and clocks stopped (req %h stop %h gated %h)",
+        name,
+        idle_req,
+        idle_clk_stop,
+        gated
+        ));
     check(all_normal('1), {name, ": domains stay powered in IDLE"});
     repeat (10) @(posedge ref_clk);
     check(evt_pulses == events + 1, {name, ": entry event"});
@@ -721,8 +727,10 @@ module shp_aon_tb;
     wait_settled(MODE_SLEEP, "sleep");
     check(pd_log.size() == 1, "sleep: one entry request");
     if (pd_log.size() >= 1) begin
-      check(pd_log[0].src == REQ_MODE && pd_log[0].exact && !pd_log[0].power_off
-            && pd_log[0].mask == ~Mask, $sformatf("sleep: entry target %h", pd_log[0].mask));
+      check(
+          pd_log[0].src == REQ_MODE && pd_log[0].exact && !pd_log[0].power_off
+            && pd_log[0].mask == ~Mask,
+          $sformatf("sleep: entry target %h", pd_log[0].mask));
       check(pd_log[0].sleep_ret == Mask, "sleep: retention forced before the request");
     end
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -742,8 +750,10 @@ module shp_aon_tb;
     wait_settled(MODE_ACTIVE, "sleep");
     check(pd_log.size() == 2, "sleep: one exit request");
     if (pd_log.size() >= 2) begin
-      check(pd_log[1].src == REQ_MODE && pd_log[1].exact && !pd_log[1].power_off
-            && pd_log[1].mask == '1, "sleep: exit restores the pre-entry targets");
+      check(
+          pd_log[1].src == REQ_MODE && pd_log[1].exact && !pd_log[1].power_off
+            && pd_log[1].mask == '1,
+          "sleep: exit restores the pre-entry targets");
     end
     check(all_normal('1), "sleep: every domain back to NORMAL before ACTIVE");
     check(sleep_ret == '0, "sleep: retention released");
@@ -775,8 +785,10 @@ module shp_aon_tb;
     wait_settled(MODE_OFF, "off");
     check(pd_log.size() == 1, "off: one entry request");
     if (pd_log.size() >= 1) begin
-      check(pd_log[0].src == REQ_MODE && pd_log[0].exact && !pd_log[0].power_off
-            && pd_log[0].mask == '0, "off: entry asks SYSTEM_OFF");
+      check(
+          pd_log[0].src == REQ_MODE && pd_log[0].exact && !pd_log[0].power_off
+            && pd_log[0].mask == '0,
+          "off: entry asks SYSTEM_OFF");
     end
     check(all_down() && pll_park && pll_parked, "off: every domain off and the PLLs parked");
     read_reg(REG_SYS_MODE, stat);
@@ -789,11 +801,15 @@ module shp_aon_tb;
     wait_settled(MODE_ACTIVE, "off");
     check(pd_log.size() == 3, $sformatf("off: two exit requests (%0d)", pd_log.size()));
     if (pd_log.size() >= 3) begin
-      check(pd_log[1].src == REQ_MODE && pd_log[1].exact && !pd_log[1].power_off
-            && pd_log[1].mask == '1, "off: exit asks ALL_ON");
+      check(
+          pd_log[1].src == REQ_MODE && pd_log[1].exact && !pd_log[1].power_off
+            && pd_log[1].mask == '1,
+          "off: exit asks ALL_ON");
       check(pd_log[1].at > unpark_at, "off: ALL_ON after the PLLs are restored");
-      check(pd_log[2].src == REQ_MODE && !pd_log[2].exact && pd_log[2].power_off
-            && pd_log[2].mask == Off, $sformatf("off: pre-entry off list %h", pd_log[2].mask));
+      check(
+          pd_log[2].src == REQ_MODE && !pd_log[2].exact && pd_log[2].power_off
+            && pd_log[2].mask == Off,
+          $sformatf("off: pre-entry off list %h", pd_log[2].mask));
       check(pd_log[2].at > mgmt_rise_at && mgmt_released, "off: list after the MGMT release");
     end
     check(!pll_park && !pll_parked, "off: park released");
@@ -807,10 +823,10 @@ module shp_aon_tb;
 
   // Wake during the OFF entry: 0 before the first POWEROFF, 1 between, 2 during the park.
   task automatic test_off_wake(input int phase);
-    string       name;
-    logic [31:0] stat;
-    int          offs;
-    int          events;
+    string        name;
+    logic  [31:0] stat;
+    int           offs;
+    int           events;
 
     name = $sformatf("off wake phase %0d", phase);
     mode_setup(name);
@@ -842,9 +858,9 @@ module shp_aon_tb;
     read_reg(REG_SYS_STAT, stat);
     check(stat_abort(stat) == 3'd1 && stat[3:2] == MODE_ACTIVE, $sformatf(
           "%s: abort by wake (%h)", name, stat));
-    check(pd_log.size() == 2 && pd_log[1].exact && pd_log[1].mask == '1
-          && pd_log[1].src == REQ_MODE, $sformatf("%s: abort asks ALL_ON (%0d requests)", name,
-                                                  pd_log.size()));
+    check(
+        pd_log.size() == 2 && pd_log[1].exact && pd_log[1].mask == '1 && pd_log[1].src == REQ_MODE,
+        $sformatf("%s: abort asks ALL_ON (%0d requests)", name, pd_log.size()));
     if (phase == 0) check(poweroffs == 0, {name, ": the entry unwinds without a POWEROFF"});
     else check(poweroffs == offs || phase == 1, {name, ": no POWEROFF after the wake"});
     check(!pll_park && !pll_parked, {name, ": PLLs restored"});
@@ -957,16 +973,17 @@ module shp_aon_tb;
     wait_settled(MODE_ACTIVE, name);
     read_reg(REG_SYS_STAT, stat);
     check(stat[9] == 1'b0 && stat[3:2] == MODE_ACTIVE, $sformatf("%s: HOT clear (%h)", name, stat));
-    check(pd_log.size() >= 1 && pd_log[0].src == REQ_BOOT && pd_log[0].exact
-          && pd_log[0].mask == '1, {name, ": boot ALL_ON after the cold reset"});
+    check(
+        pd_log.size() >= 1 && pd_log[0].src == REQ_BOOT && pd_log[0].exact && pd_log[0].mask == '1,
+        {name, ": boot ALL_ON after the cold reset"});
     wait_normal('1, name);
   endtask
 
   // Hot shutdown: off until cool and a wake, in either order, then one thermal boot request.
   task automatic test_hot(input bit cool_first);
-    string       name;
-    logic [31:0] stat;
-    int          reqs;
+    string        name;
+    logic  [31:0] stat;
+    int           reqs;
 
     name = $sformatf("hot shutdown, %s first", cool_first ? "cool" : "wake");
     mode_setup(name);
@@ -1162,8 +1179,8 @@ module shp_aon_tb;
     mgmt_released = 1'b0;
     repeat (3) @(posedge ref_clk);
     #1;
-    check(sleep_ret == '0 && !pll_park && idle_req == '0 && idle_clk_stop == '0
-          && !therm_boot_req, {name, ": mode outputs low in reset"});
+    check(sleep_ret == '0 && !pll_park && idle_req == '0 && idle_clk_stop == '0 && !therm_boot_req,
+          {name, ": mode outputs low in reset"});
     #1;
     check(ro_en && ro_trim == 8'h80 && ro_div == 7'd32 && !boot_release, {
           name, ": POR state untrimmed, RO/32, core held"});
