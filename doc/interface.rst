@@ -1315,7 +1315,7 @@ of the set that has not yet powered down. Device activity does not apply to
 OFF.
 
 An event counts when its WAKE_EN bit is 1. A counted event sets its
-WAKE_CAUSE bit in every FSM state but ACTIVE. It is taken as a wake in the
+WAKE_CAUSE bit in every FSM state but ACTIVE and the cold wait. It is taken as a wake in the
 entry states (abort) and the entered modes (exit), and in HOT_OFF, and is
 ignored during an exit. WAKE_CAUSE bits are sticky until written with 1,
 and a set in the same cycle as the clear wins.
