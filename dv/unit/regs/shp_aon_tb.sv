@@ -590,10 +590,11 @@ module shp_aon_tb;
     check(all_normal(mask), {msg, ": domains NORMAL"});
   endtask
 
+  // The shortest pulse the specification guarantees: two reference periods high.
   task automatic pulse_pin();
     @(negedge ref_clk);
     wake_pin = 1'b1;
-    repeat (3) @(negedge ref_clk);
+    repeat (2) @(negedge ref_clk);
     wake_pin = 1'b0;
   endtask
 
