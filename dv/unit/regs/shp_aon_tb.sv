@@ -1081,6 +1081,39 @@ module shp_aon_tb;
     warm_rst = 1'b0;
   endtask
 
+  // A crit in OFF: the park stays up through the hot path, then cool and a wake boot the chip.
+  int park_falls;
+  always @(negedge pll_park) if (aon_rst_n && !cold_rst) park_falls++;
+
+  task automatic test_crit_in_off();
+    logic [31:0] stat;
+    int          reqs;
+    int          falls;
+
+    mode_setup("crit in OFF");
+    mode_write(MODE_OFF, 1'b0, "crit in OFF");
+    wait_settled(MODE_OFF, "crit in OFF");
+    reqs  = boot_reqs;
+    falls = park_falls;
+    pd_log.delete();
+    @(negedge sys_clk);
+    hot_shutdown = 1'b1;
+    repeat (100) @(posedge ref_clk);
+    read_reg(REG_SYS_STAT, stat);
+    check(
+        stat[9] == 1'b1 && stat[3:0] == {MODE_OFF, MODE_OFF} && pll_park && pll_parked
+          && park_falls == falls && pd_log.size() == 0,
+        $sformatf("crit in OFF: hot path with the PLLs kept parked (%h)", stat));
+    pulse_pin();
+    repeat (50) @(posedge ref_clk);
+    check(boot_reqs == reqs, "crit in OFF: no boot while hot");
+    @(negedge sys_clk);
+    therm_cool = 1'b1;
+    repeat (20) @(posedge ref_clk);
+    check(boot_reqs == reqs + 1, "crit in OFF: thermal boot request once cool");
+    thermal_cold_boot("crit in OFF");
+  endtask
+
   // A crit while in IDLE: the IDLE exit runs first, so the domains can power down.
   task automatic test_crit_in_idle();
     localparam dom_vec_t Mask = dom_vec_t'((1 << 4) | (1 << 12));
@@ -1433,6 +1466,7 @@ module shp_aon_tb;
     clk_cycles = 3;
     poweroffs = 0;
     boot_reqs = 0;
+    park_falls = 0;
     monitor_errors = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       deny_arm[d]   = 1'b0;
@@ -1465,6 +1499,7 @@ module shp_aon_tb;
     test_hot(1'b0);
     test_hot(1'b1);
     test_crit_in_off_entry();
+    test_crit_in_off();
     test_crit_in_idle();
     test_warm_in_idle();
     test_cold_in_off_entry();
