@@ -123,8 +123,19 @@
 #define SHP_PRCM_SYS_STAT_MODE_MASK     0x3u
 #define SHP_PRCM_SYS_STAT_REQ_SHIFT     2u
 #define SHP_PRCM_SYS_STAT_REQ_MASK      (0x3u << 2)
-#define SHP_PRCM_SYS_STAT_NOT_ENTERED   (1u << 4)
+#define SHP_PRCM_SYS_STAT_ENTRY         (1u << 4)
+#define SHP_PRCM_SYS_STAT_EXIT          (1u << 5)
 #define SHP_PRCM_SYS_STAT_BOOT_DONE     (1u << 8)
+#define SHP_PRCM_SYS_STAT_HOT           (1u << 9)
+#define SHP_PRCM_SYS_STAT_ABORT_SHIFT   12u
+#define SHP_PRCM_SYS_STAT_ABORT_MASK    (0x7u << 12)
+#define SHP_PRCM_ABORT_NONE             0u
+#define SHP_PRCM_ABORT_WAKE             1u
+#define SHP_PRCM_ABORT_DENY             2u
+#define SHP_PRCM_ABORT_REFUSED          3u
+#define SHP_PRCM_ABORT_WARM             4u
+#define SHP_PRCM_SYS_STAT_ABORT_DOMAIN_SHIFT 16u
+#define SHP_PRCM_SYS_STAT_ABORT_DOMAIN_MASK  (0x1Fu << 16)
 #define SHP_PRCM_IDLE_MASK              0x148u
 #define SHP_PRCM_SLEEP_MASK             0x14Cu
 #define SHP_PRCM_WAKE_EN                0x150u
@@ -132,6 +143,8 @@
 #define SHP_PRCM_WAKE_EN_HOST           (1u << 1)
 #define SHP_PRCM_WAKE_EN_TIMER          (1u << 2)
 #define SHP_PRCM_WAKE_EN_DEVICE         (1u << 3)
+#define SHP_PRCM_WAKE_CAUSE_SHIFT       8u
+#define SHP_PRCM_WAKE_CAUSE_MASK        (0xFu << 8)
 #define SHP_PRCM_AON_TIMER              0x154u
 #define SHP_PRCM_OTP_STAT               0x158u
 #define SHP_PRCM_OTP_STAT_DONE          (1u << 0)

@@ -122,12 +122,6 @@ module shp_prcm_top
   logic                       chain_err_evt;
   logic [DOM_IDX_W-1:0]       chain_err_dom;
 
-  // Output of shp_therm for the system mode FSM, which does not take it yet
-  logic                       therm_cool;
-  logic                       unused_therm_cool;
-
-  assign unused_therm_cool = therm_cool;
-
   assign pd_dom_src    = '0;
   assign chain_err_evt = 1'b0;
   assign chain_err_dom = '0;
@@ -263,8 +257,7 @@ module shp_prcm_top
     .therm_boot_req_o  (unused_therm_boot_req)
   );
 
-  // The cool level and the thermal boot request join shp_therm and shp_rst once those ports exist.
-  assign therm_cool = 1'b0;
+  // The thermal boot request joins shp_rst once that port exists.
 
   // RESETS
   shp_rst u_rst (
