@@ -14,3 +14,7 @@ SYNTH          ?= gatesyn
 ELAB_CMD        = $(SYNTH) lint --top shp_prcm_top --rules chip --no-latches --blackbox shp_clk_gate -f $(RTL_F)
 
 TOOLS_CHECK     = for tool in $(SIM) $(SYNTH); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+# synth_run OUTDIR: synthesis and timing of the whole design (tools/synth.tcl)
+synth_run = SHP_ROOT=$(SHP_ROOT) SYN_OUT=$(1) SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP)" \
+            SYN_THREADS=$(JOBS) $(SYNTH) $(SHP_ROOT)/tools/synth.tcl
