@@ -68,6 +68,22 @@ test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 elab:
 	$(ELAB_CMD)
 
+# SYNTHESIS AND TIMING (ASAP7, slow corner, syn/shp_prcm.sdc)
+SYN_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS    := $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+               $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+               $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+               $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+               $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+SYN_KEEP    := shp_clk_gate shp_clk_mux_gate shp_sync_2ff shp_rst_sync shp_pulse_sync \
+               shp_cdc_handshake shp_gray_sync shp_ro_prediv
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	@for lib in $(SYN_LIBS); do [ -f $$lib ] || { echo "missing library: $$lib"; exit 1; }; done
+	$(call synth_run,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
+	@cat $(BUILD)/synth/results.txt $(BUILD)/synth/clock_slack.txt
+
 # FORMAL (outside CI until every unit runs at the top level)
 FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
                power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:bmc clk/clk_pulse.sby:cover

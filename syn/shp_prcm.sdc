@@ -1,0 +1,118 @@
+# Timing constraints of shp_prcm_top, in picoseconds (the ASAP7 libraries' unit).
+
+# PERIODS
+set ref_period 10000.0
+set sys_period 2222.0
+set pll_period 2222.0
+set ro_period  667.0
+set port_share 0.3
+
+# CLOCK PINS INSIDE THE CLOCK GENERATOR
+# The pre-divider output and the two clock points of every slice are outputs of
+# kept wrapper instances, so the names below survive synthesis.
+set prediv_pin  {u_clkgen.u_prediv/ro_div_clk_o}
+set mux_pin_fmt {u_clkgen.g_slice[%d].u_slice.u_mux.u_gate/clk_o}
+set out_pin_fmt {u_clkgen.g_slice[%d].u_slice.u_div.u_gate/clk_o}
+
+# PRIMARY CLOCKS
+create_clock -name ref_clk -period $ref_period [get_ports ref_clk_i]
+create_clock -name sys_clk -period $sys_period [get_ports sys_clk_i]
+create_clock -name ro_clk  -period $ro_period  [get_ports ro_clk_i]
+for {set p 0} {$p < 4} {incr p} {
+  create_clock -name pll$p -period $pll_period [get_ports "pll_clk_i\[$p\]"]
+}
+
+# The untrimmed RO at 1.5 GHz reaches only the pre-divider. Behind it the RO is
+# timed at a quarter of that rate, which covers RO_DIV 4 and above on any trim.
+# It is declared as a clock of its own at the pre-divider output, because the
+# pre-divider is the only logic on ro_clk and nothing else is timed against it.
+create_clock -name ro_div -period [expr {4.0 * $ro_period}] [get_pins $prediv_pin]
+
+# SLICE CLOCKS
+# A slice may run on the RO, the reference or its own rail's PLL, and the
+# fastest of them is the PLL at 450 MHz. Each slice's logic is therefore timed
+# on one clock at the mux output, generated from its rail's PLL, and its output
+# clock is declared with the divider at 1. The source clocks stop at the mux,
+# because only one leg is enabled at a time.
+proc slice_pll {c} {
+  if {$c >= 1 && $c <= 16} { return pll0 }
+  if {$c >= 17 && $c <= 24} { return pll2 }
+  return pll3
+}
+
+set source_clocks [get_clocks {ref_clk ro_div pll0 pll1 pll2 pll3}]
+for {set c 0} {$c < 40} {incr c} {
+  set mux_pin [get_pins [format $mux_pin_fmt $c]]
+  set out_pin [get_pins [format $out_pin_fmt $c]]
+  set pll [slice_pll $c]
+  create_generated_clock -name slice$c -source [get_ports "pll_clk_i\[[string index $pll end]\]"] \
+    -master_clock $pll -divide_by 1 $mux_pin
+  set_sense -type clock -stop_propagation -clocks $source_clocks $mux_pin
+  create_generated_clock -name gen$c -source $mux_pin -master_clock slice$c -divide_by 1 $out_pin
+}
+
+set_clock_uncertainty -setup 50.0 [all_clocks]
+set_clock_transition 20.0 [all_clocks]
+
+# CLOCK DOMAIN CROSSINGS
+# Every crossing passes a synchronizer wrapper. The first stage of each two-flop
+# synchronizer is given one fast period so that bits of a quasi-static bus
+# arrive together. Held data of the request/acknowledge wrapper is stable two
+# destination cycles before the request is seen, so it gets the same bound.
+set cdc_budget $pll_period
+set_max_delay $cdc_budget -ignore_clock_latency -to [get_cells -hier meta_q*]
+set_max_delay $cdc_budget -ignore_clock_latency -from [get_cells -hier src_data_q*]
+set_max_delay $cdc_budget -ignore_clock_latency -from [get_cells -hier dst_rsp_q*]
+set_max_delay $cdc_budget -ignore_clock_latency -from [get_cells -hier gray_q*]
+
+# The meter window, limits and enables are written on sys_clk and read by the
+# meters on ref_clk without a synchronizer. The register block refuses a write
+# to them while the meter is enabled, so they are static whenever a meter uses
+# them; one reference period bounds the wires so that a new setting has arrived
+# before the meter is enabled.
+set_max_delay $ref_period -ignore_clock_latency \
+  -from [get_cells {u_regs.mon_window_q* u_regs.mon_lo_q* u_regs.mon_hi_q*}] \
+  -to [get_cells u_clkmon.*]
+
+# Reset synchronizers assert asynchronously and release in their own clock, so
+# only the path into their reset input is cut.
+foreach sync [get_cells -hier -filter {ref_name == shp_rst_sync} *] {
+  set_false_path -through [get_pins "[get_full_name $sync]/rst_ni"]
+}
+
+# PORTS
+set sys_in  [get_ports {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i* tsens_code_i* tsens_valid_i*}]
+set sys_out [get_ports {pready_o prdata_o* pslverr_o irq_o sw_trickle_en_o* sw_main_en_o* iso_en_o* ret_save_o* ret_restore_o* sram_pm_o* qreqn_o* preq_o* pstate_o* pll_en_o* pll_cfg_o* vreg_code_o* vreg_req_o*}]
+set ref_in  [get_ports {otp_ack_i otp_rdata_i* otp_err_i}]
+set ref_out [get_ports {otp_req_o otp_addr_o* ro_en_o ro_trim_o*}]
+# Asynchronous inputs enter through synchronizers. Only their wire to the first
+# stage is timed, against the clock that samples them.
+set async_ref [get_ports {por_ni brownout_i wdog_rst_req_i dbg_rst_req_i wake_pin_i host_wake_i}]
+set async_sys [get_ports {sw_trickle_ack_i* sw_main_ack_i* qacceptn_i* qdeny_i* qactive_i* paccept_i* pdeny_i* pactive_i* pll_lock_i* vreg_ack_i*}]
+set async_delay 200.0
+
+set_input_delay  -max [expr {$port_share * $sys_period}] -clock sys_clk $sys_in
+set_input_delay  -min 0.0 -clock sys_clk $sys_in
+set_output_delay -max [expr {$port_share * $sys_period}] -clock sys_clk $sys_out
+set_output_delay -min 0.0 -clock sys_clk $sys_out
+set_input_delay  -max [expr {$port_share * $ref_period}] -clock ref_clk $ref_in
+set_input_delay  -min 0.0 -clock ref_clk $ref_in
+set_input_delay  -max $async_delay -clock ref_clk $async_ref
+set_input_delay  -min 0.0 -clock ref_clk $async_ref
+set_output_delay -max [expr {$port_share * $ref_period}] -clock ref_clk $ref_out
+set_output_delay -min 0.0 -clock ref_clk $ref_out
+set_input_delay  -max $async_delay -clock sys_clk $async_sys
+set_input_delay  -min 0.0 -clock sys_clk $async_sys
+
+# Each functional reset leaves in the clock of its own slice (the reset table of
+# the specification).
+set reset_clock {1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 19 22 25 28 32 23 33 1 2 3 4 5 6 7 8}
+for {set r 0} {$r < 32} {incr r} {
+  set c [lindex $reset_clock $r]
+  set port [get_ports "rst_no\[$r\]"]
+  set_output_delay -max [expr {$port_share * $pll_period}] -clock gen$c $port
+  set_output_delay -min 0.0 -clock gen$c $port
+}
+
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
