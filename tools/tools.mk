@@ -18,3 +18,7 @@ TOOLS_CHECK     = for tool in $(SIM) $(SYNTH); do command -v $$tool >/dev/null |
 # synth_run OUTDIR: synthesis and timing of the whole design (tools/synth.tcl)
 synth_run = SHP_ROOT=$(SHP_ROOT) SYN_OUT=$(1) SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP)" \
             SYN_THREADS=$(JOBS) $(SYNTH) $(SHP_ROOT)/tools/synth.tcl
+
+# synth_check LOG: fails on a constraint that did not apply. The note on a filter over
+# registers before mapping is expected, because the filter names kept wrapper instances only.
+synth_check = ! grep 'SDC-002' $(1) | grep -v 'the ref_name of a register that has no cell yet'
