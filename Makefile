@@ -82,6 +82,7 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	@for lib in $(SYN_LIBS); do [ -f $$lib ] || { echo "missing library: $$lib"; exit 1; }; done
 	$(call synth_run,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
+	@$(call synth_check,$(BUILD)/synth/synth.log)
 	@cat $(BUILD)/synth/results.txt $(BUILD)/synth/clock_slack.txt
 
 # FORMAL (outside CI until every unit runs at the top level)
