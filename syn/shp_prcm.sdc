@@ -114,5 +114,6 @@ for {set r 0} {$r < 32} {incr r} {
   set_output_delay -min 0.0 -clock gen$c $port
 }
 
+# gen_clk_o carries the generated clocks themselves and takes no port delay.
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
