@@ -4,7 +4,8 @@
 module shp_pd_ctl
   import shp_pkg::*;
 #(
-    parameter logic HasRetention = 1'b1
+    parameter logic HasRetention = 1'b1,
+    parameter logic HasPChannel  = 1'b0
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -28,6 +29,8 @@ module shp_pd_ctl
     input  logic                  clk_stopped_i,
     input  logic                  clk_running_i,
     input  logic                  rst_released_i,
+    input  logic                  p_done_i,
+    input  logic                  p_denied_i,
     output pd_state_e             state_o,
     output logic                  token_hold_o,
     output logic                  powering_up_o,
@@ -41,6 +44,7 @@ module shp_pd_ctl
     output logic                  clk_stop_req_o,
     output logic                  clk_stop_arm_o,
     output logic                  soft_rst_hold_o,
+    output pstate_e               p_req_state_o,
     output logic                  done_evt_o,
     output logic                  deny_evt_o,
     output logic                  timeout_evt_o
@@ -48,10 +52,9 @@ module shp_pd_ctl
 
   localparam logic [CNT_W-1:0] RetPulseCycles = CNT_W'(2);
 
-  typedef enum logic [1:0] {
-    RESTORE_STOP  = 2'd0,
-    RESTORE_PULSE = 2'd1,
-    RESTORE_RUN   = 2'd2
+  typedef enum logic {
+    RESTORE_PULSE = 1'b0,
+    RESTORE_RUN   = 1'b1
   } restore_step_e;
 
   // SWITCH ACK SYNCHRONIZERS
@@ -80,7 +83,12 @@ module shp_pd_ctl
   logic ret_d, ret_q;
   logic sram_off_d, sram_off_q;
   logic save_valid_d, save_valid_q;
+  logic rerun_stop_d, rerun_stop_q;  // clocks gated again in WTGOOD for a restore
+  logic p_step_d, p_step_q;  // P-Channel move before the Q-Channel quiesce
+  logic p_seen_q;  // P request unchanged for a cycle, answers are current
+  logic p_denied_q;
   logic deny_return;
+  logic restore_pending;
 
   // REGISTERED OUTPUTS
   logic trickle_en_d, trickle_en_q;
@@ -93,6 +101,7 @@ module shp_pd_ctl
   logic clk_stop_req_d, clk_stop_req_q;
   logic clk_stop_arm_d, clk_stop_arm_q;
   logic soft_rst_hold_d, soft_rst_hold_q;
+  pstate_e p_req_d, p_req_q;
   logic token_hold_d, token_hold_q;
   logic powering_up_d, powering_up_q;
   logic done_evt_d, done_evt_q;
@@ -105,11 +114,20 @@ module shp_pd_ctl
   logic start_down;
   logic cancel_up;
   logic leaving_ramp;
+  logic p_ready;
+  logic p_deny;
 
+  // The channel answers are ignored in the first cycle after a new request,
+  // where they may still describe the previous one.
+  assign p_ready = !HasPChannel || (p_seen_q && p_done_i && p_req_q == PST_ON);
+  assign p_deny  = HasPChannel && p_seen_q && p_denied_i;
+
+  assign restore_pending = HasRetention && save_valid_q;
   assign count_last = count_q <= CNT_W'(1);
   assign ack_expired = us_tick_i && count_last;
-  assign start_up    = target_on_i && token_i && !hold_off_i;
-  assign start_down = !target_on_i && children_off_i && q_running_i && (!backoff_q || force_i);
+  assign start_up = target_on_i && token_i && !hold_off_i;
+  assign start_down = !target_on_i && children_off_i && q_running_i && p_ready &&
+                      (!backoff_q || force_i);
   assign cancel_up = !target_on_i || hold_off_i;
 
   // NEXT STATE
@@ -125,6 +143,8 @@ module shp_pd_ctl
     ret_d        = ret_q;
     sram_off_d   = sram_off_q;
     save_valid_d = save_valid_q;
+    rerun_stop_d = rerun_stop_q;
+    p_step_d     = p_step_q;
     deny_return  = 1'b0;
     deny_evt_d   = 1'b0;
 
@@ -175,9 +195,10 @@ module shp_pd_ctl
         if (cancel_up) begin
           state_d = PD_POWEROFF;
         end else if (main_ack) begin
-          state_d = PD_WTGOOD;
-          count_d = pwrgood_cnt_i;
-          good_d  = 1'b0;
+          state_d      = PD_WTGOOD;
+          count_d      = pwrgood_cnt_i;
+          good_d       = 1'b0;
+          rerun_stop_d = 1'b0;
         end else if (ack_expired) begin
           state_d   = PD_FAULT;
           timeout_d = 1'b1;
@@ -186,14 +207,19 @@ module shp_pd_ctl
         end
       end
 
-      // The clocks already run here, so a cancel stops them before the switches open.
+      // The clocks run under reset during the count. Before a restore they
+      // are gated again, so that the release and the restore pulse need no
+      // second stop. A cancel stops them before the switches open.
       PD_WTGOOD: begin
+        if (restore_pending && clk_running_i) begin
+          rerun_stop_d = 1'b1;
+        end
         if (cancel_up) begin
           state_d = PD_CLK_STOP;
           live_d  = 1'b0;
         end else if (good_q || count_last) begin
           good_d = 1'b1;
-          if (parents_normal_i) begin
+          if (parents_normal_i && (!restore_pending || (rerun_stop_q && clk_stopped_i))) begin
             state_d = PD_ISO_OFF;
           end
         end else begin
@@ -202,16 +228,17 @@ module shp_pd_ctl
       end
 
       PD_ISO_OFF: begin
-        if (clk_running_i) begin
+        if (restore_pending ? clk_stopped_i : clk_running_i) begin
           state_d = PD_RESET;
         end
       end
 
       PD_RESET: begin
         if (rst_released_i) begin
-          if (HasRetention && save_valid_q) begin
+          if (restore_pending) begin
             state_d = PD_RESTORE;
-            step_d  = RESTORE_STOP;
+            step_d  = RESTORE_PULSE;
+            count_d = RetPulseCycles;
           end else begin
             state_d = PD_NORMAL;
           end
@@ -219,27 +246,16 @@ module shp_pd_ctl
       end
 
       PD_RESTORE: begin
-        unique case (step_q)
-          RESTORE_STOP: begin
-            if (clk_stopped_i) begin
-              step_d  = RESTORE_PULSE;
-              count_d = RetPulseCycles;
-            end
+        if (step_q == RESTORE_PULSE) begin
+          if (count_last) begin
+            step_d = RESTORE_RUN;
+          end else begin
+            count_d = count_q - CNT_W'(1);
           end
-          RESTORE_PULSE: begin
-            if (count_last) begin
-              step_d = RESTORE_RUN;
-            end else begin
-              count_d = count_q - CNT_W'(1);
-            end
-          end
-          default: begin
-            if (clk_running_i) begin
-              state_d      = PD_NORMAL;
-              save_valid_d = 1'b0;
-            end
-          end
-        endcase
+        end else if (clk_running_i) begin
+          state_d      = PD_NORMAL;
+          save_valid_d = 1'b0;
+        end
       end
 
       PD_NORMAL: begin
@@ -258,21 +274,38 @@ module shp_pd_ctl
           live_d     = 1'b1;
           ret_d      = ret_en_i && HasRetention;
           sram_off_d = sram_off_i;
+          p_step_d   = HasPChannel;
         end
       end
 
-      // A forced deny stays here because the Q-Channel retries it by itself.
+      // A cluster first moves its P-Channel, then quiesces through the
+      // Q-Channel. A deny of either returns to NORMAL. A forced deny stays
+      // here because shp_lpi retries it by itself.
       PD_QUIESCE: begin
-        deny_evt_d = q_denied_i;
-        if (target_on_i) begin
-          state_d = PD_NORMAL;
-        end else if (q_denied_i && !force_i) begin
-          state_d     = PD_NORMAL;
-          deny_return = 1'b1;
-          backoff_d   = 1'b1;
-          count_d     = deny_backoff_i;
-        end else if (q_stopped_i) begin
-          state_d = PD_CLK_STOP;
+        if (p_step_q) begin
+          deny_evt_d = p_deny && !p_denied_q;
+          if (target_on_i) begin
+            state_d = PD_NORMAL;
+          end else if (p_deny && !force_i) begin
+            state_d     = PD_NORMAL;
+            deny_return = 1'b1;
+            backoff_d   = 1'b1;
+            count_d     = deny_backoff_i;
+          end else if (p_seen_q && p_done_i) begin
+            p_step_d = 1'b0;
+          end
+        end else begin
+          deny_evt_d = q_denied_i;
+          if (target_on_i) begin
+            state_d = PD_NORMAL;
+          end else if (q_denied_i && !force_i) begin
+            state_d     = PD_NORMAL;
+            deny_return = 1'b1;
+            backoff_d   = 1'b1;
+            count_d     = deny_backoff_i;
+          end else if (q_stopped_i) begin
+            state_d = PD_CLK_STOP;
+          end
         end
       end
 
@@ -319,6 +352,9 @@ module shp_pd_ctl
     if (state_d == PD_FAULT) begin
       save_valid_d = 1'b0;
     end
+    if (state_d != PD_QUIESCE) begin
+      p_step_d = 1'b0;
+    end
   end
 
   // OUTPUT DECODE
@@ -352,13 +388,24 @@ module shp_pd_ctl
     end
 
     unique case (state_d)
-      PD_WTGOOD, PD_ISO_OFF, PD_RESET, PD_NORMAL, PD_QUIESCE: clk_stop_req_d = 1'b0;
+      PD_WTGOOD: clk_stop_req_d = rerun_stop_d;
+      PD_ISO_OFF, PD_RESET: clk_stop_req_d = HasRetention && save_valid_d;
+      PD_NORMAL, PD_QUIESCE: clk_stop_req_d = 1'b0;
       PD_RESTORE: clk_stop_req_d = step_d != RESTORE_RUN;
       default: clk_stop_req_d = 1'b1;
     endcase
 
-    clk_stop_arm_d = (state_d == PD_QUIESCE) || (state_d == PD_CLK_STOP && live_d);
-    q_stop_req_d = state_d != PD_NORMAL;
+    p_req_d = p_req_q;
+    if (!HasPChannel) begin
+      p_req_d = PST_ON;
+    end else if (state_q == PD_NORMAL && state_d == PD_QUIESCE) begin
+      p_req_d = ret_d ? PST_RET : PST_OFF;
+    end else if (state_d inside {PD_NORMAL, PD_RESTORE}) begin
+      p_req_d = PST_ON;
+    end
+
+    clk_stop_arm_d = (state_d == PD_QUIESCE && !p_step_d) || (state_d == PD_CLK_STOP && live_d);
+    q_stop_req_d = !(state_d == PD_NORMAL || (state_d == PD_QUIESCE && p_step_d));
     ret_save_d = state_d == PD_SAVE && live_d && ret_d;
     ret_restore_d = state_d == PD_RESTORE && step_d == RESTORE_PULSE;
     token_hold_d   = (state_d inside {PD_TRICKLE, PD_MAIN}) || (state_d == PD_WTGOOD && !good_d)
@@ -380,7 +427,7 @@ module shp_pd_ctl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= PD_OFF;
-      step_q          <= RESTORE_STOP;
+      step_q          <= RESTORE_PULSE;
       count_q         <= '0;
       good_q          <= 1'b0;
       drain_q         <= 1'b0;
@@ -389,6 +436,11 @@ module shp_pd_ctl
       ret_q           <= 1'b0;
       sram_off_q      <= 1'b0;
       save_valid_q    <= 1'b0;
+      rerun_stop_q    <= 1'b0;
+      p_step_q        <= 1'b0;
+      p_seen_q        <= 1'b0;
+      p_denied_q      <= 1'b0;
+      p_req_q         <= HasPChannel ? PST_OFF : PST_ON;
       trickle_en_q    <= 1'b0;
       main_en_q       <= 1'b0;
       iso_en_q        <= 1'b1;
@@ -415,6 +467,11 @@ module shp_pd_ctl
       ret_q           <= ret_d;
       sram_off_q      <= sram_off_d;
       save_valid_q    <= save_valid_d;
+      rerun_stop_q    <= rerun_stop_d;
+      p_step_q        <= p_step_d;
+      p_seen_q        <= p_req_d == p_req_q;
+      p_denied_q      <= p_deny;
+      p_req_q         <= p_req_d;
       trickle_en_q    <= trickle_en_d;
       main_en_q       <= main_en_d;
       iso_en_q        <= iso_en_d;
@@ -446,6 +503,7 @@ module shp_pd_ctl
   assign clk_stop_req_o  = clk_stop_req_q;
   assign clk_stop_arm_o  = clk_stop_arm_q;
   assign soft_rst_hold_o = soft_rst_hold_q;
+  assign p_req_state_o   = p_req_q;
   assign done_evt_o      = done_evt_q;
   assign deny_evt_o      = deny_evt_q;
   assign timeout_evt_o   = timeout_evt_q;
@@ -475,9 +533,14 @@ module shp_pd_ctl
   `SHP_ASSERT(IsoOffNeedsPowerGood_A, !iso_en_o |-> power_good_q && sw_main_en_o, clk_i, rst_ni)
   `SHP_ASSERT(ResetReleaseNeedsPowerGood_A, !soft_rst_hold_o |-> power_good_q && sw_main_en_o,
               clk_i, rst_ni)
-  `SHP_ASSERT(ResetReleaseAfterIsoAndClocks_A, $fell(soft_rst_hold_o)
-                                               && powering_up_o |-> !iso_en_o && !clk_stop_req_o,
+  `SHP_ASSERT(ResetReleaseAfterIsoAndClocks_A, $fell(soft_rst_hold_o) && powering_up_o
+                                               |-> !iso_en_o && (!clk_stop_req_o || restore_pending),
               clk_i, rst_ni)
+  `SHP_ASSERT(RestoreReleasedGated_A, $fell(soft_rst_hold_o) && restore_pending |-> clk_stop_req_o,
+              clk_i, rst_ni)
+  `SHP_ASSERT(PChannelOnInNormal_A, state_o == PD_NORMAL |-> p_req_state_o == PST_ON, clk_i,
+              rst_ni)
+
   `SHP_ASSERT(SwitchOffIsolatedAndStopped_A,
               $fell(sw_main_en_o) |-> iso_en_o && clk_stop_req_o && soft_rst_hold_o, clk_i, rst_ni)
   `SHP_ASSERT(IsolateAfterClockStop_A, $rose(iso_en_o) && sw_main_en_o |-> clk_stop_req_o, clk_i,
@@ -506,5 +569,16 @@ module shp_pd_ctl
   `SHP_COVER(DenyReturn_C, deny_evt_o && state_o == PD_NORMAL, clk_i, rst_ni)
   `SHP_COVER(Fault_C, timeout_evt_o, clk_i, rst_ni)
   `SHP_COVER(Restore_C, ret_restore_o, clk_i, rst_ni)
+
+  if (HasPChannel) begin : g_pch_assert
+    `SHP_ASSERT(QuiesceAfterPChannel_A, $rose(q_stop_req_o) && state_o == PD_QUIESCE
+                                        |-> $past(p_done_i) && $past(p_seen_q), clk_i, rst_ni)
+    `SHP_ASSERT(PChannelOffBeforeQuiesce_A, q_stop_req_o && sw_main_en_o && !soft_rst_hold_o
+                                            |-> p_req_state_o != PST_ON || state_o != PD_QUIESCE,
+                clk_i, rst_ni)
+    `SHP_COVER(PChannelDeny_C, p_deny && p_step_q, clk_i, rst_ni)
+  end else begin : g_no_pch_assert
+    `SHP_ASSERT(PChannelIdle_A, p_req_state_o == PST_ON, clk_i, rst_ni)
+  end
 
 endmodule

@@ -30,7 +30,8 @@ module shp_pd_sched
     output logic        [NumDomains-1:0] hold_off_o,
     output logic        [NumDomains-1:0] force_o,
     output logic                         err_evt_o,
-    output pd_err_evt_t                  err_o
+    output pd_err_evt_t                  err_o,
+    output req_src_e    [NumDomains-1:0] dom_src_o
 );
 
   typedef logic [NumDomains-1:0] vec_t;
@@ -274,21 +275,29 @@ module shp_pd_sched
   end
 
   // VALID STATE MATCH
+  // Every domain off is taken only from the hot shutdown port and from the
+  // system mode FSM on the always-on port. It is keyed on the port as well as
+  // on the source, and on the candidate as well as on the row, so neither a
+  // boot request nor a table without the SYSTEM_OFF row can reach it.
   logic [NumRows-1:0] row_match;
   vec_t row_on;
   vec_t row_off;
+  logic system_off_allowed;
   logic state_ok;
   logic accept;
   logic reject;
+
+  assign system_off_allowed = (s2_port_q == PORT_HOT) ||
+                              (s2_port_q == PORT_AON && s2_src_q == REQ_MODE);
 
   always_comb begin
     for (int unsigned r = 0; r < NumRows; r++) begin
       row_on = Rows[r].must_on[NumDomains-1:0];
       row_off = Rows[r].must_off[NumDomains-1:0];
       row_match[r] = ((s2_cand_q & row_on) == row_on) && ((s2_cand_q & row_off) == '0)
-                     && (r != SystemOffRow || s2_src_q inside {REQ_MODE, REQ_HOT});
+                     && (r != SystemOffRow || system_off_allowed);
     end
-    state_ok = |row_match;
+    state_ok = |row_match && (s2_cand_q != '0 || system_off_allowed);
     accept   = s2_valid_q && !s2_refuse_q && !s2_dep_fail_q && state_ok;
     reject   = s2_valid_q && !accept;
   end
@@ -297,6 +306,7 @@ module shp_pd_sched
   vec_t retry_q;
   vec_t grant;
   req_src_e last_src_q;
+  req_src_e [NumDomains-1:0] dom_src_q;
   logic hot_applied_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -304,6 +314,7 @@ module shp_pd_sched
       target_q      <= '0;
       retry_q       <= '0;
       last_src_q    <= REQ_FW;
+      dom_src_q     <= '{default: REQ_FW};
       hot_applied_q <= 1'b0;
       fw_rsp_q      <= '0;
       aon_rsp_q     <= '0;
@@ -312,6 +323,11 @@ module shp_pd_sched
       if (accept) begin
         target_q   <= s2_cand_q;
         last_src_q <= s2_src_q;
+        for (int unsigned d = 0; d < NumDomains; d++) begin
+          if (s2_cand_q[d] != target_q[d]) begin
+            dom_src_q[d] <= s2_src_q;
+          end
+        end
         retry_q    <= (retry_q | (s2_cand_q & s2_named_q)) & s2_cand_q & ~grant;
       end else begin
         retry_q <= retry_q & target_q & ~grant;
@@ -465,6 +481,7 @@ module shp_pd_sched
   assign force_o             = force_q;
   assign err_evt_o           = err_evt_q;
   assign err_o               = err_q;
+  assign dom_src_o           = dom_src_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -506,6 +523,8 @@ module shp_pd_sched
   `SHP_ASSERT(GrantUnderLimit_A, |grant |-> tokens_in_use < CountW'(limit), clk_i, rst_ni)
   `SHP_ASSERT(RampHoldsToken_A, (token_hold_i & ~token_q) == '0, clk_i, rst_ni)
   `SHP_ASSERT(TargetKeepsParents_A, target_dep_bad == '0, clk_i, rst_ni)
+  `SHP_ASSERT(SystemOffOnlyFromModeOrHot_A, accept && s2_cand_q == '0 |-> system_off_allowed, clk_i,
+              rst_ni)
   `SHP_ASSERT(ParentsNormalUnderLiveChild_A, live_child_bad == '0, clk_i, rst_ni)
   `SHP_ASSERT(FwDoneOnlyForRequest_A, fw_rsp_o.done |-> fw_req_i.valid, clk_i, rst_ni)
   `SHP_ASSERT(AonDoneOnlyForRequest_A, aon_rsp_o.done |-> aon_req_i.valid, clk_i, rst_ni)

@@ -6,12 +6,14 @@ module shp_rst
 (
     input  logic                         ref_clk_i,
     input  logic                         sys_clk_i,
-    input  clk_vec_t                     gen_clk_i,
+    input  clk_vec_t                     slice_clk_i,
+    input  clk_vec_t                     rst_safe_i,
     input  logic                         por_ni,
     input  logic                         brownout_i,
     input  logic                         wdog_req_i,
     input  logic                         dbg_req_i,
     input  logic                         therm_rst_i,
+    input  logic                         therm_boot_req_i,
     input  rst_req_e                     sw_rst_req_i,
     input  logic                         sw_rst_req_valid_i,
     input  logic                         wdog_cold_i,
@@ -20,8 +22,10 @@ module shp_rst
     input  logic                         boot_release_i,
     input  logic                         ro_div_reloaded_i,
     input  logic                         clk_boot_done_i,
+    input  dom_vec_t                     target_i,
     input  dom_vec_t                     soft_rst_hold_i,
     input  dom_vec_t                     powering_up_i,
+    input  dom_vec_t                     ramping_i,
     input  pd_state_e  [NUM_DOMAINS-1:0] pd_state_i,
     input  dom_vec_t                     clk_running_i,
     output dom_vec_t                     warm_quiesce_req_o,
@@ -35,7 +39,9 @@ module shp_rst
     output rst_cause_e                   rst_cause_o,
     output logic                         cold_rst_o,
     output logic                         warm_rst_o,
-    output logic                         mgmt_released_o
+    output logic                         mgmt_released_o,
+    output logic                         chain_err_evt_o,
+    output logic       [    DOM_IDX_W-1:0] chain_err_dom_o
 );
 
   logic     aon_pin_rst_n;
@@ -107,6 +113,7 @@ module shp_rst
       .wdog_req_i        (wdog_req_i),
       .dbg_req_i         (dbg_req_i),
       .therm_evt_i       (therm_evt_ref),
+      .therm_boot_i      (therm_boot_req_i),
       .sw_rst_req_i      (sw_rst_req_i),
       .sw_rst_req_valid_i(sw_rst_req_valid_i),
       .wdog_cold_i       (wdog_cold_i),
@@ -144,8 +151,10 @@ module shp_rst
       .rst_ni             (core_rst_no),
       .stage_cycles_i     (stage_cycles_i),
       .warm_req_i         (warm_req_sys),
+      .target_i           (target_i),
       .soft_rst_hold_i    (soft_rst_hold_i),
       .powering_up_i      (powering_up_i),
+      .ramping_i          (ramping_i),
       .pd_state_i         (pd_state_i),
       .clk_running_i      (clk_running_i),
       .released_i         (released_sys),
@@ -154,16 +163,22 @@ module shp_rst
       .warm_quiesce_req_o (warm_quiesce_req_o),
       .warm_rst_o         (warm_rst_o),
       .rst_released_o     (rst_released_o),
-      .rst_asserted_o     (rst_asserted_o)
+      .rst_asserted_o     (rst_asserted_o),
+      .chain_err_evt_o    (chain_err_evt_o),
+      .chain_err_dom_o    (chain_err_dom_o)
   );
 
   // OUTPUT SYNCHRONIZERS
   // The release enables are cleared asynchronously by core_rst_n, so every
-  // output asserts with the core reset without waiting for its clock.
+  // output asserts with the core reset without waiting for its clock. Each
+  // runs on its slice's undivided clock, which keeps running behind a closed
+  // gate, and releases only on an edge that is not also a rising edge of the
+  // divided clock.
   for (genvar r = 0; r < NUM_RESETS; r++) begin : g_out
-    shp_rst_sync u_sync_out (
-        .clk_i (gen_clk_i[RST_CLOCK[r]]),
+    shp_rst_sync_en u_sync_out (
+        .clk_i (slice_clk_i[RST_CLOCK[r]]),
         .rst_ni(release_en[r]),
+        .en_i  (rst_safe_i[RST_CLOCK[r]]),
         .rst_no(rst_no[r])
     );
   end

@@ -8,8 +8,10 @@ module shp_rst_chain
     input  logic                        rst_ni,
     input  logic      [            7:0] stage_cycles_i,       // static while no chain runs
     input  logic                        warm_req_i,
+    input  dom_vec_t                    target_i,
     input  dom_vec_t                    soft_rst_hold_i,
     input  dom_vec_t                    powering_up_i,
+    input  dom_vec_t                    ramping_i,            // rush token held
     input  pd_state_e [NUM_DOMAINS-1:0] pd_state_i,
     input  dom_vec_t                    clk_running_i,
     input  rst_vec_t                    released_i,           // rst_no seen in sys_clk
@@ -18,14 +20,20 @@ module shp_rst_chain
     output dom_vec_t                    warm_quiesce_req_o,
     output logic                        warm_rst_o,
     output dom_vec_t                    rst_released_o,
-    output dom_vec_t                    rst_asserted_o
+    output dom_vec_t                    rst_asserted_o,
+    output logic                        chain_err_evt_o,
+    output logic      [  DOM_IDX_W-1:0] chain_err_dom_o
 );
 
   localparam int unsigned StageCntW = 8;
+  localparam int unsigned WaitCntW = 14;
+  localparam int unsigned StageSlots = 2 ** STAGE_W;
 
   // RESET TABLE MASKS
-  typedef logic [NUM_STAGES-1:0][NUM_RESETS-1:0] stage_rst_t;
-  typedef logic [NUM_STAGES-1:0][NUM_DOMAINS-1:0] stage_dom_t;
+  // The stage tables have an entry for every value of the stage counter, so
+  // that no read can pass their end. Entries past the last stage are empty.
+  typedef logic [StageSlots-1:0][NUM_RESETS-1:0] stage_rst_t;
+  typedef logic [StageSlots-1:0][NUM_DOMAINS-1:0] stage_dom_t;
   typedef logic [NUM_DOMAINS-1:0][NUM_RESETS-1:0] dom_rst_t;
 
   function automatic stage_rst_t stage_resets();
@@ -62,6 +70,21 @@ module shp_rst_chain
     return t;
   endfunction
 
+  // Resets of each domain in its lowest stage; a lone domain releases these first.
+  function automatic dom_rst_t first_stage_resets();
+    dom_rst_t t;
+    logic [NUM_DOMAINS-1:0][STAGE_W-1:0] first;
+    t     = '0;
+    first = '1;
+    for (int unsigned r = 0; r < NUM_RESETS; r++) begin
+      if (RST_STAGE[r] < first[RST_DOMAIN[r]]) first[RST_DOMAIN[r]] = RST_STAGE[r];
+    end
+    for (int unsigned r = 0; r < NUM_RESETS; r++) begin
+      if (RST_STAGE[r] == first[RST_DOMAIN[r]]) t[RST_DOMAIN[r]][r] = 1'b1;
+    end
+    return t;
+  endfunction
+
   function automatic dom_vec_t warm_domains();
     dom_vec_t t;
     t = '0;
@@ -75,9 +98,12 @@ module shp_rst_chain
   localparam stage_dom_t STAGE_DOM = stage_domains();
   localparam stage_dom_t LAST_STAGE_DOM = last_stage_domains();
   localparam dom_rst_t DOM_RST = domain_resets();
+  localparam dom_rst_t DOM_FIRST_RST = first_stage_resets();
+  localparam dom_rst_t DOM_LATE_RST = DOM_RST & ~DOM_FIRST_RST;
   localparam dom_vec_t WARM_DOM = warm_domains();
   localparam rst_vec_t WARM_RST = ~RST_COLD_ONLY;
   localparam int unsigned LastStage = NUM_STAGES - 1;
+  localparam logic [WaitCntW-1:0] ChainTimeout = '1;
 
   typedef enum logic [1:0] {
     ChainIdle,
@@ -119,6 +145,12 @@ module shp_rst_chain
   logic                         noc_up_q;
   logic                         group_pend_q;
   logic                         group_pend_d;
+  logic         [ WaitCntW-1:0] wait_count_q;
+  logic         [ WaitCntW-1:0] wait_count_d;
+  logic                         wait_expired;
+  logic                         chain_err_evt_q;
+  logic         [DOM_IDX_W-1:0] chain_err_dom_q;
+  logic         [DOM_IDX_W-1:0] stage_wait_first;
 
   warm_state_e                  warm_state_q;
   warm_state_e                  warm_state_d;
@@ -158,8 +190,12 @@ module shp_rst_chain
     end
   end
 
-  assign ready = ~soft_rst_hold_i & clk_running_i;
-  assign skip  = ~powering_up_i & (fault | parent_fault | ({NUM_DOMAINS{chain_warm_q}} & ~normal));
+  // A domain that is powering up may be released with its clocks gated,
+  // because the output synchronizers run on the undivided slice clocks. A
+  // domain in a warm reset waits for its clocks, so that it leaves IDLE.
+  assign ready = ~soft_rst_hold_i & (clk_running_i | powering_up_i);
+  assign skip = ~powering_up_i & (fault | parent_fault |
+                                  (chain_warm_q ? ~normal : ~target_i));
 
   // CHAIN STAGE DECODE
   dom_vec_t stage_dom;
@@ -178,6 +214,18 @@ module shp_rst_chain
   assign stage_wait    = member_q & stage_dom & ~ready & ~skip;
   assign stage_go      = member_q & stage_dom & ready & ~skip;
   assign stage_blocked = |stage_wait;
+
+  // The wait times out only while no domain holds a rush token. A member that
+  // is still waiting then has no ramp ahead of it, neither its own nor one
+  // that keeps it from its token.
+  assign wait_expired = (wait_count_q == ChainTimeout);
+
+  always_comb begin
+    stage_wait_first = '1;
+    for (int d = NUM_DOMAINS - 1; d >= 0; d--) begin
+      if (stage_wait[d]) stage_wait_first = DOM_IDX_W'(d);
+    end
+  end
   assign stage_settled = (stage_set_q & release_q & ~released_i) == '0;
 
   always_comb begin
@@ -204,6 +252,7 @@ module shp_rst_chain
     member_d      = member_q;
     stage_set_d   = stage_set_q;
     group_pend_d  = group_pend_q;
+    wait_count_d  = '0;
 
     if (powering_up_i[D_NOC] && !noc_up_q) begin
       group_pend_d = 1'b1;
@@ -231,11 +280,17 @@ module shp_rst_chain
           stage_len_d   = stage_cycles_i;
         end
       end
+      // A member that times out leaves the chain and is released later by
+      // its own extender.
       ChainWait: begin
         member_d = member_q & ~(stage_dom & skip);
         if (!stage_blocked) begin
           chain_state_d = ChainSettle;
           stage_set_d   = chain_set;
+        end else if (wait_expired) begin
+          member_d = member_q & ~(stage_dom & skip) & ~stage_wait;
+        end else if (ramping_i == '0) begin
+          wait_count_d = wait_count_q + WaitCntW'(1);
         end
       end
       ChainSettle: begin
@@ -324,12 +379,16 @@ module shp_rst_chain
   end
 
   // RELEASE ENABLES
+  rst_vec_t out_released;
   dom_vec_t need_release;
   dom_vec_t single_ok;
   dom_vec_t single_go;
+  dom_vec_t late_go;
   rst_vec_t hold_clear;
   rst_vec_t warm_clear;
   rst_vec_t single_set;
+
+  assign out_released = release_q & released_i;
 
   always_comb begin
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
@@ -342,11 +401,51 @@ module shp_rst_chain
   assign single_go      = single_ok & single_armed_q;
   assign single_armed_d = single_ok;
 
+  // A domain with resets in two stages (a cluster's fabric and core) releases
+  // its later stage RST_STAGE_CYCLES after the first reads released, as the
+  // chain would.
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_late
+    if (DOM_LATE_RST[d] != '0) begin : g_ext
+      logic                 first_released;
+      logic [StageCntW-1:0] late_count_q;
+
+      assign first_released = &(out_released | ~DOM_FIRST_RST[d]);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          late_count_q <= '0;
+        end else if (!single_ok[d] || !first_released) begin
+          late_count_q <= '0;
+        end else if (late_count_q != '1) begin
+          late_count_q <= late_count_q + StageCntW'(1);
+        end
+      end
+
+      assign late_go[d] = single_go[d] && first_released && (late_count_q >= stage_cycles_i);
+    end else begin : g_none
+      assign late_go[d] = 1'b0;
+    end
+  end
+
   always_comb begin
     for (int unsigned r = 0; r < NUM_RESETS; r++) begin
       hold_clear[r] = soft_rst_hold_i[RST_DOMAIN[r]];
       warm_clear[r] = (warm_state_q == WarmAssert) && WARM_RST[r] && warm_set_q[RST_DOMAIN[r]];
-      single_set[r] = single_go[RST_DOMAIN[r]];
+      single_set[r] = DOM_FIRST_RST[RST_DOMAIN[r]][r] ? single_go[RST_DOMAIN[r]] :
+                                                         late_go[RST_DOMAIN[r]];
+    end
+  end
+
+  // CHAIN TIMEOUT EVENT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_err_evt_q <= 1'b0;
+      chain_err_dom_q <= '0;
+    end else begin
+      chain_err_evt_q <= (chain_state_q == ChainWait) && stage_blocked && wait_expired;
+      if ((chain_state_q == ChainWait) && stage_blocked && wait_expired) begin
+        chain_err_dom_q <= stage_wait_first;
+      end
     end
   end
 
@@ -366,6 +465,7 @@ module shp_rst_chain
       stage_set_q    <= '0;
       noc_up_q       <= 1'b0;
       group_pend_q   <= 1'b0;
+      wait_count_q   <= '0;
       warm_state_q   <= WarmIdle;
       warm_set_q     <= '0;
       quiesce_req_q  <= '0;
@@ -383,6 +483,7 @@ module shp_rst_chain
       stage_set_q    <= stage_set_d;
       noc_up_q       <= powering_up_i[D_NOC];
       group_pend_q   <= group_pend_d;
+      wait_count_q   <= wait_count_d;
       warm_state_q   <= warm_state_d;
       warm_set_q     <= warm_set_d;
       quiesce_req_q  <= quiesce_req_d;
@@ -394,10 +495,6 @@ module shp_rst_chain
   end
 
   // OUTPUTS
-  rst_vec_t out_released;
-
-  assign out_released = release_q & released_i;
-
   always_comb begin
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       rst_released_o[d] = &(out_released | ~DOM_RST[d]);
@@ -408,6 +505,8 @@ module shp_rst_chain
   assign release_o          = release_q;
   assign warm_quiesce_req_o = quiesce_req_q;
   assign warm_rst_o         = warm_state_q != WarmIdle;
+  assign chain_err_evt_o    = chain_err_evt_q;
+  assign chain_err_dom_o    = chain_err_dom_q;
 
   // ASSERTIONS
   for (genvar r = 0; r < NUM_RESETS; r++) begin : g_assert

@@ -11,6 +11,7 @@ module shp_rst_src
     input  logic       wdog_req_i,
     input  logic       dbg_req_i,
     input  logic       therm_evt_i,
+    input  logic       therm_boot_i,
     input  rst_req_e   sw_rst_req_i,
     input  logic       sw_rst_req_valid_i,
     input  logic       wdog_cold_i,
@@ -49,19 +50,26 @@ module shp_rst_src
   rst_cause_e             cause_q;
   rst_cause_e             cause_d;
 
-  // PIN SYNCHRONIZERS
+  // PIN CAPTURE
+  // A request pin may pulse for less than a ref_clk cycle, so each one is
+  // caught asynchronously before it is synchronized.
   logic        [     1:0] pin_sync;
   logic                   wdog_q;
   logic                   dbg_q;
   logic                   sw_valid_q;
 
-  shp_sync_2ff #(
-      .Width(2)
-  ) u_sync_pins (
+  shp_pulse_catch u_catch_wdog (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({dbg_req_i, wdog_req_i}),
-      .q_o   (pin_sync)
+      .req_i (wdog_req_i),
+      .seen_o(pin_sync[0])
+  );
+
+  shp_pulse_catch u_catch_dbg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (dbg_req_i),
+      .seen_o(pin_sync[1])
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,6 +118,7 @@ module shp_rst_src
   logic take_wdog;
   logic take_dbg;
   logic take_sw;
+  logic take_therm_boot;
   logic take_cold;
   logic take_warm;
 
@@ -123,7 +132,7 @@ module shp_rst_src
   assign sw_is_cold = sw_rst_req_i == RST_REQ_COLD;
 
   assign cold_evt = (wdog_evt && wdog_is_cold) || (dbg_evt && dbg_is_cold) ||
-                    (sw_evt && sw_is_cold);
+                    (sw_evt && sw_is_cold) || therm_boot_i;
 
   assign running = state_q == CoreRun;
   assign warm_active = warm_req_q || warm_busy_i;
@@ -133,6 +142,7 @@ module shp_rst_src
   assign take_wdog = running && wdog_evt && (wdog_is_cold || !warm_active);
   assign take_dbg = running && dbg_evt && (dbg_is_cold || !warm_active);
   assign take_sw = running && sw_evt && (sw_is_cold || !warm_active);
+  assign take_therm_boot = running && therm_boot_i;
   assign take_cold = running && cold_evt;
   assign take_warm = (take_wdog || take_dbg || take_sw) && !take_cold;
 
@@ -226,7 +236,7 @@ module shp_rst_src
     cause_d = cause_q;
     if (brownout_evt) begin
       cause_d = CAUSE_BROWNOUT;
-    end else if (therm_evt_i) begin
+    end else if (therm_evt_i || take_therm_boot) begin
       cause_d = CAUSE_THERMAL;
     end else if (take_wdog) begin
       cause_d = CAUSE_WDOG;

@@ -168,6 +168,10 @@ module shp_prcm_top
   logic [7:0]   rst_stage_cycles;
   rst_cause_e   rst_cause;
   logic         therm_rst;
+  logic         unused_rst_chain_err_evt;
+  logic [DOM_IDX_W-1:0] unused_rst_chain_err_dom;
+  pstate_e [NUM_CLUSTERS-1:0] unused_pd_p_req_state;
+  req_src_e [NUM_DOMAINS-1:0] unused_pd_dom_src;
 
   // CLOCK PATH
   logic [RO_DIV_W-1:0]  ro_div;
@@ -238,12 +242,14 @@ module shp_prcm_top
   shp_rst u_rst (
     .ref_clk_i          (ref_clk_i),
     .sys_clk_i          (sys_clk_i),
-    .gen_clk_i          (gen_clk_o),
+    .slice_clk_i        (gen_clk_o),
+    .rst_safe_i         ('1),
     .por_ni             (por_ni),
     .brownout_i         (brownout_i),
     .wdog_req_i         (wdog_rst_req_i),
     .dbg_req_i          (dbg_rst_req_i),
     .therm_rst_i        (therm_rst),
+    .therm_boot_req_i   (1'b0),
     .sw_rst_req_i       (sw_rst_req),
     .sw_rst_req_valid_i (sw_rst_req_valid),
     .wdog_cold_i        (rst_wdog_cold),
@@ -252,8 +258,10 @@ module shp_prcm_top
     .boot_release_i     (boot_release),
     .ro_div_reloaded_i  (ro_div_reloaded),
     .clk_boot_done_i    (clk_boot_done),
+    .target_i           (pd_target),
     .soft_rst_hold_i    (pd_soft_rst_hold),
     .powering_up_i      (pd_powering_up),
+    .ramping_i          (pd_token_hold),
     .pd_state_i         (pd_state),
     .clk_running_i      (clk_running),
     .warm_quiesce_req_o (warm_quiesce_req),
@@ -267,7 +275,9 @@ module shp_prcm_top
     .rst_cause_o        (rst_cause),
     .cold_rst_o         (cold_rst),
     .warm_rst_o         (warm_rst),
-    .mgmt_released_o    (mgmt_released)
+    .mgmt_released_o    (mgmt_released),
+    .chain_err_evt_o    (unused_rst_chain_err_evt),
+    .chain_err_dom_o    (unused_rst_chain_err_dom)
   );
 
   // POWER SCHEDULER
@@ -291,7 +301,8 @@ module shp_prcm_top
     .hold_off_o         (pd_hold_off),
     .force_o            (pd_force),
     .err_evt_o          (pd_err_evt),
-    .err_o              (pd_err)
+    .err_o              (pd_err),
+    .dom_src_o          (unused_pd_dom_src)
   );
 
   always_comb begin
@@ -309,8 +320,11 @@ module shp_prcm_top
 
   // DOMAIN POWER CONTROLLERS
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_pd
+    pstate_e p_req_state;
+
     shp_pd_ctl #(
-      .HasRetention (1'b1)
+      .HasRetention (1'b1),
+      .HasPChannel  (d < NUM_CLUSTERS)
     ) u_pd_ctl (
       .clk_i             (sys_clk_i),
       .rst_ni            (core_rst_n),
@@ -334,6 +348,8 @@ module shp_prcm_top
       .clk_stopped_i     (clk_stopped[d]),
       .clk_running_i     (clk_running[d]),
       .rst_released_i    (rst_released[d]),
+      .p_done_i          (1'b1),
+      .p_denied_i        (1'b0),
       .state_o           (pd_state[d]),
       .token_hold_o      (pd_token_hold[d]),
       .powering_up_o     (pd_powering_up[d]),
@@ -347,10 +363,19 @@ module shp_prcm_top
       .clk_stop_req_o    (pd_clk_stop_req[d]),
       .clk_stop_arm_o    (pd_clk_stop_arm[d]),
       .soft_rst_hold_o   (pd_soft_rst_hold[d]),
+      .p_req_state_o     (p_req_state),
       .done_evt_o        (pd_done_evt[d]),
       .deny_evt_o        (pd_deny_evt[d]),
       .timeout_evt_o     (pd_timeout_evt[d])
     );
+
+    if (d < NUM_CLUSTERS) begin : g_pch
+      assign unused_pd_p_req_state[d] = p_req_state;
+    end else begin : g_no_pch
+      pstate_e unused_p_req_state;
+
+      assign unused_p_req_state = p_req_state;
+    end
   end
 
   // LOW-POWER INTERFACES

@@ -48,12 +48,40 @@ module shp_rst_tb;
     end
   end
 
+  // SLICE DIVIDERS
+  // gen_clk is the undivided slice clock. Each slice counts its divider on
+  // it; the divided clock rises at the edge that takes the count from
+  // div-1 to 0, and rst_safe is 0 in the cycle that ends with that edge.
+  int       div_n    [NUM_CLOCKS];
+  int       div_count[NUM_CLOCKS];
+  clk_vec_t rst_safe;
+  clk_vec_t div_clk;
+
+  for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_div
+    initial begin
+      div_count[c] = 0;
+      rst_safe[c]  = 1'b1;
+      div_clk[c]   = 1'b0;
+    end
+
+    always @(posedge gen_clk[c]) begin
+      int next;
+      next = (div_count[c] + 1 >= div_n[c]) ? 0 : div_count[c] + 1;
+      div_count[c] <= next;
+      div_clk[c]   <= (div_n[c] <= 1) ? 1'b0 : (next == 0);
+      rst_safe[c]  <= (div_n[c] <= 1) || !(((next + 1 >= div_n[c]) ? 0 : next + 1) == 0);
+    end
+  end
+
   // DUT
   logic                         por_n;
   logic                         brownout;
   logic                         wdog_req;
   logic                         dbg_req;
   logic                         therm_rst;
+  logic                         therm_boot;
+  logic                         chain_err_evt;
+  logic       [  DOM_IDX_W-1:0] chain_err_dom;
   rst_req_e                     sw_req;
   logic                         sw_valid;
   logic                         wdog_cold;
@@ -64,6 +92,7 @@ module shp_rst_tb;
   logic                         clk_boot_done;
   dom_vec_t                     soft_hold;
   dom_vec_t                     powering_up;
+  dom_vec_t                     ramping;
   pd_state_e  [NUM_DOMAINS-1:0] pd_state;
   dom_vec_t                     clk_running;
   dom_vec_t                     quiesce_req;
@@ -82,12 +111,14 @@ module shp_rst_tb;
   shp_rst u_dut (
       .ref_clk_i          (ref_clk),
       .sys_clk_i          (sys_clk),
-      .gen_clk_i          (gen_clk),
+      .slice_clk_i        (gen_clk),
+      .rst_safe_i         (rst_safe),
       .por_ni             (por_n),
       .brownout_i         (brownout),
       .wdog_req_i         (wdog_req),
       .dbg_req_i          (dbg_req),
       .therm_rst_i        (therm_rst),
+      .therm_boot_req_i   (therm_boot),
       .sw_rst_req_i       (sw_req),
       .sw_rst_req_valid_i (sw_valid),
       .wdog_cold_i        (wdog_cold),
@@ -96,8 +127,10 @@ module shp_rst_tb;
       .boot_release_i     (boot_release),
       .ro_div_reloaded_i  (ro_reloaded),
       .clk_boot_done_i    (clk_boot_done),
+      .target_i           (target),
       .soft_rst_hold_i    (soft_hold),
       .powering_up_i      (powering_up),
+      .ramping_i          (ramping),
       .pd_state_i         (pd_state),
       .clk_running_i      (clk_running),
       .warm_quiesce_req_o (quiesce_req),
@@ -111,7 +144,9 @@ module shp_rst_tb;
       .rst_cause_o        (cause),
       .cold_rst_o         (cold_rst),
       .warm_rst_o         (warm_rst),
-      .mgmt_released_o    (mgmt_released)
+      .mgmt_released_o    (mgmt_released),
+      .chain_err_evt_o    (chain_err_evt),
+      .chain_err_dom_o    (chain_err_dom)
   );
 
   // DOMAIN MODEL
@@ -128,6 +163,7 @@ module shp_rst_tb;
   int       ramp_len     [NUM_DOMAINS];
   dom_vec_t target;
   dom_vec_t fault_inject;
+  dom_vec_t stuck;  // target on, but the domain never starts its ramp
   dom_vec_t normal_vec;
   dom_vec_t fault_vec;
 
@@ -136,6 +172,7 @@ module shp_rst_tb;
       normal_vec[d]  = dom_st[d] == DomNormal;
       fault_vec[d]   = dom_st[d] == DomFault;
       powering_up[d] = (dom_st[d] == DomUp) || (dom_st[d] == DomReset);
+      ramping[d]     = (dom_st[d] == DomUp) && (ramp_left[d] > 0);
       soft_hold[d]   = !((dom_st[d] == DomReset) || (dom_st[d] == DomNormal));
       case (dom_st[d])
         DomOff:    pd_state[d] = PD_OFF;
@@ -154,13 +191,13 @@ module shp_rst_tb;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         case (dom_st[d])
           DomOff: begin
-            if (target[d] && ((DOM_PARENTS[d] & fault_vec) == '0)) begin
+            if (target[d] && !stuck[d] && ((DOM_PARENTS[d] & fault_vec) == '0)) begin
               dom_st[d]    <= DomUp;
               ramp_left[d] <= ramp_len[d];
             end
           end
           DomUp: begin
-            if ((DOM_PARENTS[d] & fault_vec) != '0) begin
+            if ((DOM_PARENTS[d] & fault_vec) != '0 || !target[d]) begin
               dom_st[d] <= DomOff;
             end else if (ramp_left[d] > 0) begin
               ramp_left[d] <= ramp_left[d] - 1;
@@ -200,7 +237,13 @@ module shp_rst_tb;
 
   for (genvar r = 0; r < NUM_RESETS; r++) begin : g_log
     always @(rst_n_out[r]) begin
-      if (rst_n_out[r] === 1'b1) rise_time[r] = $realtime;
+      if (rst_n_out[r] === 1'b1) begin
+        rise_time[r] = $realtime;
+        if (div_n[RST_CLOCK[r]] > 1) begin
+          check(div_count[RST_CLOCK[r]] != 0, $sformatf(
+                "reset %0d released on a rising edge of its divided clock", r));
+        end
+      end
       if (rst_n_out[r] === 1'b0) begin
         fall_time[r] = $realtime;
         fall_count[r]++;
@@ -281,7 +324,24 @@ module shp_rst_tb;
     sw_valid = 1'b0;
   endtask
 
+  // CHAIN ERROR LOG
+  localparam int ChainTimeoutCycles = 16384;
+
+  int      chain_errs;
+  int      last_chain_dom;
+  realtime last_ramp_end;
+
+  always @(posedge sys_clk) begin
+    if (chain_err_evt === 1'b1) begin
+      chain_errs++;
+      last_chain_dom = chain_err_dom;
+    end
+    if (ramping != '0) last_ramp_end = $realtime;
+  end
+
   // TESTS
+  realtime  short_pulse [4] = '{0.3, 0.6, 1.5, 4.0};
+  int       cluster_divs[5] = '{1, 2, 3, 7, 64};
   rst_vec_t all_but_cl3;
   rst_vec_t expect_rel;
   realtime  t0;
@@ -298,6 +358,11 @@ module shp_rst_tb;
     wdog_req      = 1'b0;
     dbg_req       = 1'b0;
     therm_rst     = 1'b0;
+    therm_boot    = 1'b0;
+    stuck         = '0;
+    chain_errs    = 0;
+    last_chain_dom = -1;
+    for (int c = 0; c < NUM_CLOCKS; c++) div_n[c] = 1;
     sw_req        = RST_REQ_NONE;
     sw_valid      = 1'b0;
     wdog_cold     = 1'b0;
@@ -316,6 +381,7 @@ module shp_rst_tb;
     clear_log();
 
     // POR and the first extender
+    $display("TEST POR and the first extender");
     ref_cycles(5);
     check(!aon_por_n && !aon_rst_n && !core_rst_n && rst_n_out == '0,
           "everything in reset under POR");
@@ -336,6 +402,7 @@ module shp_rst_tb;
     check(rst_n_out == '0, "no domain reset released before power-up");
 
     // Boot: group power-up with CL3_MEM failing its ramp
+    $display("TEST Boot with CL3_MEM failing its ramp");
     fault_inject[D_CL0_MEM+3] = 1'b1;
     sys_cycles(10);
     target = '1;
@@ -352,6 +419,7 @@ module shp_rst_tb;
     check(released[D_NOC] && !asserted[D_NOC], "NOC released");
 
     // Single domain: PERIPH down then up again, clock on the reference
+    $display("TEST Single domain on the reference");
     target[D_PERIPH] = 1'b0;
     wait (dom_st[D_PERIPH] == DomOff);
     @(posedge sys_clk);
@@ -368,6 +436,7 @@ module shp_rst_tb;
           "PERIPH single release took %0.1f ns", $realtime - t0));
 
     // Single domain on a fast clock
+    $display("TEST Single domain on a fast clock");
     target[D_DMA] = 1'b0;
     wait (dom_st[D_DMA] == DomOff);
     sys_cycles(20);
@@ -380,6 +449,7 @@ module shp_rst_tb;
     sys_cycles(50);
 
     // Software warm reset
+    $display("TEST Software warm reset");
     clear_log();
     core_falls = 0;
     pulse_sw(RST_REQ_WARM);
@@ -402,6 +472,7 @@ module shp_rst_tb;
     check(cause == CAUSE_SW, "cause software after RST_REQ warm");
 
     // Warm by debug, a software warm during it merges
+    $display("TEST Warm by debug, a software warm during it merges");
     dbg_req = 1'b1;
     wait (warm_rst === 1'b1);
     ref_cycles(2);
@@ -415,6 +486,7 @@ module shp_rst_tb;
     sys_cycles(100);
 
     // Thermal: cause only
+    $display("TEST Thermal: cause only");
     @(negedge sys_clk);
     therm_rst = 1'b1;
     @(negedge sys_clk);
@@ -423,7 +495,63 @@ module shp_rst_tb;
     check(cause == CAUSE_THERMAL, "cause thermal");
     check(core_rst_n && !warm_rst && !cold_rst && rst_n_out[R_MGMT], "thermal asserts no reset");
 
+    // Short watchdog and debug pulses are caught
+    $display("TEST Short watchdog and debug pulses are caught");
+    foreach (short_pulse[i]) begin
+      n = warm_rises;
+      @(negedge ref_clk);
+      #(2.0 + i * 1.7);
+      if (i % 2 == 0) wdog_req = 1'b1;
+      else dbg_req = 1'b1;
+      #(short_pulse[i]);
+      wdog_req = 1'b0;
+      dbg_req  = 1'b0;
+      ref_cycles(8);
+      check(warm_rises == n + 1, $sformatf("%0.1f ns %s pulse taken as a warm reset",
+                                           short_pulse[i], (i % 2 == 0) ? "watchdog" : "debug"));
+      check(cause == ((i % 2 == 0) ? CAUSE_WDOG : CAUSE_DEBUG), "cause of the short pulse");
+      wait (warm_rst === 1'b0);
+      sys_cycles(100);
+    end
+
+    // A watchdog level held high counts once
+    $display("TEST A watchdog level held high counts once");
+    n = warm_rises;
+    @(negedge ref_clk);
+    wdog_req = 1'b1;
+    wait (warm_rst === 1'b1);
+    wait (warm_rst === 1'b0);
+    ref_cycles(100);
+    check(warm_rises == n + 1, "a held watchdog level counts once");
+    wdog_req = 1'b0;
+    ref_cycles(10);
+
+    // Cluster alone on a divided clock: fabric, then the core a stage later
+    $display("TEST Cluster alone on a divided clock");
+    foreach (cluster_divs[i]) begin
+      div_n[C_CL0_CORE+2] = cluster_divs[i];
+      target[2] = 1'b0;
+      wait (dom_st[2] == DomOff);
+      sys_cycles(20);
+      target[2] = 1'b1;
+      wait (dom_st[2] == DomReset);
+      t0 = $realtime;
+      wait (released[2] === 1'b1);
+      check(rise_time[R_CL0_CORE+2] - rise_time[R_CL0_FABRIC+2] >= stage_cycles * SysPeriod,
+            $sformatf("div %0d: CL2 core %0.1f ns after its fabric", cluster_divs[i],
+                      rise_time[R_CL0_CORE+2] - rise_time[R_CL0_FABRIC+2]));
+      check(rise_time[R_CL0_FABRIC+2] - t0 <= 3 * SysPeriod + 4 * gen_period(C_CL0_CORE+2),
+            $sformatf("div %0d: CL2 fabric released %0.1f ns after the hold dropped",
+                      cluster_divs[i], rise_time[R_CL0_FABRIC+2] - t0));
+      $display("FIGURE rst_cluster_alone_div%0d fabric %0.1f ns core %0.1f ns released %0.1f ns",
+               cluster_divs[i], rise_time[R_CL0_FABRIC+2] - t0, rise_time[R_CL0_CORE+2] - t0,
+               $realtime - t0);
+      sys_cycles(20);
+    end
+    div_n[C_CL0_CORE+2] = 1;
+
     // Watchdog warm and software cold in the same ref cycle: cold, cause watchdog
+    $display("TEST Watchdog warm and software cold together");
     @(negedge ref_clk);
     wdog_req = 1'b1;
     @(negedge ref_clk);
@@ -438,6 +566,7 @@ module shp_rst_tb;
     check(cause == CAUSE_WDOG, "cause watchdog by priority over software");
 
     // Cold reset without clk_boot_done: bounded wait, then core reset
+    $display("TEST Cold reset without clk_boot_done");
     t0 = $realtime;
     wait (core_rst_n === 1'b0);
     check($realtime - t0 >= 250 * RefPeriod && $realtime - t0 <= 262 * RefPeriod, $sformatf(
@@ -454,6 +583,7 @@ module shp_rst_tb;
     wdog_req = 1'b0;
 
     // Watchdog configured cold with clk_boot_done
+    $display("TEST Watchdog configured cold with clk_boot_done");
     wait_all_settled(20000);
     check(mgmt_released, "MGMT released again after the cold reset");
     wdog_cold = 1'b1;
@@ -472,6 +602,7 @@ module shp_rst_tb;
     wait_all_settled(20000);
 
     // Brownout
+    $display("TEST Brownout");
     @(negedge ref_clk);
     brownout = 1'b1;
     #1;
@@ -479,10 +610,56 @@ module shp_rst_tb;
     ref_cycles(5);
     check(!core_rst_n && rst_n_out == '0, "brownout resets the core and every domain");
     brownout = 1'b0;
+    t0 = $realtime;
     ref_cycles(5);
     check(cause == CAUSE_BROWNOUT, "cause brownout survives");
     wait (core_rst_n === 1'b1);
-    check(1'b1, "core released after brownout");
+    check($realtime - t0 <= 14 * RefPeriod, $sformatf(
+          "core released %0.1f ns after the brownout ended", $realtime - t0));
+    wait_all_settled(20000);
+
+    // Cold boot after a cooled hot shutdown: a cold reset with cause thermal
+    $display("TEST Thermal cold boot");
+    stuck[D_DMA]       = 1'b1;
+    ramp_len[D_PERIPH] = 300;
+    n = cold_rises;
+    @(negedge ref_clk);
+    therm_boot = 1'b1;
+    @(negedge ref_clk);
+    therm_boot = 1'b0;
+    ref_cycles(2);
+    check(cold_rises == n + 1 && cold_rst, "thermal boot request starts a cold reset");
+    check(cause == CAUSE_THERMAL, "cause thermal after the thermal boot request");
+    wait (core_rst_n === 1'b0);
+    wait (core_rst_n === 1'b1);
+    check(cause == CAUSE_THERMAL, "cause thermal survives the cold reset");
+
+    // Group power-up with PERIPH turned off mid-ramp and DMA that never
+    $display("TEST Group power-up with a domain turned off and one stuck");
+    // starts: PERIPH is skipped, the wait for DMA times out with an error
+    // and the chain goes on to MGMT.
+    chain_errs = 0;
+    wait (dom_st[D_PERIPH] == DomUp);
+    target[D_PERIPH] = 1'b0;
+    wait (dom_st[D_PERIPH] == DomOff);
+    t0 = $realtime;
+    n = 0;
+    while (rst_n_out[R_MGMT] !== 1'b1 && n < 4 * ChainTimeoutCycles) begin
+      sys_cycles(1);
+      n++;
+    end
+    check(rst_n_out[R_MGMT] === 1'b1, $sformatf(
+          "MGMT released past a stuck DMA (powering up %h, stage %0d)", powering_up,
+          u_dut.u_chain.stage_q));
+    check(chain_errs == 1 && last_chain_dom == D_DMA, $sformatf(
+          "one chain error for DMA (%0d errors, domain %0d)", chain_errs, last_chain_dom));
+    check($realtime - last_ramp_end >= ChainTimeoutCycles * SysPeriod,
+          $sformatf("chain waited %0.1f ns after the last ramp", $realtime - last_ramp_end));
+    check(!rst_n_out[R_DMA] && !rst_n_out[R_PERIPH], "DMA and PERIPH stay in reset");
+    stuck[D_DMA] = 1'b0;
+    wait (released[D_DMA] === 1'b1);
+    check(rise_time[R_DMA] > rise_time[R_MGMT], "DMA released by its own extender afterwards");
+    check(chain_errs == 1, "no second chain error");
 
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED shp_rst_tb (%0d checks)", checks);

@@ -23,6 +23,10 @@ module shp_pd_stub (
     // reset unit
     input logic soft_rst_hold_i,
     output logic rst_released_o,
+    // P-Channel controller and device
+    input shp_pkg::pstate_e p_req_state_i,
+    output logic p_done_o,
+    output logic p_denied_o,
     // settings
     input int trickle_delay,
     input int main_delay,
@@ -32,8 +36,12 @@ module shp_pd_stub (
     input int deny_limit,  // deny until this many denies were given
     input int clk_delay,
     input int rst_delay,
+    input int p_time,  // request change to the device's answer
+    input int p_deny_limit,  // deny until this many P denies were given
     // device view for the checks
     output int denies_given_o,
+    output int p_denies_given_o,
+    output int p_moves_o,
     output logic device_running_o,
     output logic device_accepted_o
 );
@@ -176,6 +184,8 @@ module shp_pd_stub (
   assign clk_stopped_o = !clocks_on;
 
   // RESET UNIT
+  // The output synchronizers run on the undivided slice clock, so a release
+  // does not wait for the gate.
   int rst_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -185,11 +195,55 @@ module shp_pd_stub (
     end else if (soft_rst_hold_i) begin
       rst_released_o <= 1'b0;
       rst_count      <= 0;
-    end else if (!rst_released_o && clocks_on) begin
+    end else if (!rst_released_o) begin
       if (rst_count + 1 >= rst_delay) begin
         rst_released_o <= 1'b1;
       end else begin
         rst_count <= rst_count + 1;
+      end
+    end
+  end
+
+  // P-CHANNEL
+  // A new request clears both answers. The device answers after p_time
+  // cycles. Under force_i a deny is held for four cycles and then the
+  // channel is forced, as shp_lpi does after LPI_TIMEOUT.
+  shp_pkg::pstate_e p_seen;
+  int p_count;
+  int p_deny_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_seen           <= shp_pkg::PST_OFF;
+      p_done_o         <= 1'b0;
+      p_denied_o       <= 1'b0;
+      p_count          <= 0;
+      p_deny_hold      <= 0;
+      p_denies_given_o <= 0;
+      p_moves_o        <= 0;
+    end else if (p_req_state_i != p_seen) begin
+      p_seen      <= p_req_state_i;
+      p_done_o    <= 1'b0;
+      p_denied_o  <= 1'b0;
+      p_count     <= 0;
+      p_deny_hold <= 0;
+    end else if (!p_done_o && !p_denied_o) begin
+      p_count <= p_count + 1;
+      if (p_count + 1 >= p_time) begin
+        if (p_denies_given_o < p_deny_limit) begin
+          p_denied_o       <= 1'b1;
+          p_denies_given_o <= p_denies_given_o + 1;
+        end else begin
+          p_done_o  <= 1'b1;
+          p_moves_o <= p_moves_o + 1;
+        end
+      end
+    end else if (p_denied_o && force_i) begin
+      p_deny_hold <= p_deny_hold + 1;
+      if (p_deny_hold == 3) begin
+        p_denied_o <= 1'b0;
+        p_done_o   <= 1'b1;
+        p_moves_o  <= p_moves_o + 1;
       end
     end
   end

@@ -68,6 +68,7 @@ module shp_pd_tb;
   dom_vec_t force_on;
   logic err_evt;
   pd_err_evt_t err;
+  req_src_e [N-1:0] dom_src;
 
   logic [CNT_W-1:0] pwrgood_cnt;
   logic [CNT_W-1:0] sw_timeout_us;
@@ -89,6 +90,9 @@ module shp_pd_tb;
   dom_vec_t done_evt;
   dom_vec_t deny_evt;
   dom_vec_t timeout_evt;
+  pstate_e [N-1:0] p_req_state;
+  dom_vec_t p_done;
+  dom_vec_t p_denied;
 
   dom_vec_t trickle_ack;
   dom_vec_t main_ack;
@@ -101,6 +105,10 @@ module shp_pd_tb;
   dom_vec_t device_running;
   dom_vec_t device_accepted;
   int denies_given[N];
+  int p_denies_given[N];
+  int p_moves[N];
+  int p_time[N];
+  int p_deny_limit[N];
 
   // STAND-IN SETTINGS
   int sw_trickle_delay[N];
@@ -133,12 +141,14 @@ module shp_pd_tb;
       .hold_off_o         (hold_off),
       .force_o            (force_on),
       .err_evt_o          (err_evt),
-      .err_o              (err)
+      .err_o              (err),
+      .dom_src_o          (dom_src)
   );
 
   for (genvar d = 0; d < N; d++) begin : g_dom
     shp_pd_ctl #(
-        .HasRetention(1'b1)
+        .HasRetention(1'b1),
+        .HasPChannel (d < NUM_CLUSTERS)
     ) u_ctl (
         .clk_i           (clk),
         .rst_ni          (rst_n),
@@ -162,6 +172,8 @@ module shp_pd_tb;
         .clk_stopped_i   (clk_stopped[d]),
         .clk_running_i   (clk_running[d]),
         .rst_released_i  (rst_released[d]),
+        .p_done_i        (p_done[d]),
+        .p_denied_i      (p_denied[d]),
         .state_o         (state[d]),
         .token_hold_o    (token_hold[d]),
         .powering_up_o   (powering_up[d]),
@@ -175,6 +187,7 @@ module shp_pd_tb;
         .clk_stop_req_o  (clk_stop_req[d]),
         .clk_stop_arm_o  (clk_stop_arm[d]),
         .soft_rst_hold_o (soft_rst_hold[d]),
+        .p_req_state_o   (p_req_state[d]),
         .done_evt_o      (done_evt[d]),
         .deny_evt_o      (deny_evt[d]),
         .timeout_evt_o   (timeout_evt[d])
@@ -198,6 +211,9 @@ module shp_pd_tb;
         .clk_running_o    (clk_running[d]),
         .soft_rst_hold_i  (soft_rst_hold[d]),
         .rst_released_o   (rst_released[d]),
+        .p_req_state_i    (p_req_state[d]),
+        .p_done_o         (p_done[d]),
+        .p_denied_o       (p_denied[d]),
         .trickle_delay    (sw_trickle_delay[d]),
         .main_delay       (sw_main_delay[d]),
         .trickle_dead     (sw_trickle_dead[d]),
@@ -206,7 +222,11 @@ module shp_pd_tb;
         .deny_limit       (deny_limit[d]),
         .clk_delay        (clk_delay),
         .rst_delay        (rst_delay),
+        .p_time           (p_time[d]),
+        .p_deny_limit     (p_deny_limit[d]),
         .denies_given_o   (denies_given[d]),
+        .p_denies_given_o (p_denies_given[d]),
+        .p_moves_o        (p_moves[d]),
         .device_running_o (device_running[d]),
         .device_accepted_o(device_accepted[d])
     );
@@ -297,6 +317,9 @@ module shp_pd_tb;
   dom_vec_t q_stopped_q;
   pd_state_e [N-1:0] state_q;
   longint main_ack_rise[N];
+  bit gated_release[N];
+  bit restore_seen[N];
+  int restarts[N];
   int max_ramping;
   int max_tokens;
 
@@ -326,9 +349,35 @@ module shp_pd_tb;
             end
           end
         end
+        // A release with the clocks gated is allowed only ahead of a restore,
+        // which must then come before NORMAL with exactly one restart.
         if (!soft_rst_hold[d] && soft_rst_hold_q[d]) begin
-          check(!iso_en[d] && clk_running[d], $sformatf(
+          check(!iso_en[d] && (clk_running[d] || (clk_stopped[d] && clk_stop_req[d])), $sformatf(
                 "domain %0d: reset released while isolated or clocks stopped", d));
+          gated_release[d] = !clk_running[d];
+          restarts[d]      = 0;
+        end
+        if (gated_release[d] && !clk_stop_req[d] && clk_stop_req_q[d]) restarts[d]++;
+        if (ret_restore[d]) restore_seen[d] = 1'b1;
+        if (state[d] == PD_NORMAL && state_q[d] != PD_NORMAL) begin
+          if (gated_release[d]) begin
+            check(restore_seen[d], $sformatf("domain %0d: gated release without a restore", d));
+            check(restarts[d] == 1, $sformatf(
+                  "domain %0d: %0d clock restarts after the release", d, restarts[d]));
+          end
+          gated_release[d] = 1'b0;
+          restore_seen[d]  = 1'b0;
+        end
+        // A cluster quiesces its Q-Channel only with its P-Channel out of ON
+        if (d < NUM_CLUSTERS && q_stop_req[d] && !q_stop_req_q[d] && state[d] == PD_QUIESCE) begin
+          check(p_req_state[d] != PST_ON && p_done[d], $sformatf(
+                "domain %0d: Q-Channel quiesce before the P-Channel move", d));
+        end
+        if (d < NUM_CLUSTERS && state[d] == PD_NORMAL) begin
+          check(p_req_state[d] == PST_ON, $sformatf("domain %0d: NORMAL with P-Channel off", d));
+        end
+        if (d >= NUM_CLUSTERS) begin
+          check(p_req_state[d] == PST_ON, $sformatf("domain %0d: P-Channel moved", d));
         end
         if (!q_stop_req[d] && q_stop_req_q[d]) begin
           check(rst_released[d] && !iso_en[d], $sformatf(
@@ -588,7 +637,7 @@ module shp_pd_tb;
     int main_time;
     int quiesce;
     set_latency(clk_cycles, rst_cycles);
-    quiesce = quiesce_time[3];
+    quiesce = quiesce_time[3] + p_time[3];
 
     // power-down
     settle(30);
@@ -965,6 +1014,8 @@ module shp_pd_tb;
       sw_main_delay[d]    = 12 + d % 5;
       quiesce_time[d]     = 5;
       deny_limit[d]       = 0;
+      p_time[d]           = 4;
+      p_deny_limit[d]     = 0;
       done_count[d]       = 0;
       deny_count[d]       = 0;
       timeout_count[d]    = 0;
