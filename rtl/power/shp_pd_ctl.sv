@@ -52,11 +52,6 @@ module shp_pd_ctl
 
   localparam logic [CNT_W-1:0] RetPulseCycles = CNT_W'(2);
 
-  typedef enum logic {
-    RESTORE_PULSE = 1'b0,
-    RESTORE_RUN   = 1'b1
-  } restore_step_e;
-
   // SWITCH ACK SYNCHRONIZERS
   logic trickle_ack;
   logic main_ack;
@@ -73,7 +68,6 @@ module shp_pd_ctl
 
   // SEQUENCE STATE
   pd_state_e state_d, state_q;
-  restore_step_e step_d, step_q;
   logic [CNT_W-1:0] count_d, count_q;  // power-good count, ack timer, backoff, pulse width
   logic good_d, good_q;  // power-good count expired
   logic drain_d, drain_q;  // token in hand, waiting for the chains to open
@@ -126,14 +120,13 @@ module shp_pd_ctl
   assign count_last = count_q <= CNT_W'(1);
   assign ack_expired = us_tick_i && count_last;
   assign start_up = target_on_i && token_i && !hold_off_i;
-  assign start_down = !target_on_i && children_off_i && q_running_i && p_ready &&
+  assign start_down = !target_on_i && children_off_i && q_running_i && clk_running_i && p_ready &&
                       (!backoff_q || force_i);
   assign cancel_up = !target_on_i || hold_off_i;
 
   // NEXT STATE
   always_comb begin
     state_d      = state_q;
-    step_d       = step_q;
     count_d      = count_q;
     good_d       = good_q;
     drain_d      = drain_q;
@@ -194,9 +187,11 @@ module shp_pd_ctl
       PD_MAIN: begin
         if (cancel_up) begin
           state_d = PD_POWEROFF;
+        // The power-good count runs from the first cycle the synchronized ack
+        // reads 1, which is the cycle before WTGOOD.
         end else if (main_ack) begin
           state_d      = PD_WTGOOD;
-          count_d      = pwrgood_cnt_i;
+          count_d      = (pwrgood_cnt_i == '0) ? '0 : pwrgood_cnt_i - CNT_W'(1);
           good_d       = 1'b0;
           rerun_stop_d = 1'b0;
         end else if (ack_expired) begin
@@ -209,7 +204,9 @@ module shp_pd_ctl
 
       // The clocks run under reset during the count. Before a restore they
       // are gated again, so that the release and the restore pulse need no
-      // second stop. A cancel stops them before the switches open.
+      // second stop. Isolation and the reset hold then drop together, since
+      // the release itself takes at least one slice clock edge. A cancel
+      // stops the clocks before the switches open.
       PD_WTGOOD: begin
         if (restore_pending && clk_running_i) begin
           rerun_stop_d = 1'b1;
@@ -219,16 +216,19 @@ module shp_pd_ctl
           live_d  = 1'b0;
         end else if (good_q || count_last) begin
           good_d = 1'b1;
-          if (parents_normal_i && (!restore_pending || (rerun_stop_q && clk_stopped_i))) begin
-            state_d = PD_ISO_OFF;
+          if (parents_normal_i &&
+              (restore_pending ? (rerun_stop_q && clk_stopped_i) : clk_running_i)) begin
+            state_d = PD_RESET;
           end
         end else begin
           count_d = count_q - CNT_W'(1);
         end
       end
 
+      // Reached only by an unwind of a power-down
+
       PD_ISO_OFF: begin
-        if (restore_pending ? clk_stopped_i : clk_running_i) begin
+        if (clk_running_i) begin
           state_d = PD_RESET;
         end
       end
@@ -237,7 +237,6 @@ module shp_pd_ctl
         if (rst_released_i) begin
           if (restore_pending) begin
             state_d = PD_RESTORE;
-            step_d  = RESTORE_PULSE;
             count_d = RetPulseCycles;
           end else begin
             state_d = PD_NORMAL;
@@ -245,16 +244,15 @@ module shp_pd_ctl
         end
       end
 
+      // The clock restart is requested at the end of the pulse, together with
+      // the Q-Channel exit, and NORMAL does not wait for either to finish. A
+      // power-down starts only once the clocks report running.
       PD_RESTORE: begin
-        if (step_q == RESTORE_PULSE) begin
-          if (count_last) begin
-            step_d = RESTORE_RUN;
-          end else begin
-            count_d = count_q - CNT_W'(1);
-          end
-        end else if (clk_running_i) begin
+        if (count_last) begin
           state_d      = PD_NORMAL;
           save_valid_d = 1'b0;
+        end else begin
+          count_d = count_q - CNT_W'(1);
         end
       end
 
@@ -365,7 +363,7 @@ module shp_pd_ctl
     main_en_d    = !(state_d inside {PD_OFF, PD_FAULT, PD_TRICKLE, PD_POWEROFF});
 
     iso_en_d = iso_en_q;
-    if (state_d == PD_ISO_OFF) begin
+    if (state_d inside {PD_ISO_OFF, PD_RESET}) begin
       iso_en_d = 1'b0;
     end else if (state_d inside {PD_ISO_EN, PD_POWEROFF, PD_OFF, PD_FAULT}) begin
       iso_en_d = 1'b1;
@@ -381,7 +379,7 @@ module shp_pd_ctl
     sram_pm_d = sram_pm_q;
     if (state_d == PD_FAULT) begin
       sram_pm_d = SRAM_OFF;
-    end else if (state_d == PD_ISO_OFF) begin
+    end else if (state_d inside {PD_ISO_OFF, PD_RESET}) begin
       sram_pm_d = SRAM_NORMAL;
     end else if (state_d == PD_SAVE && state_q != PD_SAVE && live_d) begin
       sram_pm_d = sram_off_d ? SRAM_OFF : SRAM_RET;
@@ -391,7 +389,6 @@ module shp_pd_ctl
       PD_WTGOOD: clk_stop_req_d = rerun_stop_d;
       PD_ISO_OFF, PD_RESET: clk_stop_req_d = HasRetention && save_valid_d;
       PD_NORMAL, PD_QUIESCE: clk_stop_req_d = 1'b0;
-      PD_RESTORE: clk_stop_req_d = step_d != RESTORE_RUN;
       default: clk_stop_req_d = 1'b1;
     endcase
 
@@ -407,7 +404,7 @@ module shp_pd_ctl
     clk_stop_arm_d = (state_d == PD_QUIESCE && !p_step_d) || (state_d == PD_CLK_STOP && live_d);
     q_stop_req_d = !(state_d == PD_NORMAL || (state_d == PD_QUIESCE && p_step_d));
     ret_save_d = state_d == PD_SAVE && live_d && ret_d;
-    ret_restore_d = state_d == PD_RESTORE && step_d == RESTORE_PULSE;
+    ret_restore_d = state_d == PD_RESTORE;
     token_hold_d   = (state_d inside {PD_TRICKLE, PD_MAIN}) || (state_d == PD_WTGOOD && !good_d)
                      || (state_d inside {PD_OFF, PD_FAULT} && drain_d);
 
@@ -416,7 +413,7 @@ module shp_pd_ctl
     if (state_d == PD_TRICKLE) begin
       powering_up_d = 1'b1;
     end else if (state_d != state_q && leaving_ramp) begin
-      powering_up_d = state_d inside {PD_MAIN, PD_WTGOOD, PD_ISO_OFF};
+      powering_up_d = state_d inside {PD_MAIN, PD_WTGOOD, PD_ISO_OFF, PD_RESET};
     end
 
     done_evt_d    = state_d != state_q && (state_d inside {PD_NORMAL, PD_OFF}) && !deny_return;
@@ -427,7 +424,6 @@ module shp_pd_ctl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= PD_OFF;
-      step_q          <= RESTORE_PULSE;
       count_q         <= '0;
       good_q          <= 1'b0;
       drain_q         <= 1'b0;
@@ -458,7 +454,6 @@ module shp_pd_ctl
       timeout_evt_q   <= 1'b0;
     end else begin
       state_q         <= state_d;
-      step_q          <= step_d;
       count_q         <= count_d;
       good_q          <= good_d;
       drain_q         <= drain_d;

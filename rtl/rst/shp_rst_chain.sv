@@ -165,8 +165,6 @@ module shp_rst_chain
 
   rst_vec_t                     release_q;
   rst_vec_t                     release_d;
-  dom_vec_t                     single_armed_q;
-  dom_vec_t                     single_armed_d;
 
   always_comb begin
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
@@ -396,14 +394,16 @@ module shp_rst_chain
     end
   end
 
-  // A domain outside the chain releases after two ready samples in a row.
-  assign single_ok      = ready & ~member_q & ~member_d & need_release;
-  assign single_go      = single_ok & single_armed_q;
-  assign single_armed_d = single_ok;
+  // A domain outside the chain releases at the first ready sample.
+  assign single_ok = ready & ~member_q & ~member_d & need_release;
+  assign single_go = single_ok;
 
   // A domain with resets in two stages (a cluster's fabric and core) releases
-  // its later stage RST_STAGE_CYCLES after the first reads released, as the
-  // chain would.
+  // its later stage more than RST_STAGE_CYCLES after the first, as the chain
+  // would. The count starts when the first reads released in sys_clk, which
+  // is more than one cycle after it left its synchronizer, and the later
+  // reset needs at least one more cycle and a slice edge to leave its own,
+  // so the enable is set two cycles before the count ends.
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_late
     if (DOM_LATE_RST[d] != '0) begin : g_ext
       logic                 first_released;
@@ -421,7 +421,8 @@ module shp_rst_chain
         end
       end
 
-      assign late_go[d] = single_go[d] && first_released && (late_count_q >= stage_cycles_i);
+      assign late_go[d] = single_go[d] && first_released &&
+                          ({1'b0, late_count_q} + (StageCntW + 1)'(2) >= {1'b0, stage_cycles_i});
     end else begin : g_none
       assign late_go[d] = 1'b0;
     end
@@ -472,7 +473,6 @@ module shp_rst_chain
       quiesce_age_q  <= '0;
       hold_count_q   <= '0;
       release_q      <= '0;
-      single_armed_q <= '0;
     end else begin
       chain_state_q  <= chain_state_d;
       stage_q        <= stage_d;
@@ -490,7 +490,6 @@ module shp_rst_chain
       quiesce_age_q  <= quiesce_age_d;
       hold_count_q   <= hold_count_d;
       release_q      <= release_d;
-      single_armed_q <= single_armed_d;
     end
   end
 
