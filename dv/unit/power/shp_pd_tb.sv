@@ -261,7 +261,8 @@ module shp_pd_tb;
     if (t[16] && t[19] && t[20]) return 1'b1;
     if (t[16] && t[19] && !t[20] && clusters_off) return 1'b1;
     if (t[16] && t[19] && !t[17] && clusters_off) return 1'b1;
-    if (t == '0 && (src == REQ_MODE || src == REQ_HOT)) return 1'b1;
+    // every domain off only from the mode FSM (the hot port is not a request)
+    if (t == '0 && src == REQ_MODE) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -947,6 +948,7 @@ module shp_pd_tb;
   task automatic test_hot_shutdown();
     $display("TEST hot shutdown");
     add_denies(0, 3);
+    p_deny_limit[1] = p_denies_given[1] + 2;
     hot = 1'b1;
     settle(2);
     check(force_on == '1, "force on every domain");
@@ -959,6 +961,10 @@ module shp_pd_tb;
     end
     check(target == '0, "target all off");
     check(deny_count[0] >= 1, "forced deny seen and retried");
+    check(p_denies_given[1] >= 1 && deny_count[1] >= 1, "forced P-Channel deny on CL1 seen");
+    for (int d = 0; d < N; d++) begin
+      if (dom_src[d] != REQ_HOT) check(1'b0, $sformatf("domain %0d: source after hot shutdown", d));
+    end
     hot = 1'b0;
     settle(4);
     check(!hot_done && force_on == '0, "hot shutdown flags clear");
@@ -988,6 +994,102 @@ module shp_pd_tb;
 
   // CLUSTER OVERHEAD BENCH
   shp_pd_budget u_budget ();
+
+  task automatic test_pchannel();
+    longint q_rise;
+    int denies_before;
+    $display("TEST cluster P-Channel: move before the quiesce, deny, cancel, return to ON");
+    // ordinary power-down: P-Channel to OFF, then the Q-Channel
+    fork
+      fw_set(bit_of(2), "CL2 off");
+      begin
+        @(posedge q_stop_req[2]);
+        q_rise = cycle;
+        check(p_req_state[2] == PST_OFF && p_done[2], "CL2 P-Channel off before QREQ");
+      end
+    join
+    wait_state(bit_of(2), PD_OFF, 500, "CL2 off");
+    check(p_req_state[2] == PST_OFF, "CL2 P-Channel stays OFF while the domain is off");
+    fw_clr(bit_of(2), "CL2 on");
+    wait_state(bit_of(2), PD_RESET, 500, "CL2 in RESET");
+    check(p_req_state[2] == PST_OFF, "P-Channel still off before the reset release");
+    wait_state(bit_of(2), PD_NORMAL, 200, "CL2 on");
+    check(p_req_state[2] == PST_ON, "P-Channel back to ON at the release");
+
+    // retention moves the P-Channel to RET
+    ret_en[2] = 1'b1;
+    settle(20);
+    fork
+      fw_set(bit_of(2), "CL2 off with retention");
+      begin
+        @(posedge q_stop_req[2]);
+        check(p_req_state[2] == PST_RET, "CL2 P-Channel to RET with retention");
+      end
+    join
+    wait_state(bit_of(2), PD_OFF, 500, "CL2 off");
+    ret_en[2] = 1'b0;
+    fw_clr(bit_of(2), "CL2 on with restore");
+    wait_state(bit_of(2), PD_NORMAL, 500, "CL2 restored");
+    settle(20);
+
+    // a P deny is handled as a Q deny: NORMAL, deny event, backoff, retry
+    p_deny_limit[2] = p_denies_given[2] + 1;
+    denies_before   = deny_count[2];
+    fork
+      fw_set(bit_of(2), "CL2 off, P-Channel denies once");
+      begin
+        @(posedge deny_evt[2]);
+        repeat (2) @(negedge clk);
+        check(deny_count[2] == denies_before + 1, "one deny event from the P-Channel");
+      end
+    join
+    wait_state(bit_of(2), PD_NORMAL, 100, "CL2 back in NORMAL after the P deny");
+    check(!q_stop_req[2], "no Q-Channel request after a P deny");
+    check(target[2] == 1'b0, "target kept off after the P deny");
+    settle(2);
+    check(p_req_state[2] == PST_ON, "P-Channel back to ON after the deny");
+    wait_state(bit_of(2), PD_QUIESCE, int'(deny_backoff) + 50, "CL2 retries after the backoff");
+    wait_state(bit_of(2), PD_OFF, 500, "CL2 off after the retry");
+    check(deny_count[2] == denies_before + 1, "no second deny event");
+
+    // a power-down cancelled while the P-Channel moves returns to NORMAL
+    fw_clr(bit_of(2), "CL2 on");
+    wait_state(bit_of(2), PD_NORMAL, 500, "CL2 on");
+    settle(20);
+    p_time[2] = 200;
+    fw_set(bit_of(2), "CL2 off, slow P-Channel");
+    wait_state(bit_of(2), PD_QUIESCE, 50, "CL2 moving its P-Channel");
+    fw_clr(bit_of(2), "CL2 back on during the P-Channel move");
+    wait_state(bit_of(2), PD_NORMAL, 50, "CL2 unwound from the P-Channel move");
+    check(!q_stop_req[2] && p_req_state[2] == PST_ON, "CL2 P-Channel back to ON");
+    p_time[2] = 4;
+    settle(300);
+  endtask
+
+  task automatic test_system_off_sources();
+    dom_vec_t list;
+    $display("TEST SYSTEM_OFF only from the mode FSM and hot shutdown; mode exit requests");
+    request(1'b1, REQ_BOOT, 1'b1, 1'b1, '1, "every domain off from boot");
+    request(1'b1, REQ_HOT, 1'b1, 1'b1, '1, "always-on port naming the hot source");
+    request(1'b1, REQ_FW, 1'b1, 1'b1, '1, "always-on port naming firmware");
+    fw_set('1, "every domain off from firmware");
+    check(target == '1, "target unchanged by the refused requests");
+    request(1'b1, REQ_MODE, 1'b1, 1'b1, '1, "system OFF from the mode FSM");
+    wait_state('1, PD_OFF, 3000, "every domain off");
+    for (int d = 0; d < N; d++) begin
+      check(dom_src[d] == REQ_MODE, $sformatf("domain %0d: source %s", d, dom_src[d].name()));
+    end
+    request(1'b1, REQ_MODE, 1'b0, 1'b1, '1, "mode exit: every domain on");
+    wait_state('1, PD_NORMAL, 5000, "every domain on after the mode exit");
+    list = bit_of(7) | bit_of(15);
+    request(1'b1, REQ_MODE, 1'b1, 1'b0, list, "mode exit: pre-entry targets as a power-down");
+    wait_state(list, PD_OFF, 2000, "CL7 and CL7_MEM off again");
+    check(dom_src[7] == REQ_MODE && dom_src[6] == REQ_MODE, "sources after the mode exit");
+    fw_clr(list, "CL7 and CL7_MEM on");
+    wait_state(list, PD_NORMAL, 2000, "CL7 and CL7_MEM on");
+    check(dom_src[7] == REQ_FW && dom_src[15] == REQ_FW && dom_src[6] == REQ_MODE,
+          "firmware source only on the domains it changed");
+  endtask
 
   // SEQUENCE
   initial begin
@@ -1037,6 +1139,8 @@ module shp_pd_tb;
     test_parent_fault();
     test_retention();
     test_two_sources();
+    test_pchannel();
+    test_system_off_sources();
     test_lowered_limit();
     test_hot_shutdown();
     test_reset_mid_traffic();
