@@ -119,13 +119,13 @@ synchronized inside the PRCM. Reset values are those seen while
      - 1
      - async
      - 
-     - watchdog reset request, a level of at least two ref_clk cycles
+     - watchdog reset request, a pulse of any width or a rising level
    * - ``dbg_rst_req_i``
      - in
      - 1
      - async
      - 
-     - debugger reset request, a level of at least two ref_clk cycles
+     - debugger reset request, a pulse of any width or a rising level
    * - ``wake_pin_i``
      - in
      - 1
@@ -1116,7 +1116,9 @@ The table gives the outputs of each state on the normal paths. Columns:
 trickle and main switch enables, ``iso_en_o``, ``soft_rst_hold_o``,
 ``clk_stop_req_o``, ``clk_stop_arm_o``, ``q_stop_req_o``. ``state_o`` uses
 ``pd_state_e``. Code 7 (PD_QEXIT) is never reported, because the Q-Channel
-exit is requested at the entry to NORMAL.
+exit is requested at the entry to NORMAL. ISO_OFF is entered only when a
+power-down is unwound; a power-up drops isolation and the reset hold
+together at the entry to RESET.
 
 .. list-table::
    :header-rows: 1
@@ -1162,10 +1164,10 @@ exit is requested at the entry to NORMAL.
      - 1
      - 1
      - 1
-     - 0
+     - 0, see below
      - 0
      - 1
-     - count done and ``parents_normal_i``: ISO_OFF
+     - count done, ``parents_normal_i`` and the clocks ready (below): RESET
    * - ISO_OFF (4)
      - 1
      - 1
@@ -1180,7 +1182,7 @@ exit is requested at the entry to NORMAL.
      - 1
      - 0
      - 0
-     - 0
+     - 1 with a valid save, else 0
      - 0
      - 1
      - ``rst_released_i``: RESTORE if a save is valid, else NORMAL
@@ -1189,10 +1191,10 @@ exit is requested at the entry to NORMAL.
      - 1
      - 0
      - 0
-     - see below
+     - 1
      - 0
      - 1
-     - restore steps done: NORMAL
+     - two cycles: NORMAL
    * - NORMAL (8)
      - 1
      - 1
@@ -1201,16 +1203,17 @@ exit is requested at the entry to NORMAL.
      - 0
      - 0
      - 0
-     - target off, ``children_off_i``, ``q_running_i``, no backoff: QUIESCE
+     - target off, ``children_off_i``, ``q_running_i``, ``clk_running_i``,
+       P-Channel at ON, no backoff: QUIESCE
    * - QUIESCE (9)
      - 1
      - 1
      - 0
      - 0
      - 0
-     - 1
-     - 1
-     - ``q_stopped_i``: CLK_STOP
+     - 1 after the P step
+     - 0 in the P step, else 1
+     - P step done (clusters), then ``q_stopped_i``: CLK_STOP
    * - CLK_STOP (10)
      - 1
      - 1
@@ -1266,10 +1269,15 @@ Notes on the table:
   because a stale ack would let the main stage close before the trickle
   stage has ramped again.
 - WTGOOD drops ``clk_stop_req_o`` at its entry, which is after the main
-  chain ack, so the clock restart runs during the power-good count. The
+  chain ack, so the clocks run under reset during the power-good count. The
   domain is still isolated and its resets are held, so a running clock
-  changes no state there. ISO_OFF then usually finds ``clk_running_i``
-  already 1.
+  changes no state there. Without a valid save the state leaves once
+  ``clk_running_i`` is 1. With a valid save ``clk_stop_req_o`` rises again
+  once ``clk_running_i`` has read 1, and the state leaves once
+  ``clk_stopped_i`` is 1, so the reset release and the restore pulse run
+  with the clocks gated and the clocks restart once, at the end of the
+  restore. PWRGOOD_CNT at its reset value of 64 covers both handshakes on
+  the reference.
 - ``clk_stop_arm_o`` is 1 in QUIESCE and stays 1 in CLK_STOP, so that it
   overlaps ``clk_stop_req_o``. The two are synchronized separately in each
   slice, and a gap between them would let a clock pulse through after the
@@ -1286,6 +1294,9 @@ Notes on the table:
 - ``powering_up_o`` is 1 from the entry to TRICKLE until the exit from RESET,
   and drops on any exit to OFF or FAULT. An unwind through ISO_OFF and RESET
   (below) does not raise it.
+- NORMAL does not wait for the clock restart after a restore, nor for the
+  Q-Channel or P-Channel exit. A power-down then starts only once
+  ``clk_running_i`` is 1, so CLK_STOP never acts on a stale gated flag.
 
 Power-up order
 ~~~~~~~~~~~~~~
@@ -1298,19 +1309,24 @@ ack is still 1 the controller stays in OFF (or FAULT) with ``token_hold_o``
 1. TRICKLE: trickle enable 1, ``token_hold_o`` 1. Wait for the trickle
    chain ack.
 2. MAIN: main enable 1. Wait for the main chain ack.
-3. WTGOOD: ``clk_stop_req_o`` 0. The count is loaded with PWRGOOD_CNT at the
-   entry and the state lasts PWRGOOD_CNT cycles (1 if PWRGOOD_CNT is 0) when
-   the parents are already NORMAL. ``token_hold_o`` drops when the count
-   expires. The state then waits for ``parents_normal_i``.
-4. ISO_OFF: isolation off. Wait for ``clk_running_i``.
-5. RESET: soft reset hold 0. Wait for ``rst_released_i``.
-6. RESTORE, only with a valid save: ``clk_stop_req_o`` 1 and wait for
-   ``clk_stopped_i``, then ``ret_restore_o`` 1 for 2 cycles, then
-   ``clk_stop_req_o`` 0 and wait for ``clk_running_i``. The save is then
-   no longer valid.
-7. NORMAL: ``q_stop_req_o`` 0, ``done_evt_o``.
+3. WTGOOD: ``clk_stop_req_o`` 0, and with a valid save 1 again once the
+   clocks have run. The count covers PWRGOOD_CNT cycles from the first
+   cycle in which the synchronized main ack reads 1, the cycle before
+   WTGOOD, so the state lasts PWRGOOD_CNT - 1 cycles (1 if PWRGOOD_CNT is 0
+   or 1) when the parents are already NORMAL and the clocks ready.
+   ``token_hold_o`` drops when the count expires. The state then waits for
+   ``parents_normal_i`` and the clocks.
+4. RESET: isolation off and soft reset hold 0 at the same edge (the reset
+   itself leaves at least one slice edge later). ``p_req_state_o`` is
+   still OFF or RET. Wait for ``rst_released_i``.
+5. RESTORE, only with a valid save: ``ret_restore_o`` 1 for 2 cycles with
+   the clocks gated. The save is then no longer valid.
+6. NORMAL: ``q_stop_req_o`` 0, ``clk_stop_req_o`` 0, ``p_req_state_o``
+   PST_ON, ``done_evt_o``. The P-Channel request returns to PST_ON at the
+   exit from RESET, at the entry to RESTORE or NORMAL.
 
-The SRAM pins return to ``SRAM_NORMAL`` at the entry to ISO_OFF.
+The SRAM pins return to ``SRAM_NORMAL`` at the entry to RESET (or ISO_OFF
+on an unwind).
 
 Power-down order
 ~~~~~~~~~~~~~~~~
@@ -1319,8 +1335,11 @@ From NORMAL with ``target_on_i`` 0, ``children_off_i`` 1, ``q_running_i`` 1
 and no deny backoff running (or ``force_i`` 1). RET_EN and SRAM_OFF of the
 domain are sampled at this point and used for the whole sequence.
 
-1. QUIESCE: ``q_stop_req_o`` 1, ``clk_stop_arm_o`` 1. Wait for
-   ``q_stopped_i``.
+1. QUIESCE. A cluster (``HasPChannel`` 1) first moves its P-Channel:
+   ``p_req_state_o`` goes to PST_RET when the domain saves to retention,
+   else to PST_OFF, and the state waits for ``p_done_i``. Then, or at
+   once for other domains, ``q_stop_req_o`` 1 and ``clk_stop_arm_o`` 1,
+   and the state waits for ``q_stopped_i``.
 2. CLK_STOP: ``clk_stop_req_o`` 1. Wait for ``clk_stopped_i``.
 3. ISO_EN: isolation on, one cycle.
 4. SAVE: with RET_EN (and the ``HasRetention`` parameter 1), ``ret_save_o``
@@ -1363,7 +1382,7 @@ the same cycle.
 Deny
 ~~~~
 
-A ``q_denied_i`` pulse in QUIESCE:
+A ``q_denied_i`` pulse in QUIESCE, or ``p_denied_i`` in its P step:
 
 - without ``force_i``: ``deny_evt_o`` pulses, the controller returns to
   NORMAL (``q_stop_req_o`` 0) without ``done_evt_o`` and starts the deny
@@ -1371,8 +1390,9 @@ A ``q_denied_i`` pulse in QUIESCE:
   NORMAL the power-down starts again if the target is still off. A target
   that turns on cancels the backoff. ``force_i`` ends the backoff at once.
 - with ``force_i``: ``deny_evt_o`` pulses and the controller stays in
-  QUIESCE with ``q_stop_req_o`` 1, because shp_lpi retries a forced deny
-  itself.
+  QUIESCE with its request held, because shp_lpi retries a forced deny
+  itself and forces the channel after LPI_TIMEOUT. For the P-Channel
+  ``deny_evt_o`` pulses at each rise of ``p_denied_i``.
 
 Cancel rules
 ~~~~~~~~~~~~
@@ -1385,7 +1405,8 @@ A request that is overtaken ends in the nearest safe state.
    * - Where the target changes
      - Path
    * - QUIESCE, target on
-     - NORMAL (the Q-Channel is released; shp_lpi finishes the handshake)
+     - NORMAL (the Q-Channel is released, or in the P step the P-Channel
+       request returns to PST_ON; shp_lpi finishes the handshake)
    * - CLK_STOP, ISO_EN or SAVE, target on
      - ISO_OFF, RESET, NORMAL. The soft reset was never asserted, so RESET
        passes as soon as ``rst_released_i`` reads 1. A save made in SAVE is
@@ -1397,7 +1418,7 @@ A request that is overtaken ends in the nearest safe state.
    * - WTGOOD, target off or hold-off
      - CLK_STOP (clocks stopped again), ISO_EN, SAVE without a save,
        POWEROFF, OFF
-   * - ISO_OFF, RESET or RESTORE, target off
+   * - RESET or RESTORE, target off
      - the power-up completes to NORMAL, then the power-down starts
    * - FAULT, target off
      - OFF
@@ -1410,10 +1431,28 @@ Retention and SRAM pins
 
 One save-valid flag per domain is set in SAVE with RET_EN and cleared by
 RESTORE, by a power-down without RET_EN, by FAULT and by an unwind from
-SAVE. RESTORE runs after the reset release, so the restored values are not
-overwritten by the reset. ``ret_save_o`` and ``ret_restore_o`` are each 1
-for exactly 2 cycles. ``sram_pm_o`` changes only at the entries to SAVE,
-ISO_OFF, FAULT and the unwind to ISO_OFF, and holds its value through OFF.
+SAVE. No restore is issued without a valid save. RESTORE runs after the
+reset release with the clocks gated, so the restored values are not
+overwritten by the reset and no clock edge reaches them during the pulse.
+``ret_save_o`` and ``ret_restore_o`` are each 1 for exactly 2 cycles.
+``sram_pm_o`` changes only at the entries to SAVE, RESET, FAULT and the
+unwind to ISO_OFF, and holds its value through OFF.
+
+Cluster P-Channel
+~~~~~~~~~~~~~~~~~
+
+With ``HasPChannel`` 1 (clusters 0 to 7) the controller drives
+``p_req_state_o`` (``pstate_e``) to its P-Channel controller in shp_lpi,
+which reports ``p_done_i`` (the channel accepted and sits in the requested
+state) and ``p_denied_i`` (the last handshake was denied, held until the
+request changes). Both answers are ignored in the first cycle after
+``p_req_state_o`` changes, where they may still describe the previous
+request. The request is PST_OFF after ``core_rst_n``, moves to PST_OFF or
+PST_RET at the entry to QUIESCE, and returns to PST_ON at the exit from
+RESET or on a return to NORMAL from QUIESCE. With ``HasPChannel`` 0 the
+request is PST_ON and the answers are unused. A power-down starts only
+while the channel reports done in PST_ON. The P handshake counts as device
+quiesce time in the power-down budget.
 
 Events
 ~~~~~~
@@ -1427,7 +1466,8 @@ Events
      - the state enters NORMAL or OFF from another state, except the return
        to NORMAL after an unforced deny (PD_DONE)
    * - ``deny_evt_o``
-     - ``q_denied_i`` in QUIESCE (PD_ERR.deny)
+     - ``q_denied_i`` in QUIESCE, or a rise of ``p_denied_i`` in its P step
+       (PD_ERR.deny)
    * - ``timeout_evt_o``
      - entry to FAULT, including a FAULT that fails again while it waits for
        open chains (PD_ERR.timeout)
@@ -1505,10 +1545,14 @@ Pipeline
 
 The parent check fails when some domain is on in the candidate while one of
 its parents is off. The state match fails when the candidate matches no row
-of the valid power state table (``PSTATE_ROWS``). The SYSTEM_OFF row counts
-only for REQ_MODE and REQ_HOT, so firmware and boot can never reach it. A
-request that fails is dropped whole: the target does not change and
-``accepted`` is 0. An empty or unchanged request that passes is accepted.
+of the valid power state table (``PSTATE_ROWS``). A candidate with every
+domain off (the SYSTEM_OFF row) passes only from the hot shutdown port, or
+from the shp_aon_ctl port with ``aon_src_i`` REQ_MODE. The rule reads the
+port as well as the source and the candidate as well as the row, so
+firmware and boot can never reach it, not even with a table that lacks the
+row or with ``aon_src_i`` naming another source. A request that fails is
+dropped whole: the target does not change and ``accepted`` is 0. An empty
+or unchanged request that passes is accepted.
 
 Error events
 ~~~~~~~~~~~~
@@ -1603,17 +1647,31 @@ Boot and system mode
 Boot asks for ALL_ON with ``exact`` 1, which always passes. The OTP list
 then arrives as an ordinary power-down request from the boot source
 (``exact`` 0), and an invalid list only raises PD_ERR with REQ_BOOT. System
-mode entry and exit send their targets with ``exact`` 1 from REQ_MODE.
+mode entry sends its target with ``exact`` 1 from REQ_MODE (every domain
+off for OFF). An exit that brings MGMT back sends ALL_ON with ``exact`` 1
+and then the pre-entry targets as a power-down list with ``exact`` 0, both
+from REQ_MODE, as at boot.
+
+Request source per domain
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dom_src_o[d]`` (``req_src_e``) is the source of the accepted request that
+last changed the target bit of ``d``, updated with ``target_o``. It resets
+to REQ_FW. shp_regs uses it to fill PD_ERR.SRC and PD_ERR.DOMAIN for a deny
+or a switch-ack timeout of a domain controller, which carry no source of
+their own.
 
 Budgets
 -------
 
 Power-up is counted from the setup cycle of the PD_REQ_CLR write (cycle 0,
 PSEL 1 and PENABLE 0) to the first cycle PD_STAT reads NORMAL, for one
-domain with nothing else pending, its parents NORMAL and no valid save.
-Figures for shp_regs, shp_rst and shp_clkgen are those of their own
-sections. REF is a domain clock on the 100 MHz reference with ``sys_clk`` at
-450 MHz, PLL is a domain clock on its PLL at about the ``sys_clk`` rate.
+domain with nothing else pending and its parents NORMAL. Figures for
+shp_regs, shp_rst and shp_clkgen are those of their own sections. REF is a
+slice on the 100 MHz reference with ``sys_clk`` at 450 MHz (4.5 cycles a
+period), PLL is a slice on its PLL at about the ``sys_clk`` rate. The slice
+divider does not enter, because the clock handshakes and the reset release
+run on the undivided clock.
 
 .. list-table::
    :header-rows: 1
@@ -1636,31 +1694,69 @@ sections. REF is a domain clock on the 100 MHz reference with ``sys_clk`` at
    * - trickle ack synchronizer and step to MAIN
      - 3
      - 3
-   * - main ack synchronizer and step to WTGOOD
-     - 3
-     - 3
-   * - power-good count
+   * - main ack synchronizer, to its first cycle read as 1
+     - 2
+     - 2
+   * - power-good count, then isolation and reset hold off
      - PWRGOOD_CNT
      - PWRGOOD_CNT
-   * - ISO_OFF, clocks already running
-     - 1
-     - 1
-   * - reset release of a single domain
-     - 6
-     - 13
+   * - reset release of a single domain (shp_rst)
+     - 4 to 6
+     - 7 to 17
+   * - a cluster instead: fabric, extender, core (shp_rst)
+     - 13 to 17
+     - 20 to 40
+   * - RESTORE, only with a valid save
+     - 2
+     - 2
    * - step to NORMAL
      - 1
      - 1
-   * - overhead, budget 48
-     - 22
-     - 29
 
 The switch ack times are counted from the enable rise to the ack rise. The
-clock restart (shp_clkgen, about 6 cycles on PLL and 17 on REF) overlaps the
-power-good count. With PWRGOOD_CNT below the restart time the difference is
-added, at most 17 cycles, which still closes at 46. A power-up with a valid
-save adds the RESTORE steps, two clock handshakes and 2 cycles (about 14 on
-PLL and 36 on REF), and is not covered by the budget on REF.
+clock run under reset, and with a valid save the stop that follows it,
+overlap the power-good count (about 6 cycles each on PLL and 17 on REF, so
+PWRGOOD_CNT at its reset value of 64 covers both). A single-reset domain
+therefore closes at about 18 to 20 cycles on PLL and at most 33 on REF,
+restore included. A cluster closes at about 30 to 34 on PLL. On REF it
+closes in the typical case, but its worst case comes to about 56 cycles,
+over the 48-cycle budget, because two releases on a 10 ns clock and the
+extender between them are in series. The cluster overhead bench of the power unit testbench
+measures, with its slice model and one clock phase per case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cluster CL3, overhead in cycles
+     - div 1
+     - div 2
+     - div 3
+     - div 7
+     - div 64
+   * - PLL, no save
+     - 29
+     - 30
+     - 30
+     - 30
+     - 30
+   * - PLL, restore
+     - 31
+     - 32
+     - 32
+     - 31
+     - 31
+   * - REF, no save
+     - 39
+     - 48
+     - 39
+     - 39
+     - 39
+   * - REF, restore
+     - 40
+     - 49
+     - 40
+     - 40
+     - 40
 
 Power-down is counted from the setup cycle of the PD_REQ_SET write to the
 first cycle PD_STAT reads OFF, children already OFF. The quiesce time is
@@ -1678,6 +1774,9 @@ from the fall of QREQn to the fall of QACCEPTn at the device.
    * - controller to QUIESCE
      - 1
      - 1
+   * - cluster only: P-Channel handshake (device time), then one cycle
+     - P + 1
+     - P + 1
    * - shp_lpi drops QREQn
      - 1
      - 1
@@ -1705,8 +1804,9 @@ Ports
 shp_pd_ctl
 ~~~~~~~~~~
 
-Parameter ``HasRetention`` (default 1): 0 removes the retention save and
-restore of the domain.
+Parameters ``HasRetention`` (default 1): 0 removes the retention save and
+restore of the domain. ``HasPChannel`` (default 0): 1 adds the P-Channel
+step of a cluster. The top sets it for domains 0 to 7.
 
 .. list-table::
    :header-rows: 1
@@ -1737,6 +1837,12 @@ restore of the domain.
    * - ``rst_released_i``
      - in
      - shp_rst, every reset of the domain released
+   * - ``p_done_i``, ``p_denied_i``
+     - in
+     - shp_lpi P-Channel of the cluster, levels
+   * - ``p_req_state_o``
+     - out
+     - ``pstate_e``, requested P-Channel state, to shp_lpi
    * - ``state_o``
      - out
      - ``pd_state_e``, PD_STAT
@@ -1791,6 +1897,9 @@ only the low ``NumDomains`` bits of a request mask are used.
    * - ``err_evt_o``, ``err_o``
      - out
      - PD_ERR event
+   * - ``dom_src_o``
+     - out
+     - per domain, source of the last change of its target bit
 
 Formal checks
 -------------
@@ -2060,10 +2169,16 @@ internal resets of the PRCM and drives the 32 functional resets of the
 chip. The source logic, the cause log and the core reset sequence run on
 ref_clk. The per-domain release control, the staged release chain and the
 warm-reset sequence run on sys_clk under ``core_rst_n``. Each of the 32
-outputs ``rst_no[r]`` leaves through its own ``shp_rst_sync`` (two flops)
-in generated clock ``RST_CLOCK[r]``, so it asserts asynchronously and
-releases on the second edge of its own clock. A reset therefore releases
-only while its clock runs.
+outputs ``rst_no[r]`` leaves through its own ``shp_rst_sync_en`` (two
+flops) on the undivided clock of slice ``RST_CLOCK[r]`` (``slice_clk_i``,
+the mux output ahead of the divider and the gate). It asserts
+asynchronously. It releases at the second edge of that clock at the
+earliest, and only at an edge where ``rst_safe_i`` of the slice is 1, which
+is never an edge that also raises the divided clock. The domain therefore
+sees a clean synchronous release ahead of its next divided edge, the
+release costs a few source periods whatever the divider, and it also
+completes while the slice's gate is closed. A reset releases only while the
+slice's source runs.
 
 We follow the reset sequence of "Power Reset & Clock Management" (section
 Reset Sequencing): a first extender that holds the core until the boot
@@ -2089,13 +2204,14 @@ Sources and classes
      - power-on but keeps the cause
      - asynchronous, resets all but ``aon_por_n`` logic
    * - watchdog
-     - ``wdog_req_i`` rising
+     - ``wdog_req_i`` pulse or rising level
      - warm, cold when RST_CFG sets ``wdog_cold_i``
-     - two-flop synchronizer on ref_clk, rising edge
+     - caught asynchronously (``shp_pulse_catch``), then a two-flop
+       synchronizer on ref_clk, rising edge
    * - debug
-     - ``dbg_req_i`` rising
+     - ``dbg_req_i`` pulse or rising level
      - warm, cold when RST_CFG sets ``dbg_cold_i``
-     - two-flop synchronizer on ref_clk, rising edge
+     - as watchdog
    * - software
      - ``sw_rst_req_valid_i`` rising with ``sw_rst_req_i`` COLD or WARM
      - as written to RST_REQ
@@ -2104,19 +2220,27 @@ Sources and classes
      - ``therm_rst_i`` pulse (sys_clk)
      - cause only
      - pulse synchronizer into ref_clk
+   * - thermal boot
+     - ``therm_boot_req_i`` pulse (ref_clk)
+     - cold
+     - ref_clk, one request per pulse
 
-``wdog_req_i`` and ``dbg_req_i`` must stay high for at least two ref_clk
-cycles to be seen. A level that stays high counts once. The thermal source
-asserts no reset: the hot shutdown itself is run by shp_pd_sched and the
-later cold boot by shp_aon_ctl. A software request with
-``sw_rst_req_i`` = NONE is ignored.
+A pulse on ``wdog_req_i`` or ``dbg_req_i`` of any width sets a catch flop
+asynchronously, so it is taken however short it is. The flop is cleared
+in ref_clk one cycle after its synchronized copy reads 1, and not while the
+pin is still high, so a level that stays high counts once. A second pulse
+that arrives within about four ref_clk cycles of the first is merged into
+it. ``therm_rst_i`` asserts no reset: the hot shutdown itself is run by
+shp_pd_sched. ``therm_boot_req_i`` is the cold boot that shp_aon_ctl asks
+for once a hot shutdown has cooled and a wake has arrived. A software
+request with ``sw_rst_req_i`` = NONE is ignored.
 
 Reset cause
 -----------
 
 ``rst_cause_o`` (RST_CAUSE) sits on ref_clk under ``aon_por_n`` only, so it
 survives every reset but POR. POR sets it to POR. Every accepted request
-writes its source. When several arrive in the same ref_clk cycle the
+writes its source, and a thermal boot request writes thermal. When several arrive in the same ref_clk cycle the
 highest wins, in this order: POR, brownout, thermal, watchdog, debug,
 software. A request that is merged into a reset already running (see
 "Requests that meet") does not change the cause. Brownout is recorded
@@ -2158,9 +2282,12 @@ asynchronous reset input of the output synchronizer. It is cleared by
   seen high, and at the assert step of a warm reset. Clearing asserts
   ``rst_no[r]`` at once, without a clock.
 - It is set by the release chain, or by the domain's own extender, as
-  below. A domain is ready when ``soft_rst_hold_i[d]`` is 0 and
-  ``clk_running_i[d]`` is 1. No path sets the enable of a domain that is not
-  ready.
+  below. A domain is ready when ``soft_rst_hold_i[d]`` is 0 and either
+  ``powering_up_i[d]`` or ``clk_running_i[d]`` is 1. A domain that powers up
+  may be released with its clocks gated (before a retention restore),
+  because the synchronizers run on the undivided clock. A domain in a warm
+  reset waits for its clocks. No path sets the enable of a domain that is
+  not ready.
 
 Every ``rst_no[r]`` comes back into sys_clk through a two-flop
 synchronizer.
@@ -2183,35 +2310,44 @@ Release of a single domain
 --------------------------
 
 A domain that is not part of a running chain releases through its own
-extender. It must be ready at two consecutive sys_clk edges. The enable of
-every reset of the domain is set at the second, and the domain's resets
-leave together. From the edge at which shp_pd_ctl drops
-``soft_rst_hold_o`` (clocks already running) the path is:
+extender. The enable of every reset in the domain's lowest stage is set at
+the first sys_clk edge at which the domain is ready. From the edge at which
+shp_pd_ctl drops ``soft_rst_hold_o`` the path is:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Cycles
-   * - extender, two ready samples
-     - 2 sys_clk
-   * - output synchronizer in the reset's clock
-     - 1 to 2 periods of that clock
+   * - enable set at the first ready sample
+     - 1 sys_clk
+   * - output synchronizer on the undivided slice clock
+     - 1 to 3 periods of that clock (the last edge waits for ``rst_safe_i``)
    * - synchronizer back into sys_clk
      - 1 to 2 sys_clk
    * - ``rst_released_o`` decode
      - 0
 
-That is at most 4 sys_clk cycles plus two periods of the reset's clock:
-6 cycles with the domain clock on a PLL at the sys_clk rate, and 13 cycles
-with the domain clock on the 100 MHz reference and sys_clk at 450 MHz.
+That is at most 3 sys_clk cycles plus three periods of the slice's source,
+whatever its divider: about 6 cycles with the slice on a PLL at the sys_clk
+rate, and at most 17 cycles with the slice on the 100 MHz reference and
+sys_clk at 450 MHz.
 
-Two cycles are enough because the long hold already happened: the domain's
+One sample is enough because the long hold already happened: the domain's
 reset was asserted through POWEROFF, the switch ramp and the whole
-PWRGOOD_CNT count, and its clocks run under reset from ISO_OFF on. The
-extender only makes sure that the clocks run at two common edges before the
-release. The staged extender of the chain, RST_STAGE_CYCLES, spreads many
-domains apart and is not needed for one.
+PWRGOOD_CNT count, and its clocks ran under reset during the count. The
+staged extender of the chain, RST_STAGE_CYCLES, spreads many domains apart
+and is not needed for one.
+
+A cluster has resets in two stages, its fabric (stage 2) and its core, a
+bus master (stage 3). Alone it releases the fabric first. A counter starts
+when the fabric reads released in sys_clk, and the core's enable is set
+when it reaches RST_STAGE_CYCLES - 2 (at once for a value of 2 or less).
+The fabric left its synchronizer more than one cycle before it reads
+released, and the core needs one more cycle and at least one slice edge to
+leave its own, so the core leaves more than RST_STAGE_CYCLES sys_clk cycles
+after the fabric, as it would in the chain. ``rst_released_o`` of the
+cluster rises with the core.
 
 Staged release chain
 --------------------
@@ -2245,12 +2381,27 @@ stage.
      - RST_STAGE_CYCLES sys_clk cycles (0 allowed)
 
 A member is skipped when it is not powering up and it is in FAULT or one of
-its parents is in FAULT (the domain is held off). For a warm-reset chain a
-member is also skipped when it is not powering up and has left NORMAL
-(a power-down started). A member in OFF that is not skipped is waited for,
-because in a group power-up it is waiting for its rush token. Resets of a
-member that the chain skipped are released later by the domain's own
-extender.
+its parents is in FAULT (the domain is held off). In a group power-up a
+member is also skipped when it is not powering up and its target
+(``target_i``, from shp_pd_sched) is off, so a domain turned off during the
+group power-up does not stall it. For a warm-reset chain a member is also
+skipped when it is not powering up and has left NORMAL (a power-down
+started). A member in OFF that is not skipped is waited for, because in a
+group power-up it is waiting for its rush token. Resets of a member that
+the chain skipped are released later by the domain's own extender.
+
+The wait has a timeout. A counter runs in the wait step while no domain
+holds a rush token (``ramping_i``, the ``token_hold_o`` of the domain
+controllers) and clears in every other cycle. While a token is held some
+domain is ramping, and a member may be waiting for that ramp or for the
+token it frees. When the counter reaches 16,383 (about 36 us at 450 MHz)
+with a member still not ready:
+
+- ``chain_err_evt_o`` pulses for one cycle with ``chain_err_dom_o`` the
+  lowest index among the members still waited for (shp_regs sets
+  PD_ERR.CHAIN with DOMAIN and raises the power error interrupt);
+- those members leave the chain, and the chain goes on with the stage;
+- a member that becomes ready later is released by its own extender.
 
 Stage membership comes from the reset table: stage 0 NOC, stage 1 the
 memories, MEMCTL, L2, BOOTROM and PERIPH, stage 2 the cluster fabrics,
@@ -2258,10 +2409,10 @@ stage 3 HOST, DMA and the cluster cores, stage 4 the MGMT CPU.
 
 A ready member is released only at its stage, and a domain only becomes
 ready in RESET after its parents are NORMAL, so a parent's reset is always
-released first. The chain does not release a stage until the clocks of its
-ready members run, which covers a warm reset that arrives while the system
-is in IDLE: shp_aon_ctl returns the mode to ACTIVE on ``warm_rst_o`` and
-the chain waits for the clocks to come back.
+released first. In a warm-reset chain a member is ready only once its
+clocks run, which covers a warm reset that arrives while the system is in
+IDLE: shp_aon_ctl returns the mode to ACTIVE on ``warm_rst_o`` and the
+chain waits for the clocks to come back.
 
 With the stage count at its reset value of 8 and every clock on a PLL at
 the sys_clk rate, a stage with all members ready takes 1 (wait) + 1
@@ -2270,8 +2421,9 @@ the sys_clk rate, a stage with all members ready takes 1 (wait) + 1
 Cold reset
 ----------
 
-A cold reset other than POR and brownout (software cold, or a watchdog or
-debug request configured cold) runs on ref_clk:
+A cold reset other than POR and brownout (software cold, a watchdog or
+debug request configured cold, or a thermal boot request) runs on
+ref_clk:
 
 1. ``cold_rst_o`` rises at the edge after the request. shp_clkgen returns
    every slice to its boot setting through the glitch-free path and raises
@@ -2347,6 +2499,12 @@ Requests that meet
    * - any
      - thermal
      - cause written, no reset
+   * - nothing
+     - thermal boot
+     - cold reset, cause thermal
+   * - nothing
+     - thermal boot and a watchdog, debug or software request
+     - cold reset, cause thermal
 
 Reset of one domain alone
 -------------------------
@@ -2360,15 +2518,61 @@ Reset of one domain alone
   every output reset asserts. The warm sequence and the chain return to
   idle and sys_clk inputs are ignored until release. Nothing on ref_clk is
   affected.
-- A generated clock that stops: its resets can still assert, and their
-  release waits for the clock.
+- A slice source that stops: its resets can still assert, and their
+  release waits for the source. A closed gate does not hold a release.
 - ``rst_no[r]`` itself resets nothing in the PRCM.
+
+Ports
+-----
+
+The ports below are those the other units see. The reset sources, the
+internal resets and ``rst_no`` are described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Clock
+     - Meaning
+   * - ``slice_clk_i``
+     - in
+     - 
+     - per slice, the undivided clock ahead of the divider and the gate
+       (shp_clkgen)
+   * - ``rst_safe_i``
+     - in
+     - ``slice_clk_i``
+     - per slice, 1 when the next edge of the undivided clock does not raise
+       the divided clock (always 1 at a divider of 1)
+   * - ``therm_boot_req_i``
+     - in
+     - ref_clk
+     - one-cycle pulse, cold reset with cause thermal (shp_aon_ctl)
+   * - ``target_i``
+     - in
+     - sys_clk
+     - target vector of shp_pd_sched
+   * - ``soft_rst_hold_i``, ``powering_up_i``, ``ramping_i``, ``pd_state_i``
+     - in
+     - sys_clk
+     - from the domain controllers (``ramping_i`` is ``token_hold_o``)
+   * - ``clk_running_i``
+     - in
+     - sys_clk
+     - shp_clkgen, every clock of the domain running
+   * - ``chain_err_evt_o``, ``chain_err_dom_o``
+     - out
+     - sys_clk
+     - one-cycle pulse and domain index of a release chain timeout
 
 Assertions
 ----------
 
 - No release enable is 1 in the cycle after its domain held soft reset, and
   an enable rises only when its domain was ready.
+- An output synchronizer releases only at an edge where its ``rst_safe_i``
+  was 1.
 - The warm assert step never changes the enable of a cold-only reset.
 - The chain stage only increases while the chain runs, and MGMT, when it is
   a chain member, is released only at the last stage.
