@@ -1607,8 +1607,10 @@ its target turns off.
 - Grants go in arrival order. A domain arrives in the cycle its need appears
   and leaves the queue on its grant or when the need goes. Domains that
   arrive in the same cycle are ordered by level (NOC first) and then by
-  index. A domain that arrives and wins gets its token in that same cycle's
-  grant, visible in ``token_o`` one cycle after the target changes.
+  index. The need is taken from the target being written in that cycle, so
+  a domain that arrives and wins gets its token in the grant of the cycle
+  that accepts its request, and ``token_o`` rises together with
+  ``target_o``.
 - ``token_o[d]`` stays 1 until ``token_hold_i[d]`` has risen and fallen, or
   until, before it has risen, the target of ``d`` is off or ``d`` is held
   off.
@@ -1685,9 +1687,9 @@ run on the undivided clock.
    * - scheduler pipeline to ``target_o``
      - 3
      - 3
-   * - token grant
-     - 1
-     - 1
+   * - token grant (with the target)
+     - 0
+     - 0
    * - controller to TRICKLE, trickle enable high
      - 1
      - 1
@@ -1717,8 +1719,8 @@ The switch ack times are counted from the enable rise to the ack rise. The
 clock run under reset, and with a valid save the stop that follows it,
 overlap the power-good count (about 6 cycles each on PLL and 17 on REF, so
 PWRGOOD_CNT at its reset value of 64 covers both). A single-reset domain
-therefore closes at about 18 to 20 cycles on PLL and at most 33 on REF,
-restore included. A cluster closes at about 30 to 34 on PLL. On REF it
+therefore closes at about 17 to 19 cycles on PLL and at most 32 on REF,
+restore included. A cluster closes at about 28 to 31 on PLL. On REF it
 closes in the typical case, but its worst case comes to about 56 cycles,
 over the 48-cycle budget, because two releases on a 10 ns clock and the
 extender between them are in series. The cluster overhead bench of the power unit testbench
@@ -1734,26 +1736,26 @@ measures, with its slice model and one clock phase per case:
      - div 7
      - div 64
    * - PLL, no save
-     - 29
+     - 28
+     - 28
      - 30
-     - 30
-     - 30
-     - 30
+     - 28
+     - 28
    * - PLL, restore
-     - 31
-     - 32
-     - 32
+     - 30
      - 31
      - 31
+     - 30
+     - 30
    * - REF, no save
-     - 39
+     - 35
      - 48
-     - 39
+     - 35
      - 39
      - 39
    * - REF, restore
      - 40
-     - 49
+     - 49 (over)
      - 40
      - 40
      - 40

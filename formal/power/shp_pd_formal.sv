@@ -17,6 +17,8 @@ module shp_pd_formal
     input logic     [3:0] clk_stopped_i,
     input logic     [3:0] clk_running_i,
     input logic     [3:0] rst_released_i,
+    input logic     [3:0] p_done_i,
+    input logic     [3:0] p_denied_i,
     input logic     [3:0] ret_en_i,
     input logic     [3:0] sram_off_i
 );
@@ -66,6 +68,7 @@ module shp_pd_formal
   logic [N-1:0] clk_stop_req;
   logic [N-1:0] clk_stop_arm;
   logic [N-1:0] soft_rst_hold;
+  pstate_e [N-1:0] p_req_state;
   logic [N-1:0] done_evt;
   logic [N-1:0] deny_evt;
   logic [N-1:0] timeout_evt;
@@ -102,7 +105,8 @@ module shp_pd_formal
 
   for (genvar d = 0; d < N; d++) begin : g_dom
     shp_pd_ctl #(
-        .HasRetention(1'b1)
+        .HasRetention(1'b1),
+        .HasPChannel (d == 3)
     ) u_ctl (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
@@ -126,6 +130,8 @@ module shp_pd_formal
         .clk_stopped_i   (clk_stopped_i[d]),
         .clk_running_i   (clk_running_i[d]),
         .rst_released_i  (rst_released_i[d]),
+        .p_done_i        (p_done_i[d]),
+        .p_denied_i      (p_denied_i[d]),
         .state_o         (state[d]),
         .token_hold_o    (token_hold[d]),
         .powering_up_o   (powering_up[d]),
@@ -139,6 +145,7 @@ module shp_pd_formal
         .clk_stop_req_o  (clk_stop_req[d]),
         .clk_stop_arm_o  (clk_stop_arm[d]),
         .soft_rst_hold_o (soft_rst_hold[d]),
+        .p_req_state_o   (p_req_state[d]),
         .done_evt_o      (done_evt[d]),
         .deny_evt_o      (deny_evt[d]),
         .timeout_evt_o   (timeout_evt[d])
@@ -232,11 +239,14 @@ module shp_pd_formal
       shutdown_ok[d] = shutdown_ok[d] && (!(!trickle_en[d] && trickle_en_q[d]) || !main_en[d]);
 
       // power-up order: power good before isolation release, reset held
-      // until isolation is off and clocks run
+      // until isolation is off and the clocks have run, released with the
+      // clocks running or, ahead of a restore, gated again
       powerup_ok[d] = iso_en[d] || (main_en[d] && good_cycles[d] >= 4'(PwrgoodCycles));
       powerup_ok[d] = powerup_ok[d]
           && (!(!soft_rst_hold[d] && soft_rst_hold_q[d] && powering_up[d])
-              || (!iso_en[d] && clk_running_q[d] && !clk_stop_req[d]));
+              || (!iso_en[d] && ((clk_running_q[d] && !clk_stop_req[d])
+                                 || (clk_stopped_q[d] && clk_stop_req[d]))));
+      powerup_ok[d] = powerup_ok[d] && (!ret_restore[d] || (clk_stop_req[d] && !soft_rst_hold[d]));
       powerup_ok[d] = powerup_ok[d] && (!main_en[d] || trickle_en[d]);
 
       // no domain out of isolation unless every parent is NORMAL

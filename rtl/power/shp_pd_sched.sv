@@ -303,11 +303,20 @@ module shp_pd_sched
   end
 
   // TARGET AND RESPONSES
+  // The token arbiter reads the target and retry flags that this cycle's
+  // accept writes, so a domain can win its token in the cycle its target
+  // turns on.
   vec_t retry_q;
+  vec_t target_next;
+  vec_t retry_next;
   vec_t grant;
   req_src_e last_src_q;
   req_src_e [NumDomains-1:0] dom_src_q;
   logic hot_applied_q;
+
+  assign target_next = accept ? s2_cand_q : target_q;
+  assign retry_next  = accept ? ((retry_q | (s2_cand_q & s2_named_q)) & s2_cand_q)
+                              : (retry_q & target_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -320,6 +329,7 @@ module shp_pd_sched
       aon_rsp_q     <= '0;
       hot_rsp_q     <= 1'b0;
     end else begin
+      retry_q <= retry_next & ~grant;
       if (accept) begin
         target_q   <= s2_cand_q;
         last_src_q <= s2_src_q;
@@ -328,9 +338,6 @@ module shp_pd_sched
             dom_src_q[d] <= s2_src_q;
           end
         end
-        retry_q    <= (retry_q | (s2_cand_q & s2_named_q)) & s2_cand_q & ~grant;
-      end else begin
-        retry_q <= retry_q & target_q & ~grant;
       end
       if (!hot_shutdown_i) begin
         hot_applied_q <= 1'b0;
@@ -414,8 +421,8 @@ module shp_pd_sched
 
   always_comb begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      need[d] = target_q[d] && !hold_off_q[d]
-                && (state_i[d] == PD_OFF || (state_i[d] == PD_FAULT && retry_q[d]));
+      need[d] = target_next[d] && !hold_off_q[d]
+                && (state_i[d] == PD_OFF || (state_i[d] == PD_FAULT && retry_next[d]));
     end
     waiting = need & ~token_q;
 
