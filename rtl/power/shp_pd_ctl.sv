@@ -114,7 +114,7 @@ module shp_pd_ctl
   // The channel answers are ignored in the first cycle after a new request,
   // where they may still describe the previous one.
   assign p_ready = !HasPChannel || (p_seen_q && p_done_i && p_req_q == PST_ON);
-  assign p_deny  = HasPChannel && p_seen_q && p_denied_i;
+  assign p_deny = HasPChannel && p_seen_q && p_denied_i;
 
   assign restore_pending = HasRetention && save_valid_q;
   assign count_last = count_q <= CNT_W'(1);
@@ -187,8 +187,8 @@ module shp_pd_ctl
       PD_MAIN: begin
         if (cancel_up) begin
           state_d = PD_POWEROFF;
-        // The power-good count runs from the first cycle the synchronized ack
-        // reads 1, which is the cycle before WTGOOD.
+          // The power-good count runs from the first cycle the synchronized ack
+          // reads 1, which is the cycle before WTGOOD.
         end else if (main_ack) begin
           state_d      = PD_WTGOOD;
           count_d      = (pwrgood_cnt_i == '0) ? '0 : pwrgood_cnt_i - CNT_W'(1);
@@ -528,13 +528,12 @@ module shp_pd_ctl
   `SHP_ASSERT(IsoOffNeedsPowerGood_A, !iso_en_o |-> power_good_q && sw_main_en_o, clk_i, rst_ni)
   `SHP_ASSERT(ResetReleaseNeedsPowerGood_A, !soft_rst_hold_o |-> power_good_q && sw_main_en_o,
               clk_i, rst_ni)
-  `SHP_ASSERT(ResetReleaseAfterIsoAndClocks_A, $fell(soft_rst_hold_o) && powering_up_o
-                                               |-> !iso_en_o && (!clk_stop_req_o || restore_pending),
-              clk_i, rst_ni)
+  `SHP_ASSERT(ResetReleaseAfterIsoAndClocks_A,
+              $fell(soft_rst_hold_o)
+              && powering_up_o |-> !iso_en_o && (!clk_stop_req_o || restore_pending), clk_i, rst_ni)
   `SHP_ASSERT(RestoreReleasedGated_A, $fell(soft_rst_hold_o) && restore_pending |-> clk_stop_req_o,
               clk_i, rst_ni)
-  `SHP_ASSERT(PChannelOnInNormal_A, state_o == PD_NORMAL |-> p_req_state_o == PST_ON, clk_i,
-              rst_ni)
+  `SHP_ASSERT(PChannelOnInNormal_A, state_o == PD_NORMAL |-> p_req_state_o == PST_ON, clk_i, rst_ni)
 
   `SHP_ASSERT(SwitchOffIsolatedAndStopped_A,
               $fell(sw_main_en_o) |-> iso_en_o && clk_stop_req_o && soft_rst_hold_o, clk_i, rst_ni)
@@ -566,9 +565,11 @@ module shp_pd_ctl
   `SHP_COVER(Restore_C, ret_restore_o, clk_i, rst_ni)
 
   if (HasPChannel) begin : g_pch_assert
-    `SHP_ASSERT(QuiesceAfterPChannel_A, $rose(q_stop_req_o) && state_o == PD_QUIESCE
-                                        |-> $past(p_done_i) && $past(p_seen_q), clk_i, rst_ni)
-    `SHP_ASSERT(PChannelOffBeforeQuiesce_A, q_stop_req_o && sw_main_en_o && !soft_rst_hold_o
+    `SHP_ASSERT(QuiesceAfterPChannel_A,
+                $rose(q_stop_req_o) && state_o == PD_QUIESCE |-> $past(p_done_i) && $past(p_seen_q),
+                clk_i, rst_ni)
+    `SHP_ASSERT(PChannelOffBeforeQuiesce_A,
+                q_stop_req_o && sw_main_en_o && !soft_rst_hold_o
                                             |-> p_req_state_o != PST_ON || state_o != PD_QUIESCE,
                 clk_i, rst_ni)
     `SHP_COVER(PChannelDeny_C, p_deny && p_step_q, clk_i, rst_ni)

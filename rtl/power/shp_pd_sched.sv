@@ -530,8 +530,8 @@ module shp_pd_sched
   `SHP_ASSERT(GrantUnderLimit_A, |grant |-> tokens_in_use < CountW'(limit), clk_i, rst_ni)
   `SHP_ASSERT(RampHoldsToken_A, (token_hold_i & ~token_q) == '0, clk_i, rst_ni)
   `SHP_ASSERT(TargetKeepsParents_A, target_dep_bad == '0, clk_i, rst_ni)
-  `SHP_ASSERT(SystemOffOnlyFromModeOrHot_A, accept && s2_cand_q == '0 |-> system_off_allowed, clk_i,
-              rst_ni)
+  `SHP_ASSERT(SystemOffOnlyFromModeOrHot_A, accept && s2_cand_q == '0 |-> system_off_allowed,
+              clk_i, rst_ni)
   `SHP_ASSERT(ParentsNormalUnderLiveChild_A, live_child_bad == '0, clk_i, rst_ni)
   `SHP_ASSERT(FwDoneOnlyForRequest_A, fw_rsp_o.done |-> fw_req_i.valid, clk_i, rst_ni)
   `SHP_ASSERT(AonDoneOnlyForRequest_A, aon_rsp_o.done |-> aon_req_i.valid, clk_i, rst_ni)

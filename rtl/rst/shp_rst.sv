@@ -41,7 +41,7 @@ module shp_rst
     output logic                         warm_rst_o,
     output logic                         mgmt_released_o,
     output logic                         chain_err_evt_o,
-    output logic       [    DOM_IDX_W-1:0] chain_err_dom_o
+    output logic       [  DOM_IDX_W-1:0] chain_err_dom_o
 );
 
   logic     aon_pin_rst_n;

@@ -192,8 +192,7 @@ module shp_rst_chain
   // because the output synchronizers run on the undivided slice clocks. A
   // domain in a warm reset waits for its clocks, so that it leaves IDLE.
   assign ready = ~soft_rst_hold_i & (clk_running_i | powering_up_i);
-  assign skip = ~powering_up_i & (fault | parent_fault |
-                                  (chain_warm_q ? ~normal : ~target_i));
+  assign skip  = ~powering_up_i & (fault | parent_fault | (chain_warm_q ? ~normal : ~target_i));
 
   // CHAIN STAGE DECODE
   dom_vec_t stage_dom;
@@ -216,7 +215,7 @@ module shp_rst_chain
   // The wait times out only while no domain holds a rush token. A member that
   // is still waiting then has no ramp ahead of it, neither its own nor one
   // that keeps it from its token.
-  assign wait_expired = (wait_count_q == ChainTimeout);
+  assign wait_expired  = (wait_count_q == ChainTimeout);
 
   always_comb begin
     stage_wait_first = '1;
@@ -457,39 +456,39 @@ module shp_rst_chain
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chain_state_q  <= ChainIdle;
-      stage_q        <= '0;
-      stage_len_q    <= '0;
-      stage_count_q  <= '0;
-      chain_warm_q   <= 1'b0;
-      member_q       <= '0;
-      stage_set_q    <= '0;
-      noc_up_q       <= 1'b0;
-      group_pend_q   <= 1'b0;
-      wait_count_q   <= '0;
-      warm_state_q   <= WarmIdle;
-      warm_set_q     <= '0;
-      quiesce_req_q  <= '0;
-      quiesce_age_q  <= '0;
-      hold_count_q   <= '0;
-      release_q      <= '0;
+      chain_state_q <= ChainIdle;
+      stage_q       <= '0;
+      stage_len_q   <= '0;
+      stage_count_q <= '0;
+      chain_warm_q  <= 1'b0;
+      member_q      <= '0;
+      stage_set_q   <= '0;
+      noc_up_q      <= 1'b0;
+      group_pend_q  <= 1'b0;
+      wait_count_q  <= '0;
+      warm_state_q  <= WarmIdle;
+      warm_set_q    <= '0;
+      quiesce_req_q <= '0;
+      quiesce_age_q <= '0;
+      hold_count_q  <= '0;
+      release_q     <= '0;
     end else begin
-      chain_state_q  <= chain_state_d;
-      stage_q        <= stage_d;
-      stage_len_q    <= stage_len_d;
-      stage_count_q  <= stage_count_d;
-      chain_warm_q   <= chain_warm_d;
-      member_q       <= member_d;
-      stage_set_q    <= stage_set_d;
-      noc_up_q       <= powering_up_i[D_NOC];
-      group_pend_q   <= group_pend_d;
-      wait_count_q   <= wait_count_d;
-      warm_state_q   <= warm_state_d;
-      warm_set_q     <= warm_set_d;
-      quiesce_req_q  <= quiesce_req_d;
-      quiesce_age_q  <= quiesce_age_d;
-      hold_count_q   <= hold_count_d;
-      release_q      <= release_d;
+      chain_state_q <= chain_state_d;
+      stage_q       <= stage_d;
+      stage_len_q   <= stage_len_d;
+      stage_count_q <= stage_count_d;
+      chain_warm_q  <= chain_warm_d;
+      member_q      <= member_d;
+      stage_set_q   <= stage_set_d;
+      noc_up_q      <= powering_up_i[D_NOC];
+      group_pend_q  <= group_pend_d;
+      wait_count_q  <= wait_count_d;
+      warm_state_q  <= warm_state_d;
+      warm_set_q    <= warm_set_d;
+      quiesce_req_q <= quiesce_req_d;
+      quiesce_age_q <= quiesce_age_d;
+      hold_count_q  <= hold_count_d;
+      release_q     <= release_d;
     end
   end
 
