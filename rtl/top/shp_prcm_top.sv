@@ -117,7 +117,7 @@ module shp_prcm_top
   aon_bus_rsp_t aon_bus_rsp;
   logic         aon_irq_evt;
 
-  // Inputs of shp_regs whose sources are not built yet, held at their idle values
+  // PD_ERR sources from the scheduler and the release chain
   req_src_e [NUM_DOMAINS-1:0] pd_dom_src;
   logic                       chain_err_evt;
   logic [DOM_IDX_W-1:0]       chain_err_dom;
@@ -127,10 +127,6 @@ module shp_prcm_top
   logic                       unused_therm_cool;
 
   assign unused_therm_cool = therm_cool;
-
-  assign pd_dom_src    = '0;
-  assign chain_err_evt = 1'b0;
-  assign chain_err_dom = '0;
 
   // POWER PATH
   pd_req_t      aon_pd_req;
@@ -183,10 +179,7 @@ module shp_prcm_top
   logic [7:0]   rst_stage_cycles;
   rst_cause_e   rst_cause;
   logic         therm_rst;
-  logic         unused_rst_chain_err_evt;
-  logic [DOM_IDX_W-1:0] unused_rst_chain_err_dom;
   pstate_e [NUM_CLUSTERS-1:0] unused_pd_p_req_state;
-  req_src_e [NUM_DOMAINS-1:0] unused_pd_dom_src;
 
   // CLOCK PATH
   logic [RO_DIV_W-1:0]  ro_div;
@@ -291,8 +284,8 @@ module shp_prcm_top
     .cold_rst_o         (cold_rst),
     .warm_rst_o         (warm_rst),
     .mgmt_released_o    (mgmt_released),
-    .chain_err_evt_o    (unused_rst_chain_err_evt),
-    .chain_err_dom_o    (unused_rst_chain_err_dom)
+    .chain_err_evt_o    (chain_err_evt),
+    .chain_err_dom_o    (chain_err_dom)
   );
 
   // POWER SCHEDULER
@@ -317,7 +310,7 @@ module shp_prcm_top
     .force_o            (pd_force),
     .err_evt_o          (pd_err_evt),
     .err_o              (pd_err),
-    .dom_src_o          (unused_pd_dom_src)
+    .dom_src_o          (pd_dom_src)
   );
 
   always_comb begin
