@@ -226,7 +226,6 @@ module shp_pd_ctl
       end
 
       // Reached only by an unwind of a power-down
-
       PD_ISO_OFF: begin
         if (clk_running_i) begin
           state_d = PD_RESET;
