@@ -8,6 +8,10 @@ UNIT_TBS += power
 power_F   := dv/unit/power/power.f
 power_TOP := shp_pd_tb
 
+UNIT_TBS += pdbench
+pdbench_F   := dv/unit/power/pdbench.f
+pdbench_TOP := shp_pd_budget
+
 UNIT_TBS += clkgen
 clkgen_F  := dv/unit/clkgen/clkgen.f
 clkgen_TOP := shp_clkgen_tb

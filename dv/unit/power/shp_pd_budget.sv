@@ -59,19 +59,10 @@ module shp_pd_budget;
   always @(posedge sys_clk) cycle <= cycle + 1;
 
   // RESETS
-  // The bench stays under POR until run() is called.
   logic por_n;
   logic aon_por_n;
   logic aon_rst_n;
   logic core_rst_n;
-
-  initial begin
-    por_n   = 1'b0;
-    div_n   = 1;
-    ret_en  = 1'b0;
-    fw_req  = '0;
-    aon_req = '0;
-  end
 
   // MICROSECOND TICK (shortened)
   logic us_tick;
@@ -506,11 +497,18 @@ module shp_pd_budget;
   int worst_up[2][2];
   int worst_down[2][2];
 
-  task automatic run();
+  // SEQUENCE
+  initial begin
     int up_over;
     int down_over;
-    errors = 0;
-    checks = 0;
+    errors  = 0;
+    checks  = 0;
+    por_n   = 1'b0;
+    div_n   = 1;
+    ret_en  = 1'b0;
+    fw_req  = '0;
+    aon_req = '0;
+    $display("TEST overheads of a lone cluster on a PLL-rate and a reference-rate source");
     repeat (5) @(negedge ref_clk);
     por_n = 1'b1;
     wait (core_rst_n === 1'b1);
@@ -542,6 +540,18 @@ module shp_pd_budget;
                  worst_down[s][r]);
       end
     end
-  endtask
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED shp_pd_budget (%0d checks)", checks);
+    end else begin
+      $display("TEST FAILED shp_pd_budget (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #2ms;
+    $display("TEST FAILED shp_pd_budget (watchdog)");
+    $finish;
+  end
 
 endmodule

@@ -992,9 +992,6 @@ module shp_pd_tb;
     wait_state('1, PD_NORMAL, 6000, "second boot");
   endtask
 
-  // CLUSTER OVERHEAD BENCH
-  shp_pd_budget u_budget ();
-
   task automatic test_pchannel();
     longint q_rise;
     int denies_before;
@@ -1144,11 +1141,6 @@ module shp_pd_tb;
     test_lowered_limit();
     test_hot_shutdown();
     test_reset_mid_traffic();
-
-    $display("TEST overheads of a lone cluster on a PLL-rate and a reference-rate source");
-    u_budget.run();
-    errors += u_budget.errors;
-    checks += u_budget.checks;
 
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED shp_pd_tb (%0d checks)", checks);
