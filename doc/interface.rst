@@ -1742,7 +1742,7 @@ therefore closes at about 17 to 19 cycles on PLL and at most 32 on REF,
 restore included. A cluster closes at about 28 to 31 on PLL. On REF it
 closes in the typical case, but its worst case comes to about 56 cycles,
 over the 48-cycle budget, because two releases on a 10 ns clock and the
-extender between them are in series. The cluster overhead bench of the power unit testbench
+extender between them are in series. The cluster overhead bench (unit testbench ``pdbench``)
 measures, with its slice model and one clock phase per case:
 
 .. list-table::
