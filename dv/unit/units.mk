@@ -8,6 +8,10 @@ UNIT_TBS += power
 power_F   := dv/unit/power/power.f
 power_TOP := shp_pd_tb
 
+UNIT_TBS += pdbench
+pdbench_F   := dv/unit/power/pdbench.f
+pdbench_TOP := shp_pd_budget
+
 UNIT_TBS += clkgen
 clkgen_F  := dv/unit/clkgen/clkgen.f
 clkgen_TOP := shp_clkgen_tb
@@ -40,6 +44,18 @@ UNIT_TBS += therm
 therm_F   := dv/unit/montherm/therm.f
 therm_TOP := shp_therm_tb
 
+# Unit testbenches that fail on the design as it stands; each is listed in the README's known issues.
+UNIT_KNOWN := pdbench
+
+# unit_verdict NAME SIM LOG STATUS: writes PASS, FAIL or KNOWN beside the log; only FAIL fails.
+unit_verdict = if grep -q '^TEST PASSED' $(3) && ! grep -q '^TEST FAILED' $(3) && [ $(4) = 0 ]; then \
+	  echo PASS > $(3:.log=.verdict); \
+	elif echo ' $(UNIT_KNOWN) ' | grep -q ' $(1) '; then \
+	  echo KNOWN > $(3:.log=.verdict); echo "unit $(1) $(2): known issue failed as listed"; \
+	else \
+	  echo FAIL > $(3:.log=.verdict); exit 1; \
+	fi
+
 define unit_rules
 .PHONY: test-unit-$(1) test-unit-$(1)-sim test-unit-$(1)-verilator
 test-unit-$(1): test-unit-$(1)-sim test-unit-$(1)-verilator
@@ -48,14 +64,15 @@ test-unit-$(1)-sim:
 	@mkdir -p $(BUILD)/unit/$(1)
 	$(call sim_unit,$($(1)_F),$($(1)_TOP),$(SEED)) > $(BUILD)/unit/$(1)/sim.log 2>&1; \
 	  status=$$$$?; tail -n 3 $(BUILD)/unit/$(1)/sim.log; \
-	  grep -q '^TEST PASSED' $(BUILD)/unit/$(1)/sim.log && ! grep -q '^TEST FAILED' $(BUILD)/unit/$(1)/sim.log && [ $$$$status = 0 ]
+	  $(call unit_verdict,$(1),sim,$(BUILD)/unit/$(1)/sim.log,$$$$status)
 
 test-unit-$(1)-verilator:
 	@mkdir -p $(BUILD)/unit/$(1)
-	$(VERILATOR_UNIT) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $(BUILD)/unit/$(1)/obj > $(BUILD)/unit/$(1)/verilator-build.log 2>&1 || { tail -n 30 $(BUILD)/unit/$(1)/verilator-build.log; exit 1; }
+	$(VERILATOR_UNIT) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $(BUILD)/unit/$(1)/obj > $(BUILD)/unit/$(1)/verilator-build.log 2>&1 \
+	  || { echo FAIL > $(BUILD)/unit/$(1)/verilator.verdict; tail -n 30 $(BUILD)/unit/$(1)/verilator-build.log; exit 1; }
 	$(BUILD)/unit/$(1)/obj/V$($(1)_TOP) +verilator+seed+$(SEED) > $(BUILD)/unit/$(1)/verilator.log 2>&1; \
 	  status=$$$$?; tail -n 3 $(BUILD)/unit/$(1)/verilator.log; \
-	  grep -q '^TEST PASSED' $(BUILD)/unit/$(1)/verilator.log && ! grep -q '^TEST FAILED' $(BUILD)/unit/$(1)/verilator.log && [ $$$$status = 0 ]
+	  $(call unit_verdict,$(1),verilator,$(BUILD)/unit/$(1)/verilator.log,$$$$status)
 endef
 
 test-unit: $(foreach u,$(UNIT_TBS),test-unit-$(u))
