@@ -822,8 +822,8 @@ offset name              access reset     lock  fields
 0x104  RST_CAUSE         RO     -         -     [2:0] rst_cause_e: 0 POR, 1 brownout,
                                                 2 watchdog, 3 software, 4 debug, 5 thermal
 0x108  RST_CFG           RW     0x0       RST   [0] WDOG_COLD, [1] DBG_COLD
-0x10C  RST_STAGE_CYCLES  RW     0x8       RST   [7:0] release extender length, cycles of
-                                                each reset's own clock
+0x10C  RST_STAGE_CYCLES  RW     0x8       RST   [7:0] release extender length,
+                                                ``sys_clk`` cycles
 0x140  SYS_MODE          RW     0x0       -     [1:0] sys_mode_e: 0 ACTIVE, 1 IDLE, 2 SLEEP,
                                                 3 OFF; reads REQUESTED (refused cases in
                                                 the system mode notes)
@@ -2802,7 +2802,10 @@ The chain runs the stages 0 to 4 in order. It starts in two cases:
   expected to come up with it;
 - warm reset, at its release step.
 
-At the start the chain takes RST_STAGE_CYCLES (``stage_cycles_i``) and its
+RST_STAGE_CYCLES lives on ``ref_clk``. shp_rst carries it into ``sys_clk``
+through a two-flop synchronizer and takes a new value once two samples
+agree, so a write reaches the chain 3 to 4 ``sys_clk`` cycles after it lands
+in the always-on window. At the start the chain takes that value and its
 member set: every domain for a group power-up, and for a warm reset the
 domains it asserted plus those powering up at that moment. Members are not
 released by their own extender until the chain has passed their last

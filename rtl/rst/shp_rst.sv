@@ -145,11 +145,39 @@ module shp_rst
       .q_o   (released_sys)
   );
 
+  // The stage length is written on ref_clk at any time, so a new value is
+  // taken only once two synchronized samples agree.
+  logic [7:0] stage_sync;
+  logic [7:0] stage_prev_q;
+  logic [7:0] stage_cycles_q;
+
+  shp_sync_2ff #(
+      .Width     (8),
+      .ResetValue(RST_STAGE_CYCLES_RESET)
+  ) u_sync_stage (
+      .clk_i (sys_clk_i),
+      .rst_ni(core_rst_no),
+      .d_i   (stage_cycles_i),
+      .q_o   (stage_sync)
+  );
+
+  always_ff @(posedge sys_clk_i or negedge core_rst_no) begin
+    if (!core_rst_no) begin
+      stage_prev_q   <= RST_STAGE_CYCLES_RESET;
+      stage_cycles_q <= RST_STAGE_CYCLES_RESET;
+    end else begin
+      stage_prev_q <= stage_sync;
+      if (stage_sync == stage_prev_q) begin
+        stage_cycles_q <= stage_sync;
+      end
+    end
+  end
+
   // RELEASE CONTROL
   shp_rst_chain u_chain (
       .clk_i              (sys_clk_i),
       .rst_ni             (core_rst_no),
-      .stage_cycles_i     (stage_cycles_i),
+      .stage_cycles_i     (stage_cycles_q),
       .warm_req_i         (warm_req_sys),
       .target_i           (target_i),
       .soft_rst_hold_i    (soft_rst_hold_i),
