@@ -6,7 +6,7 @@ module shp_rst_chain
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    input  logic      [            7:0] stage_cycles_i,       // taken at the start of a chain
+    input  logic      [            7:0] stage_cycles_i,       // sys_clk copy of RST_STAGE_CYCLES
     input  logic                        warm_req_i,
     input  dom_vec_t                    target_i,
     input  dom_vec_t                    soft_rst_hold_i,
