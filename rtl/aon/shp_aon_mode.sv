@@ -376,6 +376,13 @@ module shp_aon_mode
                 if (hot_any) begin
                   requested_q <= MODE_OFF;
                   state_q     <= ModeHotWait;
+                end else if (cause != ABORT_NONE) begin
+                  abort_q        <= cause;
+                  abort_domain_q <= cause_domain;
+                  sleep_ret_q    <= '0;
+                  requested_q    <= MODE_ACTIVE;
+                  evt_q          <= 1'b1;
+                  state_q        <= ModeActive;
                 end else begin
                   req_valid_q <= 1'b1;
                   req_sent_q  <= 1'b1;
@@ -467,6 +474,12 @@ module shp_aon_mode
                 if (hot_any) begin
                   requested_q <= MODE_OFF;
                   state_q     <= ModeHotWait;
+                end else if (cause != ABORT_NONE) begin
+                  abort_q        <= cause;
+                  abort_domain_q <= cause_domain;
+                  requested_q    <= MODE_ACTIVE;
+                  evt_q          <= 1'b1;
+                  state_q        <= ModeActive;
                 end else begin
                   req_valid_q <= 1'b1;
                   req_sent_q  <= 1'b1;

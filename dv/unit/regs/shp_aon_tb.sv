@@ -1134,6 +1134,42 @@ module shp_aon_tb;
     thermal_cold_boot("crit in IDLE");
   endtask
 
+  // A pin wake swept over the reference cycles after the SYS_MODE write: a wake that is recorded
+  // always ends the transition in ACTIVE.
+  task automatic test_entry_wake_sweep(input sys_mode_e mode);
+    localparam dom_vec_t Mask = dom_vec_t'((1 << 5) | (1 << 13));
+    string        name;
+    logic  [31:0] stat;
+    logic  [31:0] wake;
+    bit           err;
+    int           polls;
+
+    for (int offset = 0; offset <= 30; offset++) begin
+      name = $sformatf("%s entry, wake %0d cycles after the write", mode.name(), offset);
+      mode_setup(name);
+      write_reg(REG_SLEEP_MASK, 32'(Mask), err);
+      mode_write(mode, 1'b0, name);
+      repeat (offset) @(posedge ref_clk);
+      pulse_pin();
+      polls = 0;
+      do begin
+        repeat (20) @(posedge ref_clk);
+        read_reg(REG_SYS_STAT, stat);
+        polls++;
+      end while (stat[5:4] != 2'b00 && polls < 3000);
+      read_reg(REG_WAKE_EN, wake);
+      check(stat[5:4] == 2'b00, {name, ": transition ends"});
+      if (wake[8]) begin
+        check(stat[1:0] == MODE_ACTIVE, $sformatf("%s: recorded wake ends in ACTIVE (%h)", name, stat));
+      end
+      if (stat[1:0] != MODE_ACTIVE) begin
+        mode_write(MODE_ACTIVE, 1'b0, name);
+        wait_settled(MODE_ACTIVE, name);
+      end
+      wait_normal('1, name);
+    end
+  endtask
+
   task automatic test_cold_in_off_entry();
     mode_setup("cold in OFF entry");
     down_cycles = 200;
@@ -1501,6 +1537,8 @@ module shp_aon_tb;
     test_crit_in_off_entry();
     test_crit_in_off();
     test_crit_in_idle();
+    test_entry_wake_sweep(MODE_SLEEP);
+    test_entry_wake_sweep(MODE_OFF);
     test_warm_in_idle();
     test_cold_in_off_entry();
     test_brownout_in_sleep_entry();
