@@ -97,6 +97,7 @@ module shp_aon_mode
     ModeHotPark,
     ModeHotOff,
     ModeHotBoot,
+    ModeHotIdle,
     ModeCold
   } mode_state_e;
 
@@ -135,7 +136,7 @@ module shp_aon_mode
                                   ModeSleepDown, ModeOffReq, ModeOffDown, ModeOffPark};
     exit_state = state_q inside {ModeIdleRun, ModeIdleExit, ModeSleepRestore, ModeSleepUp,
                                  ModeOffUnpark, ModeOffAllOn, ModeOffMgmt, ModeOffRestore};
-    hot_state = state_q inside {ModeHotWait, ModeHotPark, ModeHotOff, ModeHotBoot};
+    hot_state = state_q inside {ModeHotIdle, ModeHotWait, ModeHotPark, ModeHotOff, ModeHotBoot};
     idle_down_state = state_q inside {ModeIdleQuiesce, ModeIdleStop, ModeIdle};
     // States that leave for HOT_WAIT as soon as a hot shutdown is seen, holding no request.
     settle_state = state_q inside {ModeActive, ModeSnap, ModeSleepDown, ModeSleep, ModeSleepUp, ModeOffDown,
@@ -183,6 +184,7 @@ module shp_aon_mode
   logic idle_released;
   logic idle_stopped;
   logic idle_running;
+  logic idle_handed;
   logic set_down;
   logic set_up;
   logic all_down;
@@ -191,8 +193,10 @@ module shp_aon_mode
   always_comb begin
     idle_acked    = &(snap_idle_ack_i | ~set_q);
     idle_released = (snap_idle_ack_i & set_q) == '0;
-    idle_stopped  = &(snap_clk_stopped_i | ~set_q);
-    idle_running  = &(snap_clk_running_i | ~set_q);
+    // A domain of the set that has left NORMAL keeps its clocks stopped, so it counts as done.
+    idle_stopped  = &(snap_clk_stopped_i | ~set_q | ~snap_normal_i);
+    idle_running  = &(snap_clk_running_i | ~set_q | ~snap_normal_i);
+    idle_handed   = (snap_normal_i & set_q) == '0;
     set_down      = &(snap_down_i | ~set_q);
     set_up        = &(snap_up_i | ~set_q);
     all_down      = &snap_down_i;
@@ -249,7 +253,8 @@ module shp_aon_mode
       if (req_valid_q && req_done_i) req_valid_q <= 1'b0;
 
       if (cold_rst_i) begin
-        // Cold reset: every mode output drops at once, the crossing is left to finish.
+        // Cold reset: the mode outputs drop and the crossing is left to finish. The IDLE
+        // request falls one cycle after the clock stop, so no exit is asked with clocks stopped.
         state_q      <= ModeCold;
         mode_q       <= MODE_ACTIVE;
         requested_q  <= MODE_ACTIVE;
@@ -257,7 +262,7 @@ module shp_aon_mode
         abort_pend_q <= 1'b0;
         hot_q        <= 1'b0;
         woke_q       <= 1'b0;
-        idle_req_q   <= 1'b0;
+        idle_req_q   <= idle_req_q && idle_stop_q;
         idle_stop_q  <= 1'b0;
         req_sent_q   <= 1'b0;
       end else begin
@@ -297,7 +302,7 @@ module shp_aon_mode
                 req_sent_q <= 1'b0;
                 case (kind_q)
                   MODE_IDLE: begin
-                    set_q      <= idle_mask_i & snap_normal_i;
+                    set_q      <= idle_mask_i & snap_normal_i & snap_target_i;
                     idle_req_q <= 1'b1;
                     state_q    <= ModeIdleQuiesce;
                   end
@@ -351,7 +356,10 @@ module shp_aon_mode
 
             ModeIdleRun: begin
               idle_stop_q <= 1'b0;
-              if (snap_ok && idle_running) begin
+              if (hot_any) begin
+                requested_q <= MODE_OFF;
+                state_q     <= ModeHotIdle;
+              end else if (snap_ok && idle_running) begin
                 idle_req_q <= 1'b0;
                 state_q    <= ModeIdleExit;
               end
@@ -608,6 +616,15 @@ module shp_aon_mode
             end
 
             // HOT SHUTDOWN EXIT
+            // The IDLE request stays up until every domain of the set has left NORMAL, so a
+            // channel that shp_lpi stopped by force is handed to the domain controller stopped.
+            ModeHotIdle: begin
+              if (snap_ok && idle_handed) begin
+                idle_req_q <= 1'b0;
+                state_q    <= ModeHotWait;
+              end
+            end
+
             ModeHotWait: begin
               if (hot_done_i) state_q <= ModeHotPark;
             end
@@ -629,6 +646,7 @@ module shp_aon_mode
             ModeHotBoot: ;
 
             default: begin
+              idle_req_q <= 1'b0;
               if (!req_valid_q) state_q <= ModeActive;
             end
           endcase
@@ -669,8 +687,8 @@ module shp_aon_mode
   end
 
   assign snap_want_o = state_q inside {ModeSnap, ModeIdleQuiesce, ModeIdleStop, ModeIdleRun,
-                                       ModeIdleExit, ModeSleepDown, ModeSleepUp, ModeOffDown,
-                                       ModeOffMgmt};
+                                       ModeIdleExit, ModeHotIdle, ModeSleepDown, ModeSleepUp,
+                                       ModeOffDown, ModeOffMgmt};
 
   // OUTPUTS
   assign write_ok_o = boot_done_i && !hot_q && !hot_i && state_q != ModeCold && !entry_state

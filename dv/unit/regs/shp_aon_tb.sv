@@ -285,6 +285,7 @@ module shp_aon_tb;
   int       state_count [NUM_DOMAINS];
   bit       deny_arm    [NUM_DOMAINS];
   bit       fault_arm   [NUM_DOMAINS];
+  bit       down_in_idle[NUM_DOMAINS];  // powers down with its channel stopped for IDLE
   int       backoff     [NUM_DOMAINS];
   dom_vec_t qstop;
 
@@ -332,7 +333,10 @@ module shp_aon_tb;
             end
           end
           PD_NORMAL: begin
-            if (!sched_target[d] && !qstop[d] && backoff[d] == 0) begin
+            // A power-down starts from a running channel, or under a hot shutdown from a
+            // stopped one.
+            if (!sched_target[d] && backoff[d] == 0
+                && (q_running[d] || (hot_shutdown && qstop[d]) || down_in_idle[d])) begin
               pd_state[d]    <= PD_QUIESCE;
               state_count[d] <= down_cycles + 16 * d;
             end
@@ -367,21 +371,43 @@ module shp_aon_tb;
   // A stop for IDLE is accepted after six cycles, or denied once when armed; a denied channel
   // waits for the request to drop, as the block flag of shp_lpi does.
   localparam int Q_CYCLES = 6;
+  localparam int Q_FORCE_CYCLES = 300;
   int       q_count       [NUM_DOMAINS];
+  int       q_force_count [NUM_DOMAINS];
   bit       q_deny_arm    [NUM_DOMAINS];
+  bit       q_mute        [NUM_DOMAINS];  // the device never answers
+  dom_vec_t q_stuck;  // request of a mute device, never withdrawn
+  dom_vec_t q_running;
   dom_vec_t q_blocked;
   dom_vec_t device_active;
 
   always @(posedge sys_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       qstop      <= '0;
+      q_stuck    <= '0;
       q_blocked  <= '0;
       lpi_denied <= '0;
-      for (int d = 0; d < NUM_DOMAINS; d++) q_count[d] <= 0;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        q_count[d]       <= 0;
+        q_force_count[d] <= 0;
+      end
     end else begin
       lpi_denied <= '0;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        if (idle_req[d] && !qstop[d] && !q_blocked[d]) begin
+        // A hot shutdown forces the stop of a request that is still wanted, once the handshake
+        // timeout has run out.
+        if (q_mute[d] && idle_req[d] && !qstop[d]) q_stuck[d] <= 1'b1;
+        if (!q_mute[d]) q_stuck[d] <= 1'b0;
+        if (q_stuck[d] && idle_req[d] && hot_shutdown) begin
+          q_force_count[d] <= q_force_count[d] + 1;
+          if (q_force_count[d] == Q_FORCE_CYCLES) begin
+            q_stuck[d] <= 1'b0;
+            qstop[d]   <= 1'b1;
+          end
+        end else begin
+          q_force_count[d] <= 0;
+        end
+        if (idle_req[d] && !qstop[d] && !q_blocked[d] && !q_mute[d]) begin
           q_count[d] <= q_count[d] + 1;
           if (q_count[d] == Q_CYCLES) begin
             q_count[d] <= 0;
@@ -408,6 +434,7 @@ module shp_aon_tb;
   end
 
   assign idle_ack = idle_req & qstop;
+  assign q_running = ~qstop & ~q_stuck & ~(idle_req & ~q_blocked);
   assign lpi_wake = device_active & qstop;
 
   // CLOCK GENERATOR MODEL
@@ -463,6 +490,7 @@ module shp_aon_tb;
 
   // PROTOCOL MONITORS
   int monitor_errors;
+  bit handover_watch;
   logic pll_park_q;
   dom_vec_t idle_req_q;
 
@@ -476,6 +504,10 @@ module shp_aon_tb;
         if (idle_req_q[d] && !idle_req[d] && gated[d] && pd_state[d] == PD_NORMAL) begin
           monitor_errors++;
           $error("Q-Channel exit of domain %0d asked with its clock stopped", d);
+        end
+        if (handover_watch && idle_req_q[d] && !idle_req[d] && pd_state[d] == PD_NORMAL) begin
+          monitor_errors++;
+          $error("IDLE request of domain %0d dropped before its power-down took the channel", d);
         end
       end
       if (pll_park && !pll_park_q && !all_down()) begin
@@ -625,10 +657,14 @@ module shp_aon_tb;
     host_wake     = 1'b0;
     warm_rst      = 1'b0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      deny_arm[d]   = 1'b0;
-      fault_arm[d]  = 1'b0;
-      q_deny_arm[d] = 1'b0;
+      deny_arm[d]     = 1'b0;
+      fault_arm[d]    = 1'b0;
+      q_deny_arm[d]   = 1'b0;
+      q_mute[d]       = 1'b0;
+      down_in_idle[d] = 1'b0;
+      backoff[d]      = 0;
     end
+    handover_watch = 1'b0;
     mgmt_auto = 1'b1;
     @(negedge sys_clk);
     sched_target = '1;
@@ -1134,6 +1170,74 @@ module shp_aon_tb;
     thermal_cold_boot("crit in IDLE");
   endtask
 
+  // A domain of IDLE_MASK that is NORMAL with its target off stays out of the set, and a domain of
+  // the set that powers down while in IDLE does not hold up the exit.
+  task automatic test_idle_set_leaves();
+    localparam int Periph = D_PERIPH;
+    localparam dom_vec_t Mask = dom_vec_t'((1 << 0) | (1 << Periph));
+    bit err;
+
+    mode_setup("idle set leaves");
+    write_reg(REG_IDLE_MASK, 32'(Mask), err);
+    @(negedge sys_clk);
+    backoff[Periph]      = 100000;
+    sched_target[Periph] = 1'b0;
+    mode_write(MODE_IDLE, 1'b0, "idle set leaves");
+    wait_settled(MODE_IDLE, "idle set leaves");
+    check(idle_req == dom_vec_t'(1 << 0), $sformatf(
+          "idle set leaves: PERIPH, target off, is not in the set (%h)", idle_req));
+
+    // the waiting power-down of PERIPH starts, then CL0 of the set goes down in IDLE
+    @(negedge sys_clk);
+    down_in_idle[Periph] = 1'b1;
+    backoff[Periph]      = 0;
+    for (int i = 0; i < 4000 && pd_state[Periph] != PD_OFF; i++) @(posedge sys_clk);
+    @(negedge sys_clk);
+    down_in_idle[0] = 1'b1;
+    sched_target[0] = 1'b0;
+    for (int i = 0; i < 4000 && pd_state[0] != PD_OFF; i++) @(posedge sys_clk);
+    check(pd_state[Periph] == PD_OFF && pd_state[0] == PD_OFF, "idle set leaves: both off in IDLE");
+
+    pulse_pin();
+    wait_settled(MODE_ACTIVE, "idle set leaves");
+    check(idle_req == '0 && idle_clk_stop == '0, "idle set leaves: IDLE outputs dropped");
+    down_in_idle[0]      = 1'b0;
+    down_in_idle[Periph] = 1'b0;
+  endtask
+
+  // A crit while the IDLE quiesce waits on a device that never answers: the IDLE request is held
+  // until the forced power-down has taken the channel, and the hot shutdown completes.
+  task automatic test_crit_in_idle_mute();
+    localparam int Periph = D_PERIPH;
+    localparam dom_vec_t Mask = dom_vec_t'(1 << Periph);
+    logic [31:0] stat;
+    bit          err;
+    int          reqs;
+
+    mode_setup("crit in IDLE quiesce");
+    write_reg(REG_IDLE_MASK, 32'(Mask), err);
+    q_mute[Periph] = 1'b1;
+    reqs = boot_reqs;
+    mode_write(MODE_IDLE, 1'b0, "crit in IDLE quiesce");
+    repeat (200) @(posedge ref_clk);
+    read_reg(REG_SYS_STAT, stat);
+    check(stat[4] == 1'b1 && idle_req == Mask, $sformatf(
+          "crit in IDLE quiesce: entry waits on the mute device (%h)", stat));
+    handover_watch = 1'b1;
+    @(negedge sys_clk);
+    hot_shutdown = 1'b1;
+    for (int i = 0; i < 40000 && !pll_parked; i++) @(posedge sys_clk);
+    check(all_down() && pll_parked && idle_req == '0, "crit in IDLE quiesce: all off and parked");
+    handover_watch = 1'b0;
+    q_mute[Periph] = 1'b0;
+    @(negedge sys_clk);
+    therm_cool = 1'b1;
+    pulse_pin();
+    repeat (20) @(posedge ref_clk);
+    check(boot_reqs == reqs + 1, "crit in IDLE quiesce: thermal boot request");
+    thermal_cold_boot("crit in IDLE quiesce");
+  endtask
+
   // A pin wake swept over the reference cycles after the SYS_MODE write: a wake that is recorded
   // always ends the transition in ACTIVE.
   task automatic test_entry_wake_sweep(input sys_mode_e mode);
@@ -1504,10 +1608,13 @@ module shp_aon_tb;
     boot_reqs = 0;
     park_falls = 0;
     monitor_errors = 0;
+    handover_watch = 1'b0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      deny_arm[d]   = 1'b0;
-      fault_arm[d]  = 1'b0;
-      q_deny_arm[d] = 1'b0;
+      deny_arm[d]     = 1'b0;
+      fault_arm[d]    = 1'b0;
+      q_deny_arm[d]   = 1'b0;
+      q_mute[d]       = 1'b0;
+      down_in_idle[d] = 1'b0;
     end
 
     run_boot("programmed", programmed(8'h5A, 7'd10, 24'h20_0088));
@@ -1537,6 +1644,8 @@ module shp_aon_tb;
     test_crit_in_off_entry();
     test_crit_in_off();
     test_crit_in_idle();
+    test_idle_set_leaves();
+    test_crit_in_idle_mute();
     test_entry_wake_sweep(MODE_SLEEP);
     test_entry_wake_sweep(MODE_OFF);
     test_warm_in_idle();
