@@ -120,8 +120,9 @@ module shp_pd_ctl
   assign count_last = count_q <= CNT_W'(1);
   assign ack_expired = us_tick_i && count_last;
   assign start_up = target_on_i && token_i && !hold_off_i;
-  assign start_down = !target_on_i && children_off_i && q_running_i && clk_running_i && p_ready &&
-                      (!backoff_q || force_i);
+  // A forced power-down also starts from a channel that shp_lpi has already stopped by force.
+  assign start_down = !target_on_i && children_off_i && (q_running_i || (force_i && q_stopped_i)) &&
+                      clk_running_i && p_ready && (!backoff_q || force_i);
   assign cancel_up = !target_on_i || hold_off_i;
 
   // NEXT STATE

@@ -38,6 +38,7 @@ module shp_pd_stub (
     input int rst_delay,
     input int p_time,  // request change to the device's answer
     input int p_deny_limit,  // deny until this many P denies were given
+    input logic q_held,  // request never answered, controller forced the channel to Q_STOPPED
     // device view for the checks
     output int denies_given_o,
     output int p_denies_given_o,
@@ -100,6 +101,8 @@ module shp_pd_stub (
       if (!rst_released_o) begin
         q_state           <= Q_STOPPED;
         device_accepted_o <= 1'b1;
+      end else if (q_held) begin
+        q_state <= Q_STOPPED;
       end else begin
         unique case (q_state)
           Q_RUN: begin

@@ -115,6 +115,7 @@ module shp_pd_tb;
   int sw_main_delay[N];
   logic [N-1:0] sw_trickle_dead;
   logic [N-1:0] sw_main_dead;
+  logic [N-1:0] q_held;
   int quiesce_time[N];
   int deny_limit[N];
   int clk_delay;
@@ -224,6 +225,7 @@ module shp_pd_tb;
         .rst_delay        (rst_delay),
         .p_time           (p_time[d]),
         .p_deny_limit     (p_deny_limit[d]),
+        .q_held           (q_held[d]),
         .denies_given_o   (denies_given[d]),
         .p_denies_given_o (p_denies_given[d]),
         .p_moves_o        (p_moves[d]),
@@ -971,6 +973,31 @@ module shp_pd_tb;
     deny_limit[0] = denies_given[0];
   endtask
 
+  // A channel that shp_lpi stopped by force after a withdrawn request: the forced power-down
+  // starts from it instead of waiting for Q_RUN.
+  task automatic test_hot_from_forced_stop();
+    int waited;
+    $display("TEST hot shutdown with a channel already stopped by force");
+    request(1'b1, REQ_BOOT, 1'b0, 1'b1, '1, "every domain on");
+    wait_state('1, PD_NORMAL, 6000, "every domain on");
+    settle(20);
+    q_held[D_PERIPH] = 1'b1;
+    settle(4);
+    check(state[D_PERIPH] == PD_NORMAL && q_stopped[D_PERIPH] && !q_running[D_PERIPH],
+          "PERIPH NORMAL with its channel stopped");
+    hot = 1'b1;
+    waited = 0;
+    while (!hot_done && waited < 6000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(hot_done, "hot shutdown done with PERIPH's channel stopped by force");
+    check(state[D_PERIPH] == PD_OFF, $sformatf("PERIPH in %s", state[D_PERIPH].name()));
+    hot = 1'b0;
+    q_held = '0;
+    settle(4);
+  endtask
+
   task automatic test_reset_mid_traffic();
     $display("TEST reset in mid power-up");
     fork
@@ -1111,6 +1138,7 @@ module shp_pd_tb;
     rst_delay       = 6;
     sw_trickle_dead = '0;
     sw_main_dead    = '0;
+    q_held          = '0;
     for (int d = 0; d < N; d++) begin
       sw_trickle_delay[d] = 8 + d % 3;
       sw_main_delay[d]    = 12 + d % 5;
@@ -1140,6 +1168,7 @@ module shp_pd_tb;
     test_system_off_sources();
     test_lowered_limit();
     test_hot_shutdown();
+    test_hot_from_forced_stop();
     test_reset_mid_traffic();
 
     if (errors == 0 && checks > 0) begin
