@@ -11,6 +11,7 @@ module shp_dvfs
     output dvfs_stat_t                                    stat_o,
     input  logic        [ NUM_RAILS-1:0][      OPP_W-1:0] therm_cap_i,
     input  slice_stat_t [NUM_CLOCKS-1:0]                  slice_stat_i,
+    input  pd_state_e   [NUM_DOMAINS-1:0]                 pd_state_i,
     output clk_vec_t                                      park_o,
     output logic                                          compute_pll_sel_o,
     output logic        [  NUM_SRCS-1:0]                  src_mask_o,
@@ -63,6 +64,15 @@ module shp_dvfs
       .q_o   (park_sync)
   );
 
+  // POWERED DOMAINS
+  dom_vec_t powered;
+
+  always_comb begin
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      powered[d] = !(pd_state_i[d] inside {PD_OFF, PD_FAULT});
+    end
+  end
+
   // RAIL CONTROLLERS
   logic     [NUM_RAILS-1:0] rail_off;
 
@@ -88,6 +98,7 @@ module shp_dvfs
       .lock_timeout_us_i(cfg_i.lock_timeout_us),
       .vreg_timeout_us_i(cfg_i.vreg_timeout_us),
       .slice_stat_i     (slice_stat_i),
+      .powered_i        (powered),
       .pll_lock_i       (lock_sync[PllCompute+:2]),
       .vreg_ack_i       (ack_sync[RAIL_COMPUTE]),
       .off_i            (park_sync),
@@ -120,6 +131,7 @@ module shp_dvfs
       .lock_timeout_us_i(cfg_i.lock_timeout_us),
       .vreg_timeout_us_i(cfg_i.vreg_timeout_us),
       .slice_stat_i     (slice_stat_i),
+      .powered_i        (powered),
       .pll_lock_i       (lock_sync[PllNoc]),
       .vreg_ack_i       (ack_sync[RAIL_NOC]),
       .off_i            (park_sync),
@@ -152,6 +164,7 @@ module shp_dvfs
       .lock_timeout_us_i(cfg_i.lock_timeout_us),
       .vreg_timeout_us_i(cfg_i.vreg_timeout_us),
       .slice_stat_i     (slice_stat_i),
+      .powered_i        (powered),
       .pll_lock_i       (lock_sync[PllSoc]),
       .vreg_ack_i       (ack_sync[RAIL_SOC]),
       .off_i            (park_sync),

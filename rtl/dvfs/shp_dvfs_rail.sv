@@ -17,6 +17,7 @@ module shp_dvfs_rail
     input  logic        [     CNT_W-1:0]                  lock_timeout_us_i,
     input  logic        [     CNT_W-1:0]                  vreg_timeout_us_i,
     input  slice_stat_t [NUM_CLOCKS-1:0]                  slice_stat_i,
+    input  dom_vec_t                                      powered_i,
     input  logic        [   NumPlls-1:0]                  pll_lock_i,
     input  logic                                          vreg_ack_i,
     input  logic                                          off_i,
@@ -49,7 +50,7 @@ module shp_dvfs_rail
     return m;
   endfunction
 
-  // Clocks whose rate must not change under traffic
+  // Clocks whose rate must not change while their domain holds state
   function automatic clk_vec_t fixed_rate_mask();
     clk_vec_t m;
     m = '0;
@@ -148,7 +149,8 @@ module shp_dvfs_rail
           if (slice_stat_i[c].src == SRC_PLL1) on_pll1_q <= 1'b1;
           if (slice_stat_i[c].busy) rail_busy_q <= 1'b1;
         end
-        if (FixedMask[c] && slice_stat_i[c].src == RailSrc && !slice_stat_i[c].gated) begin
+        // A gated slice still counts, because IDLE gates it with the domain's state kept
+        if (FixedMask[c] && slice_stat_i[c].src == RailSrc && powered_i[CLK_DOMAIN[c]]) begin
           fixed_on_pll_q <= 1'b1;
         end
         candidate_q[c] <= RailMask[c] & (on_rail_pll(slice_stat_i[c].src) | slice_stat_i[c].busy);

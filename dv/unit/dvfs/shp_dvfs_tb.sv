@@ -84,6 +84,7 @@ module shp_dvfs_tb;
   dvfs_stat_t                                   stat;
   logic        [NUM_RAILS-1:0][      OPP_W-1:0] cap;
   slice_stat_t [     NumC-1:0]                  slice_stat;
+  pd_state_e   [NUM_DOMAINS-1:0]                 pd_state;
   clk_vec_t                                     park;
   logic                                         pll_sel;
   logic        [ NUM_SRCS-1:0]                  src_mask;
@@ -106,6 +107,7 @@ module shp_dvfs_tb;
       .stat_o           (stat),
       .therm_cap_i      (cap),
       .slice_stat_i     (slice_stat),
+      .pd_state_i       (pd_state),
       .park_o           (park),
       .compute_pll_sel_o(pll_sel),
       .src_mask_o       (src_mask),
@@ -517,9 +519,11 @@ module shp_dvfs_tb;
     check(pll_lo[2] == spec_entry(Noc, 3).mon_lo, "noc: PLL2 limits from OPP 3");
   endtask
 
+  // MEMCTL_PHY on PLL2 refuses a NOC relock while MEMCTL is powered, gated (IDLE) or not
   task automatic test_noc_refused();
     int req_before;
     clear_counts();
+    pd_state[D_MEMCTL]  = PD_NORMAL;
     gated[C_MEMCTL_PHY] = 1'b0;
     wait_cycles(20);
     req_before = requests[Noc];
@@ -529,12 +533,21 @@ module shp_dvfs_tb;
     check(err_count[Noc] == 1 && last_err[Noc] == 4'b0001, "refuse: DVFS_ERR with only the refused bit");
     check(requests[Noc] == req_before, "refuse: no regulator request");
     check(stat.rail[Noc].cur == 3 && !stat.rail[Noc].busy, "refuse: rail stays and waits");
+
     gated[C_MEMCTL_PHY] = 1'b1;
     wait_cycles(20);
     write_opp(Noc, 5);
+    wait_idle(Noc, 5000);
+    wait_cycles(200);
+    check(err_count[Noc] == 2 && last_err[Noc] == 4'b0001 && requests[Noc] == req_before,
+          "refuse: refused with MEMCTL_PHY gated and MEMCTL powered");
+    check(stat.rail[Noc].cur == 3, "refuse: rail stays with MEMCTL_PHY gated");
+
+    pd_state[D_MEMCTL] = PD_OFF;
+    wait_cycles(20);
+    write_opp(Noc, 5);
     wait_idle(Noc, 50000);
-    check(done_count[Noc] == 1 && stat.rail[Noc].cur == 5,
-          "refuse: accepted with MEMCTL_PHY gated");
+    check(done_count[Noc] == 1 && stat.rail[Noc].cur == 5, "refuse: accepted with MEMCTL off");
   endtask
 
   task automatic test_soc_voltage_only();
@@ -953,6 +966,9 @@ module shp_dvfs_tb;
     end
     allow_dead_pll = 1'b0;
     off_test = 1'b0;
+    // MEMCTL starts off so that NOC relocks are allowed; HOST and PERIPH are powered
+    for (int d = 0; d < NUM_DOMAINS; d++) pd_state[d] = PD_NORMAL;
+    pd_state[D_MEMCTL] = PD_OFF;
     aon_park = 1'b0;
     for (int c = 0; c < NumC; c++) stuck[c] = 1'b0;
 
