@@ -56,6 +56,7 @@ module shp_pd_formal
   logic [N-1:0] force_on;
   logic err_evt;
   pd_err_evt_t err;
+  req_src_e [N-1:0] dom_src;
 
   logic [N-1:0] powering_up;
   logic [N-1:0] trickle_en;
@@ -100,7 +101,8 @@ module shp_pd_formal
       .hold_off_o         (hold_off),
       .force_o            (force_on),
       .err_evt_o          (err_evt),
-      .err_o              (err)
+      .err_o              (err),
+      .dom_src_o          (dom_src)
   );
 
   for (genvar d = 0; d < N; d++) begin : g_dom
@@ -262,9 +264,15 @@ module shp_pd_formal
   logic [N-1:0] new_grant;
   logic [  2:0] tokens_before;
   logic         single_grant;
+  logic [N-1:0] fw_src;
+  logic [  2:0] limit_floor;
 
   always_comb begin
     new_grant     = token & ~token_q;
+    limit_floor   = (limit_q == 3'd0) ? 3'd1 : limit_q;
+    for (int unsigned d = 0; d < N; d++) begin
+      fw_src[d] = dom_src[d] == REQ_FW;
+    end
     single_grant  = (new_grant & (new_grant - 1'b1)) == '0;
     tokens_before = '0;
     for (int unsigned d = 0; d < N; d++) begin
@@ -280,8 +288,10 @@ module shp_pd_formal
       assert (&parent_ok);
 `endif
 `ifdef BUDGET
-      // one grant a cycle, only below the limit of that cycle, every ramp on a token
-      assert (new_grant == '0 || (single_grant && tokens_before < limit_q));
+      // one grant a cycle, only below the limit of that cycle (at least 1), every ramp on a
+      // token, and at limit 0 none to a domain that firmware turned on
+      assert (new_grant == '0 || (single_grant && tokens_before < limit_floor));
+      assert (limit_q != 3'd0 || (new_grant & fw_src) == '0);
       assert ((token_hold & ~token) == '0);
 `endif
 `ifdef FIXED_LIMIT

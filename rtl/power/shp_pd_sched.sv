@@ -403,10 +403,13 @@ module shp_pd_sched
   // that starts waiting this cycle ranks behind every older one, and among
   // newcomers by level and index, so it can win in its first cycle.
   logic [2:0] limit;
+  logic [2:0] limit_floor;
   logic [CountW-1:0] tokens_in_use;
   logic grant_allowed;
   vec_t need;
   vec_t waiting;
+  vec_t fw_next;  // target bit last changed by firmware, this cycle's accept included
+  vec_t eligible;
   vec_t waiting_q;
   vec_t release_token;
   vec_t token_d;
@@ -415,9 +418,13 @@ module shp_pd_sched
   matrix_t ahead;
   matrix_t age_q;
 
+  // A limit of 0 holds back only the power-ups that firmware asked for. Domains turned on by a
+  // boot, mode or hot request still get one token at a time, because no one may be left to
+  // raise the limit once a mode exit has started.
   assign limit         = (rush_limit_i > RUSH_LIMIT_MAX) ? RUSH_LIMIT_MAX : rush_limit_i;
+  assign limit_floor   = (limit == 3'd0) ? 3'd1 : limit;
   assign tokens_in_use = count_ones(token_q);
-  assign grant_allowed = tokens_in_use < CountW'(limit);
+  assign grant_allowed = tokens_in_use < CountW'(limit_floor);
 
   always_comb begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -425,6 +432,12 @@ module shp_pd_sched
                 && (state_i[d] == PD_OFF || (state_i[d] == PD_FAULT && retry_next[d]));
     end
     waiting = need & ~token_q;
+
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      fw_next[d] = (accept && s2_cand_q[d] != target_q[d]) ? (s2_src_q == REQ_FW)
+                                                            : (dom_src_q[d] == REQ_FW);
+    end
+    eligible = (limit == 3'd0) ? (waiting & ~fw_next) : waiting;
 
     for (int unsigned i = 0; i < NumDomains; i++) begin
       for (int unsigned j = 0; j < NumDomains; j++) begin
@@ -441,7 +454,7 @@ module shp_pd_sched
     end
 
     for (int unsigned i = 0; i < NumDomains; i++) begin
-      grant[i] = grant_allowed && waiting[i] && &(ahead[i] | ~waiting);
+      grant[i] = grant_allowed && eligible[i] && &(ahead[i] | ~eligible);
     end
 
     for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -527,7 +540,8 @@ module shp_pd_sched
 
   `SHP_ASSERT(TokenBudget_A, count_ones(token_q) <= CountW'(RUSH_LIMIT_MAX), clk_i, rst_ni)
   `SHP_ASSERT(OneGrantPerCycle_A, $onehot0(grant), clk_i, rst_ni)
-  `SHP_ASSERT(GrantUnderLimit_A, |grant |-> tokens_in_use < CountW'(limit), clk_i, rst_ni)
+  `SHP_ASSERT(GrantUnderLimit_A, |grant |-> tokens_in_use < CountW'(limit_floor), clk_i, rst_ni)
+  `SHP_ASSERT(NoFirmwareGrantAtZero_A, limit == 3'd0 |-> (grant & fw_next) == '0, clk_i, rst_ni)
   `SHP_ASSERT(RampHoldsToken_A, (token_hold_i & ~token_q) == '0, clk_i, rst_ni)
   `SHP_ASSERT(TargetKeepsParents_A, target_dep_bad == '0, clk_i, rst_ni)
   `SHP_ASSERT(SystemOffOnlyFromModeOrHot_A, accept && s2_cand_q == '0 |-> system_off_allowed,

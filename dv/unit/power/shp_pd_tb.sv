@@ -947,6 +947,36 @@ module shp_pd_tb;
     rush_limit = 3'd4;
   endtask
 
+  // RUSH_LIMIT 0 holds firmware power-ups, but a mode exit still powers up one domain at a time.
+  task automatic test_zero_limit();
+    int most;
+    $display("TEST rush limit 0 during a mode exit");
+    request(1'b1, REQ_MODE, 1'b1, 1'b1, '1, "system OFF from the mode FSM");
+    wait_state('1, PD_OFF, 3000, "every domain off");
+    rush_limit = 3'd0;
+    most = 0;
+    fork
+      request(1'b1, REQ_MODE, 1'b0, 1'b1, '1, "mode exit at limit 0");
+      begin
+        repeat (8000) begin
+          @(negedge clk);
+          if ($countones(token) > most) most = $countones(token);
+          if (normal_mask() == '1) break;
+        end
+      end
+    join
+    wait_state('1, PD_NORMAL, 100, "every domain on after the mode exit at limit 0");
+    check(most == 1, $sformatf("%0d tokens out at limit 0", most));
+
+    fw_set(bit_of(7), "CL7 off");
+    wait_state(bit_of(7), PD_OFF, 1000, "CL7 off");
+    fw_clr(bit_of(7), "CL7 on at limit 0");
+    settle(500);
+    check(state[7] == PD_OFF && token == '0, "firmware power-up held at limit 0");
+    rush_limit = 3'd4;
+    wait_state(bit_of(7), PD_NORMAL, 1000, "CL7 on once the limit is raised");
+  endtask
+
   task automatic test_hot_shutdown();
     $display("TEST hot shutdown");
     add_denies(0, 3);
@@ -1167,6 +1197,7 @@ module shp_pd_tb;
     test_pchannel();
     test_system_off_sources();
     test_lowered_limit();
+    test_zero_limit();
     test_hot_shutdown();
     test_hot_from_forced_stop();
     test_reset_mid_traffic();
