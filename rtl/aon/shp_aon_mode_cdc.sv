@@ -37,10 +37,12 @@ module shp_aon_mode_cdc
     input  logic     idle_clk_stop_i,
     input  dom_vec_t sleep_ret_i,
     input  logic     pll_park_i,
+    input  logic     mode_busy_i,
     output dom_vec_t idle_req_o,
     output dom_vec_t idle_clk_stop_o,
     output dom_vec_t sleep_ret_o,
     output logic     pll_park_o,
+    output logic     mode_busy_o,
 
     // SYS_CLK SIDE
     input dom_vec_t                    pd_target_i,
@@ -198,26 +200,29 @@ module shp_aon_mode_cdc
   dom_vec_t idle_req_q;
   dom_vec_t idle_stop_q;
   logic     park_q;
+  logic     busy_q;
 
   always_ff @(posedge ref_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
       idle_req_q  <= '0;
       idle_stop_q <= '0;
       park_q      <= 1'b0;
+      busy_q      <= 1'b0;
     end else begin
       idle_req_q  <= idle_req_i ? idle_set_i : '0;
       idle_stop_q <= idle_clk_stop_i ? idle_set_i : '0;
       park_q      <= pll_park_i;
+      busy_q      <= mode_busy_i;
     end
   end
 
   shp_sync_2ff #(
-      .Width(3 * NUM_DOMAINS + 1)
+      .Width(3 * NUM_DOMAINS + 2)
   ) u_out_sync (
       .clk_i (sys_clk_i),
       .rst_ni(core_rst_ni),
-      .d_i   ({idle_req_q, idle_stop_q, sleep_ret_i, park_q}),
-      .q_o   ({idle_req_o, idle_clk_stop_o, sleep_ret_o, pll_park_o})
+      .d_i   ({idle_req_q, idle_stop_q, sleep_ret_i, park_q, busy_q}),
+      .q_o   ({idle_req_o, idle_clk_stop_o, sleep_ret_o, pll_park_o, mode_busy_o})
   );
 
   // ASSERTIONS

@@ -20,6 +20,7 @@ module shp_pd_sched
     output pd_rsp_t                      aon_rsp_o,
     input  logic                         hot_shutdown_i,
     output logic                         hot_shutdown_done_o,
+    input  logic                         mode_busy_i,
     input  logic        [           2:0] rush_limit_i,
     input  pd_state_e   [NumDomains-1:0] state_i,
     input  logic        [NumDomains-1:0] token_hold_i,
@@ -234,7 +235,8 @@ module shp_pd_sched
       if (pick_hot || pick_fw || pick_aon) begin
         s1_port_q   <= pick_hot ? PORT_HOT : (pick_aon ? PORT_AON : PORT_FW);
         s1_src_q    <= pick_hot ? REQ_HOT : (pick_aon ? aon_src_i : REQ_FW);
-        s1_refuse_q <= !pick_hot && hot_shutdown_i;
+        // Firmware may not move targets while the mode FSM owns them
+        s1_refuse_q <= !pick_hot && (hot_shutdown_i || (pick_fw && mode_busy_i));
         s1_cand_q   <= cand;
         s1_named_q  <= named;
       end

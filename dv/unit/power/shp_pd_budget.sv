@@ -116,6 +116,7 @@ module shp_pd_budget;
       .aon_src_i          (REQ_BOOT),
       .aon_rsp_o          (aon_rsp),
       .hot_shutdown_i     (1'b0),
+      .mode_busy_i        (1'b0),
       .hot_shutdown_done_o(hot_done),
       .rush_limit_i       (3'd4),
       .state_i            (state),

@@ -57,6 +57,7 @@ module shp_pd_tb;
   pd_rsp_t aon_rsp;
   logic hot;
   logic hot_done;
+  logic mode_busy;
   logic [2:0] rush_limit;
   pd_state_e [N-1:0] state;
   dom_vec_t token_hold;
@@ -132,6 +133,7 @@ module shp_pd_tb;
       .aon_rsp_o          (aon_rsp),
       .hot_shutdown_i     (hot),
       .hot_shutdown_done_o(hot_done),
+      .mode_busy_i        (mode_busy),
       .rush_limit_i       (rush_limit),
       .state_i            (state),
       .token_hold_i       (token_hold),
@@ -474,7 +476,7 @@ module shp_pd_tb;
     bit got_accept;
     int waited;
     int errs_before;
-    want          = ref_request(target, power_off, exact, mask, src, hot);
+    want          = ref_request(target, power_off, exact, mask, src, hot || (!from_aon && mode_busy));
     req.valid     = 1'b1;
     req.power_off = power_off;
     req.exact     = exact;
@@ -947,6 +949,29 @@ module shp_pd_tb;
     rush_limit = 3'd4;
   endtask
 
+  // While the mode FSM is outside ACTIVE a firmware request is refused and the mode port is not
+  task automatic test_mode_busy();
+    $display("TEST firmware requests refused while the mode FSM is busy");
+    mode_busy = 1'b1;
+    settle(4);
+    fw_set(bit_of(7), "firmware CL7 off during a mode entry");
+    check(target[7] && err_log.size() > 0 && err_log[$].state && err_log[$].src == REQ_FW,
+          "firmware request refused with PD_ERR state, source firmware");
+    request(1'b1, REQ_MODE, 1'b1, 1'b0, bit_of(7), "mode CL7 off while busy");
+    wait_state(bit_of(7), PD_OFF, 1000, "CL7 off by the mode port");
+    fw_clr(bit_of(7), "firmware CL7 on during a mode exit");
+    settle(200);
+    check(state[7] == PD_OFF, "CL7 stays off");
+    request(1'b1, REQ_MODE, 1'b0, 1'b0, bit_of(7), "mode CL7 on while busy");
+    wait_state(bit_of(7), PD_NORMAL, 1000, "CL7 on by the mode port");
+    mode_busy = 1'b0;
+    settle(4);
+    fw_set(bit_of(7), "firmware CL7 off in ACTIVE");
+    wait_state(bit_of(7), PD_OFF, 1000, "CL7 off by firmware");
+    fw_clr(bit_of(7), "firmware CL7 on in ACTIVE");
+    wait_state(bit_of(7), PD_NORMAL, 1000, "CL7 on by firmware");
+  endtask
+
   // RUSH_LIMIT 0 holds firmware power-ups, but a mode exit still powers up one domain at a time.
   task automatic test_zero_limit();
     int most;
@@ -1157,6 +1182,7 @@ module shp_pd_tb;
     aon_req         = '0;
     aon_src         = REQ_BOOT;
     hot             = 1'b0;
+    mode_busy       = 1'b0;
     rush_limit      = 3'd4;
     pwrgood_cnt     = CNT_W'(PwrgoodCount);
     sw_timeout_us   = CNT_W'(4);
@@ -1196,6 +1222,7 @@ module shp_pd_tb;
     test_two_sources();
     test_pchannel();
     test_system_off_sources();
+    test_mode_busy();
     test_lowered_limit();
     test_zero_limit();
     test_hot_shutdown();

@@ -76,6 +76,7 @@ module shp_aon_tb;
   dom_vec_t                       sleep_ret;
   logic                           pll_park;
   logic                           pll_parked;
+  logic                           mode_busy;
   logic                           hot_shutdown;
   logic                           hot_shutdown_done;
   logic                           therm_cool;
@@ -133,6 +134,7 @@ module shp_aon_tb;
       .sleep_ret_o        (sleep_ret),
       .pll_park_o         (pll_park),
       .pll_parked_i       (pll_parked),
+      .mode_busy_o        (mode_busy),
       .hot_shutdown_i     (hot_shutdown),
       .hot_shutdown_done_i(hot_shutdown_done),
       .therm_cool_i       (therm_cool),
@@ -756,9 +758,11 @@ module shp_aon_tb;
     up_cycles = 400;
     pd_log.delete();
     events = evt_pulses;
+    check(!mode_busy, "sleep: firmware may move targets in ACTIVE");
     mode_write(MODE_SLEEP, 1'b0, "sleep");
     read_reg(REG_SYS_STAT, stat);
     check(stat[5:0] == 6'h18, $sformatf("sleep: ACTIVE, SLEEP requested, ENTRY (%h)", stat));
+    check(mode_busy, "sleep: firmware requests refused from the entry on");
     mode_write(MODE_ACTIVE, 1'b1, "sleep entry");
     mode_write(MODE_OFF, 1'b1, "sleep entry");
     wait_settled(MODE_SLEEP, "sleep");
@@ -774,7 +778,7 @@ module shp_aon_tb;
       check(Mask[d] ? pd_state[d] == PD_OFF : pd_state[d] == PD_NORMAL, $sformatf(
             "sleep: domain %0d state %s", d, pd_state[d].name()));
     end
-    check(sleep_ret == Mask, "sleep: retention held in SLEEP");
+    check(sleep_ret == Mask && mode_busy, "sleep: retention held in SLEEP");
     mode_write(MODE_OFF, 1'b1, "sleep");
     mode_write(MODE_SLEEP, 1'b1, "sleep");
 
@@ -785,6 +789,7 @@ module shp_aon_tb;
     mode_write(MODE_ACTIVE, 1'b1, "sleep exit");
     check(sleep_ret == Mask, "sleep: retention held during the exit");
     wait_settled(MODE_ACTIVE, "sleep");
+    check(!mode_busy, "sleep: firmware requests taken again in ACTIVE");
     check(pd_log.size() == 2, "sleep: one exit request");
     if (pd_log.size() >= 2) begin
       check(
