@@ -191,6 +191,7 @@ module shp_prcm_top
   logic [NUM_RAILS-1:0][OPP_W-1:0]      therm_cap;
   logic                 aon_pll_park;
   logic                 aon_pll_parked;
+  logic                 aon_mode_busy;
 
   // SYSTEM MODE
   dom_vec_t             aon_idle_clk_stop;
@@ -249,6 +250,7 @@ module shp_prcm_top
     .sleep_ret_o       (aon_sleep_ret),
     .pll_park_o        (aon_pll_park),
     .pll_parked_i      (aon_pll_parked),
+    .mode_busy_o       (aon_mode_busy),
     .hot_shutdown_i    (hot_shutdown),
     .hot_shutdown_done_i(hot_shutdown_done),
     .therm_cool_i      (therm_cool),
@@ -308,6 +310,7 @@ module shp_prcm_top
     .aon_rsp_o          (aon_pd_rsp),
     .hot_shutdown_i     (hot_shutdown),
     .hot_shutdown_done_o(hot_shutdown_done),
+    .mode_busy_i        (aon_mode_busy),
     .rush_limit_i       (pd_cfg.rush_limit),
     .state_i            (pd_state),
     .token_hold_i       (pd_token_hold),
@@ -483,6 +486,7 @@ module shp_prcm_top
     .stat_o            (dvfs_stat),
     .therm_cap_i       (therm_cap),
     .slice_stat_i      (slice_stat),
+    .pd_state_i        (pd_state),
     .park_o            (dvfs_park),
     .compute_pll_sel_o (compute_pll_sel),
     .src_mask_o        (src_mon_mask),
