@@ -160,6 +160,33 @@ module shp_dvfs_rail
     end
   end
 
+  // OFF PARK CODE
+  // The parked slices run on the reference, so the rail parks at the code of the lowest entry
+  // that runs at the reference rate or faster, or of the top entry if none does.
+  logic [NUM_OPPS-1:0] ref_rate_q;
+  logic [ VCODE_W-1:0] park_code_q;
+
+  function automatic logic [VCODE_W-1:0] lowest_ref_code(logic [NUM_OPPS-1:0] ok);
+    logic [VCODE_W-1:0] code;
+    code = table_i[NUM_OPPS-1].vcode;
+    for (int e = NUM_OPPS - 1; e >= 0; e--) begin
+      if (ok[e]) code = table_i[e].vcode;
+    end
+    return code;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_rate_q  <= '0;
+      park_code_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NUM_OPPS; e++) begin
+        ref_rate_q[e] <= table_i[e].pll.fbdiv >= 12'(table_i[e].pll.refdiv * table_i[e].pll.postdiv);
+      end
+      park_code_q <= lowest_ref_code(ref_rate_q);
+    end
+  end
+
   // CONTROLLER STATE
   rail_state_e state_q;
   rail_state_e state_d;
@@ -602,7 +629,7 @@ module shp_dvfs_rail
         ST_OFF_PLL: begin
           en_q          <= '0;
           relocking_q   <= '0;
-          entry_q.vcode <= table_i[0].vcode;
+          entry_q.vcode <= park_code_q;
         end
 
         ST_OFF: begin

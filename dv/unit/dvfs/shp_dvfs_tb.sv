@@ -938,6 +938,29 @@ module shp_dvfs_tb;
     off_test = 1'b0;
   endtask
 
+  // The OFF park code is that of the lowest entry that runs at the reference rate or faster
+  task automatic test_off_park_code();
+    opp_entry_t slow;
+    off_test = 1'b1;
+    clear_counts();
+    for (int e = 0; e < 2; e++) begin
+      slow = spec_entry(Soc, e);
+      slow.pll.fbdiv = 12'd1;  // 50 MHz, below the reference
+      cfg.table_entry[Soc][e] = slow;
+    end
+    wait_cycles(10);
+    set_park(1'b1);
+    wait_parked(1'b1, 40000);
+    check(requests[Soc] == 1 && last_code[Soc] == spec_vcode(Soc, 2), $sformatf(
+          "park code: SOC parks at entry 2's code (%0d)", last_code[Soc]));
+    check(last_code[Noc] == spec_vcode(Noc, 0), "park code: NOC entry 0 runs at 100 MHz");
+    set_park(1'b0);
+    wait_parked(1'b0, 40000);
+    for (int e = 0; e < 2; e++) cfg.table_entry[Soc][e] = spec_entry(Soc, e);
+    check(event_total(err_count) == 0, "park code: no DVFS_ERR");
+    off_test = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -992,6 +1015,7 @@ module shp_dvfs_tb;
     test_off_park();
     test_off_meets_transition();
     test_off_exit_lock_timeout();
+    test_off_park_code();
 
     if (checks == 0) errors++;
     if (errors == 0) $display("TEST PASSED shp_dvfs_tb (%0d checks)", checks);
