@@ -224,6 +224,7 @@ module shp_dvfs_rail
   clk_vec_t park_set_q;
   off_mode_e off_mode_q;
   logic off_pll_q;  // a PLL ran on the rail when the OFF entry started
+  clk_vec_t off_keep_q;  // parked before the OFF entry, left parked by the exit
 
   // STEP DECISIONS
   logic active_pll;
@@ -284,8 +285,10 @@ module shp_dvfs_rail
   // Step after the regulator in an OFF entry or exit
   function automatic rail_state_e off_after_vreg(logic settled);
     if (off_mode_q == OFF_ENTRY) return ST_OFF;
-    if (!settled || !off_pll_q) return ST_DONE;
-    return ST_PLL_CFG;
+    if (!settled) return ST_DONE;
+    if (off_pll_q) return ST_PLL_CFG;
+    if ((park_set_q & ~off_keep_q) != '0) return ST_RETURN;
+    return ST_DONE;
   endfunction
 
   // Next step from the pending flags, voltage first on a raise
@@ -428,6 +431,7 @@ module shp_dvfs_rail
       park_set_q   <= '0;
       off_mode_q   <= OFF_NONE;
       off_pll_q    <= 1'b0;
+      off_keep_q   <= '0;
       lock_good_q  <= 1'b0;
       lock_seen_q  <= 1'b0;
     end else begin
@@ -459,6 +463,7 @@ module shp_dvfs_rail
             old_entry_q.mon_hi <= hi_q[active_pll];
             raise_q            <= 1'b0;
             off_pll_q          <= ~active_down;
+            off_keep_q         <= park_q;
             in_place_q         <= 1'b1;
             restoring_q        <= 1'b0;
             moved_q            <= 1'b0;
@@ -503,6 +508,11 @@ module shp_dvfs_rail
         end
 
         ST_VREG_REQ: begin
+          // An OFF exit without a PLL returns only the slices that the entry itself parked
+          if (off_exit && state_d == ST_RETURN) begin
+            park_set_q <= park_set_q & ~off_keep_q;
+            park_q     <= park_q & off_keep_q;
+          end
           vreq_q <= 1'b1;
           if (vreg_ack_i) begin
             vreq_q   <= 1'b0;
@@ -610,7 +620,9 @@ module shp_dvfs_rail
         end
 
         ST_RETURN: begin
-          if (returned_all || slices_late) park_set_q <= '0;
+          if (returned_all || slices_late) begin
+            park_set_q <= (off_exit && !off_pll_q) ? off_keep_q : '0;
+          end
           if (!returned_all && slices_late) begin
             err_evt_q.switch_timeout <= 1'b1;
             aborting_q               <= 1'b1;

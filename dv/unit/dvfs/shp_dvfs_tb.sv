@@ -961,6 +961,46 @@ module shp_dvfs_tb;
     off_test = 1'b0;
   endtask
 
+  // An OFF exit on a rail whose PLL was down returns the slices that the entry parked, and leaves
+  // those parked before it on the reference
+  task automatic test_off_exit_without_pll();
+    off_test = 1'b1;
+    clear_counts();
+    sel_src[C_DMA_CFG] = SRC_RO;
+    wait_cycles(40);
+    cfg.lock_timeout_us = 16'd10;
+    set_park(1'b1);
+    wait_parked(1'b1, 40000);
+    never_lock[2] = 1'b1;
+    set_park(1'b0);
+    wait_parked(1'b0, 40000);
+    never_lock[2] = 1'b0;
+    cfg.lock_timeout_us = PLL_LOCK_TIMEOUT_US_RESET;
+    check(!pll_en[2] && park[C_NOC] && !park[C_DMA_CFG] && cur_src[C_DMA_CFG] == SRC_RO,
+          "no PLL: NOC left parked on a dead PLL2, DMA_CFG on RO");
+    clear_counts();
+
+    // DMA_CFG is mid-switch when the second entry parks the rail
+    stuck[C_DMA_CFG] = 1'b1;
+    set_park(1'b1);
+    wait_cycles(60);
+    stuck[C_DMA_CFG] = 1'b0;
+    wait_parked(1'b1, 40000);
+    check(park[C_DMA_CFG] && cur_src[C_DMA_CFG] == SRC_REF, "no PLL: DMA_CFG parked by the entry");
+    set_park(1'b0);
+    wait_parked(1'b0, 40000);
+    wait_cycles(50);
+    check(!park[C_DMA_CFG] && cur_src[C_DMA_CFG] == SRC_RO, "no PLL: DMA_CFG returned by the exit");
+    check(park[C_NOC] && cur_src[C_NOC] == SRC_REF && !pll_en[2],
+          "no PLL: NOC stays parked while PLL2 is down");
+    check(event_total(err_count) == 0, "no PLL: no DVFS_ERR");
+
+    write_opp(Noc, stat.rail[Noc].cur);
+    wait_idle(Noc, 80000);
+    check(pll_en[2] && park == '0 && cur_src[C_NOC] == SRC_PLL2, "no PLL: a request relocks PLL2");
+    off_test = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -1016,6 +1056,7 @@ module shp_dvfs_tb;
     test_off_meets_transition();
     test_off_exit_lock_timeout();
     test_off_park_code();
+    test_off_exit_without_pll();
 
     if (checks == 0) errors++;
     if (errors == 0) $display("TEST PASSED shp_dvfs_tb (%0d checks)", checks);
