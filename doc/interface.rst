@@ -1076,7 +1076,7 @@ register       effect of a write
 RST_REQ        1 or 2 requests a cold or warm reset from shp_rst
                (``sw_rst_req_o``, one-cycle ``sw_rst_req_valid_o``)
 RST_CFG        drives ``rst_wdog_cold_o`` and ``rst_dbg_cold_o``
-RST_STAGE      drives ``rst_stage_cycles_o``
+RST_STAGE_CYCLES drives ``rst_stage_cycles_o``
 SYS_MODE       starts a mode change (next section)
 RO_TRIM        drives ``ro_trim_o`` from the next cycle
 RO_DIV         drives ``ro_div_o`` from the next cycle
@@ -1101,8 +1101,10 @@ We read the domain side through a snapshot crossing. The FSM asks for a
 snapshot, and the ``sys_clk`` side answers with one coherent copy of the
 target, the domain states, ``idle_ack_i``, ``clk_stopped_i`` and
 ``clk_running_i``. Every wait below is a loop of snapshots that ends on the
-first copy meeting its condition. One snapshot takes 2 to 3 ``sys_clk`` plus
-4 to 6 ``ref_clk`` cycles. The per-domain terms used below are:
+first copy meeting its condition. A copy takes 4 to 5 ``sys_clk`` plus 4 to
+5 ``ref_clk`` cycles from its launch. A copy launched in the first cycle of
+a state is discarded, so every copy that a state acts on was taken after
+the state was entered. The per-domain terms used below are:
 
 - *down*: the domain is OFF or FAULT;
 - *up*: the domain is NORMAL or FAULT, or one of its parents is in FAULT
@@ -1120,7 +1122,7 @@ Modes
      - Entry
      - Exit
    * - IDLE
-     - IDLE_MASK domains that are NORMAL at entry
+     - IDLE_MASK domains that are NORMAL and on in the target at entry
      - Q-Channel stop (``idle_req_o``), then the clocks stop
        (``idle_clk_stop_o``)
      - clocks restart, then the Q-Channels leave through Q_EXIT
@@ -1139,9 +1141,16 @@ Modes
 
 At the start of every entry the FSM takes a snapshot and keeps its target as
 the *pre-entry targets*. IDLE_MASK and SLEEP_MASK are read at that moment
-only, so a later write affects the next entry. Firmware must not write
-PD_REQ_SET or PD_REQ_CLR while the mode is not ACTIVE. An exit restores the
-pre-entry targets and overrides any change made in between.
+only, so a later write affects the next entry. An exit restores the
+pre-entry targets. ``mode_busy_o`` is 1 while the FSM is outside ACTIVE and
+the cold wait (the same states that record WAKE_CAUSE), and shp_pd_sched
+refuses PD_REQ_SET and PD_REQ_CLR while it is 1 (PD_ERR.STATE, SRC
+firmware). It crosses like the other levels below.
+
+A domain of the IDLE set can still leave NORMAL during IDLE, for example
+through a hot shutdown. Such a domain keeps its clocks stopped and its
+channel belongs to its domain controller, so IDLE_STOP and IDLE_RUN count a
+domain of the set that is no longer NORMAL as done.
 
 States
 ~~~~~~
@@ -1172,7 +1181,8 @@ for, and the SYS_MODE register reads the same value.
      - ACTIVE, IDLE, ENTRY
    * - IDLE_STOP
      - ``idle_req_o``, ``idle_clk_stop_o`` = set
-     - ``clk_stopped_i`` is 1 for every domain of the set: IDLE
+     - ``clk_stopped_i`` is 1 for every domain of the set that is normal:
+       IDLE
      - ACTIVE, IDLE, ENTRY
    * - IDLE
      - as IDLE_STOP
@@ -1180,7 +1190,8 @@ for, and the SYS_MODE register reads the same value.
      - IDLE, IDLE, none
    * - IDLE_RUN
      - ``idle_req_o`` = set
-     - ``clk_running_i`` is 1 for every domain of the set: IDLE_EXIT
+     - ``clk_running_i`` is 1 for every domain of the set that is normal:
+       IDLE_EXIT; hot shutdown: HOT_IDLE
      - IDLE, ACTIVE, EXIT
    * - IDLE_EXIT
      - all 0
@@ -1241,6 +1252,30 @@ for, and the SYS_MODE register reads the same value.
        pre-entry targets (skipped when there are none)
      - answered: ACTIVE
      - OFF, ACTIVE, EXIT
+   * - HOT_IDLE
+     - ``idle_req_o`` = set
+     - no domain of the set is normal: HOT_WAIT
+     - mode being left, OFF, none
+   * - HOT_WAIT
+     - ``pll_park_o`` kept if it was 1
+     - ``hot_shutdown_done_i`` 1: HOT_PARK
+     - mode being left, OFF, none
+   * - HOT_PARK
+     - ``pll_park_o`` 1
+     - ``pll_parked_i`` 1: HOT_OFF
+     - OFF, OFF, none
+   * - HOT_OFF
+     - ``pll_park_o`` 1
+     - ``therm_cool_i`` 1 and a wake counted in HOT_OFF: HOT_BOOT
+     - OFF, OFF, none
+   * - HOT_BOOT
+     - ``pll_park_o`` 1, ``therm_boot_req_o`` for one cycle
+     - ``cold_rst_i``: cold wait
+     - OFF, OFF, none
+   * - cold wait
+     - all 0 (``idle_req_o`` one cycle after ``idle_clk_stop_o``)
+     - ``cold_rst_i`` 0 and no request in the crossing: ACTIVE
+     - ACTIVE, ACTIVE, none
 
 Every request is held until ``pd_rsp_i.done``. The SYSTEM_OFF row is valid
 only for REQ_MODE and REQ_HOT, so OFF_REQ needs that rule in shp_pd_sched.
@@ -1263,10 +1298,12 @@ steady while these outputs are up, so each bit crosses on its own.
 ``sleep_ret_o`` is ORed into RET_EN and clears SRAM_OFF for its domains at
 the top, so the set saves its state and its SRAM pins go to retention. It is
 set before the SLEEP request is raised and held until the exit or the abort
-has ended. In the hot path it is held until the cold reset. ``idle_clk_stop_o`` is ORed into ``clk_stop_req_i`` of
-shp_clkgen. It rises only after the Q-Channels of its domains have stopped
-and falls before they are asked to exit, so a device never has to answer a
-Q-Channel request without its clock.
+has ended. In the hot path it is held until the cold reset.
+
+``idle_clk_stop_o`` is ORed into ``clk_stop_req_i`` of shp_clkgen. It rises
+only after the Q-Channels of its domains have stopped and falls at least
+one ``ref_clk`` cycle before ``idle_req_o``, so a device never has to answer
+a Q-Channel request without its clock. This also holds for a cold reset.
 
 SYS_MODE writes
 ~~~~~~~~~~~~~~~
@@ -1325,8 +1362,10 @@ Wake sources
 
 The wake pin and host wake are sampled, not captured, so each must stay low
 for at least two ``ref_clk`` periods (20 ns) and then high for at least two
-periods to make an edge. Shorter pulses can be missed. The FSM changes state
-at most 4 ``ref_clk`` cycles after such an edge.
+periods to make an edge. Shorter pulses can be missed. The FSM takes a
+counted event in the cycle it is seen, at most 4 ``ref_clk`` cycles after
+such an edge. In SLEEP_REQ and OFF_REQ, once the request has been raised,
+the abort is recorded then and the FSM moves when the request is answered.
 
 shp_lpi reports device activity only for a powered domain whose Q-Channel is
 stopped, so the device source wakes IDLE, and wakes SLEEP only from a domain
@@ -1357,12 +1396,17 @@ cancel rules (nearest safe state, never mid-sequence).
      - ACTIVE, nothing was changed
    * - IDLE_QUIESCE, IDLE_STOP
      - IDLE_RUN, IDLE_EXIT, ACTIVE
-   * - SLEEP_REQ
+   * - SLEEP_REQ, first cycle
+     - ACTIVE before the request is raised, nothing was changed
+       (``sleep_ret_o`` drops)
+   * - SLEEP_REQ, later
      - the request is answered first; accepted: SLEEP_RESTORE, SLEEP_UP,
        ACTIVE; refused: ACTIVE
    * - SLEEP_DOWN
      - SLEEP_RESTORE, SLEEP_UP, ACTIVE
-   * - OFF_REQ
+   * - OFF_REQ, first cycle
+     - ACTIVE before the request is raised, nothing was changed
+   * - OFF_REQ, later
      - the request is answered first; accepted: OFF_ALL_ON and the rest of
        the OFF exit; refused: ACTIVE
    * - OFF_DOWN
@@ -1393,9 +1437,14 @@ cold wait. SYS_STAT.HOT is set and SYS_MODE writes are refused. From ACTIVE
 and from every state that holds no request the FSM goes to HOT_WAIT at once,
 and REQUESTED reads OFF.
 
-#. A request of the FSM still in the crossing is answered first. From the
-   IDLE states the FSM runs IDLE_RUN and IDLE_EXIT, because a domain whose
-   Q-Channel is stopped for IDLE cannot start its power-down.
+#. A request of the FSM still in the crossing is answered first. From
+   IDLE_QUIESCE, IDLE_STOP, IDLE and IDLE_RUN the FSM goes through IDLE_RUN,
+   which drops ``idle_clk_stop_o`` so the clocks restart, to HOT_IDLE.
+   There ``idle_req_o`` stays up until no domain of the set is normal. A
+   channel whose device never answered is then forced to Q_STOPPED by
+   shp_lpi and held there, and the forced power-down of the domain
+   controller starts from it. A hot shutdown in IDLE_EXIT waits for the
+   channels to leave as in an ordinary exit.
 #. HOT_WAIT: the scheduler's REQ_HOT request takes every domain down. The
    FSM waits for ``hot_shutdown_done_i``.
 #. HOT_PARK: the PLLs are parked as in OFF (``pll_park_o`` 1, wait for
@@ -1415,7 +1464,8 @@ Resets
 ~~~~~~
 
 - A cold reset (``cold_rst_i``) moves the FSM from any state to the cold
-  wait. Every mode output drops at once, SYS_MODE and SYS_STAT return to
+  wait. Every mode output drops at once, except ``idle_req_o``, which falls
+  one cycle after ``idle_clk_stop_o``. SYS_MODE and SYS_STAT return to
   ACTIVE, and HOT and the busy bits clear. A request still in the crossing
   is answered and dropped. The FSM returns to ACTIVE once ``cold_rst_i``
   has fallen, and the boot sequence reruns from step 8. A mode request that
@@ -1481,6 +1531,10 @@ Ports of shp_aon_ctl for the system mode. Domain vectors are ``dom_vec_t``.
      - out, in
      - sys_clk
      - park handshake with shp_dvfs (``aon_park_i``, ``aon_parked_o``)
+   * - ``mode_busy_o``
+     - out
+     - sys_clk
+     - mode FSM outside ACTIVE, to ``mode_busy_i`` of shp_pd_sched
    * - ``hot_shutdown_i``, ``hot_shutdown_done_i``
      - in
      - sys_clk
@@ -1524,6 +1578,10 @@ Requests that meet
    * - any but the cold wait
      - hot shutdown and a wake or warm reset
      - the hot shutdown wins
+   * - any but ACTIVE and the cold wait
+     - PD_REQ_SET or PD_REQ_CLR
+     - refused by shp_pd_sched (PD_ERR.STATE, SRC firmware), no target
+       changes
 
 Power domains (shp_pd_ctl, shp_pd_sched)
 ========================================
@@ -1643,8 +1701,9 @@ together at the entry to RESET.
      - 0
      - 0
      - 0
-     - target off, ``children_off_i``, ``q_running_i``, ``clk_running_i``,
-       P-Channel at ON, no backoff: QUIESCE
+     - target off, ``children_off_i``, ``q_running_i`` (or ``force_i`` and
+       ``q_stopped_i``), ``clk_running_i``, P-Channel at ON, no backoff (or
+       ``force_i``): QUIESCE
    * - QUIESCE (9)
      - 1
      - 1
@@ -1724,10 +1783,11 @@ Notes on the table:
   device has accepted.
 - ``q_stop_req_o`` is 0 only in NORMAL. PD_STAT reads NORMAL from the cycle
   the Q-Channel exit is requested. The controller does not wait for the
-  device's QACCEPTn, but it starts a power-down from NORMAL only while
-  ``q_running_i`` is 1, so a new quiesce never overlaps an unfinished exit.
-  This also holds a power-down while the domain is stopped for IDLE mode or
-  a warm reset.
+  device's QACCEPTn, but it starts an ordinary power-down from NORMAL only
+  while ``q_running_i`` is 1, so a new quiesce never overlaps an unfinished
+  exit. This also holds a power-down while the domain is stopped for IDLE
+  mode or a warm reset. A forced power-down may also start from a stopped
+  channel (see the power-down order).
 - ``token_hold_o`` is 1 from the entry to TRICKLE until the power-good count
   expires. It is also 1 while a domain in OFF or FAULT holds its token and
   waits for the chains to open. It is 0 everywhere else.
@@ -1771,9 +1831,13 @@ on an unwind).
 Power-down order
 ~~~~~~~~~~~~~~~~
 
-From NORMAL with ``target_on_i`` 0, ``children_off_i`` 1, ``q_running_i`` 1
-and no deny backoff running (or ``force_i`` 1). RET_EN and SRAM_OFF of the
-domain are sampled at this point and used for the whole sequence.
+From NORMAL with ``target_on_i`` 0, ``children_off_i`` 1, ``clk_running_i``
+1, the channel running (``q_running_i`` 1) and no deny backoff running. With
+``force_i`` 1 the backoff is ignored and a channel that shp_lpi has already
+stopped (``q_stopped_i`` 1) also counts, because a request that an IDLE
+entry left unanswered is forced to Q_STOPPED and never returns to Q_RUN.
+RET_EN and SRAM_OFF of the domain are sampled at this point and used for
+the whole sequence.
 
 1. QUIESCE. A cluster (``HasPChannel`` 1) first moves its P-Channel:
    ``p_req_state_o`` goes to PST_RET when the domain saves to retention,
@@ -1961,7 +2025,9 @@ request is therefore answered at most 15 cycles after ``valid`` rises.
 
 While ``hot_shutdown_i`` is 1, firmware and shp_aon_ctl requests still pass
 the pipeline but are refused (``accepted`` 0) and reported as PD_ERR.state
-with their source.
+with their source. A firmware request picked while ``mode_busy_i`` is 1 is
+refused the same way, because the mode FSM then owns the targets and an
+exit restores them. The outcome is decided when the request is picked.
 
 Pipeline
 ~~~~~~~~
@@ -2007,7 +2073,8 @@ Error events
    * - request fails the parent check
      - ``dep`` 1, ``src`` of the request, ``domain`` the lowest index that is
        on with a parent off
-   * - request fails the state match, or is refused during a hot shutdown
+   * - request fails the state match, is refused during a hot shutdown, or
+       is a firmware request refused while the mode FSM is busy
      - ``state`` 1, ``src`` of the request, ``domain`` 31
    * - a domain with its target on becomes held off
      - ``dep`` 1, ``src`` of the last accepted request, ``domain`` the held
@@ -2042,8 +2109,13 @@ its target turns off.
 
 - Tokens in use are the ``token_o`` bits that are 1. A new grant is made
   only while that count is below the limit, at most one grant a cycle. The
-  limit is ``rush_limit_i``, and any value above 4 is taken as 4. A limit of
-  0 stops new grants. Lowering the limit never takes a token back.
+  limit is ``rush_limit_i``, and any value above 4 is taken as 4. Lowering
+  the limit never takes a token back.
+- A limit of 0 stops new grants to domains whose target bit was last
+  changed by firmware (``dom_src_o`` REQ_FW). Domains turned on by a boot or
+  mode request are still granted, one token at a time, so a SLEEP or OFF
+  exit cannot stall when firmware has left RUSH_LIMIT at 0 and no processor
+  is running to raise it. Among them the arrival order below applies.
 - Grants go in arrival order. A domain arrives in the cycle its need appears
   and leaves the queue on its grant or when the need goes. Domains that
   arrive in the same cycle are ordered by level (NOC first) and then by
@@ -2326,6 +2398,9 @@ only the low ``NumDomains`` bits of a request mask are used.
    * - ``hot_shutdown_i``, ``hot_shutdown_done_o``
      - in, out
      - hot shutdown level and its completion
+   * - ``mode_busy_i``
+     - in
+     - shp_aon_ctl ``mode_busy_o``, the mode FSM is outside ACTIVE
    * - ``rush_limit_i``
      - in
      - RUSH_LIMIT
@@ -4056,16 +4131,23 @@ NOC and SOC relock rule
 
 DDR and PCIe traffic cannot follow a change of MEMCTL_PHY or HOST_PIPE, and
 a UART loses characters. A transition that needs a relock of PLL2 or PLL3 is
-therefore refused while one of these clocks runs on the PLL:
+therefore refused while one of these clocks runs on the PLL and its domain
+is powered (``pd_state_i`` neither OFF nor FAULT):
 
-- NOC: MEMCTL_PHY reports PLL2 as its source and is not gated.
-- SOC: HOST_PIPE or UART reports PLL3 as its source and is not gated.
+- NOC: MEMCTL_PHY reports PLL2 as its source and MEMCTL is powered.
+- SOC: HOST_PIPE reports PLL3 and HOST is powered, or UART reports PLL3
+  and PERIPH is powered.
+
+The gate does not matter, because IDLE gates these slices while their
+domains keep their state, and a controller stopped for IDLE expects its
+clock back at the old rate. ``pd_state_i`` is the ``state_o`` vector of the
+domain controllers, on sys_clk.
 
 A refused transition changes nothing: no regulator request, no park, ``cur``
 stays, and ``err_evt`` is raised with only ``err.refused`` set. The rail then
 waits as after an abort. With the reset SOC table no SOC transition needs a
 relock, so the rule never refuses one. An NOC relock is possible while
-MEMCTL is powered down or MEMCTL_PHY is gated or runs on another source.
+MEMCTL is OFF or FAULT or MEMCTL_PHY runs on another source.
 Coordinating a relock with DDR self-refresh is later work.
 
 Aborts
@@ -4205,7 +4287,7 @@ System OFF
 ----------
 
 In system OFF shp_aon_ctl raises ``aon_park_i`` (its ``pll_park_o``, a
-``ref_clk`` level) once every domain is OFF. shp_dvfs synchronizes it with a
+sys_clk level) once every domain is OFF. shp_dvfs passes it through one more
 two-flop synchronizer and answers on ``aon_parked_o``, a sys_clk flop, in a
 four-phase handshake. sys_clk never stops: SYS is parked on the reference
 like every other slice.
@@ -4218,7 +4300,10 @@ Each rail controller takes the request when it is idle. Entry:
    ``parked`` (or ``failover``) and is not busy, with the switch timeout.
 #. Every PLL of the rail is disabled (``pll_en_o`` low, so every PLL meter
    is masked).
-#. Regulator step to the code of entry 0 of the rail's table.
+#. Regulator step to the park code. Parked slices run on the reference, so
+   this is the code of the lowest entry whose PLL setting runs at the
+   reference rate or faster (``fbdiv`` at least ``refdiv`` times
+   ``postdiv``), or of entry 7 if no entry does.
 #. The rail is parked.
 
 ``aon_parked_o`` rises when all three rails are parked and ``aon_park_i``
@@ -4230,7 +4315,11 @@ is still high. When ``aon_park_i`` falls, each rail exits:
    limits, and the lock rules of the PLL step apply (lock timeout, 16 stable
    cycles). Its meter stays masked until the return.
 #. Return: every ``park_o`` bit drops and the controller waits for the
-   slices with the switch timeout.
+   slices with the switch timeout. A rail that had no running PLL at entry
+   skips the lock step and returns only the slices that this entry parked
+   (slices that were busy when it started). Slices that were already parked
+   before the entry, after a failed exit, stay on the reference until the
+   next relock, because their PLL is disabled.
 
 ``aon_parked_o`` falls when every rail has finished its exit and
 ``aon_park_i`` is low. Voltage therefore always rises before frequency, and
@@ -4253,11 +4342,6 @@ clkgen and disabled or relocking PLLs by ``src_mask_o``.
    * - ``aon_park_i`` falls before ``aon_parked_o`` has risen
      - each rail finishes its entry and exits at once; ``aon_parked_o``
        stays low
-   * - core reset during OFF
-     - the rail starts from reset with no PLL running; if ``aon_park_i`` is
-       still high it parks from idle (only the regulator step, nothing to
-       park or disable) and its exit sends the code it held (0), after which
-       the boot transition runs
 
 .. list-table:: Failures in OFF
    :header-rows: 1
