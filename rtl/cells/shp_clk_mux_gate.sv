@@ -21,7 +21,12 @@ module shp_clk_mux_gate #(
     );
   end
 
-  assign clk_o = |leg;
+  shp_clk_or #(
+    .Width(NumSrc)
+  ) u_or (
+    .clk_i(leg),
+    .clk_o(clk_o)
+  );
 
 `ifndef SYNTHESIS
   // Two legs high at once would merge pulses of different sources.

@@ -191,7 +191,12 @@ module shp_clk_div
     .clk_o    (bypass_clk)
   );
 
-  assign div_clk = bypass_clk | div_q;
+  shp_clk_or #(
+    .Width(2)
+  ) u_div_or (
+    .clk_i({bypass_clk, div_q}),
+    .clk_o(div_clk)
+  );
 
   shp_clk_gate u_gate (
     .clk_i    (div_clk),

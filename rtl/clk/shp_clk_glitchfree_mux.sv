@@ -19,6 +19,7 @@ module shp_clk_glitchfree_mux #(
   logic [NumSrc-1:0] en;
   logic [NumSrc-1:0] held;
   logic [NumSrc-1:0] active;
+  logic [NumSrc-1:0] leg_live;
   logic [NumSrc-1:0] gate_clk;
 
   // A leg counts as on from the cycle its enable rises until its latch has taken the drop.
@@ -36,8 +37,14 @@ module shp_clk_glitchfree_mux #(
     // cross-coupled form. Every term only falls while this leg waits, so the AND cannot pulse.
     assign sync_d[s] = req_i[s] & ~|others;
 
+    // CLEAR
     // The clear drains the synchronizer at once, also when the source has stopped mid-request.
-    assign leg_rst_n[s] = src_rst_ni[s] & ~clear_i[s];
+    shp_rst_comb #(
+      .Width(2)
+    ) u_leg_rst (
+      .rst_ni({src_rst_ni[s], ~clear_i[s]}),
+      .rst_no(leg_rst_n[s])
+    );
 
     shp_sync_2ff u_sync (
       .clk_i (src_clk_i[s]),
@@ -46,7 +53,9 @@ module shp_clk_glitchfree_mux #(
       .q_o   (en[s])
     );
 
-    // LATCH COPY
+    // GATE ENABLE
+    // The gate takes its enable from this falling-edge copy, so an asynchronous clear of the
+    // synchronizer reaches the latch just after a falling edge, never near a rising one.
     always_ff @(negedge src_clk_i[s] or negedge src_rst_ni[s]) begin
       if (!src_rst_ni[s]) begin
         held_q <= 1'b0;
@@ -57,8 +66,17 @@ module shp_clk_glitchfree_mux #(
 
     assign held[s] = held_q;
 
+    // KILL
     // Kill forces the leg's clock low, ending a high phase of a source that has stopped high.
-    assign gate_clk[s] = src_clk_i[s] & ~kill_i[s];
+    // The clock is also held low while the leg is in reset, so that the gate's latch opens and
+    // takes the reset enable even on a source that never toggles.
+    assign leg_live[s] = src_rst_ni[s] & ~kill_i[s];
+
+    shp_clk_and u_kill (
+      .clk_i(src_clk_i[s]),
+      .en_i (leg_live[s]),
+      .clk_o(gate_clk[s])
+    );
 
   end
 
@@ -67,7 +85,7 @@ module shp_clk_glitchfree_mux #(
     .NumSrc(NumSrc)
   ) u_gate (
     .clk_i    (gate_clk),
-    .en_i     (en),
+    .en_i     (held),
     .test_en_i(1'b0),
     .clk_o    (clk_o)
   );
@@ -76,12 +94,21 @@ module shp_clk_glitchfree_mux #(
   // The legs run on unrelated clocks, so these invariants are checked at the end of every time
   // step rather than on one clock.
 `ifndef SYNTHESIS
+  // Nothing is checked before the legs have seen a reset, because a random start state can hold
+  // any mix of kill and clear.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge (&src_rst_ni)) reset_seen <= 1'b1;
+
   always_comb begin
     OneLegActive_A :
-    assert final ($isunknown({active, src_rst_ni}) || $onehot0(active) || !(&src_rst_ni))
+    assert final (!reset_seen || $isunknown({active, src_rst_ni}) || $onehot0(active)
+                  || !(&src_rst_ni))
     else $error("%m: two mux legs on at once");
     KillOnlyCleared_A :
-    assert final ($isunknown({kill_i, clear_i}) || &(~kill_i | clear_i))
+    assert final (!reset_seen || $isunknown({kill_i, clear_i}) || &(~kill_i | clear_i))
     else $error("%m: a leg killed without being cleared");
   end
 `endif

@@ -115,7 +115,12 @@ module shp_ro_prediv
     .clk_o    (bypass_clk)
   );
 
-  assign ro_div_clk_o = bypass_clk | div_q;
+  shp_clk_or #(
+    .Width(2)
+  ) u_out (
+    .clk_i({bypass_clk, div_q}),
+    .clk_o(ro_div_clk_o)
+  );
 
   // RUNNING VALUE BACK TO THE REFERENCE
   shp_sync_2ff #(

@@ -2,6 +2,9 @@
 ${SHP_ROOT}/rtl/pkg/shp_pkg.sv
 ${SHP_ROOT}/rtl/cells/shp_sync_2ff.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_sync.sv
+${SHP_ROOT}/rtl/cells/shp_clk_and.sv
+${SHP_ROOT}/rtl/cells/shp_clk_or.sv
+${SHP_ROOT}/rtl/cells/shp_rst_comb.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_gate.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_mux_gate.sv
 ${SHP_ROOT}/rtl/clk/shp_ro_prediv.sv
