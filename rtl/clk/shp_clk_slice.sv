@@ -8,13 +8,16 @@ module shp_clk_slice
   parameter int unsigned RefFirst  = 32,
   parameter int unsigned RefSecond = 64,
   parameter int unsigned RoFirst   = 256,
-  parameter int unsigned RoSecond  = 512
+  parameter int unsigned RoSecond  = 512,
+  parameter int unsigned WatchLimit = 32   // sequencer cycles for a round trip through a source
 ) (
   input  logic        [NUM_SRCS-1:0] src_clk_i,          // RO after its pre-divider, REF, PLL0..3
   input  logic        [NUM_SRCS-1:0] src_rst_ni,         // aon reset released in each source
   input  logic                       aon_rst_ni,
   input  logic                       sys_clk_i,
   input  logic                       sys_rst_ni,         // aon reset released in sys_clk
+  input  logic                       seq_clk_i,          // sequencer clock of a self-clocked slice
+  input  logic                       seq_rst_ni,         // aon reset released in seq_clk
   input  logic                       core_rst_ni,
   // SETTINGS AND OVERRIDES, SYS_CLK
   input  logic                       cfg_we_i,
@@ -41,24 +44,28 @@ module shp_clk_slice
 
   localparam bit Gateable = CLK_DOMAIN[Index] != DOM_IDX_W'(D_AON);
   localparam bit IsCompute = CLK_RAIL[Index] == RAIL_COMPUTE;
+  localparam bit SelfClocked = Index == C_SYS;
 
   typedef logic [NUM_SRCS-1:0] src_vec_t;
 
   // SETTING
   clk_src_e             cfg_src_q;
   logic     [DIV_W-1:0] cfg_div_q;
+  logic                 cfg_toggle_q;  // flips on every write taken
 
   always_ff @(posedge sys_clk_i or negedge sys_rst_ni) begin
     if (!sys_rst_ni) begin
-      cfg_src_q <= SRC_RO;
-      cfg_div_q <= DIV_W'(1);
+      cfg_src_q    <= SRC_RO;
+      cfg_div_q    <= DIV_W'(1);
+      cfg_toggle_q <= 1'b0;
     end else if (cold_i) begin
       cfg_src_q <= SRC_RO;
       cfg_div_q <= DIV_W'(1);
     end else if (cfg_we_i && cfg_src_i <= SRC_PLL3 && cfg_div_i != '0
                  && cfg_div_i <= DIV_W'(64)) begin
-      cfg_src_q <= cfg_src_i;
-      cfg_div_q <= cfg_div_i;
+      cfg_src_q    <= cfg_src_i;
+      cfg_div_q    <= cfg_div_i;
+      cfg_toggle_q <= ~cfg_toggle_q;
     end
   end
 
@@ -120,12 +127,229 @@ module shp_clk_slice
     end
   end
 
+  // SEQUENCER CLOCK
+  // SYS drives sys_clk, so its sequencer, its timer results and its stopped-source watch run
+  // on a clock that does not depend on SYS's source. The target crosses to it by handshake.
+  logic             ctl_clk;
+  logic             ctl_rst_n;
+  src_vec_t         ctl_tgt;
+  src_vec_t         ctl_src_fail;
+  logic [DIV_W-1:0] run_div;
+  src_vec_t         req;
+  logic             switch_busy;
+
+  src_vec_t         stat_req;          // sys_clk from here on
+  logic             stat_switch_busy;
+  logic             stat_fail;
+  logic             stat_park;
+  logic [DIV_W-1:0] stat_div;
+
+  if (SelfClocked) begin : g_self
+    localparam int unsigned WordW = 3 + 2 * DIV_W + 1;  // source, divider, failover divider
+    localparam int unsigned BackW = NUM_SRCS + 3;
+
+    localparam logic [WordW-1:0] BootWord = {SRC_RO, DIV_W'(1), FAILOVER_DIV_RESET, 1'b0};
+    localparam logic [BackW-1:0] BootBack = {src_vec_t'(1) << SRC_RO, 3'b000};
+
+    logic     [WordW-1:0] tgt_word;
+    logic     [WordW-1:0] sent_q;
+    logic                 seq_q;
+    logic                 flight_q;
+    logic                 send_done;
+    logic                 unused_rsp;
+    logic     [  WordW:0] dst_data;
+    logic                 dst_valid;
+
+    logic     [WordW-1:0] word_q;
+    logic                 word_seq_q;
+    clk_src_e             word_src;
+    logic     [DIV_W-1:0] word_div;
+    logic     [DIV_W-1:0] word_fail_div;
+    logic                 unused_word_toggle;
+
+    src_vec_t             dead;
+    logic     [      7:0] dead_by_code;  // every code of the source field
+    clk_src_e             local_src;
+    logic                 local_fail_q;
+    logic                 fail_applied_q;
+    src_vec_t             ctl_tgt_q;
+    logic     [DIV_W-1:0] ctl_div_q;
+    logic                 echo_q;
+
+    logic     [BackW-1:0] back_q;
+    logic     [BackW-1:0] back_sync;
+    logic     [BackW-1:0] back_prev_q;
+    logic     [BackW-1:0] back_stable_q;
+    logic                 back_busy;
+    logic                 back_fail;
+    logic                 back_echo;
+    logic                 pending;
+
+    logic unused_tgt_leg;
+
+    assign ctl_clk        = seq_clk_i;
+    assign ctl_rst_n      = seq_rst_ni;
+    assign unused_tgt_leg = ^tgt_leg_q;
+
+    // TARGET INTO THE SEQUENCER CLOCK
+    assign tgt_word = {tgt_src_q, tgt_div_q, fail_div, cfg_toggle_q};
+
+    always_ff @(posedge sys_clk_i or negedge sys_rst_ni) begin
+      if (!sys_rst_ni) begin
+        sent_q   <= BootWord;
+        seq_q    <= 1'b0;
+        flight_q <= 1'b0;
+      end else if (!flight_q && tgt_word != sent_q) begin
+        sent_q   <= tgt_word;
+        seq_q    <= ~seq_q;
+        flight_q <= 1'b1;
+      end else if (send_done) begin
+        flight_q <= 1'b0;
+      end
+    end
+
+    shp_cdc_handshake #(
+      .ReqWidth(WordW + 1),
+      .RspWidth(1)
+    ) u_tgt_cdc (
+      .src_clk_i  (sys_clk_i),
+      .src_rst_ni (sys_rst_ni),
+      .src_valid_i(flight_q),
+      .src_data_i ({sent_q, seq_q}),
+      .src_done_o (send_done),
+      .src_rsp_o  (unused_rsp),
+      .dst_clk_i  (ctl_clk),
+      .dst_rst_ni (ctl_rst_n),
+      .dst_valid_o(dst_valid),
+      .dst_data_o (dst_data),
+      .dst_ready_i(dst_valid),
+      .dst_rsp_i  (1'b0)
+    );
+
+    always_ff @(posedge ctl_clk or negedge ctl_rst_n) begin
+      if (!ctl_rst_n) begin
+        word_q     <= BootWord;
+        word_seq_q <= 1'b0;
+      end else if (dst_valid) begin
+        word_q     <= dst_data[WordW:1];
+        word_seq_q <= dst_data[0];
+      end
+    end
+
+    assign {word_src, word_div, word_fail_div, unused_word_toggle} = word_q;
+
+    // STOPPED SOURCES
+    for (genvar s = 0; s < NUM_SRCS; s++) begin : g_watch
+      if (rail_owns_src(rail_e'(CLK_RAIL[Index]), clk_src_e'(s))) begin : g_own
+        shp_clk_watch #(
+          .Limit(WatchLimit)
+        ) u_watch (
+          .clk_i         (ctl_clk),
+          .rst_ni        (ctl_rst_n),
+          .watched_clk_i (src_clk_i[s]),
+          .watched_rst_ni(src_rst_ni[s]),
+          .stale_o       (dead[s])
+        );
+      end else begin : g_other
+        assign dead[s] = 1'b0;
+      end
+    end
+
+    // LOCAL FAILOVER
+    // Held until the next target arrives, like a failover from the monitors.
+    assign dead_by_code = {{(8 - NUM_SRCS) {1'b0}}, dead};
+    assign local_src    = dead[SRC_RO] ? SRC_REF : SRC_RO;
+
+    always_ff @(posedge ctl_clk or negedge ctl_rst_n) begin
+      if (!ctl_rst_n) begin
+        local_fail_q <= 1'b0;
+      end else if (dst_valid) begin
+        local_fail_q <= 1'b0;
+      end else if (dead_by_code[word_src]) begin
+        local_fail_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge ctl_clk or negedge ctl_rst_n) begin
+      if (!ctl_rst_n) begin
+        ctl_tgt_q      <= src_vec_t'(1) << SRC_RO;
+        ctl_div_q      <= DIV_W'(1);
+        fail_applied_q <= 1'b0;
+        echo_q         <= 1'b0;
+      end else begin
+        ctl_tgt_q      <= src_vec_t'(1) << (local_fail_q ? local_src : word_src);
+        ctl_div_q      <= local_fail_q ? word_fail_div : word_div;
+        fail_applied_q <= local_fail_q;
+        echo_q         <= word_seq_q;
+      end
+    end
+
+    assign ctl_tgt      = ctl_tgt_q;
+    assign ctl_src_fail = dead;
+    assign run_div      = ctl_div_q;
+
+    // STATUS INTO SYS_CLK
+    // The status is taken once it reads the same on two cycles, so a crossing seen half old
+    // and half new is never used.
+    always_ff @(posedge ctl_clk or negedge ctl_rst_n) begin
+      if (!ctl_rst_n) begin
+        back_q <= BootBack;
+      end else begin
+        back_q <= {req, switch_busy, fail_applied_q, echo_q};
+      end
+    end
+
+    shp_sync_2ff #(
+      .Width     (BackW),
+      .ResetValue(BootBack)
+    ) u_back_sync (
+      .clk_i (sys_clk_i),
+      .rst_ni(sys_rst_ni),
+      .d_i   (back_q),
+      .q_o   (back_sync)
+    );
+
+    always_ff @(posedge sys_clk_i or negedge sys_rst_ni) begin
+      if (!sys_rst_ni) begin
+        back_prev_q   <= BootBack;
+        back_stable_q <= BootBack;
+      end else begin
+        back_prev_q <= back_sync;
+        if (back_sync == back_prev_q) begin
+          back_stable_q <= back_sync;
+        end
+      end
+    end
+
+    assign {stat_req, back_busy, back_fail, back_echo} = back_stable_q;
+
+    assign pending          = flight_q || (tgt_word != sent_q) || (back_echo != seq_q);
+    assign stat_switch_busy = back_busy || pending;
+    assign stat_fail        = tgt_fail_q || back_fail;
+    assign stat_park        = tgt_park_q && !back_fail;
+    assign stat_div         = back_fail ? fail_div : tgt_div_q;
+
+  end else begin : g_sys
+    logic unused_seq;
+
+    assign ctl_clk          = sys_clk_i;
+    assign ctl_rst_n        = sys_rst_ni;
+    assign ctl_tgt          = tgt_leg_q;
+    assign ctl_src_fail     = src_fail_i;
+    assign run_div          = tgt_div_q;
+    assign stat_req         = req;
+    assign stat_switch_busy = switch_busy;
+    assign stat_fail        = tgt_fail_q;
+    assign stat_park        = tgt_park_q;
+    assign stat_div         = tgt_div_q;
+    assign unused_seq       = seq_clk_i ^ seq_rst_ni ^ cfg_toggle_q;
+  end
+
   // SEQUENCER AND TIMERS
   src_vec_t       up_raw;
   src_vec_t       on_raw;
   src_vec_t       up_sync;
   src_vec_t       on_sync;
-  src_vec_t       req;
   src_vec_t       clear;
   src_vec_t       kill;
   logic           ref_start;
@@ -134,13 +358,12 @@ module shp_clk_slice
   logic     [2:0] ro_timer;
   logic     [2:0] ref_timer_sync;
   logic     [2:0] ro_timer_sync;
-  logic           switch_busy;
 
   shp_sync_2ff #(
     .Width(2 * NUM_SRCS)
   ) u_leg_sync (
-    .clk_i (sys_clk_i),
-    .rst_ni(sys_rst_ni),
+    .clk_i (ctl_clk),
+    .rst_ni(ctl_rst_n),
     .d_i   ({up_raw, on_raw}),
     .q_o   ({up_sync, on_sync})
   );
@@ -172,8 +395,8 @@ module shp_clk_slice
   shp_sync_2ff #(
     .Width(6)
   ) u_timer_sync (
-    .clk_i (sys_clk_i),
-    .rst_ni(sys_rst_ni),
+    .clk_i (ctl_clk),
+    .rst_ni(ctl_rst_n),
     .d_i   ({ro_timer, ref_timer}),
     .q_o   ({ro_timer_sync, ref_timer_sync})
   );
@@ -183,12 +406,12 @@ module shp_clk_slice
     .RefIdx (32'(SRC_REF)),
     .BootIdx(32'(SRC_RO))
   ) u_ctl (
-    .clk_i      (sys_clk_i),
-    .rst_ni     (sys_rst_ni),
-    .tgt_i      (tgt_leg_q),
+    .clk_i      (ctl_clk),
+    .rst_ni     (ctl_rst_n),
+    .tgt_i      (ctl_tgt),
     .up_i       (up_sync),
     .on_i       (on_sync),
-    .src_fail_i (src_fail_i),
+    .src_fail_i (ctl_src_fail),
     .ref_timer_i(ref_timer_sync),
     .ro_timer_i (ro_timer_sync),
     .ref_start_o(ref_start),
@@ -232,7 +455,7 @@ module shp_clk_slice
   ) u_div (
     .clk_i     (mux_clk),
     .rst_ni    (mux_rst_n),
-    .div_i     (tgt_div_q),
+    .div_i     (run_div),
     .div_o     (div_run),
     .stop_req_i(stop_req_i),
     .stop_arm_i(stop_arm_i),
@@ -273,14 +496,14 @@ module shp_clk_slice
   always_comb begin
     cur_src = SRC_RO;
     for (int unsigned s = 0; s < NUM_SRCS; s++) begin
-      if (req[s]) begin
+      if (stat_req[s]) begin
         cur_src = clk_src_e'(s);
       end
     end
   end
 
-  assign div_busy = (div_sync != div_prev_q) || (div_prev_q != tgt_div_q);
-  assign busy     = switch_busy || div_busy;
+  assign div_busy = (div_sync != div_prev_q) || (div_prev_q != stat_div);
+  assign busy     = stat_switch_busy || div_busy;
 
   slice_stat_t stat_q;
   logic        mon_mask_q;
@@ -302,11 +525,11 @@ module shp_clk_slice
       stat_q.src <= cur_src;
       stat_q.div <= div_prev_q;
       stat_q.busy <= busy;
-      stat_q.failover <= tgt_fail_q;
-      stat_q.parked <= tgt_park_q;
+      stat_q.failover <= stat_fail;
+      stat_q.parked <= stat_park;
       stat_q.gated <= gated_sync;
-      mon_mask_q <= busy || tgt_fail_q || tgt_park_q || gated_sync || (IsCompute && throttle_i);
-      at_boot_q       <= !busy && !tgt_fail_q && cur_src == SRC_RO && tgt_src_q == SRC_RO
+      mon_mask_q <= busy || stat_fail || stat_park || gated_sync || (IsCompute && throttle_i);
+      at_boot_q       <= !busy && !stat_fail && cur_src == SRC_RO && tgt_src_q == SRC_RO
                          && tgt_div_q == DIV_W'(1);
     end
   end

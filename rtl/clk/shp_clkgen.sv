@@ -64,6 +64,25 @@ module shp_clkgen
     );
   end
 
+  // SYS SEQUENCER CLOCK
+  logic seq_clk;
+  logic seq_rst_n;
+  logic ref_lost;
+
+  shp_clk_seq_clock u_seq_clock (
+    .ref_clk_i (ref_clk_i),
+    .ref_rst_ni(src_rst_n[SRC_REF]),
+    .ro_clk_i  (ro_div_clk),
+    .ro_rst_ni (src_rst_n[SRC_RO]),
+    .aon_rst_ni(aon_rst_ni),
+    .ref_lost_o(ref_lost),
+    .seq_clk_o (seq_clk),
+    .seq_rst_no(seq_rst_n)
+  );
+
+  logic unused_ref_lost;
+  assign unused_ref_lost = ref_lost;
+
   // SYS_CLK SIDE
   logic                sys_rst_n;
   logic                cold_sync;
@@ -113,14 +132,20 @@ module shp_clkgen
       assign qacceptn = 1'b1;
     end
 
+    // The REF leg of SYS is timed on the RO with shorter timeouts, which still exceed three
+    // reference periods at the fastest RO, so that SYS leaves a lost reference sooner.
     shp_clk_slice #(
-      .Index(c)
+      .Index   (c),
+      .RoFirst (c == C_SYS ? 64 : 256),
+      .RoSecond(c == C_SYS ? 128 : 512)
     ) u_slice (
       .src_clk_i        (src_clk),
       .src_rst_ni       (src_rst_n),
       .aon_rst_ni       (aon_rst_ni),
       .sys_clk_i        (sys_clk_i),
       .sys_rst_ni       (sys_rst_n),
+      .seq_clk_i        (seq_clk),
+      .seq_rst_ni       (seq_rst_n),
       .core_rst_ni      (core_rst_ni),
       .cfg_we_i         (cfg_i.cfg_we && cfg_i.cfg_idx == CLK_IDX_W'(c)),
       .cfg_src_i        (cfg_i.cfg_src),
