@@ -664,6 +664,102 @@ module shp_clkgen_tb;
     for (int c = 0; c < NUM_CLOCKS; c++) check_slice(c, "random");
   endtask
 
+  // SYS LEAVES A STOPPED SOURCE
+  // Time from t0 to the first SYS rise, or -1 when none comes within the limit.
+  task automatic sys_first_rise(input realtime limit, output realtime t_rise);
+    t_rise = -1.0;
+    fork : wait_rise
+      begin
+        @(posedge gen_clk[C_SYS]);
+        t_rise = $realtime;
+      end
+      #(limit);
+    join_any
+    disable wait_rise;
+  endtask
+
+  task automatic check_sys_resumed(input realtime t0, input realtime bound, input clk_src_e s,
+                                   input string what);
+    realtime t_rise;
+    realtime period;
+    sys_first_rise(bound + 5000.0, t_rise);
+    $display("%s: SYS resumes %0.1f ns after the stop", what, t_rise - t0);
+    check(t_rise >= 0.0 && t_rise - t0 <= bound, $sformatf(
+          "%s: SYS resumes after %0.1f ns, bound %0.1f ns", what, t_rise - t0, bound));
+    if (t_rise < 0.0) return;
+    // The status was frozen with sys_clk and needs a few cycles to catch up
+    sys_cycles(8);
+    wait_idle(C_SYS, 20000.0, what);
+    check(slice_stat[C_SYS].src == s && slice_stat[C_SYS].failover
+          && slice_stat[C_SYS].div == failover_div, $sformatf(
+          "%s: SYS status %s/%0d failover %0b, expected %s/%0d failover 1", what,
+          slice_stat[C_SYS].src.name(), slice_stat[C_SYS].div, slice_stat[C_SYS].failover,
+          s.name(), failover_div));
+    period = src_period(s) * real'(failover_div);
+    rises[C_SYS] = 0;
+    wait (rises[C_SYS] >= 3);
+    check(last_period[C_SYS] > period * 0.99 && last_period[C_SYS] < period * 1.01, $sformatf(
+          "%s: SYS period %0.3f ns, expected %0.3f", what, last_period[C_SYS], period));
+  endtask
+
+  task automatic test_sys_loss();
+    realtime t0;
+    realtime ro_div_period;
+
+    // At the boot divider, as at power-on
+    @(posedge ref_clk);
+    ro_div <= RO_DIV_BOOT;
+    wait (ro_div_reloaded === 1'b1);
+    repeat (4) @(posedge ref_clk);
+    ro_div_period = src_period(SRC_RO);
+    failover_div  = cfg.failover_div;
+
+    // PLL3 stops high under SYS with no loss flag
+    write_cfg(C_SYS, SRC_PLL3, 1);
+    wait_idle(C_SYS, 2000.0, "SYS on PLL3");
+    check_slice(C_SYS, "SYS on PLL3");
+    pll_stop_level[3] = 1'b1;
+    pll_stop[3]       = 1'b1;
+    t0                = $realtime;
+    check_sys_resumed(t0, 112.0 * 10.0 + 4.0 * ro_div_period, SRC_RO, "PLL3 lost under SYS");
+    pll_stop[3] = 1'b0;
+    #200;
+    write_cfg(C_SYS, SRC_PLL3, 1);
+    wait_idle(C_SYS, 2000.0, "SYS back on PLL3");
+    check_slice(C_SYS, "SYS back on PLL3 after a new write");
+
+    // REF stops low while SYS is parked on it: the sequencer clock itself moves to the RO
+    @(posedge sys_clk);
+    park[C_SYS] <= 1'b1;
+    sys_cycles(4);
+    wait_idle(C_SYS, 2000.0, "SYS parked");
+    check_slice(C_SYS, "SYS parked on REF");
+    ref_stop_level = 1'b0;
+    ref_stop       = 1'b1;
+    t0             = $realtime;
+    check_sys_resumed(t0, 400.0 * ro_div_period, SRC_RO, "REF lost under parked SYS");
+    ref_stop = 1'b0;
+    #2000;
+    @(posedge sys_clk);
+    park[C_SYS] <= 1'b0;
+    sys_cycles(4);
+    wait_idle(C_SYS, 5000.0, "SYS unparked");
+    check_slice(C_SYS, "SYS unparked after the reference returns");
+
+    // The RO stops low while SYS runs its boot setting on it
+    write_cfg(C_SYS, SRC_RO, 1);
+    wait_idle(C_SYS, 2000.0, "SYS on RO");
+    check_slice(C_SYS, "SYS at its boot setting");
+    ro_stop = 1'b1;
+    t0      = $realtime;
+    check_sys_resumed(t0, 112.0 * 10.0 + 4.0 * 10.0, SRC_REF, "RO lost under SYS");
+    ro_stop = 1'b0;
+    #500;
+    write_cfg(C_SYS, SRC_RO, 1);
+    wait_idle(C_SYS, 5000.0, "SYS back on RO");
+    check_slice(C_SYS, "SYS back on the RO after a new write");
+  endtask
+
   function automatic void announce(input string name);
     $display("%0.1f ns: %s", $realtime, name);
     $fflush();
@@ -760,6 +856,8 @@ module shp_clkgen_tb;
     test_core_reset();
     announce("random");
     test_random(400);
+    announce("sys_loss");
+    test_sys_loss();
 
     check(pulse_violations == 0, $sformatf("%0d pulse-width violations", pulse_violations));
     if (errors == 0 && checks > 0) begin
