@@ -29,6 +29,9 @@ module shp_clk_glitchfree_mux #(
 
   for (genvar s = 0; s < NumSrc; s++) begin : g_leg
     logic [NumSrc-1:0] others;
+    // Synthesis lint reports held_q as a register that clocks logic reading registers of the
+    // same edge. It changes on the falling edge of its source, while the gated clock is low,
+    // and the mux output rises only on the next rising edge.
     logic              held_q;
 
     assign others = active & ~(NumSrc'(1) << s);

@@ -27,6 +27,9 @@ module shp_clk_switch_ctl #(
 
   logic [NumSrc-1:0] req_q;
   logic [NumSrc-1:0] clear_q;
+  // Synthesis lint reports kill_q as a register that clocks logic reading registers of the same
+  // edge. A kill only holds a leg's clock low, and it drops only once the leg's gate holds a 0,
+  // so it never makes a rising edge on the mux output.
   logic [NumSrc-1:0] kill_q;
   logic [NumSrc-1:0] linger_prev_q;
   logic              switching_q;

@@ -26,6 +26,9 @@ module shp_ro_prediv
   logic [    CntW-1:0] cnt_q;
   logic [    CntW-1:0] last_q;
   logic [    CntW-1:0] fall_q;
+  // Synthesis lint reports bypass_q and div_q as registers that clock logic reading registers of
+  // the same edge. The pre-divided clock only clocks logic that reads its own registers or
+  // synchronized values, never a register of ro_clk_i, so no same-edge value is taken.
   logic                bypass_q;
   logic                div_q;
   logic                reload;
