@@ -22,6 +22,16 @@ module shp_clk_glitchfree_mux #(
   logic [NumSrc-1:0] leg_live;
   logic [NumSrc-1:0] gate_clk;
 
+`ifndef SYNTHESIS
+  // Nothing is checked before the legs have seen a reset, because a random start state can hold
+  // any mix of kill and clear.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(negedge (&src_rst_ni)) reset_seen <= 1'b1;
+`endif
+
   // A leg counts as on from the cycle its enable rises until its latch has taken the drop.
   assign up_o   = en;
   assign on_o   = en | held;
@@ -69,6 +79,14 @@ module shp_clk_glitchfree_mux #(
 
     assign held[s] = held_q;
 
+`ifndef SYNTHESIS
+    always @(held_q) begin
+      GateEnableWhileLow_A :
+      assert (!reset_seen || src_rst_ni[s] !== 1'b1 || src_clk_i[s] !== 1'b1)
+      else $error("%m: gate enable changed while the source clock is high");
+    end
+`endif
+
     // KILL
     // Kill forces the leg's clock low, ending a high phase of a source that has stopped high.
     // The clock is also held low while the leg is in reset, so that the gate's latch opens and
@@ -97,14 +115,6 @@ module shp_clk_glitchfree_mux #(
   // The legs run on unrelated clocks, so these invariants are checked at the end of every time
   // step rather than on one clock.
 `ifndef SYNTHESIS
-  // Nothing is checked before the legs have seen a reset, because a random start state can hold
-  // any mix of kill and clear.
-  bit reset_seen;
-
-  initial reset_seen = 1'b0;
-
-  always @(negedge (&src_rst_ni)) reset_seen <= 1'b1;
-
   always_comb begin
     OneLegActive_A :
     assert final (!reset_seen || $isunknown({active, src_rst_ni}) || $onehot0(active)

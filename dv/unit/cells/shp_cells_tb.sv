@@ -173,6 +173,34 @@ module shp_cells_tb;
     .clk_o     (mux_clk)
   );
 
+  // CLOCK AND, CLOCK OR AND RESET COMBINER
+  logic       and_en;
+  logic       and_clk;
+  logic [2:0] or_in;
+  logic       or_clk;
+  logic [2:0] comb_in_n;
+  logic       comb_out_n;
+
+  shp_clk_and u_clk_and (
+    .clk_i(fast_clk),
+    .en_i (and_en),
+    .clk_o(and_clk)
+  );
+
+  shp_clk_or #(
+    .Width(3)
+  ) u_clk_or (
+    .clk_i(or_in),
+    .clk_o(or_clk)
+  );
+
+  shp_rst_comb #(
+    .Width(3)
+  ) u_rst_comb (
+    .rst_ni(comb_in_n),
+    .rst_no(comb_out_n)
+  );
+
   // Shortest high and low phase seen on the gated outputs
   realtime gated_rise;
   realtime gated_min_high;
@@ -243,6 +271,9 @@ module shp_cells_tb;
     hs_src_data   = '0;
     gate_en       = 1'b0;
     mux_en        = 2'b01;
+    and_en        = 1'b0;
+    or_in         = '0;
+    comb_in_n     = '1;
     f2s_seen      = 0;
     s2f_seen      = 0;
     #23.3;
@@ -327,6 +358,35 @@ module shp_cells_tb;
     end
     check(mux_min_high >= fast_half - 0.001, $sformatf("mux high phase %0.3f ns", mux_min_high));
     check(mux_min_low >= fast_half - 0.001, $sformatf("mux low phase %0.3f ns", mux_min_low));
+
+    // Clock AND follows the clock while enabled and holds low at once when disabled
+    and_en = 1'b1;
+    @(posedge fast_clk);
+    #0.1;
+    check(and_clk === 1'b1, "clock AND passes a high phase while enabled");
+    and_en = 1'b0;
+    #0.01;
+    check(and_clk === 1'b0, "clock AND falls at once when disabled in a high phase");
+    @(posedge fast_clk);
+    #0.1;
+    check(and_clk === 1'b0, "clock AND holds low while disabled");
+
+    // Clock OR passes whichever single input is high
+    for (int i = 0; i < 3; i++) begin
+      or_in = 3'(1 << i);
+      #0.1;
+      check(or_clk === 1'b1, $sformatf("clock OR passes input %0d", i));
+      or_in = '0;
+      #0.1;
+      check(or_clk === 1'b0, $sformatf("clock OR low after input %0d falls", i));
+    end
+
+    // Reset combiner asserts while any input is asserted
+    for (int i = 0; i < 8; i++) begin
+      comb_in_n = 3'(i);
+      #0.1;
+      check(comb_out_n === (i == 7), $sformatf("reset combiner output for inputs %03b", i));
+    end
 
     if (errors == 0 && checks > 0) $display("TEST PASSED shp_cells_tb (%0d checks)", checks);
     else $display("TEST FAILED shp_cells_tb (%0d errors)", errors);
