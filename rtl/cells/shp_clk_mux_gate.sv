@@ -29,9 +29,10 @@ module shp_clk_mux_gate #(
   );
 
 `ifndef SYNTHESIS
-  // Two legs high at once would merge pulses of different sources.
+  // Two legs high at once would merge pulses of different sources. Time 0 holds the random
+  // start state of a two-state run, before any reset.
   always_comb begin
-    OneLegAtATime_A: assert final ($isunknown(leg) || $onehot0(leg))
+    OneLegAtATime_A: assert final ($realtime == 0 || $isunknown(leg) || $onehot0(leg))
       else $error("%m: two mux legs active");
   end
 `endif

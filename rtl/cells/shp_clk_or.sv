@@ -11,10 +11,11 @@ module shp_clk_or #(
   assign clk_o = |clk_i;
 
 `ifndef SYNTHESIS
-  // Two inputs high at once would merge pulses of different clocks.
+  // Two inputs high at once would merge pulses of different clocks. Time 0 holds the random
+  // start state of a two-state run, before any reset.
   always_comb begin
     OneHighAtATime_A :
-    assert final ($isunknown(clk_i) || $onehot0(clk_i))
+    assert final ($realtime == 0 || $isunknown(clk_i) || $onehot0(clk_i))
     else $error("%m: two clock inputs high at once");
   end
 `endif

@@ -779,16 +779,10 @@ module shp_clkgen_tb;
     ref_stop_level   = 1'b0;
     pll_stop         = '0;
     pll_stop_level   = '0;
-    // The resets fall after time 0, so every asynchronous reset sees an edge.
-    // Four-state simulation starts them unknown so that no check runs on the
-    // unknown state before power-on; two-state simulation needs a 1 there.
-`ifdef VERILATOR
+    // The resets fall just after time 0, before the first clock edge, so every asynchronous
+    // reset sees an edge also when the design starts from random two-state values.
     aon_rst_n        = 1'b1;
     core_rst_n       = 1'b1;
-`else
-    aon_rst_n        = 1'bx;
-    core_rst_n       = 1'bx;
-`endif
     ro_div           = RO_DIV_BOOT;
     cold_rst         = 1'b0;
     cfg              = '0;
@@ -811,9 +805,10 @@ module shp_clkgen_tb;
       last_fall[c] = 0.0;
     end
     clear_figures();
-    #1;
+    #0.01;
     aon_rst_n  = 1'b0;
     core_rst_n = 1'b0;
+    #0.99;
 
     // Outputs while both resets are asserted
     #49;
