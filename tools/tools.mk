@@ -4,11 +4,16 @@ SIM            ?= poppy
 SIM_CACHE      ?= $(BUILD)/sim-cache
 SIM_FLAGS      ?= --timescale 1ns/1ps --cache $(SIM_CACHE) --threads 1
 
+# Random two-state start: TWO_STATE_SEED=N starts TWO_STATE_MODULE and everything below it from
+# random values instead of unknowns
+TWO_STATE_MODULE ?= shp_prcm_top
+sim_two_state     = $(if $(TWO_STATE_SEED),--two-state=random:$(TWO_STATE_SEED) --two-state-module $(TWO_STATE_MODULE))
+
 # sim_run FILELISTS TOP: argv for one run; {test} and {seed} are filled by the test runner
-sim_run = $(SIM) sim $(SIM_FLAGS) $(foreach f,$(1),-f $(f)) --top $(2) --seed {seed} +TEST={test}
+sim_run = $(SIM) sim $(SIM_FLAGS) $(sim_two_state) $(foreach f,$(1),-f $(f)) --top $(2) --seed {seed} +TEST={test}
 
 # sim_unit FILELISTS TOP SEED: one self-checking unit testbench
-sim_unit = $(SIM) sim $(SIM_FLAGS) $(foreach f,$(1),-f $(f)) --top $(2) --seed $(3)
+sim_unit = $(SIM) sim $(SIM_FLAGS) $(sim_two_state) $(foreach f,$(1),-f $(f)) --top $(2) --seed $(3)
 
 SYNTH          ?= gatesyn
 ELAB_CMD        = $(SYNTH) lint --top shp_prcm_top --rules chip --no-latches --blackbox shp_clk_gate -f $(RTL_F)
