@@ -2391,8 +2391,10 @@ Each generated clock has its own slice, built from three stages in a row:
 
 The mux output is called the slice's undivided clock. The divider, the gate
 and every handshake of the gate run on it. The choice of source and divider
-is made on ``sys_clk`` by a small sequencer per slice, and the source-side
-halves of the mux run on their own source clocks.
+is made by a small sequencer per slice, and the source-side halves of the mux
+run on their own source clocks. The sequencers of 39 slices run on
+``sys_clk``. SYS itself drives ``sys_clk``, so its sequencer runs on a clock
+of its own that does not depend on SYS's source (see `SYS sequencing`_).
 
 Ports
 -----
@@ -2461,18 +2463,26 @@ Clocks and resets
    * - dead-source timers
      - ``ref_clk_i``, and ``ro_div_clk_o`` for the REF leg
      - ``aon_rst_ni`` through ``shp_rst_sync``
-   * - sequencer, per-slice source and divider settings
+   * - sequencer of slices 1 to 39, per-slice source and divider settings,
+       the target of SYS
      - ``sys_clk_i``
      - ``aon_rst_ni`` through ``shp_rst_sync`` in ``sys_clk_i``
+   * - SYS sequencer clock control and its reference watch
+     - ``ro_div_clk_o``
+     - ``aon_rst_ni`` through ``shp_rst_sync`` in ``ro_div_clk_o``
+   * - sequencer of SYS and its stopped-source watches
+     - SYS sequencer clock (``ref_clk_i``, or ``ro_div_clk_o`` while the
+       reference is lost)
+     - ``aon_rst_ni`` through ``shp_rst_sync`` in that clock
    * - ``slice_stat_o``, ``mon_mask_o``, ``clk_stopped_o``,
        ``clk_running_o``
      - ``sys_clk_i``
      - ``core_rst_ni``
 
 The sequencer keeps its state through a cold reset because a live mux must
-never be reset. While the sequencer itself is in reset, the RO leg is
-requested directly from its reset, because the sequencer of SYS runs on the
-clock that this request starts. A reset of ``sys_clk`` alone
+never be reset. While a sequencer itself is in reset, the RO leg is
+requested directly from its reset, because the sequencers of slices 1 to 39
+run on the clock that SYS's request starts. A reset of ``sys_clk`` alone
 (``core_rst_ni``) clears only the
 status outputs, which show the true state again two cycles after release.
 A warm reset does not reach shp_clkgen.
@@ -2550,13 +2560,16 @@ Source switch
 -------------
 
 The mux has one leg per source. A leg has a request synchronizer of two
-flops in the source clock, a clock gate (``shp_clk_gate`` inside
-``shp_clk_mux_gate``) and a copy flop on the falling edge of the source that
-records what the gate's latch holds. Each leg reports two flags, both
-synchronized into ``sys_clk``:
+flops in the source clock, a copy of the synchronizer output on the falling
+edge of the source, and a clock gate (``shp_clk_gate`` inside
+``shp_clk_mux_gate``) whose enable is that copy. The gate's latch therefore
+sees its enable change only just after a falling edge. The source clock into
+the gate is forced low while the leg's source reset is asserted, so that the
+latch takes the reset enable even on a source that never toggles. Each leg
+reports two flags, both synchronized into the sequencer's clock:
 
 - *up*: the synchronizer output is 1.
-- *on*: up, or the latch still holds a 1.
+- *on*: up, or the falling-edge copy still holds a 1.
 
 The synchronizer samples the request ANDed with "no other leg is on", where
 a killed leg (see below) does not count. The mux output is the OR of the
@@ -2606,12 +2619,14 @@ A leg whose request has dropped but which still reads on is a lingering
 leg. While a leg lingers the sequencer runs a timer, which restarts
 whenever another leg starts to linger.
 
-- **Clear.** When the source's ``src_fail_i`` bit is 1, or at the first
-  timeout, the sequencer clears the leg: the leg's synchronizer is reset
-  asynchronously, which forces the enable into its gate to 0. The gate's
-  latch is open only while the source is low, so the clear takes effect at
-  the next low phase and a clock that still toggles is never cut mid-pulse.
-  A source stopped low is cleared at once.
+- **Clear.** When the source's ``src_fail_i`` bit is 1 (for SYS, when the
+  source reads stopped, see `SYS sequencing`_), or at the first timeout, the
+  sequencer clears the leg: the leg's synchronizer is reset asynchronously,
+  so the leg reads down at once. The gate's enable follows at the next
+  falling edge of the source, through the falling-edge copy, so the clear
+  reaches the latch only while the source is low and a clock that still
+  toggles is never cut mid-pulse. On a stopped source the enable stays as
+  it was and the leg reads on until the kill.
 - **Kill.** At the second timeout the sequencer kills the leg: the source
   clock into the gate is forced low. This ends a high phase that has lasted
   at least the difference of the two timeouts, and then the latch takes the
@@ -2639,16 +2654,108 @@ Three of its periods are 192 ns. The timers are:
      - ``ro_div_clk_o``
      - 256 cycles
      - 512 cycles
+   * - REF of SYS, and REF of the SYS sequencer clock
+     - ``ro_div_clk_o``
+     - 64 cycles
+     - 128 cycles
 
 The timer start crosses into the timer clock through two flops and the
-result returns through two ``sys_clk`` flops, so each timeout is longer than
-shown by up to 3 timer cycles and 3 ``sys_clk`` cycles.
+result returns through two flops of the sequencer's clock, so each timeout is
+longer than shown by up to 3 timer cycles and 3 sequencer cycles. The
+shorter REF timeouts of SYS still exceed three reference periods at the
+fastest RO (64 cycles are 43 ns at 1.5 GHz).
 
 The REF leg is timed on the pre-divided RO because a timer on REF stops with
 REF. 256 pre-divided RO cycles are at least 171 ns (RO at 1.5 GHz, divider
 1), more than three REF periods plus the synchronizers, and 8.2 µs with the
 1 GHz RO at the boot divider of 32. When more than one leg lingers, the REF
 timer is used only if REF is the only lingering leg.
+
+SYS sequencing
+--------------
+
+The sequencer of every other slice runs on ``sys_clk``, which is SYS looped
+back. If the source under SYS stopped and SYS's own sequencer ran on
+``sys_clk``, nothing could move SYS again before an ``aon_rst_ni`` reset. We
+therefore run SYS's sequencer, its timer results and its stopped-source
+watches on a separate sequencer clock, so that any single loss of a PLL, the
+reference or the RO leaves SYS on a live source.
+
+**Sequencer clock.** A two-leg glitch-free mux (``shp_clk_seq_clock``, built
+from the same mux, sequencer and timers as a slice) selects ``ref_clk_i`` or
+``ro_div_clk_o``. It starts on the reference, and its control runs on
+``ro_div_clk_o``. A watch in that clock reads the reference lost when it
+does not answer within 64 pre-divided RO cycles. The control then moves the
+sequencer clock to the pre-divided RO and leaves the reference leg as a slice
+leaves a dead source, with the REF timeouts of 64 and 128 RO cycles. When
+the reference answers again, the sequencer clock returns to it through a
+normal switch. A loss of the RO does not touch the sequencer clock.
+
+**Target.** The target of SYS is chosen on ``sys_clk`` by the priority table
+above. It crosses into the sequencer clock as one word (source, divider,
+failover divider and a bit that flips on every CLK_CFG write of SYS) through
+a four-phase handshake. A new word is sent whenever the target differs from
+the last word sent, so a loss seen by the monitors (``src_fail_i``,
+``gen_fail_i``) fails SYS over like any other clock while ``sys_clk`` runs.
+
+**Stopped-source watch.** For each source that SYS may select (RO, REF and
+PLL3) a watch on the sequencer clock sends a probe through two flops of that
+source and back. A source that has not echoed the probe within 32 sequencer
+cycles reads stopped. Unlike a sampled toggle of the source, the probe
+cannot alias with the ratio of the two frequencies. The slowest legal source
+echoes within 3 of its periods and 3 sequencer cycles, 222 ns on the
+reference.
+
+**Local failover.** When the source of the received target reads stopped,
+SYS fails over without ``sys_clk``: to RO, or to REF when the RO reads
+stopped, with the failover divider. The stopped leg is cleared at once and
+killed at the second timeout. The failover holds until the next word
+arrives, that is a CLK_CFG write of SYS (also with the same value), a park
+change, a cold reset or a change of the monitors' flags that moves the
+target. A word whose source still reads stopped fails over again.
+
+**Status.** The status of SYS returns to ``sys_clk`` through two flops and is
+taken only when it reads the same on two cycles. ``busy`` is also 1 while a
+word is in flight or has not yet been applied, ``failover`` is also 1 during
+a local failover, and ``parked`` is 0 then. While ``sys_clk`` is stopped the
+status holds its last value, and it shows the new state within 8 ``sys_clk``
+cycles after ``sys_clk`` runs again.
+
+The bounds below run from the stop of the source to the first rising edge of
+SYS on the live source. T_ref is the reference period and T_ro the period of
+``ro_div_clk_o``. The first pulses come undivided, and the failover divider
+is taken within 4 undivided cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loss
+     - SYS resumes on
+     - bound
+     - bound at RO/32 of a 1 GHz RO
+     - unit testbench
+   * - PLL3 stops while SYS runs on it
+     - RO
+     - 112 T_ref + 4 T_ro
+     - 1.25 us
+     - 1183 ns
+   * - the reference stops while SYS is parked on it
+     - RO
+     - 400 T_ro
+     - 12.8 us
+     - 12187 ns
+   * - the RO stops while SYS runs its boot setting on it
+     - REF
+     - 116 T_ref
+     - 1.16 us
+     - 1107 ns
+
+The first and last rows count 32 + 4 sequencer cycles to read the source
+stopped, 3 cycles to start the switch, 64 + 6 reference cycles to the kill
+and 4 periods of the new source for its leg to open. In the middle row the
+sequencer clock first moves to the RO, which takes 64 + 4 RO cycles to read
+the reference lost and 128 + 12 to kill its leg and open the RO leg, and SYS
+then takes 32 + 4, 3, 128 + 6 and 4 RO cycles in the same steps.
 
 Divider
 -------
@@ -2729,7 +2836,11 @@ Resets
 ------
 
 - **POR and brownout** (``aon_rst_ni``): every slice starts on RO with
-  divider 1, the RO leg on and the others off. The pre-divider starts at 32.
+  divider 1, the RO leg on and the others off. The SYS sequencer clock
+  starts on the reference. Every leg's clock into its gate is held low while
+  the leg's source reset is asserted, so the POR pulse alone sets every gate
+  and every flop of the clock path, whatever their start state and also on
+  a source that does not toggle. The pre-divider starts at 32.
   The domain slices start gated. The assertion of ``aon_rst_ni`` is
   asynchronous and may cut a pulse, but everything that uses the clocks is
   in reset too.
@@ -2784,8 +2895,49 @@ shorter than half the period of the faster source involved, in any switch,
 divider change, stop, run, throttle or failover, and in a cold reset. The
 only exceptions are the assertion of ``aon_rst_ni`` and a kill, which cuts
 only a high phase longer than the difference of the two timeouts (320 ns on
-the reference, 256 pre-divided RO cycles for REF). This assumes that a
+the reference, 256 pre-divided RO cycles for REF, 64 for the REF leg of SYS
+and of its sequencer clock). This assumes that a
 source which toggles holds each level for at least half its own period.
+
+Cell wrappers
+-------------
+
+Every gate on a clock or asynchronous reset net sits in one of these modules
+of rtl/cells, so that synthesis keeps it and the constraints can name it by
+module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+     - used for
+   * - ``shp_clk_gate``
+     - latch clock gate, enable passed while the clock is low
+     - each mux leg, the divider's bypass and output gate, the pre-divider's
+       bypass
+   * - ``shp_clk_mux_gate``
+     - one ``shp_clk_gate`` per leg into one ``shp_clk_or``
+     - output of every mux
+   * - ``shp_clk_and``
+     - clock AND with a level not timed to the clock
+     - kill of a mux leg, and its hold in reset
+   * - ``shp_clk_or``
+     - clock OR of inputs of which at most one is high
+     - mux output, and bypass with divided output in the divider and the
+       pre-divider
+   * - ``shp_rst_comb``
+     - AND of active-low resets
+     - leg clear into the reset of the leg's request synchronizer
+   * - ``shp_rst_sync``
+     - reset synchronizer
+     - every reset release in a source, slice or sequencer clock
+   * - ``shp_sync_2ff``
+     - two-flop synchronizer
+     - every level crossing
+   * - ``shp_cdc_handshake``
+     - four-phase crossing with held data
+     - target of SYS into its sequencer clock
 
 Formal check
 ------------
@@ -2815,18 +2967,17 @@ not every long sequence of them.
 Known limitations
 -----------------
 
-- The sequencer runs on ``sys_clk``. While SYS itself switches, ``sys_clk``
-  pauses for the mux gap and the switch completes in the source domains
-  without it. If the source under SYS stops, ``sys_clk`` stops with it and
-  no failover of SYS can happen until an ``aon_rst_ni`` reset.
+- While the reference is lost the SYS sequencer runs on the pre-divided RO,
+  which is faster than 450 MHz when RO_DIV is 1 or 2.
+- A second loss while SYS is failed over (the reference and the RO both
+  lost) leaves SYS stopped until ``aon_rst_ni``.
+- The monitors report a loss on ``sys_clk``, so they cannot move SYS off a
+  source that has stopped. Only the stopped-source watch does, and a source
+  that runs out of range but does not stop moves SYS only through the
+  monitors while ``sys_clk`` runs.
 - The kill relies on a source stuck high for the whole second timeout. A
   source that toggles far below the slowest legal frequency can still have
   a long high phase cut, never a short one.
-- A clear reaches the gate's enable asynchronously. On a source that still
-  runs (a loss flag for a live source, a timeout on a source slower than
-  legal, or an abandoned switch) the enable can therefore change close to a
-  rising edge, which the latch must tolerate. This is the accepted cost of
-  leaving a dead source without its own clock.
 
 Clock monitor (shp_clkmon)
 ==========================
