@@ -665,13 +665,15 @@ module shp_clkgen_tb;
   endtask
 
   // SYS LEAVES A STOPPED SOURCE
-  // Time from t0 to the first SYS rise, or -1 when none comes within the limit.
-  task automatic sys_first_rise(input realtime limit, output realtime t_rise);
-    t_rise = -1.0;
+  // Time of the first SYS rise, or -1 when none comes within the limit
+  realtime sys_rise_time;
+
+  task automatic sys_first_rise(input realtime limit);
+    sys_rise_time = -1.0;
     fork : wait_rise
       begin
         @(posedge gen_clk[C_SYS]);
-        t_rise = $realtime;
+        sys_rise_time = $realtime;
       end
       #(limit);
     join_any
@@ -682,7 +684,8 @@ module shp_clkgen_tb;
                                    input string what);
     realtime t_rise;
     realtime period;
-    sys_first_rise(bound + 5000.0, t_rise);
+    sys_first_rise(bound + 5000.0);
+    t_rise = sys_rise_time;
     $display("%s: SYS resumes %0.1f ns after the stop", what, t_rise - t0);
     check(t_rise >= 0.0 && t_rise - t0 <= bound, $sformatf(
           "%s: SYS resumes after %0.1f ns, bound %0.1f ns", what, t_rise - t0, bound));
