@@ -2975,6 +2975,11 @@ Known limitations
   source that has stopped. Only the stopped-source watch does, and a source
   that runs out of range but does not stop moves SYS only through the
   monitors while ``sys_clk`` runs.
+- The pre-divided RO, the undivided clock of every slice, ``sys_clk``, the
+  SYS sequencer clock and the PLLs do not run while ``aon_rst_ni`` is
+  asserted. Their flops are reset by the falling edge of ``aon_rst_ni``. A
+  two-state simulation that starts the always-on reset synchronizer at 0
+  gives no such edge, so those flops start from random values.
 - The kill relies on a source stuck high for the whole second timeout. A
   source that toggles far below the slowest legal frequency can still have
   a long high phase cut, never a short one.
