@@ -7,15 +7,17 @@ module shp_clk_div
   parameter bit Gateable  = 1'b1,
   parameter bit Throttled = 1'b0
 ) (
-  input  logic             clk_i,       // undivided
-  input  logic             rst_ni,      // aon reset released in clk_i
-  input  logic [DIV_W-1:0] div_i,       // sequencer clock, 1..64
-  output logic [DIV_W-1:0] div_o,       // running value
-  input  logic             stop_req_i,  // sys_clk
-  input  logic             stop_arm_i,  // sys_clk
-  input  logic             qacceptn_i,  // device
-  input  logic             throttle_i,  // sys_clk
+  input  logic             clk_i,          // undivided
+  input  logic             rst_ni,         // aon reset released in clk_i
+  input  logic [DIV_W-1:0] div_i,          // sequencer clock, 1..64
+  output logic [DIV_W-1:0] div_o,          // running value
+  output logic [DIV_W-1:0] div_seen_o,     // value in the synchronizer, read back with div_o
+  input  logic             stop_req_i,     // sys_clk
+  input  logic             stop_arm_i,     // sys_clk
+  input  logic             qacceptn_i,     // device
+  input  logic             throttle_i,     // sys_clk
   output logic             gated_o,
+  output logic             rst_safe_o,     // the next undivided edge raises no divided edge
   output logic             clk_o
 );
 
@@ -29,19 +31,28 @@ module shp_clk_div
   logic             stop;
   logic             throttle;
 
+  logic [DIV_W-1:0] cur_div_d;
   logic [DIV_W-1:0] cur_div_q;
+  logic [ CntW-1:0] cnt_d;
   logic [ CntW-1:0] cnt_q;
+  logic [ CntW-1:0] last_d;
   logic [ CntW-1:0] last_q;
+  logic [ CntW-1:0] fall_d;
   logic [ CntW-1:0] fall_q;
+  logic             bypass_d;
   logic             bypass_q;
+  logic             div_d;
   logic             div_q;
+  logic             run_d;
   logic             run_q;
+  logic             gated_q;
+  logic             rst_safe_q;
   logic             gate_en_q;
   logic             phase_q;
-  logic             gated_q;
+
   logic             reload;
   logic             fall;
-  logic             update;
+  logic             rise_next;
   logic             swallow;
 
   logic             bypass_clk;
@@ -106,14 +117,58 @@ module shp_clk_div
   end
 
   // PERIOD POINTS
-  assign reload  = bypass_q || (cnt_q == last_q);
-  assign fall    = !bypass_q && (cnt_q == fall_q) && (cnt_q != last_q);
-  assign update  = bypass_q || fall;
-  assign swallow = throttle && !phase_q;
+  assign reload    = bypass_q || (cnt_q == last_q);
+  assign fall      = !bypass_q && (cnt_q == fall_q) && (cnt_q != last_q);
+  assign rise_next = run_q && !stop && (bypass_q || (reload && next_div != DIV_W'(1)));
 
-  // COUNTER AND GATE ENABLE
-  // The gate enable only moves on edges where the divided clock stays or goes low, never on a
-  // rising edge of div_q, so the gate latch never sees it change while it closes.
+  // COUNTER
+  always_comb begin
+    cur_div_d = cur_div_q;
+    cnt_d     = cnt_q;
+    last_d    = last_q;
+    fall_d    = fall_q;
+    bypass_d  = bypass_q;
+    div_d     = div_q;
+    run_d     = run_q;
+
+    if (stop) begin
+      // End the divided period early, after at least one undivided period high, and park the
+      // counter on its reload point. A stopped divider takes a new value at once.
+      cur_div_d = next_div;
+      last_d    = CntW'(next_div - 1);
+      fall_d    = CntW'(next_div[DIV_W-1:1] - 1'b1);
+      cnt_d     = CntW'(next_div - 1);
+      bypass_d  = 1'b0;
+      div_d     = 1'b0;
+      run_d     = 1'b0;
+    end else if (!run_q) begin
+      // Restart: the period starts on the next edge.
+      run_d = 1'b1;
+    end else if (reload) begin
+      cur_div_d = next_div;
+      last_d    = CntW'(next_div - 1);
+      fall_d    = CntW'(next_div[DIV_W-1:1] - 1'b1);
+      if (next_div == DIV_W'(1)) begin
+        bypass_d = 1'b1;
+        div_d    = 1'b0;
+        cnt_d    = '0;
+      end else if (bypass_q) begin
+        // Leave the bypass with one idle cycle so that its last pulse is whole.
+        bypass_d = 1'b0;
+        div_d    = 1'b0;
+        cnt_d    = CntW'(next_div - 1);
+      end else begin
+        div_d = 1'b1;
+        cnt_d = '0;
+      end
+    end else begin
+      cnt_d = cnt_q + CntW'(1);
+      if (fall) begin
+        div_d = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_div_q <= DIV_W'(1);
@@ -123,65 +178,58 @@ module shp_clk_div
       bypass_q  <= !Gateable;
       div_q     <= 1'b0;
       run_q     <= !Gateable;
+    end else begin
+      cur_div_q <= cur_div_d;
+      cnt_q     <= cnt_d;
+      last_q    <= last_d;
+      fall_q    <= fall_d;
+      bypass_q  <= bypass_d;
+      div_q     <= div_d;
+      run_q     <= run_d;
+    end
+  end
+
+  // FLAGS
+  // The slice reads gated from the edge after which no rising edge passes the gate, and running
+  // from the edge that starts the first period. rst_safe is 0 in every cycle that may end with a
+  // divided rising edge. It ignores a stop or a change to divide 1 still in the synchronizers,
+  // which only cancel that edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gated_q    <= Gateable;
+      rst_safe_q <= 1'b1;
+    end else begin
+      gated_q    <= !run_d;
+      rst_safe_q <= !(run_d && !bypass_d && (cnt_d == last_d));
+    end
+  end
+
+  // The synchronized value is read back too, because a value that reached it just before the
+  // undivided clock paused is taken once the clock resumes, even if the target has moved on.
+  assign div_o      = cur_div_q;
+  assign div_seen_o = div_sync;
+  assign gated_o    = gated_q;
+  assign rst_safe_o = rst_safe_q;
+
+  // GATE ENABLE
+  // The enable is a falling-edge flop, half an undivided period away from every divided edge, so
+  // the gate latch never sees it move near a divided edge. It is set for each rising edge in the
+  // cycle before it, from the stop and throttle seen in that cycle, so the first pulse after a
+  // stop or throttle is already removed.
+  assign swallow = throttle && !phase_q;
+
+  always_ff @(negedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       gate_en_q <= !Gateable;
       phase_q   <= 1'b0;
     end else if (stop) begin
-      // End the divided period early, after at least one undivided period high, and park the
-      // counter on its reload point. A stopped divider takes a new value at once.
-      cur_div_q <= next_div;
-      last_q    <= CntW'(next_div - 1);
-      fall_q    <= CntW'(next_div[DIV_W-1:1] - 1'b1);
-      cnt_q     <= CntW'(next_div - 1);
-      bypass_q  <= 1'b0;
-      div_q     <= 1'b0;
-      run_q     <= 1'b0;
       gate_en_q <= 1'b0;
       phase_q   <= 1'b0;
-    end else if (!run_q) begin
-      // Open the gate first and start the period on the next edge.
-      run_q     <= 1'b1;
-      gate_en_q <= 1'b1;
-    end else begin
-      if (update) begin
-        gate_en_q <= !swallow;
-        phase_q   <= swallow;
-      end
-      if (reload) begin
-        cur_div_q <= next_div;
-        last_q    <= CntW'(next_div - 1);
-        fall_q    <= CntW'(next_div[DIV_W-1:1] - 1'b1);
-        if (next_div == DIV_W'(1)) begin
-          bypass_q <= 1'b1;
-          div_q    <= 1'b0;
-          cnt_q    <= '0;
-        end else if (bypass_q) begin
-          // Leave the bypass with one idle cycle so that its last pulse is whole.
-          bypass_q <= 1'b0;
-          div_q    <= 1'b0;
-          cnt_q    <= CntW'(next_div - 1);
-        end else begin
-          div_q <= 1'b1;
-          cnt_q <= '0;
-        end
-      end else begin
-        cnt_q <= cnt_q + CntW'(1);
-        if (fall) begin
-          div_q <= 1'b0;
-        end
-      end
+    end else if (rise_next) begin
+      gate_en_q <= !swallow;
+      phase_q   <= swallow;
     end
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gated_q <= Gateable;
-    end else begin
-      gated_q <= !run_q;
-    end
-  end
-
-  assign div_o   = cur_div_q;
-  assign gated_o = gated_q;
 
   // OUTPUT
   shp_clk_gate u_bypass_gate (
@@ -203,9 +251,15 @@ module shp_clk_div
   // ASSERTIONS
   `SHP_ASSERT(BypassNotWithDivided_A, !(bypass_q && div_q), clk_i, rst_ni)
   `SHP_ASSERT(CountInPeriod_A, bypass_q || (cnt_q <= last_q), clk_i, rst_ni)
-  `SHP_ASSERT(GateStillOnRise_A, $rose(div_q) |-> $stable(gate_en_q), clk_i, rst_ni)
   `SHP_ASSERT(GateClosedWhenStopped_A, !run_q |-> !gate_en_q, clk_i, rst_ni)
   `SHP_ASSERT(RunningInRange_A, (cur_div_q != '0) && (cur_div_q <= DIV_W'(64)), clk_i, rst_ni)
   `SHP_ASSERT(AlwaysOnNeverGated_A, Gateable || gate_en_q, clk_i, rst_ni)
+  `SHP_ASSERT(GatedMeansClosed_A, gated_q |-> !gate_en_q, clk_i, rst_ni)
+  `SHP_ASSERT(NoRiseWhenSafe_A, rst_safe_q |=> !$rose(div_q), clk_i, rst_ni)
+  `SHP_ASSERT(SafeAtDivideOne_A, bypass_q |-> rst_safe_q, clk_i, rst_ni)
+  `SHP_ASSERT_NEG(StopCloses_A, stop |=> !gate_en_q, clk_i, rst_ni)
+  `SHP_ASSERT_NEG(OpenWhenFree_A, rise_next && !throttle |=> gate_en_q, clk_i, rst_ni)
+  `SHP_ASSERT_NEG(ThrottleAlternates_A, rise_next && throttle |=> phase_q != $past(phase_q),
+                  clk_i, rst_ni)
 
 endmodule

@@ -36,6 +36,8 @@ module shp_clk_slice
   output logic                       mon_mask_o,
   output logic                       gated_o,
   output logic                       at_boot_o,
+  output logic                       slice_clk_o,        // mux output, before the divider
+  output logic                       rst_safe_o,         // slice_clk_o domain
   output logic                       clk_o
 );
 
@@ -218,6 +220,7 @@ module shp_clk_slice
   // DIVIDER AND GATE
   logic             mux_rst_n;
   logic [DIV_W-1:0] div_run;
+  logic [DIV_W-1:0] div_seen;
   logic             div_gated;
 
   shp_rst_sync u_mux_rst (
@@ -234,34 +237,42 @@ module shp_clk_slice
     .rst_ni    (mux_rst_n),
     .div_i     (tgt_div_q),
     .div_o     (div_run),
+    .div_seen_o(div_seen),
     .stop_req_i(stop_req_i),
     .stop_arm_i(stop_arm_i),
     .qacceptn_i(qacceptn_i),
     .throttle_i(throttle_i),
     .gated_o   (div_gated),
+    .rst_safe_o(rst_safe_o),
     .clk_o     (clk_o)
   );
+
+  assign slice_clk_o = mux_clk;
 
   // READ-BACK INTO SYS_CLK
   logic [DIV_W-1:0] div_sync;
   logic [DIV_W-1:0] div_prev_q;
+  logic [DIV_W-1:0] seen_sync;
+  logic [DIV_W-1:0] seen_prev_q;
   logic             gated_sync;
 
   shp_sync_2ff #(
-    .Width     (DIV_W + 1),
-    .ResetValue({DIV_W'(1), Gateable})
+    .Width     (2 * DIV_W + 1),
+    .ResetValue({DIV_W'(1), DIV_W'(1), Gateable})
   ) u_back_sync (
     .clk_i (sys_clk_i),
     .rst_ni(sys_rst_ni),
-    .d_i   ({div_run, div_gated}),
-    .q_o   ({div_sync, gated_sync})
+    .d_i   ({div_run, div_seen, div_gated}),
+    .q_o   ({div_sync, seen_sync, gated_sync})
   );
 
   always_ff @(posedge sys_clk_i or negedge sys_rst_ni) begin
     if (!sys_rst_ni) begin
-      div_prev_q <= DIV_W'(1);
+      div_prev_q  <= DIV_W'(1);
+      seen_prev_q <= DIV_W'(1);
     end else begin
-      div_prev_q <= div_sync;
+      div_prev_q  <= div_sync;
+      seen_prev_q <= seen_sync;
     end
   end
 
@@ -279,7 +290,8 @@ module shp_clk_slice
     end
   end
 
-  assign div_busy = (div_sync != div_prev_q) || (div_prev_q != tgt_div_q);
+  assign div_busy = (div_sync != div_prev_q) || (div_prev_q != tgt_div_q)
+                  || (seen_sync != seen_prev_q) || (seen_prev_q != tgt_div_q);
   assign busy     = switch_busy || div_busy;
 
   slice_stat_t stat_q;

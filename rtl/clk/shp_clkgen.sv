@@ -28,6 +28,8 @@ module shp_clkgen
   output dom_vec_t                     clk_stopped_o,
   output dom_vec_t                     clk_running_o,
   output clk_vec_t                     mon_mask_o,
+  output clk_vec_t                     slice_clk_o,
+  output clk_vec_t                     rst_safe_o,
   output clk_vec_t                     gen_clk_o
 );
 
@@ -139,6 +141,8 @@ module shp_clkgen
       .mon_mask_o       (mon_mask_o[c]),
       .gated_o          (gated[c]),
       .at_boot_o        (at_boot[c]),
+      .slice_clk_o      (slice_clk_o[c]),
+      .rst_safe_o       (rst_safe_o[c]),
       .clk_o            (gen_clk_o[c])
     );
   end

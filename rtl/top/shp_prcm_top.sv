@@ -95,6 +95,8 @@ module shp_prcm_top
 
   // TICKS
   logic unused_us_tick_ref;  // the always-on unit uses its ref_clk tick itself
+  clk_vec_t unused_slice_clk;  // for the reset synchronizers on the undivided clocks
+  clk_vec_t unused_rst_safe;
   logic us_tick_sys;
 
   // REGISTER BLOCK CROSSINGS
@@ -409,6 +411,8 @@ module shp_prcm_top
     .clk_stopped_o     (clk_stopped),
     .clk_running_o     (clk_running),
     .mon_mask_o        (gen_mon_mask),
+    .slice_clk_o       (unused_slice_clk),
+    .rst_safe_o        (unused_rst_safe),
     .gen_clk_o         (gen_clk_o)
   );
 

@@ -460,6 +460,9 @@ module shp_clkgen_tb;
     sys_cycles(2);
     wait_idle(C_HOST, 2000.0, "dead low");
     check_slice(C_HOST, "failover from a source stuck low");
+    // MGMT_CPU ran divided by 64 and finishes that period on the RO before it takes the
+    // failover divider, so it settles later than HOST.
+    wait_idle(C_MGMT_CPU, 2000.0, "dead low");
     check_slice(C_MGMT_CPU, "failover of another slice on the same source");
     pll_stop[3] = 1'b0;
     #200;
