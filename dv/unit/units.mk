@@ -12,6 +12,10 @@ UNIT_TBS += clkgen
 clkgen_F  := dv/unit/clkgen/clkgen.f
 clkgen_TOP := shp_clkgen_tb
 
+UNIT_TBS += clkdiv
+clkdiv_F  := dv/unit/clkdiv/clkdiv.f
+clkdiv_TOP := shp_clkdiv_tb
+
 UNIT_TBS += dvfs
 dvfs_F    := dv/unit/dvfs/dvfs.f
 dvfs_TOP  := shp_dvfs_tb

@@ -1,0 +1,419 @@
+// Self-checking testbench of the slice divider's reset-release enable and thermal throttle.
+`timescale 1ns / 1ps
+
+module shp_clkdiv_tb;
+  import shp_pkg::*;
+
+  localparam realtime SysPeriod = 2.222;  // 450 MHz
+  localparam realtime FastSrc = 2.222;  // COMPUTE PLL at its highest OPP
+  localparam realtime SlowSrc = 10.0;  // COMPUTE PLL at its lowest OPP
+  localparam int unsigned SampleToThrottle = 2;  // sys_clk stages from the crit sample
+  localparam int unsigned ThrottleLimit = 16;
+
+  int errors;
+  int checks;
+
+  task automatic check(input bit cond, input string msg);
+    checks++;
+    if (!cond) begin
+      errors++;
+      $error("check failed: %s", msg);
+    end
+  endtask
+
+  // CLOCKS
+  // The sys_clk phase is moved between cases by sys_shift, which never lands a sys_clk edge on a
+  // source edge.
+  realtime src_period;
+  realtime sys_shift;
+  logic    src_clk;
+  logic    sys_clk;
+
+  initial begin
+    src_clk = 1'b0;
+    forever begin
+      #(src_period / 2.0);
+      src_clk = ~src_clk;
+    end
+  end
+
+  initial begin
+    sys_clk = 1'b0;
+    forever begin
+      #(SysPeriod / 2.0);
+      sys_clk = ~sys_clk;
+      if (!sys_clk && sys_shift > 0.0) begin
+        #(sys_shift);
+        sys_shift = 0.0;
+      end
+    end
+  end
+
+  // DUT
+  logic             rst_n;
+  logic [DIV_W-1:0] div;
+  logic [DIV_W-1:0] div_run;
+  logic [DIV_W-1:0] div_seen;
+  logic             stop_req;
+  logic             throttle;
+  logic             gated;
+  logic             rst_safe;
+  logic             clk_out;
+
+  shp_clk_div #(
+    .Gateable (1'b1),
+    .Throttled(1'b1)
+  ) u_dut (
+    .clk_i     (src_clk),
+    .rst_ni    (rst_n),
+    .div_i     (div),
+    .div_o     (div_run),
+    .div_seen_o(div_seen),
+    .stop_req_i(stop_req),
+    .stop_arm_i(1'b0),
+    .qacceptn_i(1'b1),
+    .throttle_i(throttle),
+    .gated_o   (gated),
+    .rst_safe_o(rst_safe),
+    .clk_o     (clk_out)
+  );
+
+  // SOURCE EDGES AND OUTPUT PULSES
+  // Every output pulse is classed by its high time: a divided pulse is high for at least one
+  // source period, a pulse of divide 1 for half of one. A divided pulse must start on an edge
+  // where rst_safe was 0, and a pulse of divide 1 on an edge where it was 1.
+  realtime edge_time     [4];
+  bit      edge_safe     [4];
+  int      edge_ptr;
+  realtime rise_time;
+  bit      count_en;
+  int      unsafe_edges;
+  int      divided_pulses;
+  int      bypass_pulses;
+  realtime rises         [$];
+  bit      record_rises;
+
+  always @(posedge src_clk) begin
+    edge_ptr            = (edge_ptr + 1) % 4;
+    edge_time[edge_ptr] = $realtime;
+    edge_safe[edge_ptr] = rst_safe;
+    if (count_en && rst_safe === 1'b0) unsafe_edges++;
+  end
+
+  // The source edge block runs in the same time step as the output rise, so the lookup waits 1 ps.
+  bit rise_found;
+  bit rise_safe;
+
+  always @(posedge clk_out) begin
+    rise_time = $realtime;
+    if (record_rises) rises.push_back($realtime);
+    #(0.001);
+    rise_found = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      if (edge_time[i] > rise_time - 0.002 && edge_time[i] < rise_time + 0.002) begin
+        rise_found = 1'b1;
+        rise_safe  = edge_safe[i];
+      end
+    end
+  end
+
+  always @(negedge clk_out) begin
+    realtime high;
+    high = $realtime - rise_time;
+    if (rst_n === 1'b1 && rise_found) begin
+      if (high > 0.75 * src_period) begin
+        if (count_en) divided_pulses++;
+        check(rise_safe == 1'b0, $sformatf(
+              "divided pulse at %0.3f ns starts on an edge with rst_safe 1 (divider %0d)",
+              rise_time, div_run));
+      end else begin
+        if (count_en) bypass_pulses++;
+        check(rise_safe == 1'b1, $sformatf(
+              "divide-1 pulse at %0.3f ns starts on an edge with rst_safe 0", rise_time));
+      end
+    end
+  end
+
+  // RESET RELEASE MODEL
+  // Two flops on the undivided clock whose output releases only on an edge where rst_safe is 1,
+  // as the reset outputs use it.
+  logic model_rst_n;
+  logic model_meta_q;
+  logic model_out_q;
+
+  always_ff @(posedge src_clk or negedge model_rst_n) begin
+    if (!model_rst_n) begin
+      model_meta_q <= 1'b0;
+      model_out_q  <= 1'b0;
+    end else begin
+      model_meta_q <= 1'b1;
+      if (rst_safe) model_out_q <= model_meta_q;
+    end
+  end
+
+  // HELPERS
+  task automatic sys_cycles(input int n);
+    repeat (n) @(posedge sys_clk);
+  endtask
+
+  task automatic src_cycles(input int n);
+    repeat (n) @(posedge src_clk);
+  endtask
+
+  task automatic set_div(input int n);
+    @(posedge sys_clk);
+    div <= DIV_W'(n);
+    src_cycles(4);
+    while (div_run != DIV_W'(n)) @(posedge src_clk);
+    src_cycles(2 * n + 4);
+  endtask
+
+  task automatic set_source(input realtime period);
+    src_period = period;
+    src_cycles(4);
+  endtask
+
+  // RST_SAFE IN STEADY STATE
+  // Exactly one unsafe edge per divided pulse, and none at divide 1.
+  task automatic steady_window(input int n, input string what);
+    unsafe_edges   = 0;
+    divided_pulses = 0;
+    bypass_pulses  = 0;
+    @(negedge clk_out);
+    #(0.01);
+    count_en = 1'b1;
+    src_cycles(8 * n + 16);
+    @(negedge clk_out);
+    #(0.01);
+    count_en = 1'b0;
+    if (n == 1) begin
+      check(unsafe_edges == 0 && bypass_pulses > 0, $sformatf(
+            "%s: divide 1 has %0d unsafe edges over %0d pulses", what, unsafe_edges,
+            bypass_pulses));
+    end else begin
+      check(unsafe_edges == divided_pulses && divided_pulses >= 8, $sformatf(
+            "%s: divide %0d has %0d unsafe edges for %0d pulses", what, n, unsafe_edges,
+            divided_pulses));
+    end
+  endtask
+
+  // Reset release cost in source periods, from the deassertion to the model's output
+  task automatic release_cost(input string what, output realtime cost);
+    realtime t0;
+    @(posedge sys_clk);
+    model_rst_n = 1'b0;
+    #(0.3);
+    @(posedge sys_clk);
+    #(0.5);
+    model_rst_n = 1'b1;
+    t0 = $realtime;
+    wait (model_out_q === 1'b1);
+    cost = ($realtime - t0) / src_period;
+    check(cost <= 3.0, $sformatf("%s: reset release took %0.2f source periods", what, cost));
+  endtask
+
+  task automatic test_rst_safe();
+    int      dividers[5] = '{1, 2, 3, 7, 64};
+    realtime cost;
+    realtime worst;
+    set_source(FastSrc);
+    worst = 0.0;
+    foreach (dividers[i]) begin
+      set_div(dividers[i]);
+      steady_window(dividers[i], "steady");
+      repeat (8) begin
+        release_cost($sformatf("divider %0d", dividers[i]), cost);
+        if (cost > worst) worst = cost;
+        src_cycles($urandom_range(dividers[i]));
+      end
+    end
+
+    // Divider changes on the fly, each checked by the pulse monitor, and a release during each
+    @(posedge sys_clk);
+    div <= DIV_W'(7);
+    src_cycles(3);
+    release_cost("divider 1 to 7", cost);
+    if (cost > worst) worst = cost;
+    set_div(7);
+    @(posedge sys_clk);
+    div <= DIV_W'(64);
+    src_cycles(9);
+    release_cost("divider 7 to 64", cost);
+    if (cost > worst) worst = cost;
+    set_div(64);
+    @(posedge sys_clk);
+    div <= DIV_W'(2);
+    set_div(2);
+    steady_window(2, "after 64 to 2");
+    set_div(1);
+    steady_window(1, "after 2 to 1");
+    set_div(3);
+    steady_window(3, "after 1 to 3");
+
+    // Gated: every edge is safe once the gate has closed, and the release needs no pulse
+    foreach (dividers[i]) begin
+      set_div(dividers[i]);
+      @(posedge sys_clk);
+      stop_req <= 1'b1;
+      wait (gated === 1'b1);
+      src_cycles(2);
+      count_en     = 1'b1;
+      unsafe_edges = 0;
+      rise_time    = 0.0;
+      release_cost($sformatf("gated at divider %0d", dividers[i]), cost);
+      if (cost > worst) worst = cost;
+      src_cycles(3 * dividers[i] + 8);
+      count_en = 1'b0;
+      check(unsafe_edges == 0 && rise_time == 0.0, $sformatf(
+            "gated at divider %0d: %0d unsafe edges, last rise %0.3f ns", dividers[i],
+            unsafe_edges, rise_time));
+      @(posedge sys_clk);
+      stop_req <= 1'b0;
+      wait (gated === 1'b0);
+      src_cycles(2 * dividers[i] + 4);
+    end
+    $display("FIGURE reset_release_source_periods %0.2f 3", worst);
+  endtask
+
+  // THROTTLE
+  // The throttle flop rises on a sys_clk edge S. The first synchronizer flop takes it on the next
+  // source edge E1, so the divider must remove the first nominal pulse that rises at or after
+  // E1 + 2 source periods, pass the next one and remove the one after.
+  task automatic throttle_case(input int n, input int offset_cycles, output realtime latency);
+    realtime period;
+    realtime ref_rise;
+    realtime start;
+    realtime sys_edge;
+    realtime first_edge;
+    realtime swallowed;
+    realtime expected[$];
+    int      k;
+    bit      same;
+    period = src_period * real'(n);
+    @(posedge clk_out);
+    ref_rise = $realtime;
+    #(period - src_period * real'(n - offset_cycles) + 0.05);
+    rises.delete();
+    record_rises = 1'b1;
+    start        = $realtime;
+    @(posedge sys_clk);
+    sys_edge = $realtime;
+    throttle <= 1'b1;
+    #(0.001);
+    @(posedge src_clk);
+    first_edge = $realtime;
+
+    k = 1;
+    while (ref_rise + real'(k) * period < first_edge + 2.0 * src_period - 0.01) k++;
+    swallowed = ref_rise + real'(k) * period;
+    for (int i = 1; i < k; i++) begin
+      if (ref_rise + real'(i) * period > start) expected.push_back(ref_rise + real'(i) * period);
+    end
+    expected.push_back(swallowed + period);
+    expected.push_back(swallowed + 3.0 * period);
+    #(swallowed + 3.5 * period - $realtime);
+    record_rises = 1'b0;
+    while (rises.size() > expected.size()) void'(rises.pop_back());
+    same = rises.size() == expected.size();
+    foreach (expected[i]) begin
+      if (same && (rises[i] < expected[i] - 0.01 || rises[i] > expected[i] + 0.01)) same = 1'b0;
+    end
+    check(same, $sformatf(
+          "throttle at divider %0d, offset %0d: %0d rises, the first at %0.3f ns, expected %0d from %0.3f ns",
+          n, offset_cycles, rises.size(), (rises.size() > 0) ? rises[0] : 0.0, expected.size(),
+          expected.size() > 0 ? expected[0] : 0.0));
+    latency = swallowed - sys_edge;
+
+    @(posedge sys_clk);
+    throttle <= 1'b0;
+    src_cycles(4 * n + 8);
+  endtask
+
+  task automatic test_throttle(input realtime source, input string opp);
+    int      dividers[6] = '{1, 2, 3, 7, 16, 64};
+    realtime shifts[3] = '{0.371, 0.741, 1.113};
+    realtime latency;
+    realtime worst;
+    int      figure;
+    set_source(source);
+    foreach (dividers[i]) begin
+      set_div(dividers[i]);
+      worst = 0.0;
+      foreach (shifts[s]) begin
+        sys_shift = shifts[s];
+        sys_cycles(2);
+        for (int offset = 0; offset < dividers[i]; offset++) begin
+          throttle_case(dividers[i], offset, latency);
+          if (latency > worst) worst = latency;
+        end
+      end
+      figure = int'($ceil(worst / SysPeriod - 0.0001)) + SampleToThrottle;
+      $display("FIGURE crit_to_throttle_%s_div%0d_cycles %0d %0d", opp, dividers[i], figure,
+               ThrottleLimit);
+      check(worst <= src_period * real'(dividers[i] + 2) + SysPeriod, $sformatf(
+            "throttle at divider %0d: first swallowed pulse %0.3f ns after throttle_i", dividers[i],
+            worst));
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    errors       = 0;
+    checks       = 0;
+    src_period   = FastSrc;
+    sys_shift    = 0.5;
+    edge_ptr     = 0;
+    count_en     = 1'b0;
+    record_rises = 1'b0;
+    rise_time    = 0.0;
+    foreach (edge_time[i]) edge_time[i] = -1.0;
+    div          = DIV_W'(1);
+    stop_req     = 1'b1;
+    throttle     = 1'b0;
+    model_rst_n  = 1'b1;
+`ifdef VERILATOR
+    rst_n        = 1'b1;
+`else
+    rst_n        = 1'bx;
+`endif
+    #1;
+    rst_n       = 1'b0;
+    model_rst_n = 1'b0;
+    #20;
+    @(posedge src_clk);
+    #0.2;
+    rst_n       = 1'b1;
+    model_rst_n = 1'b1;
+    sys_cycles(4);
+    check(gated === 1'b1 && rst_safe === 1'b1, "reset: gated, every edge safe");
+    @(posedge sys_clk);
+    stop_req <= 1'b0;
+    wait (gated === 1'b0);
+    src_cycles(4);
+
+    $display("%0.1f ns: rst_safe", $realtime);
+    test_rst_safe();
+    $display("%0.1f ns: throttle at the highest OPP", $realtime);
+    test_throttle(FastSrc, "opp7");
+    $display("%0.1f ns: throttle at the lowest OPP", $realtime);
+    test_throttle(SlowSrc, "opp0");
+
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED clkdiv (%0d checks)", checks);
+    end else begin
+      $display("TEST FAILED clkdiv (%0d errors)", errors + (checks == 0));
+    end
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #3ms;
+    $error("watchdog: the test did not finish");
+    $display("TEST FAILED clkdiv (watchdog)");
+    $finish;
+  end
+
+endmodule
