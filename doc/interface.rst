@@ -2439,6 +2439,13 @@ Ports
    * - ``gen_clk_o``
      - clocks
      - the 40 generated clocks
+   * - ``slice_clk_o``
+     - clocks
+     - per slice, the mux output before the divider and the gate
+   * - ``rst_safe_o``
+     - ``slice_clk_o[c]``
+     - per slice, 1 when the next edge of ``slice_clk_o[c]`` is no rising edge
+       of the divided clock (see Reset-release enable)
 
 Clocks and resets
 -----------------
@@ -2673,33 +2680,56 @@ own duty cycle.
 While the mux is switching, the undivided clock does not run and the
 divider holds its count.
 
+The value in the divider's synchronizer is read back into ``sys_clk`` as
+well, and the slice is busy until both the synchronized value and the
+running divider read back as the target. This matters when the undivided
+clock pauses on a switch to a source that does not start. A value that
+reached the synchronizer just before the pause is taken when the clock
+resumes, for one divided period, even if the target has moved on by then
+(a switch abandoned for a second target, say PLL3/2 then REF/1). The slice
+stays busy through that period. A target that changes and returns to its
+old value within about one undivided period can still be taken for one
+period after busy has fallen, because the first synchronizer flop is not
+read back.
+
 Clock gate and clock-stop handshake
 -----------------------------------
 
-The gate closes and opens only while the divided clock is low, and its
-enable changes only on undivided edges where the divided clock stays or goes
-low. Every domain slice syncs three domain signals into its undivided clock
-through two flops each: ``clk_stop_req_i[d]`` (reset value 1),
-``clk_stop_arm_i[d]`` and ``dev_qacceptn_i[d]`` (reset value 1). The slice
-stops when
+The gate enable is a flop on the falling edge of the undivided clock, so it
+never moves near an edge of the divided clock and the gate latch takes it
+cleanly whether the divided clock is high or low. In the cycle before each
+rising edge of the divided clock the enable is set for that edge, from the
+stop and throttle values synchronized in that cycle. Every domain slice
+syncs three domain signals into its undivided clock through two flops each:
+``clk_stop_req_i[d]`` (reset value 1), ``clk_stop_arm_i[d]`` and
+``dev_qacceptn_i[d]`` (reset value 1). The slice stops when
 
 ``stop = clk_stop_req | (clk_stop_arm & !dev_qacceptn)``
 
 so the gate closes on the device's accept while pd_ctl is in QUIESCE,
 without waiting for ``clk_stop_req``.
 
-- **Stop.** On the first undivided edge after ``stop`` is synchronized, the
-  enable goes low. If the divided clock is high at that edge, the divided
-  period ends early: the output falls on that edge, after a high phase of at
-  least one undivided period. The counter is set to its reload point.
-- **Run.** On the first undivided edge after ``stop`` falls, the enable
-  rises while the divided clock is low. One undivided cycle later the
-  divider starts a new period with a rising edge.
+- **Stop.** On the falling edge after ``stop`` is synchronized the enable
+  goes low, so no rising edge passes from the next undivided edge on. On
+  that next edge the slice reports gated, and if the divided clock is high
+  the divided period ends early: the output falls on that edge, after a
+  high phase of at least one undivided period. The counter is set to its
+  reload point.
+- **Run.** On the first undivided edge after ``stop`` falls the slice
+  reports running, and on the edge after that the divider starts a new
+  period with a rising edge (at divide 1 the first pulse comes one edge
+  later).
 
-Latency, in periods of the undivided clock: the last pulse starts at most 3
-periods after ``stop`` rises, and the slice reports gated one period later.
-After ``stop`` falls the first pulse starts within 4 periods, or 5 for a
-divider of 1, and the slice reports running 3 periods after ``stop`` falls.
+Latency, in periods of the undivided clock, counted from the change of
+``stop``: the last pulse starts at most 2 periods after ``stop`` rises and
+the slice reports gated at most 3 periods after it. After ``stop`` falls
+the slice reports running within 3 periods and the first pulse starts
+within 4 periods, or 5 for a divider of 1.
+
+A run that is stopped again as soon as the domain reads running (a clock
+run under reset during the power-good count, for instance) still delivers
+at least one whole pulse on every slice, because the new stop reaches the
+gate no earlier than two undivided edges after the slice reported running.
 
 ``clk_stopped_o[d]`` is 1 when every slice of domain d reports gated and
 ``clk_running_o[d]`` is 1 when every slice of d reports running. The slice
@@ -2716,14 +2746,107 @@ Thermal throttle
 
 On every COMPUTE slice (1 to 16) ``throttle_i`` is synchronized into the
 undivided clock through two flops. While it is 1 the gate swallows one
-divided pulse of every two: the enable is updated once per divided period,
-at the edge where the divided clock falls (at every edge for N = 1), and
-alternates between closed and open, starting closed. The first swallowed
-pulse is the first divided rising edge after that update, so it comes at
-most 3 undivided periods plus one divided period after ``throttle_i``
-rises. The pattern stops, with the gate open, at the first update after
-``throttle_i`` falls. A stop takes priority over the throttle, and the
-throttle does not change the gated or running flags.
+divided pulse of every two, starting with the first. The decision is taken
+for each rising edge of the divided clock in the undivided cycle before it
+(at every edge for N = 1), so the first pulse removed is the first divided
+rising edge at or after two undivided periods past the first synchronizer
+edge, wherever in the divided period ``throttle_i`` rises. That is at most
+N + 2 undivided periods after ``throttle_i`` rises. The pattern stops, with
+the gate open, at the first decision after ``throttle_i`` falls. A stop
+takes priority over the throttle, and the throttle does not change the
+gated or running flags.
+
+The crit sample reaches ``throttle_i`` two ``sys_clk`` cycles after the
+sampling edge. With ``sys_clk`` at 450 MHz the figure from the sampling
+edge to the first removed pulse is therefore at most N + 4 cycles with the
+COMPUTE PLL at 450 MHz and 4.5 N + 11 cycles at 100 MHz. The 16-cycle
+target is met at divide 1 to 12 at the highest OPP and at divide 1 at the
+lowest. At larger dividers the divided period itself is longer than the
+target, and a throttle that arrives just after a divided rising edge can
+remove no pulse before the next one. Measured worst cases are listed
+under Reset-release enable and throttle figures.
+
+Reset-release enable
+--------------------
+
+``slice_clk_o[c]`` is the mux output of slice c, before the divider and the
+gate. It runs whenever the slice's source runs, also while the gate is
+closed. ``rst_safe_o[c]`` is a flop on it. It is 0 in every undivided cycle
+that may end with a rising edge of the divided clock and 1 in every other
+cycle, so a flop on ``slice_clk_o[c]`` that changes only on an edge where
+``rst_safe_o[c]`` was 1 never changes on a rising edge of the divided
+clock. The reset outputs use it to release on the undivided clock (a
+synchronizer on ``slice_clk_o``, released only when ``rst_safe_o`` is 1).
+
+- At divide 1, and in the last cycle before the divider leaves divide 1,
+  it is 1, because the output is then the undivided clock itself.
+- At divide N from 2 to 64 it is 0 in exactly one cycle per divided
+  period, the cycle before the rising edge.
+- It can also be 0 in a cycle whose rising edge is then cancelled by a stop
+  or a change to divide 1 that is still in the synchronizers.
+- While the gate is closed it is 1, except in the cycle before the first
+  pulse of a restart. A reset can therefore be released with the clocks
+  gated.
+
+A two-flop release on the undivided clock therefore costs at most three
+undivided periods, whatever the divider.
+
+Reset-release enable and throttle figures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The divider's own testbench (``dv/unit/clkdiv``) checks, at every source
+edge, that each divided pulse starts on an edge where ``rst_safe_o`` was 0
+and each divide-1 pulse on an edge where it was 1, in steady state at
+dividers 1, 2, 3, 7 and 64, across divider changes and with the gate
+closed. It also times a two-flop release model gated by ``rst_safe_o``, and
+places the throttle at every undivided cycle of the divided period with
+three ``sys_clk`` phases, checking that exactly the pulses named above are
+removed. The figures are with ``sys_clk`` at 450 MHz and include the two
+``sys_clk`` stages from the crit sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - divider
+     - source at 450 MHz
+     - source at 100 MHz
+     - limit
+   * - crit sample to first removed pulse, worst phase (cycles)
+     - 1
+     - 5
+     - 16
+     - 16
+   * -
+     - 2
+     - 6
+     - 20
+     - 16
+   * -
+     - 3
+     - 7
+     - 25
+     - 16
+   * -
+     - 7
+     - 11
+     - 43
+     - 16
+   * -
+     - 16
+     - 20
+     - 83
+     - 16
+   * -
+     - 64
+     - 68
+     - 299
+     - 16
+   * - reset release, worst (source periods)
+     - 1 to 64
+     - 2.05
+     -
+     - 3
 
 Resets
 ------
@@ -2762,8 +2885,8 @@ is 1.
      - the running divider as read back from the undivided clock
    * - ``busy``
      - the target differs from the requested leg or divider, a switch is in
-       flight, a leg lingers, or the divider has not yet read back as
-       requested
+       flight, a leg lingers, or the divider, or the value in its
+       synchronizer, has not yet read back as requested
    * - ``failover``
      - the target comes from row 1 of the priority table
    * - ``parked``

@@ -29,8 +29,10 @@ module shp_clkdiv_tb;
   logic    src_clk;
   logic    sys_clk;
 
+  // The source starts after the reset has been asserted.
   initial begin
     src_clk = 1'b0;
+    #2;
     forever begin
       #(src_period / 2.0);
       src_clk = ~src_clk;
@@ -275,6 +277,38 @@ module shp_clkdiv_tb;
     $display("FIGURE reset_release_source_periods %0.2f 3", worst);
   endtask
 
+  // SHORT RUN
+  // A run that is stopped again as soon as the slice reads running, as in a clock run under reset
+  // during the power-good count, still delivers at least one whole pulse.
+  task automatic test_short_run();
+    int dividers[5] = '{1, 2, 3, 7, 64};
+    set_source(SlowSrc);
+    foreach (dividers[i]) begin
+      set_div(dividers[i]);
+      @(posedge sys_clk);
+      stop_req <= 1'b1;
+      wait (gated === 1'b1);
+      src_cycles(4);
+      rises.delete();
+      record_rises = 1'b1;
+      @(posedge sys_clk);
+      stop_req <= 1'b0;
+      wait (gated === 1'b0);
+      @(posedge sys_clk);
+      stop_req <= 1'b1;
+      wait (gated === 1'b1);
+      src_cycles(2 * dividers[i] + 4);
+      record_rises = 1'b0;
+      check(rises.size() >= 1, $sformatf("short run at divider %0d: %0d pulses", dividers[i],
+                                         rises.size()));
+      @(posedge sys_clk);
+      stop_req <= 1'b0;
+      wait (gated === 1'b0);
+      src_cycles(2 * dividers[i] + 4);
+    end
+    set_source(FastSrc);
+  endtask
+
   // THROTTLE
   // The throttle flop rises on a sys_clk edge S. The first synchronizer flop takes it on the next
   // source edge E1, so the divider must remove the first nominal pulse that rises at or after
@@ -395,6 +429,8 @@ module shp_clkdiv_tb;
 
     $display("%0.1f ns: rst_safe", $realtime);
     test_rst_safe();
+    $display("%0.1f ns: short run", $realtime);
+    test_short_run();
     $display("%0.1f ns: throttle at the highest OPP", $realtime);
     test_throttle(FastSrc, "opp7");
     $display("%0.1f ns: throttle at the lowest OPP", $realtime);
