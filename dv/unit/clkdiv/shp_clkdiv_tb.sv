@@ -136,6 +136,26 @@ module shp_clkdiv_tb;
     end
   end
 
+  // PULSE WIDTH
+  // The property of the formal pulse-width harness as concurrent assertions: no level of the
+  // output is shorter than half a source period. The edge times are nonblocking, so each
+  // assertion sees the time of the previous opposite edge.
+  realtime out_rise_q;
+  realtime out_fall_q;
+
+  always @(posedge clk_out) out_rise_q <= $realtime;
+  always @(negedge clk_out) out_fall_q <= $realtime;
+
+  OutHigh_A :
+  assert property (@(negedge clk_out) disable iff (rst_n !== 1'b1)
+                   $realtime - out_rise_q >= src_period / 2.0 - 0.002)
+  else $error("output high for %0.3f ns", $realtime - out_rise_q);
+
+  OutLow_A :
+  assert property (@(posedge clk_out) disable iff (rst_n !== 1'b1)
+                   $realtime - out_fall_q >= src_period / 2.0 - 0.002)
+  else $error("output low for %0.3f ns", $realtime - out_fall_q);
+
   // RESET RELEASE MODEL
   // Two flops on the undivided clock whose output releases only on an edge where rst_safe is 1,
   // as the reset outputs use it.
@@ -403,6 +423,8 @@ module shp_clkdiv_tb;
     record_rises = 1'b0;
     rise_time    = 0.0;
     foreach (edge_time[i]) edge_time[i] = -1.0;
+    out_rise_q   = 0.0;
+    out_fall_q   = 0.0;
     div          = DIV_W'(1);
     stop_req     = 1'b1;
     throttle     = 1'b0;

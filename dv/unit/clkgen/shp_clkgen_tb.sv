@@ -89,6 +89,8 @@ module shp_clkgen_tb;
   dom_vec_t                     clk_running;
   clk_vec_t                     mon_mask;
   clk_vec_t                     gen_clk;
+  clk_vec_t                     slice_clk;
+  clk_vec_t                     rst_safe;
   logic                         sys_clk;
 
   assign sys_clk = gen_clk[C_SYS];
@@ -118,6 +120,8 @@ module shp_clkgen_tb;
     .clk_stopped_o    (clk_stopped),
     .clk_running_o    (clk_running),
     .mon_mask_o       (mon_mask),
+    .slice_clk_o      (slice_clk),
+    .rst_safe_o       (rst_safe),
     .gen_clk_o        (gen_clk)
   );
 
@@ -162,6 +166,49 @@ module shp_clkgen_tb;
         last_fall[c] = $realtime;
       end
     end
+  end
+
+  // CONCURRENT PULSE-WIDTH ASSERTIONS
+  // The property of the formal pulse-width harness on every generated clock and every slice's
+  // undivided clock. The edge times are nonblocking, so each assertion sees the time of the
+  // previous opposite edge.
+  for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_pulse_sva
+    realtime gen_rise_q;
+    realtime gen_fall_q;
+    realtime mux_rise_q;
+    realtime mux_fall_q;
+
+    initial begin
+      gen_rise_q = 0.0;
+      gen_fall_q = 0.0;
+      mux_rise_q = 0.0;
+      mux_fall_q = 0.0;
+    end
+
+    always @(posedge gen_clk[c]) gen_rise_q <= $realtime;
+    always @(negedge gen_clk[c]) gen_fall_q <= $realtime;
+    always @(posedge slice_clk[c]) mux_rise_q <= $realtime;
+    always @(negedge slice_clk[c]) mux_fall_q <= $realtime;
+
+    GenHigh_A :
+    assert property (@(negedge gen_clk[c]) disable iff (!pulse_check_en)
+                     $realtime - gen_rise_q >= min_pulse)
+    else $error("clock %0d high for %0.3f ns", c, $realtime - gen_rise_q);
+
+    GenLow_A :
+    assert property (@(posedge gen_clk[c]) disable iff (!pulse_check_en)
+                     $realtime - gen_fall_q >= min_pulse)
+    else $error("clock %0d low for %0.3f ns", c, $realtime - gen_fall_q);
+
+    MuxHigh_A :
+    assert property (@(negedge slice_clk[c]) disable iff (!pulse_check_en)
+                     $realtime - mux_rise_q >= min_pulse)
+    else $error("undivided clock %0d high for %0.3f ns", c, $realtime - mux_rise_q);
+
+    MuxLow_A :
+    assert property (@(posedge slice_clk[c]) disable iff (!pulse_check_en)
+                     $realtime - mux_fall_q >= min_pulse)
+    else $error("undivided clock %0d low for %0.3f ns", c, $realtime - mux_fall_q);
   end
 
   // REFERENCE MODEL OF THE SLICE SETTINGS
