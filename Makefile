@@ -57,7 +57,7 @@ elab:
 
 # FORMAL (outside CI until every unit runs at the top level)
 FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
-               power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:bmc clk/clk_pulse.sby:cover
+               power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:prove clk/clk_pulse.sby:cover
 
 formal:
 	@mkdir -p $(BUILD)

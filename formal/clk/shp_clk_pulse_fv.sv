@@ -20,7 +20,7 @@ module shp_clk_pulse_fv
 
   localparam int unsigned NumSrc = 2;
   localparam int unsigned MinHalf = (HalfA < HalfB) ? HalfA : HalfB;
-  localparam int unsigned CntW = 5;
+  localparam int unsigned CntW = 2;  // ages saturate at 3, enough for the longest half period
 
   // STEP COUNTER, RESET AND LEVEL AGES
   // Signal order: clk_a, clk_b, clk_s, mux_clk, out_clk. An age is the number of steps the
