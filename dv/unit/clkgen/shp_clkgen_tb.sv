@@ -719,6 +719,125 @@ module shp_clkgen_tb;
     $fflush();
   endfunction
 
+  // RESET RELEASE ON THE UNDIVIDED CLOCK
+  // A model of a domain reset output: two flops on the slice's undivided clock, released only on an
+  // edge where rst_safe was 1. The release time is checked against the generated clock's rises.
+  clk_vec_t model_rst_n;
+  clk_vec_t model_meta_q;
+  clk_vec_t model_out_q;
+  realtime  model_release [NUM_CLOCKS];
+  realtime  model_gen_rise[NUM_CLOCKS];
+  bit       model_on_rise [NUM_CLOCKS];
+  int       model_rises   [NUM_CLOCKS];
+
+  for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_release_model
+    always_ff @(posedge slice_clk[c] or negedge model_rst_n[c]) begin
+      if (!model_rst_n[c]) begin
+        model_meta_q[c] <= 1'b0;
+        model_out_q[c]  <= 1'b0;
+      end else begin
+        model_meta_q[c] <= 1'b1;
+        if (rst_safe[c]) model_out_q[c] <= model_meta_q[c];
+      end
+    end
+
+    always @(posedge gen_clk[c]) begin
+      model_rises[c]++;
+      model_gen_rise[c] = $realtime;
+    end
+
+    // The generated clock's rise of the same time step is seen 1 ps later.
+    always @(posedge model_out_q[c]) begin
+      model_release[c] = $realtime;
+      #0.001;
+      model_on_rise[c] = model_gen_rise[c] == model_release[c];
+    end
+  end
+
+  // The order of a power-up that restores retention: the clocks run under reset during the
+  // power-good count and stop again, the reset is released and the restore runs with the clocks
+  // gated, then the clocks restart once.
+  task automatic test_retention_order();
+    int      clocks[3] = '{C_MEMCTL, C_MEMCTL_PHY, C_MEMCTL_CFG};
+    clk_src_e sources[3] = '{SRC_PLL2, SRC_PLL2, SRC_REF};
+    int      dividers[3][3] = '{'{1, 7, 64}, '{2, 3, 1}, '{64, 1, 3}};
+    int      count_before[3];
+    realtime t0;
+    realtime limit;
+
+    foreach (dividers[round]) begin
+      foreach (clocks[i]) write_cfg(clocks[i], sources[i], dividers[round][i]);
+      foreach (clocks[i]) wait_idle(clocks[i], 2000.0, "retention order setup");
+
+      // Domain off: clocks gated, resets held
+      @(posedge sys_clk);
+      stop_req[D_MEMCTL] <= 1'b1;
+      wait (clk_stopped[D_MEMCTL] === 1'b1);
+      foreach (clocks[i]) model_rst_n[clocks[i]] = 1'b0;
+
+      // Clock run under reset, stopped again as soon as it reads running
+      foreach (clocks[i]) count_before[i] = model_rises[clocks[i]];
+      @(posedge sys_clk);
+      stop_req[D_MEMCTL] <= 1'b0;
+      wait (clk_running[D_MEMCTL] === 1'b1);
+      @(posedge sys_clk);
+      stop_req[D_MEMCTL] <= 1'b1;
+      wait (clk_stopped[D_MEMCTL] === 1'b1);
+      foreach (clocks[i]) begin
+        check(model_rises[clocks[i]] > count_before[i], $sformatf(
+              "retention order: clock %0d/%0d gave no pulse under reset", clocks[i],
+              dividers[round][i]));
+      end
+
+      // Release with the clocks gated: a few undivided periods, no pulse
+      #100;
+      foreach (clocks[i]) count_before[i] = model_rises[clocks[i]];
+      t0 = $realtime;
+      foreach (clocks[i]) model_rst_n[clocks[i]] = 1'b1;
+      foreach (clocks[i]) begin
+        limit = 3.0 * src_period(sources[i]) + 0.1;
+        fork
+          wait (model_out_q[clocks[i]] === 1'b1);
+          #1000;
+        join_any
+        disable fork;
+        check(model_out_q[clocks[i]] === 1'b1 && model_release[clocks[i]] - t0 <= limit, $sformatf(
+              "retention order: clock %0d/%0d released %0.3f ns after the request, limit %0.3f",
+              clocks[i], dividers[round][i], model_release[clocks[i]] - t0, limit));
+      end
+      #200;
+      foreach (clocks[i]) begin
+        check(model_rises[clocks[i]] == count_before[i], $sformatf(
+              "retention order: clock %0d pulsed while gated", clocks[i]));
+      end
+
+      // One restart
+      @(posedge sys_clk);
+      stop_req[D_MEMCTL] <= 1'b0;
+      wait (clk_running[D_MEMCTL] === 1'b1);
+      foreach (clocks[i]) check_slice(clocks[i], "retention order restart");
+    end
+
+    // Release with the clocks running never lands on a divided rising edge
+    foreach (dividers[round]) begin
+      foreach (clocks[i]) write_cfg(clocks[i], sources[i], dividers[round][i]);
+      foreach (clocks[i]) wait_idle(clocks[i], 2000.0, "running release setup");
+      repeat (6) begin
+        foreach (clocks[i]) model_rst_n[clocks[i]] = 1'b0;
+        #($urandom_range(50) + 0.37);
+        foreach (clocks[i]) model_rst_n[clocks[i]] = 1'b1;
+        #(5.0 * 10.0);
+        foreach (clocks[i]) begin
+          if (dividers[round][i] > 1) begin
+            check(model_out_q[clocks[i]] === 1'b1 && !model_on_rise[clocks[i]],
+                  $sformatf("running release of clock %0d/%0d at %0.3f ns", clocks[i],
+                            dividers[round][i], model_release[clocks[i]]));
+          end
+        end
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -763,6 +882,13 @@ module shp_clkgen_tb;
     for (int c = 0; c < NumOut; c++) begin
       last_rise[c] = 0.0;
       last_fall[c] = 0.0;
+    end
+    model_rst_n = '1;
+    for (int c = 0; c < NUM_CLOCKS; c++) begin
+      model_release[c]  = 0.0;
+      model_gen_rise[c] = 0.0;
+      model_on_rise[c]  = 1'b0;
+      model_rises[c]    = 0;
     end
     clear_figures();
     #1;
@@ -810,6 +936,8 @@ module shp_clkgen_tb;
     test_core_reset();
     announce("random");
     test_random(400);
+    announce("retention_order");
+    test_retention_order();
 
     check(pulse_violations == 0, $sformatf("%0d pulse-width violations", pulse_violations));
     if (errors == 0 && checks > 0) begin
