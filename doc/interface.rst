@@ -2802,7 +2802,8 @@ closed. It also times a two-flop release model gated by ``rst_safe_o``, and
 places the throttle at every undivided cycle of the divided period with
 three ``sys_clk`` phases, checking that exactly the pulses named above are
 removed. The figures are with ``sys_clk`` at 450 MHz and include the two
-``sys_clk`` stages from the crit sample.
+``sys_clk`` stages from the crit sample. The release figure is the worst of
+both simulators, whose random release times differ.
 
 .. list-table::
    :header-rows: 1
@@ -2844,7 +2845,7 @@ removed. The figures are with ``sys_clk`` at 450 MHz and include the two
      - 16
    * - reset release, worst (source periods)
      - 1 to 64
-     - 2.05
+     - 2.45
      -
      - 3
 
@@ -2930,10 +2931,17 @@ The assumptions are:
 
 The assertions are that every level of the mux output and of the divided and
 gated output lasts at least 2 steps, the shorter of the two source half
-periods. The bounded check runs to 60 steps. A switch to REF completes by
-step 50, a kill is reached by step 44 and a divided output by step 39
-(cover runs), so the depth covers a full switch and a dead-source exit but
-not every long sequence of them.
+periods.
+
+Both assertions are proved unbounded by PDR. The monitor's level ages
+saturate at 3, which keeps every comparison exact (no threshold exceeds 3)
+and is what lets the proof converge. A bounded check to 60 steps and the
+cover runs remain: a switch to REF completes by step 50, a kill is reached
+by step 44 and a divided output by step 39. Each assertion fails when its
+threshold is raised to 3 steps, so neither holds vacuously. The same
+property runs in the simulator as concurrent assertions on every generated
+clock and every undivided clock of the unit testbench, and on the output of
+the divider testbench.
 
 Known limitations
 -----------------
