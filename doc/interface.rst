@@ -2958,6 +2958,14 @@ Known limitations
   legal, or an abandoned switch) the enable can therefore change close to a
   rising edge, which the latch must tolerate. This is the accepted cost of
   leaving a dead source without its own clock.
+- The slice gate enable is a falling-edge flop, so the stop, throttle and
+  period-point logic before it and the gate latch after it each have half
+  an undivided period. At 450 MHz that is 1.1 ns, and the logic is a few
+  gates deep.
+- The crit-to-throttle target of 16 ``sys_clk`` cycles is not met at the
+  worst phase once the divided period approaches it (divide 13 and above at
+  450 MHz, divide 2 and above at 100 MHz), because no pulse can be removed
+  before the next divided rising edge after the throttle arrives.
 
 Clock monitor (shp_clkmon)
 ==========================
