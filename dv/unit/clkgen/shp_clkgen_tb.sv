@@ -796,11 +796,8 @@ module shp_clkgen_tb;
       foreach (clocks[i]) model_rst_n[clocks[i]] = 1'b1;
       foreach (clocks[i]) begin
         limit = 3.0 * src_period(sources[i]) + 0.1;
-        fork
-          wait (model_out_q[clocks[i]] === 1'b1);
-          #1000;
-        join_any
-        disable fork;
+        for (int wait_ns = 0; wait_ns < 1000 && model_out_q[clocks[i]] !== 1'b1; wait_ns++) #1;
+        #0.01;
         check(model_out_q[clocks[i]] === 1'b1 && model_release[clocks[i]] - t0 <= limit, $sformatf(
               "retention order: clock %0d/%0d released %0.3f ns after the request, limit %0.3f",
               clocks[i], dividers[round][i], model_release[clocks[i]] - t0, limit));
