@@ -2801,8 +2801,13 @@ dividers 1, 2, 3, 7 and 64, across divider changes and with the gate
 closed. It also times a two-flop release model gated by ``rst_safe_o``, and
 places the throttle at every undivided cycle of the divided period with
 three ``sys_clk`` phases, checking that exactly the pulses named above are
-removed. The figures are with ``sys_clk`` at 450 MHz and include the two
-``sys_clk`` stages from the crit sample. The release figure is the worst of
+removed. The clock generator testbench runs the power-up order with a
+retention restore on the three MEMCTL clocks at mixed sources and dividers:
+a run under reset that is stopped as soon as the domain reads running, a
+release with the clocks gated (within three undivided periods and with no
+pulse), one restart, and releases with the clocks running that never land
+on a divided rising edge. The figures are with ``sys_clk`` at 450 MHz and
+include the two ``sys_clk`` stages from the crit sample. The release figure is the worst of
 both simulators, whose random release times differ.
 
 .. list-table::
