@@ -2754,7 +2754,8 @@ edge, wherever in the divided period ``throttle_i`` rises. That is at most
 N + 2 undivided periods after ``throttle_i`` rises. The pattern stops, with
 the gate open, at the first decision after ``throttle_i`` falls. A stop
 takes priority over the throttle, and the throttle does not change the
-gated or running flags.
+gated or running flags. After a restart the first pulse passes also under
+the throttle, and the pattern continues from there.
 
 The crit sample reaches ``throttle_i`` two ``sys_clk`` cycles after the
 sampling edge. With ``sys_clk`` at 450 MHz the figure from the sampling

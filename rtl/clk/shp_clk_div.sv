@@ -215,7 +215,8 @@ module shp_clk_div
   // The enable is a falling-edge flop, half an undivided period away from every divided edge, so
   // the gate latch never sees it move near a divided edge. It is set for each rising edge in the
   // cycle before it, from the stop and throttle seen in that cycle, so the first pulse after a
-  // stop or throttle is already removed.
+  // stop or throttle is already removed. A stop leaves the pattern on a passed pulse, so the first
+  // pulse after a restart always passes, also under the throttle.
   assign swallow = throttle && !phase_q;
 
   always_ff @(negedge clk_i or negedge rst_ni) begin
@@ -224,7 +225,7 @@ module shp_clk_div
       phase_q   <= 1'b0;
     end else if (stop) begin
       gate_en_q <= 1'b0;
-      phase_q   <= 1'b0;
+      phase_q   <= 1'b1;
     end else if (rise_next) begin
       gate_en_q <= !swallow;
       phase_q   <= swallow;

@@ -300,9 +300,11 @@ module shp_clkdiv_tb;
   // SHORT RUN
   // A run that is stopped again as soon as the slice reads running, as in a clock run under reset
   // during the power-good count, still delivers at least one whole pulse.
-  task automatic test_short_run();
+  task automatic test_short_run(input bit throttled);
     int dividers[5] = '{1, 2, 3, 7, 64};
     set_source(SlowSrc);
+    @(posedge sys_clk);
+    throttle <= throttled;
     foreach (dividers[i]) begin
       set_div(dividers[i]);
       @(posedge sys_clk);
@@ -319,13 +321,16 @@ module shp_clkdiv_tb;
       wait (gated === 1'b1);
       src_cycles(2 * dividers[i] + 4);
       record_rises = 1'b0;
-      check(rises.size() >= 1, $sformatf("short run at divider %0d: %0d pulses", dividers[i],
-                                         rises.size()));
+      check(rises.size() >= 1, $sformatf("short run at divider %0d, throttle %0b: %0d pulses",
+                                         dividers[i], throttled, rises.size()));
       @(posedge sys_clk);
       stop_req <= 1'b0;
       wait (gated === 1'b0);
       src_cycles(2 * dividers[i] + 4);
     end
+    @(posedge sys_clk);
+    throttle <= 1'b0;
+    src_cycles(4 * 64 + 8);
     set_source(FastSrc);
   endtask
 
@@ -452,7 +457,8 @@ module shp_clkdiv_tb;
     $display("%0.1f ns: rst_safe", $realtime);
     test_rst_safe();
     $display("%0.1f ns: short run", $realtime);
-    test_short_run();
+    test_short_run(1'b0);
+    test_short_run(1'b1);
     $display("%0.1f ns: throttle at the highest OPP", $realtime);
     test_throttle(FastSrc, "opp7");
     $display("%0.1f ns: throttle at the lowest OPP", $realtime);
