@@ -835,6 +835,31 @@ module shp_clkgen_tb;
     end
   endtask
 
+  // ABANDONED SWITCH AT EVERY PHASE
+  // A switch to a stopped PLL3 with a new divider, abandoned for REF/1 after a varying delay. The
+  // divider value can reach the divider's synchronizer just before the undivided clock pauses,
+  // and the slice must stay busy until that value has run and been replaced.
+  task automatic test_abandon_phases();
+    // sys_clk must not run on the PLL that is stopped here
+    write_cfg(C_SYS, SRC_RO, 1);
+    wait_idle(C_SYS, 1000.0, "abandon phases setup");
+    write_cfg(C_HOST, SRC_REF, 1);
+    wait_idle(C_HOST, 1000.0, "abandon phases setup");
+    pll_stop_level[3] = 1'b0;
+    pll_stop[3]       = 1'b1;
+    #50;
+    for (int step = 0; step < 24; step++) begin
+      #(0.7 * real'(step % 7));
+      write_cfg(C_HOST, SRC_PLL3, 2 + step % 3);
+      sys_cycles(step);
+      write_cfg(C_HOST, SRC_REF, 1);
+      wait_idle(C_HOST, 2000.0, $sformatf("abandon phase %0d", step));
+      check_slice(C_HOST, $sformatf("abandon phase %0d", step));
+    end
+    pll_stop[3] = 1'b0;
+    #100;
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -935,6 +960,8 @@ module shp_clkgen_tb;
     test_random(400);
     announce("retention_order");
     test_retention_order();
+    announce("abandon_phases");
+    test_abandon_phases();
 
     check(pulse_violations == 0, $sformatf("%0d pulse-width violations", pulse_violations));
     if (errors == 0 && checks > 0) begin
