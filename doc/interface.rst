@@ -2687,7 +2687,8 @@ clock pauses on a switch to a source that does not start. A value that
 reached the synchronizer just before the pause is taken when the clock
 resumes, for one divided period, even if the target has moved on by then
 (a switch abandoned for a second target, say PLL3/2 then REF/1). The slice
-stays busy through that period. A target that changes and returns to its
+stays busy through that period. The unit testbench abandons such a switch
+at 24 phases of the second write. A target that changes and returns to its
 old value within about one undivided period can still be taken for one
 period after busy has fallen, because the first synchronizer flop is not
 read back.
