@@ -177,6 +177,8 @@ module shp_prcm_top
   pstate_e [NUM_CLUSTERS-1:0] unused_pd_p_req_state;
 
   // CLOCK PATH
+  clk_vec_t             slice_clk;  // undivided, for the reset synchronizers
+  clk_vec_t             rst_safe;
   logic [RO_DIV_W-1:0]  ro_div;
   logic                 ro_div_clk;
   logic [NUM_SRCS-1:0]  src_fail;
@@ -259,8 +261,8 @@ module shp_prcm_top
   shp_rst u_rst (
     .ref_clk_i          (ref_clk_i),
     .sys_clk_i          (sys_clk_i),
-    .slice_clk_i        (gen_clk_o),
-    .rst_safe_i         ('1),
+    .slice_clk_i        (slice_clk),
+    .rst_safe_i         (rst_safe),
     .por_ni             (por_ni),
     .brownout_i         (brownout_i),
     .wdog_req_i         (wdog_rst_req_i),
@@ -451,6 +453,8 @@ module shp_prcm_top
     .clk_stopped_o     (clk_stopped),
     .clk_running_o     (clk_running),
     .mon_mask_o        (gen_mon_mask),
+    .slice_clk_o       (slice_clk),
+    .rst_safe_o        (rst_safe),
     .gen_clk_o         (gen_clk_o)
   );
 
