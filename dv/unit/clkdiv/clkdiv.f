@@ -1,6 +1,7 @@
 +incdir+${SHP_ROOT}/rtl/pkg
 ${SHP_ROOT}/rtl/pkg/shp_pkg.sv
 ${SHP_ROOT}/rtl/cells/shp_sync_2ff.sv
+${SHP_ROOT}/rtl/cells/shp_clk_or.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_gate.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_div.sv
 ${SHP_ROOT}/dv/unit/clkdiv/shp_clkdiv_tb.sv
