@@ -3115,8 +3115,10 @@ Each generated clock has its own slice, built from three stages in a row:
 
 The mux output is called the slice's undivided clock. The divider, the gate
 and every handshake of the gate run on it. The choice of source and divider
-is made on ``sys_clk`` by a small sequencer per slice, and the source-side
-halves of the mux run on their own source clocks.
+is made by a small sequencer per slice, and the source-side halves of the mux
+run on their own source clocks. The sequencers of 39 slices run on
+``sys_clk``. SYS itself drives ``sys_clk``, so its sequencer runs on a clock
+of its own that does not depend on SYS's source (see `SYS sequencing`_).
 
 Ports
 -----
@@ -3163,6 +3165,13 @@ Ports
    * - ``gen_clk_o``
      - clocks
      - the 40 generated clocks
+   * - ``slice_clk_o``
+     - clocks
+     - per slice, the mux output before the divider and the gate
+   * - ``rst_safe_o``
+     - ``slice_clk_o[c]``
+     - per slice, 1 when the next edge of ``slice_clk_o[c]`` is no rising edge
+       of the divided clock (see Reset-release enable)
 
 Clocks and resets
 -----------------
@@ -3185,18 +3194,26 @@ Clocks and resets
    * - dead-source timers
      - ``ref_clk_i``, and ``ro_div_clk_o`` for the REF leg
      - ``aon_rst_ni`` through ``shp_rst_sync``
-   * - sequencer, per-slice source and divider settings
+   * - sequencer of slices 1 to 39, per-slice source and divider settings,
+       the target of SYS
      - ``sys_clk_i``
      - ``aon_rst_ni`` through ``shp_rst_sync`` in ``sys_clk_i``
+   * - SYS sequencer clock control and its reference watch
+     - ``ro_div_clk_o``
+     - ``aon_rst_ni`` through ``shp_rst_sync`` in ``ro_div_clk_o``
+   * - sequencer of SYS and its stopped-source watches
+     - SYS sequencer clock (``ref_clk_i``, or ``ro_div_clk_o`` while the
+       reference is lost)
+     - ``aon_rst_ni`` through ``shp_rst_sync`` in that clock
    * - ``slice_stat_o``, ``mon_mask_o``, ``clk_stopped_o``,
        ``clk_running_o``
      - ``sys_clk_i``
      - ``core_rst_ni``
 
 The sequencer keeps its state through a cold reset because a live mux must
-never be reset. While the sequencer itself is in reset, the RO leg is
-requested directly from its reset, because the sequencer of SYS runs on the
-clock that this request starts. A reset of ``sys_clk`` alone
+never be reset. While a sequencer itself is in reset, the RO leg is
+requested directly from its reset, because the sequencers of slices 1 to 39
+run on the clock that SYS's request starts. A reset of ``sys_clk`` alone
 (``core_rst_ni``) clears only the
 status outputs, which show the true state again two cycles after release.
 A warm reset does not reach shp_clkgen.
@@ -3274,13 +3291,16 @@ Source switch
 -------------
 
 The mux has one leg per source. A leg has a request synchronizer of two
-flops in the source clock, a clock gate (``shp_clk_gate`` inside
-``shp_clk_mux_gate``) and a copy flop on the falling edge of the source that
-records what the gate's latch holds. Each leg reports two flags, both
-synchronized into ``sys_clk``:
+flops in the source clock, a copy of the synchronizer output on the falling
+edge of the source, and a clock gate (``shp_clk_gate`` inside
+``shp_clk_mux_gate``) whose enable is that copy. The gate's latch therefore
+sees its enable change only just after a falling edge. The source clock into
+the gate is forced low while the leg's source reset is asserted, so that the
+latch takes the reset enable even on a source that never toggles. Each leg
+reports two flags, both synchronized into the sequencer's clock:
 
 - *up*: the synchronizer output is 1.
-- *on*: up, or the latch still holds a 1.
+- *on*: up, or the falling-edge copy still holds a 1.
 
 The synchronizer samples the request ANDed with "no other leg is on", where
 a killed leg (see below) does not count. The mux output is the OR of the
@@ -3330,12 +3350,14 @@ A leg whose request has dropped but which still reads on is a lingering
 leg. While a leg lingers the sequencer runs a timer, which restarts
 whenever another leg starts to linger.
 
-- **Clear.** When the source's ``src_fail_i`` bit is 1, or at the first
-  timeout, the sequencer clears the leg: the leg's synchronizer is reset
-  asynchronously, which forces the enable into its gate to 0. The gate's
-  latch is open only while the source is low, so the clear takes effect at
-  the next low phase and a clock that still toggles is never cut mid-pulse.
-  A source stopped low is cleared at once.
+- **Clear.** When the source's ``src_fail_i`` bit is 1 (for SYS, when the
+  source reads stopped, see `SYS sequencing`_), or at the first timeout, the
+  sequencer clears the leg: the leg's synchronizer is reset asynchronously,
+  so the leg reads down at once. The gate's enable follows at the next
+  falling edge of the source, through the falling-edge copy, so the clear
+  reaches the latch only while the source is low and a clock that still
+  toggles is never cut mid-pulse. On a stopped source the enable stays as
+  it was and the leg reads on until the kill.
 - **Kill.** At the second timeout the sequencer kills the leg: the source
   clock into the gate is forced low. This ends a high phase that has lasted
   at least the difference of the two timeouts, and then the latch takes the
@@ -3363,16 +3385,108 @@ Three of its periods are 192 ns. The timers are:
      - ``ro_div_clk_o``
      - 256 cycles
      - 512 cycles
+   * - REF of SYS, and REF of the SYS sequencer clock
+     - ``ro_div_clk_o``
+     - 64 cycles
+     - 128 cycles
 
 The timer start crosses into the timer clock through two flops and the
-result returns through two ``sys_clk`` flops, so each timeout is longer than
-shown by up to 3 timer cycles and 3 ``sys_clk`` cycles.
+result returns through two flops of the sequencer's clock, so each timeout is
+longer than shown by up to 3 timer cycles and 3 sequencer cycles. The
+shorter REF timeouts of SYS still exceed three reference periods at the
+fastest RO (64 cycles are 43 ns at 1.5 GHz).
 
 The REF leg is timed on the pre-divided RO because a timer on REF stops with
 REF. 256 pre-divided RO cycles are at least 171 ns (RO at 1.5 GHz, divider
 1), more than three REF periods plus the synchronizers, and 8.2 µs with the
 1 GHz RO at the boot divider of 32. When more than one leg lingers, the REF
 timer is used only if REF is the only lingering leg.
+
+SYS sequencing
+--------------
+
+The sequencer of every other slice runs on ``sys_clk``, which is SYS looped
+back. If the source under SYS stopped and SYS's own sequencer ran on
+``sys_clk``, nothing could move SYS again before an ``aon_rst_ni`` reset. We
+therefore run SYS's sequencer, its timer results and its stopped-source
+watches on a separate sequencer clock, so that any single loss of a PLL, the
+reference or the RO leaves SYS on a live source.
+
+**Sequencer clock.** A two-leg glitch-free mux (``shp_clk_seq_clock``, built
+from the same mux, sequencer and timers as a slice) selects ``ref_clk_i`` or
+``ro_div_clk_o``. It starts on the reference, and its control runs on
+``ro_div_clk_o``. A watch in that clock reads the reference lost when it
+does not answer within 64 pre-divided RO cycles. The control then moves the
+sequencer clock to the pre-divided RO and leaves the reference leg as a slice
+leaves a dead source, with the REF timeouts of 64 and 128 RO cycles. When
+the reference answers again, the sequencer clock returns to it through a
+normal switch. A loss of the RO does not touch the sequencer clock.
+
+**Target.** The target of SYS is chosen on ``sys_clk`` by the priority table
+above. It crosses into the sequencer clock as one word (source, divider,
+failover divider and a bit that flips on every CLK_CFG write of SYS) through
+a four-phase handshake. A new word is sent whenever the target differs from
+the last word sent, so a loss seen by the monitors (``src_fail_i``,
+``gen_fail_i``) fails SYS over like any other clock while ``sys_clk`` runs.
+
+**Stopped-source watch.** For each source that SYS may select (RO, REF and
+PLL3) a watch on the sequencer clock sends a probe through two flops of that
+source and back. A source that has not echoed the probe within 32 sequencer
+cycles reads stopped. Unlike a sampled toggle of the source, the probe
+cannot alias with the ratio of the two frequencies. The slowest legal source
+echoes within 3 of its periods and 3 sequencer cycles, 222 ns on the
+reference.
+
+**Local failover.** When the source of the received target reads stopped,
+SYS fails over without ``sys_clk``: to RO, or to REF when the RO reads
+stopped, with the failover divider. The stopped leg is cleared at once and
+killed at the second timeout. The failover holds until the next word
+arrives, that is a CLK_CFG write of SYS (also with the same value), a park
+change, a cold reset or a change of the monitors' flags that moves the
+target. A word whose source still reads stopped fails over again.
+
+**Status.** The status of SYS returns to ``sys_clk`` through two flops and is
+taken only when it reads the same on two cycles. ``busy`` is also 1 while a
+word is in flight or has not yet been applied, ``failover`` is also 1 during
+a local failover, and ``parked`` is 0 then. While ``sys_clk`` is stopped the
+status holds its last value, and it shows the new state within 8 ``sys_clk``
+cycles after ``sys_clk`` runs again.
+
+The bounds below run from the stop of the source to the first rising edge of
+SYS on the live source. T_ref is the reference period and T_ro the period of
+``ro_div_clk_o``. The first pulses come undivided, and the failover divider
+is taken within 4 undivided cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loss
+     - SYS resumes on
+     - bound
+     - bound at RO/32 of a 1 GHz RO
+     - unit testbench
+   * - PLL3 stops while SYS runs on it
+     - RO
+     - 112 T_ref + 4 T_ro
+     - 1.25 us
+     - 1183 ns
+   * - the reference stops while SYS is parked on it
+     - RO
+     - 400 T_ro
+     - 12.8 us
+     - 12187 ns
+   * - the RO stops while SYS runs its boot setting on it
+     - REF
+     - 116 T_ref
+     - 1.16 us
+     - 1107 ns
+
+The first and last rows count 32 + 4 sequencer cycles to read the source
+stopped, 3 cycles to start the switch, 64 + 6 reference cycles to the kill
+and 4 periods of the new source for its leg to open. In the middle row the
+sequencer clock first moves to the RO, which takes 64 + 4 RO cycles to read
+the reference lost and 128 + 12 to kill its leg and open the RO leg, and SYS
+then takes 32 + 4, 3, 128 + 6 and 4 RO cycles in the same steps.
 
 Divider
 -------
@@ -3397,33 +3511,57 @@ own duty cycle.
 While the mux is switching, the undivided clock does not run and the
 divider holds its count.
 
+The value in the divider's synchronizer is read back into ``sys_clk`` as
+well, and the slice is busy until both the synchronized value and the
+running divider read back as the target. This matters when the undivided
+clock pauses on a switch to a source that does not start. A value that
+reached the synchronizer just before the pause is taken when the clock
+resumes, for one divided period, even if the target has moved on by then
+(a switch abandoned for a second target, say PLL3/2 then REF/1). The slice
+stays busy through that period. The unit testbench abandons such a switch
+at 24 phases of the second write. A target that changes and returns to its
+old value within about one undivided period can still be taken for one
+period after busy has fallen, because the first synchronizer flop is not
+read back.
+
 Clock gate and clock-stop handshake
 -----------------------------------
 
-The gate closes and opens only while the divided clock is low, and its
-enable changes only on undivided edges where the divided clock stays or goes
-low. Every domain slice syncs three domain signals into its undivided clock
-through two flops each: ``clk_stop_req_i[d]`` (reset value 1),
-``clk_stop_arm_i[d]`` and ``dev_qacceptn_i[d]`` (reset value 1). The slice
-stops when
+The gate enable is a flop on the falling edge of the undivided clock, so it
+never moves near an edge of the divided clock and the gate latch takes it
+cleanly whether the divided clock is high or low. In the cycle before each
+rising edge of the divided clock the enable is set for that edge, from the
+stop and throttle values synchronized in that cycle. Every domain slice
+syncs three domain signals into its undivided clock through two flops each:
+``clk_stop_req_i[d]`` (reset value 1), ``clk_stop_arm_i[d]`` and
+``dev_qacceptn_i[d]`` (reset value 1). The slice stops when
 
 ``stop = clk_stop_req | (clk_stop_arm & !dev_qacceptn)``
 
 so the gate closes on the device's accept while pd_ctl is in QUIESCE,
 without waiting for ``clk_stop_req``.
 
-- **Stop.** On the first undivided edge after ``stop`` is synchronized, the
-  enable goes low. If the divided clock is high at that edge, the divided
-  period ends early: the output falls on that edge, after a high phase of at
-  least one undivided period. The counter is set to its reload point.
-- **Run.** On the first undivided edge after ``stop`` falls, the enable
-  rises while the divided clock is low. One undivided cycle later the
-  divider starts a new period with a rising edge.
+- **Stop.** On the falling edge after ``stop`` is synchronized the enable
+  goes low, so no rising edge passes from the next undivided edge on. On
+  that next edge the slice reports gated, and if the divided clock is high
+  the divided period ends early: the output falls on that edge, after a
+  high phase of at least one undivided period. The counter is set to its
+  reload point.
+- **Run.** On the first undivided edge after ``stop`` falls the slice
+  reports running, and on the edge after that the divider starts a new
+  period with a rising edge (at divide 1 the first pulse comes one edge
+  later).
 
-Latency, in periods of the undivided clock: the last pulse starts at most 3
-periods after ``stop`` rises, and the slice reports gated one period later.
-After ``stop`` falls the first pulse starts within 4 periods, or 5 for a
-divider of 1, and the slice reports running 3 periods after ``stop`` falls.
+Latency, in periods of the undivided clock, counted from the change of
+``stop``: the last pulse starts at most 2 periods after ``stop`` rises and
+the slice reports gated at most 3 periods after it. After ``stop`` falls
+the slice reports running within 3 periods and the first pulse starts
+within 4 periods, or 5 for a divider of 1.
+
+A run that is stopped again as soon as the domain reads running (a clock
+run under reset during the power-good count, for instance) still delivers
+at least one whole pulse on every slice, because the new stop reaches the
+gate no earlier than two undivided edges after the slice reported running.
 
 ``clk_stopped_o[d]`` is 1 when every slice of domain d reports gated and
 ``clk_running_o[d]`` is 1 when every slice of d reports running. The slice
@@ -3440,20 +3578,124 @@ Thermal throttle
 
 On every COMPUTE slice (1 to 16) ``throttle_i`` is synchronized into the
 undivided clock through two flops. While it is 1 the gate swallows one
-divided pulse of every two: the enable is updated once per divided period,
-at the edge where the divided clock falls (at every edge for N = 1), and
-alternates between closed and open, starting closed. The first swallowed
-pulse is the first divided rising edge after that update, so it comes at
-most 3 undivided periods plus one divided period after ``throttle_i``
-rises. The pattern stops, with the gate open, at the first update after
-``throttle_i`` falls. A stop takes priority over the throttle, and the
-throttle does not change the gated or running flags.
+divided pulse of every two, starting with the first. The decision is taken
+for each rising edge of the divided clock in the undivided cycle before it
+(at every edge for N = 1), so the first pulse removed is the first divided
+rising edge at or after two undivided periods past the first synchronizer
+edge, wherever in the divided period ``throttle_i`` rises. That is at most
+N + 2 undivided periods after ``throttle_i`` rises. The pattern stops, with
+the gate open, at the first decision after ``throttle_i`` falls. A stop
+takes priority over the throttle, and the throttle does not change the
+gated or running flags. After a restart the first pulse passes also under
+the throttle, and the pattern continues from there.
+
+The crit sample reaches ``throttle_i`` two ``sys_clk`` cycles after the
+sampling edge. With ``sys_clk`` at 450 MHz the figure from the sampling
+edge to the first removed pulse is therefore at most N + 4 cycles with the
+COMPUTE PLL at 450 MHz and 4.5 N + 11 cycles at 100 MHz. The 16-cycle
+target is met at divide 1 to 12 at the highest OPP and at divide 1 at the
+lowest. At larger dividers the divided period itself is longer than the
+target, and a throttle that arrives just after a divided rising edge can
+remove no pulse before the next one. Measured worst cases are listed
+under Reset-release enable and throttle figures.
+
+Reset-release enable
+--------------------
+
+``slice_clk_o[c]`` is the mux output of slice c, before the divider and the
+gate. It runs whenever the slice's source runs, also while the gate is
+closed. ``rst_safe_o[c]`` is a flop on it. It is 0 in every undivided cycle
+that may end with a rising edge of the divided clock and 1 in every other
+cycle, so a flop on ``slice_clk_o[c]`` that changes only on an edge where
+``rst_safe_o[c]`` was 1 never changes on a rising edge of the divided
+clock. The reset outputs use it to release on the undivided clock (a
+synchronizer on ``slice_clk_o``, released only when ``rst_safe_o`` is 1).
+
+- At divide 1, and in the last cycle before the divider leaves divide 1,
+  it is 1, because the output is then the undivided clock itself.
+- At divide N from 2 to 64 it is 0 in exactly one cycle per divided
+  period, the cycle before the rising edge.
+- It can also be 0 in a cycle whose rising edge is then cancelled by a stop
+  or a change to divide 1 that is still in the synchronizers.
+- While the gate is closed it is 1, except in the cycle before the first
+  pulse of a restart. A reset can therefore be released with the clocks
+  gated.
+
+A two-flop release on the undivided clock therefore costs at most three
+undivided periods, whatever the divider.
+
+Reset-release enable and throttle figures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The divider's own testbench (``dv/unit/clkdiv``) checks, at every source
+edge, that each divided pulse starts on an edge where ``rst_safe_o`` was 0
+and each divide-1 pulse on an edge where it was 1, in steady state at
+dividers 1, 2, 3, 7 and 64, across divider changes and with the gate
+closed. It also times a two-flop release model gated by ``rst_safe_o``, and
+places the throttle at every undivided cycle of the divided period with
+three ``sys_clk`` phases, checking that exactly the pulses named above are
+removed. The clock generator testbench runs the power-up order with a
+retention restore on the three MEMCTL clocks at mixed sources and dividers:
+a run under reset that is stopped as soon as the domain reads running, a
+release with the clocks gated (within three undivided periods and with no
+pulse), one restart, and releases with the clocks running that never land
+on a divided rising edge. The figures are with ``sys_clk`` at 450 MHz and
+include the two ``sys_clk`` stages from the crit sample. The release figure is the worst of
+both simulators, whose random release times differ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - divider
+     - source at 450 MHz
+     - source at 100 MHz
+     - limit
+   * - crit sample to first removed pulse, worst phase (cycles)
+     - 1
+     - 5
+     - 16
+     - 16
+   * -
+     - 2
+     - 6
+     - 20
+     - 16
+   * -
+     - 3
+     - 7
+     - 25
+     - 16
+   * -
+     - 7
+     - 11
+     - 43
+     - 16
+   * -
+     - 16
+     - 20
+     - 83
+     - 16
+   * -
+     - 64
+     - 68
+     - 299
+     - 16
+   * - reset release, worst (source periods)
+     - 1 to 64
+     - 2.45
+     -
+     - 3
 
 Resets
 ------
 
 - **POR and brownout** (``aon_rst_ni``): every slice starts on RO with
-  divider 1, the RO leg on and the others off. The pre-divider starts at 32.
+  divider 1, the RO leg on and the others off. The SYS sequencer clock
+  starts on the reference. Every leg's clock into its gate is held low while
+  the leg's source reset is asserted, so the POR pulse alone sets every gate
+  and every flop of the clock path, whatever their start state and also on
+  a source that does not toggle. The pre-divider starts at 32.
   The domain slices start gated. The assertion of ``aon_rst_ni`` is
   asynchronous and may cut a pulse, but everything that uses the clocks is
   in reset too.
@@ -3486,8 +3728,8 @@ is 1.
      - the running divider as read back from the undivided clock
    * - ``busy``
      - the target differs from the requested leg or divider, a switch is in
-       flight, a leg lingers, or the divider has not yet read back as
-       requested
+       flight, a leg lingers, or the divider, or the value in its
+       synchronizer, has not yet read back as requested
    * - ``failover``
      - the target comes from row 1 of the priority table
    * - ``parked``
@@ -3508,8 +3750,49 @@ shorter than half the period of the faster source involved, in any switch,
 divider change, stop, run, throttle or failover, and in a cold reset. The
 only exceptions are the assertion of ``aon_rst_ni`` and a kill, which cuts
 only a high phase longer than the difference of the two timeouts (320 ns on
-the reference, 256 pre-divided RO cycles for REF). This assumes that a
+the reference, 256 pre-divided RO cycles for REF, 64 for the REF leg of SYS
+and of its sequencer clock). This assumes that a
 source which toggles holds each level for at least half its own period.
+
+Cell wrappers
+-------------
+
+Every gate on a clock or asynchronous reset net sits in one of these modules
+of rtl/cells, so that synthesis keeps it and the constraints can name it by
+module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+     - used for
+   * - ``shp_clk_gate``
+     - latch clock gate, enable passed while the clock is low
+     - each mux leg, the divider's bypass and output gate, the pre-divider's
+       bypass
+   * - ``shp_clk_mux_gate``
+     - one ``shp_clk_gate`` per leg into one ``shp_clk_or``
+     - output of every mux
+   * - ``shp_clk_and``
+     - clock AND with a level not timed to the clock
+     - kill of a mux leg, and its hold in reset
+   * - ``shp_clk_or``
+     - clock OR of inputs of which at most one is high
+     - mux output, and bypass with divided output in the divider and the
+       pre-divider
+   * - ``shp_rst_comb``
+     - AND of active-low resets
+     - leg clear into the reset of the leg's request synchronizer
+   * - ``shp_rst_sync``
+     - reset synchronizer
+     - every reset release in a source, slice or sequencer clock
+   * - ``shp_sync_2ff``
+     - two-flop synchronizer
+     - every level crossing
+   * - ``shp_cdc_handshake``
+     - four-phase crossing with held data
+     - target of SYS into its sequencer clock
 
 Formal check
 ------------
@@ -3531,26 +3814,45 @@ The assumptions are:
 
 The assertions are that every level of the mux output and of the divided and
 gated output lasts at least 2 steps, the shorter of the two source half
-periods. The bounded check runs to 60 steps. A switch to REF completes by
-step 50, a kill is reached by step 44 and a divided output by step 39
-(cover runs), so the depth covers a full switch and a dead-source exit but
-not every long sequence of them.
+periods.
+
+Both assertions are proved unbounded by PDR. The monitor's level ages
+saturate at 3, which keeps every comparison exact (no threshold exceeds 3)
+and is what lets the proof converge. A bounded check to 60 steps and the
+cover runs remain: a switch to REF completes by step 50, a kill is reached
+by step 44 and a divided output by step 39. Each assertion fails when its
+threshold is raised to 3 steps, so neither holds vacuously. The same
+property runs in the simulator as concurrent assertions on every generated
+clock and every undivided clock of the unit testbench, and on the output of
+the divider testbench.
 
 Known limitations
 -----------------
 
-- The sequencer runs on ``sys_clk``. While SYS itself switches, ``sys_clk``
-  pauses for the mux gap and the switch completes in the source domains
-  without it. If the source under SYS stops, ``sys_clk`` stops with it and
-  no failover of SYS can happen until an ``aon_rst_ni`` reset.
+- While the reference is lost the SYS sequencer runs on the pre-divided RO,
+  which is faster than 450 MHz when RO_DIV is 1 or 2.
+- A second loss while SYS is failed over (the reference and the RO both
+  lost) leaves SYS stopped until ``aon_rst_ni``.
+- The monitors report a loss on ``sys_clk``, so they cannot move SYS off a
+  source that has stopped. Only the stopped-source watch does, and a source
+  that runs out of range but does not stop moves SYS only through the
+  monitors while ``sys_clk`` runs.
+- The pre-divided RO, the undivided clock of every slice, ``sys_clk``, the
+  SYS sequencer clock and the PLLs do not run while ``aon_rst_ni`` is
+  asserted. Their flops are reset by the falling edge of ``aon_rst_ni``. A
+  two-state simulation that starts the always-on reset synchronizer at 0
+  gives no such edge, so those flops start from random values.
 - The kill relies on a source stuck high for the whole second timeout. A
   source that toggles far below the slowest legal frequency can still have
   a long high phase cut, never a short one.
-- A clear reaches the gate's enable asynchronously. On a source that still
-  runs (a loss flag for a live source, a timeout on a source slower than
-  legal, or an abandoned switch) the enable can therefore change close to a
-  rising edge, which the latch must tolerate. This is the accepted cost of
-  leaving a dead source without its own clock.
+- The slice gate enable is a falling-edge flop, so the stop, throttle and
+  period-point logic before it and the gate latch after it each have half
+  an undivided period. At 450 MHz that is 1.1 ns, and the logic is a few
+  gates deep.
+- The crit-to-throttle target of 16 ``sys_clk`` cycles is not met at the
+  worst phase once the divided period approaches it (divide 13 and above at
+  450 MHz, divide 2 and above at 100 MHz), because no pulse can be removed
+  before the next divided rising edge after the throttle arrives.
 
 Clock monitor (shp_clkmon)
 ==========================

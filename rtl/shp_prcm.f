@@ -7,6 +7,9 @@ ${SHP_ROOT}/rtl/cells/shp_gray_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_sync_en.sv
 ${SHP_ROOT}/rtl/cells/shp_pulse_catch.sv
+${SHP_ROOT}/rtl/cells/shp_clk_and.sv
+${SHP_ROOT}/rtl/cells/shp_clk_or.sv
+${SHP_ROOT}/rtl/cells/shp_rst_comb.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_gate.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_mux_gate.sv
 ${SHP_ROOT}/rtl/aon/shp_aon_boot.sv
@@ -25,7 +28,9 @@ ${SHP_ROOT}/rtl/clk/shp_ro_prediv.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_glitchfree_mux.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_div.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_timer.sv
+${SHP_ROOT}/rtl/clk/shp_clk_watch.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_switch_ctl.sv
+${SHP_ROOT}/rtl/clk/shp_clk_seq_clock.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_slice.sv
 ${SHP_ROOT}/rtl/clk/shp_clkgen.sv
 ${SHP_ROOT}/rtl/clk/shp_clkmon_meter.sv

@@ -21,12 +21,18 @@ module shp_clk_mux_gate #(
     );
   end
 
-  assign clk_o = |leg;
+  shp_clk_or #(
+    .Width(NumSrc)
+  ) u_or (
+    .clk_i(leg),
+    .clk_o(clk_o)
+  );
 
 `ifndef SYNTHESIS
-  // Two legs high at once would merge pulses of different sources.
+  // Two legs high at once would merge pulses of different sources. Time 0 holds the random
+  // start state of a two-state run, before any reset.
   always_comb begin
-    OneLegAtATime_A: assert final ($isunknown(leg) || $onehot0(leg))
+    OneLegAtATime_A: assert final ($realtime == 0 || $isunknown(leg) || $onehot0(leg))
       else $error("%m: two mux legs active");
   end
 `endif
