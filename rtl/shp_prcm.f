@@ -15,6 +15,7 @@ ${SHP_ROOT}/rtl/rst/shp_rst.sv
 ${SHP_ROOT}/rtl/power/shp_pd_sched.sv
 ${SHP_ROOT}/rtl/power/shp_pd_ctl.sv
 ${SHP_ROOT}/rtl/lpi/shp_qch_ctl.sv
+${SHP_ROOT}/rtl/lpi/shp_pch_ctl.sv
 ${SHP_ROOT}/rtl/lpi/shp_lpi.sv
 ${SHP_ROOT}/rtl/clk/shp_ro_prediv.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_glitchfree_mux.sv

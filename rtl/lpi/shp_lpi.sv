@@ -1,4 +1,4 @@
-// Q-Channel controllers of the 24 power domains and the cluster P-Channel ports.
+// Q-Channel controllers of the 24 power domains and P-Channel controllers of the 8 clusters.
 `include "shp_assert.svh"
 
 module shp_lpi
@@ -13,6 +13,9 @@ module shp_lpi
     input  dom_vec_t                                   warm_quiesce_req_i,
     input  dom_vec_t                                   force_i,
     input  dom_vec_t                                   rst_asserted_i,
+    input  pstate_e  [NUM_CLUSTERS-1:0]                p_req_state_i,
+    output logic     [NUM_CLUSTERS-1:0]                p_done_o,
+    output logic     [NUM_CLUSTERS-1:0]                p_denied_o,
     output dom_vec_t                                   q_stopped_o,
     output dom_vec_t                                   q_denied_o,
     output dom_vec_t                                   q_running_o,
@@ -26,13 +29,17 @@ module shp_lpi
     input  dom_vec_t                                   qdeny_i,
     input  dom_vec_t                                   qactive_i,
     output logic     [NUM_CLUSTERS-1:0]                preq_o,
-    output logic     [NUM_CLUSTERS-1:0][ PSTATE_W-1:0] pstate_o,
+    output pstate_e  [NUM_CLUSTERS-1:0]                pstate_o,
     input  logic     [NUM_CLUSTERS-1:0]                paccept_i,
     input  logic     [NUM_CLUSTERS-1:0]                pdeny_i,
     input  logic     [NUM_CLUSTERS-1:0][PACTIVE_W-1:0] pactive_i
 );
 
   // Q-CHANNELS
+  dom_vec_t q_wake;
+  dom_vec_t q_timeout_evt;
+  dom_vec_t q_forced_evt;
+
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_qch
     shp_qch_ctl u_qch (
         .clk_i             (clk_i),
@@ -48,9 +55,9 @@ module shp_lpi
         .denied_o          (q_denied_o[d]),
         .running_o         (q_running_o[d]),
         .idle_ack_o        (idle_ack_o[d]),
-        .wake_o            (wake_o[d]),
-        .timeout_evt_o     (timeout_evt_o[d]),
-        .forced_evt_o      (forced_evt_o[d]),
+        .wake_o            (q_wake[d]),
+        .timeout_evt_o     (q_timeout_evt[d]),
+        .forced_evt_o      (q_forced_evt[d]),
         .qreqn_o           (qreqn_o[d]),
         .qacceptn_i        (qacceptn_i[d]),
         .qdeny_i           (qdeny_i[d]),
@@ -61,16 +68,47 @@ module shp_lpi
   assign warm_quiesce_done_o = &(~warm_quiesce_req_i | q_stopped_o);
 
   // P-CHANNELS
-  // Held in the protocol-idle state until the P-Channel controllers are built.
-  assign preq_o = '0;
-  assign pstate_o = '0;
+  dom_vec_t p_wake;
+  dom_vec_t p_timeout_evt;
+  dom_vec_t p_forced_evt;
 
-  logic unused_pchannel;
-  assign unused_pchannel = ^{paccept_i, pdeny_i, pactive_i};
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_pch
+    shp_pch_ctl u_pch (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .us_tick_i     (us_tick_i),
+        .timeout_us_i  (lpi_timeout_us_i),
+        .req_state_i   (p_req_state_i[c]),
+        .force_i       (force_i[c] | warm_quiesce_req_i[c]),
+        .rst_asserted_i(rst_asserted_i[c]),
+        .done_o        (p_done_o[c]),
+        .denied_o      (p_denied_o[c]),
+        .wake_o        (p_wake[c]),
+        .timeout_evt_o (p_timeout_evt[c]),
+        .forced_evt_o  (p_forced_evt[c]),
+        .preq_o        (preq_o[c]),
+        .pstate_o      (pstate_o[c]),
+        .paccept_i     (paccept_i[c]),
+        .pdeny_i       (pdeny_i[c]),
+        .pactive_i     (pactive_i[c])
+    );
+  end
+
+  for (genvar d = NUM_CLUSTERS; d < NUM_DOMAINS; d++) begin : g_no_pch
+    assign p_wake[d]        = 1'b0;
+    assign p_timeout_evt[d] = 1'b0;
+    assign p_forced_evt[d]  = 1'b0;
+  end
+
+  // CLUSTER EVENTS
+  assign wake_o        = q_wake | p_wake;
+  assign timeout_evt_o = q_timeout_evt | p_timeout_evt;
+  assign forced_evt_o  = q_forced_evt | p_forced_evt;
 
   // ASSERTIONS
   `SHP_ASSERT(StoppedAndRunningExclusive_A, (q_stopped_o & q_running_o) == '0, clk_i, rst_ni)
-  `SHP_ASSERT(PreqIdle_A, preq_o == '0, clk_i, rst_ni)
+  `SHP_ASSERT(PreqLowInClusterReset_A,
+              (preq_o & $past(rst_asserted_i[NUM_CLUSTERS-1:0])) == '0, clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(QreqnKnown_A, qreqn_o, clk_i, rst_ni)
 
 endmodule

@@ -354,6 +354,14 @@ module shp_prcm_top
   end
 
   // LOW-POWER INTERFACES
+  // The cluster P-Channels are held at their reset state, PST_OFF with PREQ
+  // low, because no domain controller drives a P-Channel request yet.
+  pstate_e [NUM_CLUSTERS-1:0] lpi_p_req_state;
+  logic    [NUM_CLUSTERS-1:0] unused_lpi_p_done;
+  logic    [NUM_CLUSTERS-1:0] unused_lpi_p_denied;
+
+  assign lpi_p_req_state = {NUM_CLUSTERS{PST_OFF}};
+
   shp_lpi u_lpi (
     .clk_i               (sys_clk_i),
     .rst_ni              (core_rst_n),
@@ -364,6 +372,9 @@ module shp_prcm_top
     .warm_quiesce_req_i  (warm_quiesce_req),
     .force_i             (pd_force),
     .rst_asserted_i      (rst_asserted),
+    .p_req_state_i       (lpi_p_req_state),
+    .p_done_o            (unused_lpi_p_done),
+    .p_denied_o          (unused_lpi_p_denied),
     .q_stopped_o         (lpi_q_stopped),
     .q_denied_o          (lpi_q_denied),
     .q_running_o         (lpi_q_running),
