@@ -5,4 +5,5 @@ ${SHP_ROOT}/rtl/lpi/shp_qch_ctl.sv
 ${SHP_ROOT}/rtl/lpi/shp_pch_ctl.sv
 ${SHP_ROOT}/rtl/lpi/shp_lpi.sv
 ${SHP_ROOT}/dv/unit/lpirst/shp_lpi_dev.sv
+${SHP_ROOT}/dv/unit/lpirst/shp_lpi_pdev.sv
 ${SHP_ROOT}/dv/unit/lpirst/shp_lpi_tb.sv

@@ -1,4 +1,4 @@
-// Self-checking testbench of the Q-Channel controllers.
+// Self-checking testbench of the Q-Channel and P-Channel controllers.
 `timescale 1ns / 1ps
 
 module shp_lpi_tb;
@@ -63,8 +63,14 @@ module shp_lpi_tb;
   dom_vec_t                                  qacceptn;
   dom_vec_t                                  qdeny;
   dom_vec_t                                  qactive;
-  logic     [NUM_CLUSTERS-1:0]               preq;
-  logic     [NUM_CLUSTERS-1:0][PSTATE_W-1:0] pstate;
+  pstate_e  [NUM_CLUSTERS-1:0]                p_req_state;
+  logic     [NUM_CLUSTERS-1:0]                p_done;
+  logic     [NUM_CLUSTERS-1:0]                p_denied;
+  logic     [NUM_CLUSTERS-1:0]                preq;
+  pstate_e  [NUM_CLUSTERS-1:0]                pstate;
+  logic     [NUM_CLUSTERS-1:0]                paccept;
+  logic     [NUM_CLUSTERS-1:0]                pdeny;
+  logic     [NUM_CLUSTERS-1:0][PACTIVE_W-1:0] pactive;
 
   shp_lpi u_dut (
       .clk_i              (clk),
@@ -76,6 +82,9 @@ module shp_lpi_tb;
       .warm_quiesce_req_i (warm_req),
       .force_i            (force_req),
       .rst_asserted_i     (rst_asserted),
+      .p_req_state_i      (p_req_state),
+      .p_done_o           (p_done),
+      .p_denied_o         (p_denied),
       .q_stopped_o        (stopped),
       .q_denied_o         (denied),
       .q_running_o        (running),
@@ -90,9 +99,9 @@ module shp_lpi_tb;
       .qactive_i          (qactive),
       .preq_o             (preq),
       .pstate_o           (pstate),
-      .paccept_i          ('0),
-      .pdeny_i            ('0),
-      .pactive_i          ('0)
+      .paccept_i          (paccept),
+      .pdeny_i            (pdeny),
+      .pactive_i          (pactive)
   );
 
   // DEVICES, each in reset while its domain reset is asserted
@@ -118,6 +127,31 @@ module shp_lpi_tb;
         .deny_count_o  (dev_denies[d]),
         .accept_count_o(dev_accepts[d]),
         .violations_o  (dev_violations[d])
+    );
+  end
+
+  // P-CHANNEL DEVICES, each in reset while its cluster reset is asserted
+  int      pdev_mode[NUM_CLUSTERS];
+  int      pdev_deny_limit[NUM_CLUSTERS];
+  int      pdev_denies[NUM_CLUSTERS];
+  int      pdev_accepts[NUM_CLUSTERS];
+  int      pdev_violations[NUM_CLUSTERS];
+  pstate_e pdev_state[NUM_CLUSTERS];
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_pdev
+    shp_lpi_pdev u_pdev (
+        .clk_i         (dev_clk),
+        .rst_ni        (!rst_asserted[c]),
+        .mode_i        (pdev_mode[c]),
+        .deny_limit_i  (pdev_deny_limit[c]),
+        .preq_i        (preq[c]),
+        .pstate_i      (pstate[c]),
+        .paccept_o     (paccept[c]),
+        .pdeny_o       (pdeny[c]),
+        .state_o       (pdev_state[c]),
+        .deny_count_o  (pdev_denies[c]),
+        .accept_count_o(pdev_accepts[c]),
+        .violations_o  (pdev_violations[c])
     );
   end
 
@@ -158,6 +192,7 @@ module shp_lpi_tb;
   localparam int SelAcceptn = 4;
   localparam int SelForced = 5;
   localparam int SelIdleAck = 6;
+  localparam int SelPreq = 7;
 
   function automatic bit pick(input int sel, input int d);
     case (sel)
@@ -167,6 +202,7 @@ module shp_lpi_tb;
       SelDenied:  return denied[d];
       SelAcceptn: return qacceptn[d];
       SelForced:  return forced_evt[d];
+      SelPreq:    return preq[d];
       default:    return idle_ack[d];
     endcase
   endfunction
@@ -194,6 +230,205 @@ module shp_lpi_tb;
     check(took >= 0, $sformatf("d%0d reaches Q_RUN after exit", d));
   endtask
 
+  // P-CHANNEL TESTS
+  // Cycles until p_done of cluster c is 1, or -1 after limit cycles.
+  task automatic wait_p_done(input int c, input int limit, output int took);
+    took = -1;
+    for (int i = 0; i <= limit; i++) begin
+      if (p_done[c]) begin
+        took = i;
+        return;
+      end
+      step(1);
+    end
+  endtask
+
+  task automatic p_move(input int c, input pstate_e target, input string what);
+    int took;
+    int preq_edges;
+    int expected;
+    expected = (pstate[c] == target) ? 1 : 2;
+    p_req_state[c] = target;
+    #0.01;
+    check(!p_done[c], $sformatf("c%0d p_done drops with a new target (%s)", c, what));
+    preq_edges = 0;
+    while (!preq[c] && preq_edges < 5) begin
+      @(posedge clk);
+      preq_edges++;
+      #0.01;
+    end
+    check(preq_edges == expected, $sformatf("c%0d PREQ rises %0d edges after the target (%s)", c,
+                                             preq_edges, what));
+    check(pstate[c] == target, $sformatf("c%0d PSTATE carries the target (%s)", c, what));
+    @(negedge clk);
+    wait_p_done(c, 60, took);
+    check(took > 0, $sformatf("c%0d handshake done (%s)", c, what));
+    check(!preq[c] && !p_denied[c], $sformatf("c%0d PREQ low and no deny when done (%s)", c, what));
+    check(pdev_state[c] == target, $sformatf("c%0d device in %s", c, what));
+    took = 0;
+    while (paccept[c] && took < 40) begin
+      step(1);
+      took++;
+    end
+    step(3);
+  endtask
+
+  task automatic run_pchannel_tests();
+    int took;
+    int edges;
+
+    // Reset state and the device state taken at its reset
+    check(preq == '0, "PREQ low after reset");
+    check(pstate == {NUM_CLUSTERS{PST_OFF}}, "PSTATE at PST_OFF after reset");
+    check(p_done == '1 && p_denied == '0, "every P-Channel settled at its target after reset");
+    rst_asserted[6] = 1'b0;
+    rst_asserted[7] = 1'b0;
+    step(4);
+    check(pdev_state[6] == PST_OFF && pdev_state[7] == PST_OFF, "devices start in PST_OFF");
+
+    // Power-up to ON, power-down to OFF, SLEEP to retention and back
+    p_move(6, PST_ON, "ON");
+    p_move(6, PST_OFF, "OFF");
+    p_move(6, PST_ON, "ON again");
+    p_move(6, PST_RET, "RET");
+    p_move(6, PST_ON, "ON from RET");
+    check(pdev_accepts[6] == 5, "c6 five accepts");
+
+    // Unforced deny: held until the target changes, no retry of its own
+    pdev_mode[6] = ModeDeny;
+    p_req_state[6] = PST_OFF;
+    edges = 0;
+    while (!p_denied[6] && edges < 60) begin
+      step(1);
+      edges++;
+    end
+    check(p_denied[6], "c6 reports the deny");
+    check(!p_done[6], "c6 not done after a deny");
+    step(60);
+    check(p_denied[6] && !preq[6], "c6 deny held, PREQ low");
+    check(pdev_denies[6] == 1, "c6 denied exactly once while the target is held");
+    check(pdev_state[6] == PST_ON, "c6 device stays ON after the deny");
+    p_req_state[6] = PST_ON;
+    #0.01;
+    check(!p_denied[6] && p_done[6], "c6 deny cleared and done when the target returns to ON");
+    step(2);
+    pdev_mode[6] = ModeAccept;
+    p_move(6, PST_OFF, "OFF after deny");
+
+    // PACTIVE wake of an idle cluster
+    pactive[6] = 4'b1000;
+    step(4);
+    check(wake[6], "PACTIVE ON wakes a cluster in PST_OFF");
+    pactive[6] = 4'b0001;
+    step(4);
+    check(wake[6], "PACTIVE RET wakes a cluster in PST_OFF");
+    pactive[6] = 4'b0110;
+    step(4);
+    check(!wake[6], "reserved PACTIVE bits are no wake");
+    pactive[6] = 4'b0000;
+    step(4);
+    check(!wake[6], "wake drops with PACTIVE");
+    p_move(6, PST_RET, "RET for wake");
+    pactive[6] = 4'b0001;
+    step(4);
+    check(!wake[6], "PACTIVE RET is no wake in PST_RET");
+    pactive[6] = 4'b1000;
+    step(4);
+    check(wake[6], "PACTIVE ON wakes a cluster in PST_RET");
+    p_req_state[6] = PST_ON;
+    step(3);
+    check(!wake[6], "no wake while the handshake to ON runs");
+    wait_p_done(6, 60, took);
+    check(took >= 0 && !wake[6], "no wake once the cluster is ON");
+    pactive[6] = 4'b0000;
+
+    // Unforced stall: timeout once, PREQ held high
+    pdev_mode[7] = ModeStall;
+    p_req_state[7] = PST_ON;
+    step(2);
+    took = 0;
+    while (timeout_pulses[7] == 0 && took < 10 * TickCycles) begin
+      step(1);
+      took++;
+    end
+    check(took >= (timeout_us - 1) * TickCycles - 2 && took <= timeout_us * TickCycles + 2,
+          $sformatf("c7 timeout after %0d cycles", took));
+    step(5 * TickCycles);
+    check(timeout_pulses[7] == 1, "c7 P timeout reported once");
+    check(preq[7] && !p_done[7], "c7 keeps waiting with PREQ high");
+    check(forced_pulses[7] == 0, "c7 not forced without force");
+
+    // Hot shutdown force after expiry: done at once, PREQ still high
+    force_req[7] = 1'b1;
+    step(2);
+    check(p_done[7] && preq[7], "c7 forced to done with PREQ held high");
+    check(forced_pulses[7] == 1, "c7 forced once");
+    step(20);
+    check(forced_pulses[7] == 1, "c7 forced event not repeated");
+
+    // The late accept completes the open handshake
+    pdev_mode[7] = ModeAccept;
+    wait_bit(SelPreq, 7, 1'b0, 40, took);
+    check(took > 0, "c7 PREQ falls on the late accept");
+    step(10);
+    check(p_done[7] && pdev_state[7] == PST_ON, "c7 ON after the late accept");
+    force_req[7] = 1'b0;
+    check(pdev_violations[7] == 0, "c7 late accept followed the protocol");
+
+    // Warm reset with a device that denies for ever: retried, then forced
+    pdev_mode[7] = ModeDeny;
+    pdev_deny_limit[7] = -1;
+    warm_req[7] = 1'b1;
+    p_req_state[7] = PST_OFF;
+    edges = 0;
+    while (forced_pulses[7] == 1 && edges < 10 * TickCycles) begin
+      step(1);
+      edges++;
+    end
+    check(forced_pulses[7] == 2, "c7 forced under warm reset");
+    check(edges <= timeout_us * TickCycles + 40, $sformatf("c7 forced after %0d cycles", edges));
+    check(pdev_denies[7] > 1, "c7 denies retried under warm reset");
+    step(2);
+    check(p_done[7], "c7 reported done after the forced timeout");
+    check(!p_denied[7], "a forced deny is not reported as denied");
+    check(timeout_pulses[7] == 2, "c7 timeout reported once for the forced wait");
+
+    // Cluster reset in mid-handshake
+    rst_asserted[7] = 1'b1;
+    step(1);
+    check(!preq[7] && pstate[7] == PST_OFF, "c7 PREQ low and PSTATE OFF in the cluster reset");
+    warm_req[7] = 1'b0;
+    pdev_mode[7] = ModeAccept;
+    step(4);
+    check(p_done[7], "c7 done in reset with target OFF");
+    p_req_state[7] = PST_ON;
+    step(10);
+    check(!preq[7] && !p_done[7], "c7 no request while its reset is asserted");
+    rst_asserted[7] = 1'b0;
+    wait_p_done(7, 60, took);
+    check(took > 0 && pdev_state[7] == PST_ON, "c7 reaches ON after the reset");
+
+    // Stall, reset while PREQ is high
+    pdev_mode[7] = ModeStall;
+    p_req_state[7] = PST_OFF;
+    wait_bit(SelPreq, 7, 1'b1, 40, took);
+    check(took > 0, "c7 PREQ high for the stalled request");
+    step(8);
+    rst_asserted[7] = 1'b1;
+    step(1);
+    check(!preq[7], "c7 PREQ dropped by the cluster reset");
+    rst_asserted[7] = 1'b0;
+    pdev_mode[7] = ModeAccept;
+    step(4);
+    check(p_done[7] && !preq[7], "c7 target OFF met by the reset state");
+    p_move(7, PST_ON, "ON after reset in mid-handshake");
+    check(forced_pulses[7] == 2, "c7 no further forced event");
+
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      check(pdev_violations[c] == 0, $sformatf("P device %0d saw no protocol error", c));
+    end
+  endtask
+
   // TESTS
   initial begin
     int took;
@@ -208,6 +443,8 @@ module shp_lpi_tb;
     force_req    = '0;
     rst_asserted = '1;
     qactive      = '0;
+    pactive      = '0;
+    p_req_state  = {NUM_CLUSTERS{PST_OFF}};
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       denied_pulses[d]  = 0;
       timeout_pulses[d] = 0;
@@ -215,6 +452,10 @@ module shp_lpi_tb;
       denied_len[d]     = 0;
       dev_mode[d]       = ModeAccept;
       dev_deny_limit[d] = -1;
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      pdev_mode[c]       = ModeAccept;
+      pdev_deny_limit[c] = -1;
     end
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -225,7 +466,7 @@ module shp_lpi_tb;
     check(stopped == '1, "every controller in Q_STOPPED after reset");
     check(qreqn == '0, "QREQn low after reset");
     check(running == '0, "no controller in Q_RUN after reset");
-    check(preq == '0 && pstate == '0, "P-Channels protocol-idle");
+    run_pchannel_tests();
 
     // Domain reset holds the controller stopped even with no stop wanted
     stop_req[0] = 1'b0;
