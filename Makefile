@@ -57,7 +57,8 @@ elab:
 
 # FORMAL (outside CI until every unit runs at the top level)
 FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
-               power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:bmc clk/clk_pulse.sby:cover
+               power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:bmc clk/clk_pulse.sby:cover \
+               lpi/lpi_order.sby:prove lpi/lpi_order.sby:cover
 
 formal:
 	@mkdir -p $(BUILD)

@@ -266,6 +266,14 @@ module shp_pch_ctl
   `SHP_ASSERT(PstateSetBeforePreq_A, $rose(preq_q) |-> pstate_q == pstate_prev_q, clk_i, rst_ni)
   `SHP_ASSERT(PreqHighOnlyInRequest_A, preq_q == (state_q == PRequest), clk_i, rst_ni)
   `SHP_ASSERT(ForcedOnlyUnderForce_A, forced_ok, clk_i, rst_ni)
+
+  // Pin order, as proved by the formal harness
+  `SHP_ASSERT(PreqRisesInStable_A, $rose(preq_q) |-> $past(!paccept_i && !pdeny_i), clk_i, rst_ni)
+  `SHP_ASSERT(PreqFallsOnAnswerPins_A,
+              $fell(preq_q) |-> $past(paccept_i || pdeny_i || rst_asserted_i), clk_i, rst_ni)
+  `SHP_ASSERT(PstateChangesInStable_A,
+              (pstate_q != pstate_prev_q) |-> rst_prev_q
+              || (!preq_q && $past(!preq_q && !paccept_i && !pdeny_i)), clk_i, rst_ni)
   `SHP_ASSERT(RequestMovesState_A, (state_q == PRequest) |-> pstate_q != current_q, clk_i, rst_ni)
   `SHP_ASSERT(AcceptedIsCurrent_A, (state_q == PComplete) |-> pstate_q == current_q, clk_i, rst_ni)
   `SHP_ASSERT(PstateLegal_A, pstate_q inside {PST_OFF, PST_RET, PST_ON}, clk_i, rst_ni)

@@ -137,15 +137,16 @@ module shp_qch_ctl
             state_d = QRun;
           end else if (force_now) begin
             state_d      = QStopped;
-            qreqn_d      = 1'b0;
             forced_d     = 1'b1;
             forced_evt_d = 1'b1;
           end
         end
+        // A forced stop that is withdrawn goes back to the wait it left, with
+        // QREQn as it was, because the device has not answered that step.
         QStopped: begin
           if (!stop_wanted) begin
             if (forced_q) begin
-              state_d  = QRequest;
+              state_d  = qreqn_q ? QContinue : QRequest;
               forced_d = 1'b0;
             end else begin
               state_d = QExit;
@@ -251,7 +252,8 @@ module shp_qch_ctl
     end
   end
 
-  assign requesting = (state_q == QRequest) || (state_q == QStopped) || (state_q == QDenied);
+  assign requesting = (state_q == QRequest) || (state_q == QDenied) ||
+                      ((state_q == QStopped) && !forced_q);
   assign fall_ok = (state_prev_q == QRun) || force_prev_q || rst_prev_q;
   assign rise_ok = ((state_prev_q == QStopped) && !forced_prev_q) || (state_prev_q == QDenied);
   assign stop_entry_ok = accept_prev_q || force_prev_q || rst_prev_q;
@@ -266,6 +268,17 @@ module shp_qch_ctl
   `SHP_ASSERT(RunAfterExitNeedsAccept_A,
               ((state_q == QRun) && (state_prev_q == QExit)) |-> !accept_prev_q, clk_i, rst_ni)
   `SHP_ASSERT(DeniedOneCycle_A, denied_o |=> !denied_o, clk_i, rst_ni)
+
+  // Pin order, as proved by the formal harness
+  `SHP_ASSERT(QreqnFallsInQRun_A,
+              $fell(qreqn_q) |-> $past(qacceptn_i && !qdeny_i) || $past(rst_asserted_i), clk_i,
+              rst_ni)
+  `SHP_ASSERT(QreqnRisesInStoppedOrDenied_A, $rose(qreqn_q) |-> $past(qacceptn_i == qdeny_i), clk_i,
+              rst_ni)
+  `SHP_ASSERT(StoppedPinsAccepted_A,
+              stopped_o |-> !qacceptn_i || forced_q || rst_asserted_i || $past(rst_asserted_i),
+              clk_i, rst_ni)
+  `SHP_ASSERT(ForcedOnlyUnderForce_A, forced_evt_q |-> $past(forced_req), clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(QreqnKnown_A, qreqn_o, clk_i, rst_ni)
   `SHP_COVER(ForcedStop_C, forced_evt_q, clk_i, rst_ni)
   `SHP_COVER(Deny_C, denied_o, clk_i, rst_ni)
