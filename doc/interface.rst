@@ -292,20 +292,20 @@ synchronized inside the PRCM. Reset values are those seen while
      - out
      - 8 x 4
      - sys_clk
-     - 0
-     - P-Channel PSTATE per cluster
+     - PST_OFF (0)
+     - P-Channel PSTATE per cluster, encoded as in the P-Channel section
    * - ``paccept_i``, ``pdeny_i``
      - in
      - 8 each
-     - async
+     - async (cluster clock)
      - 
      - P-Channel responses
    * - ``pactive_i``
      - in
      - 8 x 4
-     - async
+     - async (cluster clock)
      - 
-     - P-Channel PACTIVE per cluster
+     - P-Channel PACTIVE per cluster, bits as in the P-Channel section
 
 .. list-table:: Generated clocks and resets
    :header-rows: 1
@@ -1844,20 +1844,76 @@ answer only.
 Low-power interfaces (shp_lpi)
 ==============================
 
-shp_lpi holds one Q-Channel controller per power domain (24) and the eight
-cluster P-Channel ports. Every controller is the same small state machine
-on sys_clk, reset by ``core_rst_n``. The device side of each channel runs in
-the domain's own clock, so ``qacceptn_i``, ``qdeny_i`` and ``qactive_i``
-pass a two-flop synchronizer (``shp_sync_2ff``) per bit before the state
-machine reads them. ``qreqn_o`` comes straight from a flop.
+shp_lpi holds one Q-Channel controller per power domain (24) and one
+P-Channel controller per compute cluster (8, domains CL0 to CL7). Every
+controller is a small state machine on sys_clk, reset by ``core_rst_n``.
+The device side of each channel runs in the domain's own clock, so every
+device input (``qacceptn_i``, ``qdeny_i``, ``qactive_i``, ``paccept_i``,
+``pdeny_i`` and each ``pactive_i`` bit) passes a two-flop synchronizer
+(``shp_sync_2ff``) before the state machine reads it. ``qreqn_o``,
+``preq_o`` and ``pstate_o`` come straight from flops.
 
-The P-Channels are not built yet. ``preq_o`` is held low and ``pstate_o``
-at 0, which is the protocol-idle state, and ``paccept_i``, ``pdeny_i`` and
-``pactive_i`` are ignored. A cluster power-down therefore uses only its
-Q-Channel.
+A cluster power-down first moves the cluster's P-Channel to PST_OFF, or to
+PST_RET when the domain saves to retention, and then quiesces it through
+its Q-Channel. A power-up moves the P-Channel back to PST_ON after the
+reset release. shp_pd_ctl sequences both channels, and each controller
+reports to it on its own ports.
 
-Controller states
------------------
+.. list-table:: Ports towards the PRCM units
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``q_stop_req_i``, ``idle_req_i``, ``warm_quiesce_req_i``
+     - in
+     - 24 each
+     - stop sources of each Q-Channel (shp_pd_ctl, shp_aon_ctl, shp_rst)
+   * - ``force_i``
+     - in
+     - 24
+     - hot shutdown or warm reset in progress (shp_pd_sched)
+   * - ``rst_asserted_i``
+     - in
+     - 24
+     - domain reset asserted (shp_rst)
+   * - ``q_stopped_o``, ``q_running_o``
+     - out
+     - 24 each
+     - Q-Channel in Q_STOPPED, in Q_RUN
+   * - ``q_denied_o``
+     - out
+     - 24
+     - one-cycle pulse in Q_DENIED
+   * - ``idle_ack_o``, ``warm_quiesce_done_o``
+     - out
+     - 24, 1
+     - IDLE and warm-reset quiesce reached
+   * - ``p_req_state_i``
+     - in
+     - 8 x 4 (``pstate_e``)
+     - state shp_pd_ctl wants for the cluster. A change starts a handshake
+   * - ``p_done_o``
+     - out
+     - 8
+     - the channel has settled in ``p_req_state_i`` (or was forced there)
+   * - ``p_denied_o``
+     - out
+     - 8
+     - the last handshake was denied, held until ``p_req_state_i`` changes
+   * - ``wake_o``
+     - out
+     - 24
+     - QACTIVE wake, ORed with PACTIVE wake for the clusters
+   * - ``timeout_evt_o``, ``forced_evt_o``
+     - out
+     - 24 each
+     - one-cycle pulses, LPI_ERR and LPI_FORCED. A cluster's Q-Channel and
+       P-Channel events are ORed into its bit
+
+Q-Channel
+---------
 
 The controller state is the AMBA Low Power Interface Q-Channel state, seen
 from the controller's side with the synchronized device inputs.
@@ -1903,7 +1959,7 @@ reset, shp_rst) is 1. A request is forced when ``force_i`` (hot shutdown or
 warm reset, from shp_pd_sched) or ``warm_quiesce_req_i`` is 1.
 
 Transitions
------------
+~~~~~~~~~~~
 
 Each row is taken at a sys_clk edge. The first matching row wins. "Accept"
 and "deny" mean the synchronized QACCEPTn is 0 and the synchronized QDENY
@@ -1943,8 +1999,11 @@ is 1.
      - ``rst_asserted_i`` 0, no stop wanted, not forced
      - Q_EXIT
    * - Q_STOPPED, forced
-     - ``rst_asserted_i`` 0 and no stop wanted
+     - ``rst_asserted_i`` 0, no stop wanted, ``qreqn_o`` 0
      - Q_REQUEST
+   * - Q_STOPPED, forced
+     - ``rst_asserted_i`` 0, no stop wanted, ``qreqn_o`` 1
+     - Q_CONTINUE
    * - Q_EXIT
      - QACCEPTn high
      - Q_RUN
@@ -1952,14 +2011,15 @@ is 1.
 The forced flag of Q_STOPPED clears when the domain reset is seen
 asserted, because the device then returns to its own Q_STOPPED with
 QACCEPTn low. A forced stop that is withdrawn before any reset arrives
-goes back to Q_REQUEST with ``qreqn_o`` still low, so the controller never
-withdraws a request that the device has not answered.
+goes back to the wait it left (Q_REQUEST or Q_CONTINUE) with ``qreqn_o``
+unchanged, so the controller never withdraws a request or a continue that
+the device has not answered.
 
 A stop that becomes wanted during Q_EXIT waits for the exit to finish in
 Q_RUN and is then requested.
 
 Latency
--------
+~~~~~~~
 
 All figures are sys_clk edges.
 
@@ -1975,7 +2035,7 @@ All figures are sys_clk edges.
 - ``rst_asserted_i`` moves the controller to Q_STOPPED at the next edge.
 
 Deny
-----
+~~~~
 
 A deny always ends in Q_RUN by the protocol: Q_DENIED for one cycle with
 ``q_denied_o`` 1, then ``qreqn_o`` high in Q_CONTINUE until the device
@@ -1989,7 +2049,7 @@ drops QDENY.
   one cycle and returns to Q_REQUEST.
 
 Timeout
--------
+~~~~~~~
 
 A wait is timed on ``us_tick_i`` (one pulse per microsecond in sys_clk).
 The timer is loaded with LPI_TIMEOUT (``lpi_timeout_us_i``) and counts
@@ -2006,15 +2066,15 @@ and a device that denies for ever is still forced.
   ``qreqn_o`` low, because the protocol does not allow a request to be
   withdrawn.
 - A forced request in Q_REQUEST or Q_CONTINUE whose timer has expired
-  moves to Q_STOPPED with ``qreqn_o`` low and pulses ``forced_evt_o``
-  (LPI_FORCED). This also happens at once when the force arrives after an
-  unforced wait has already expired. From Q_CONTINUE this drives
-  ``qreqn_o`` low while QDENY may still be high, which the protocol does not
-  allow. It is accepted because the domain reset or power-off follows.
+  moves to Q_STOPPED and pulses ``forced_evt_o`` (LPI_FORCED). This also
+  happens at once when the force arrives after an unforced wait has already
+  expired. ``qreqn_o`` keeps its value: low from Q_REQUEST, and high from
+  Q_CONTINUE, because the protocol does not allow QREQn to fall while QDENY
+  is high.
 - A timeout in Q_EXIT is reported and the controller keeps waiting.
 
 QACTIVE wake and IDLE
----------------------
+~~~~~~~~~~~~~~~~~~~~~
 
 ``wake_o[d]`` is the synchronized QACTIVE while the controller is in
 Q_STOPPED and the domain reset is released. shp_aon_ctl takes it as a wake
@@ -2025,14 +2085,14 @@ leaves only when every stop source has dropped.
 built in shp_aon_ctl.
 
 Warm-reset quiesce
-------------------
+~~~~~~~~~~~~~~~~~~
 
 ``warm_quiesce_done_o`` is 1 when every domain with ``warm_quiesce_req_i``
 set is in Q_STOPPED, forced or not. It is decoded from the state flops in
 the same cycle, so it is 0 in the cycle a new domain is requested.
 
 Reset behaviour
----------------
+~~~~~~~~~~~~~~~
 
 ``core_rst_n`` puts every controller in Q_STOPPED with ``qreqn_o`` low
 and clears its timer and flags. While ``rst_asserted_i[d]`` is 1 the
@@ -2041,16 +2101,245 @@ domain reset is released it moves to Q_EXIT only when no stop is wanted,
 and reports Q_RUN once the device raises QACCEPTn.
 
 Assertions
-----------
+~~~~~~~~~~
 
 Each controller checks, with the domain reset released:
 
-- ``qreqn_o`` falls only from Q_RUN, or on a forced stop;
+- ``qreqn_o`` falls only from Q_RUN, or in the domain reset;
 - ``qreqn_o`` rises only from Q_STOPPED (not forced) or Q_DENIED;
 - Q_STOPPED is entered only on an accept, a forced timeout or a domain
   reset;
 - Q_EXIT ends in Q_RUN only with QACCEPTn high;
-- ``q_denied_o`` lasts exactly one cycle.
+- ``q_denied_o`` lasts exactly one cycle;
+- at the pins, ``qreqn_o`` falls only while QACCEPTn is high and QDENY low
+  (Q_RUN) and rises only while QACCEPTn equals QDENY (Q_STOPPED or
+  Q_DENIED), Q_STOPPED is reported only with QACCEPTn low unless forced,
+  and ``forced_evt_o`` follows a cycle with a force.
+
+P-Channel
+---------
+
+Each cluster's P-Channel follows the AMBA Low Power Interface P-Channel
+handshake. The controller keeps the state that the device last accepted
+(PST_OFF after ``core_rst_n``) and starts a handshake whenever
+``p_req_state_i`` differs from it.
+
+.. list-table:: PSTATE encoding (``shp_pkg::pstate_e``)
+   :header-rows: 1
+
+   * - PSTATE
+     - Name
+     - Cluster state
+   * - 0x8
+     - PST_ON
+     - powered and running
+   * - 0x1
+     - PST_RET
+     - retention, for a power-down that saves to retention (SLEEP)
+   * - 0x0
+     - PST_OFF
+     - off, and the state a device takes from reset
+
+Any other PSTATE value is not used.
+
+.. list-table:: PACTIVE bits
+   :header-rows: 1
+
+   * - Bit
+     - Meaning when 1
+   * - 3
+     - the cluster has work and asks for PST_ON
+   * - 0
+     - the cluster holds state it must keep, and asks for at least PST_RET
+   * - 2, 1
+     - reserved, ignored
+
+Controller states
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``preq_o``
+     - Device inputs expected
+   * - P_STABLE
+     - 0
+     - PACCEPT 0, PDENY 0
+   * - P_REQUEST
+     - 1
+     - PACCEPT 0, PDENY 0, until the device answers
+   * - P_COMPLETE
+     - 0
+     - PACCEPT 1, until the device drops it
+   * - P_CONTINUE
+     - 0
+     - PDENY 1, until the device drops it
+
+A change is pending when ``p_req_state_i`` differs from the accepted state
+and is not blocked by an earlier deny (see below), or when it is forced.
+"Forced" means ``force_i`` or ``warm_quiesce_req_i`` of the cluster is 1.
+
+.. list-table:: Transitions (first matching row wins, synchronized inputs)
+   :header-rows: 1
+
+   * - From
+     - Condition
+     - To
+   * - any
+     - ``rst_asserted_i`` 1
+     - P_STABLE, ``preq_o`` 0, PSTATE and accepted state PST_OFF
+   * - P_STABLE
+     - pending, PACCEPT and PDENY low, PSTATE differs from the target
+     - P_STABLE, PSTATE set to the target
+   * - P_STABLE
+     - pending, PACCEPT and PDENY low, PSTATE equals the target
+     - P_REQUEST, ``preq_o`` 1
+   * - P_REQUEST
+     - PACCEPT 1
+     - P_COMPLETE, ``preq_o`` 0, accepted state set to PSTATE
+   * - P_REQUEST
+     - PDENY 1
+     - P_CONTINUE, ``preq_o`` 0
+   * - P_COMPLETE
+     - PACCEPT 0
+     - P_STABLE
+   * - P_CONTINUE
+     - PDENY 0
+     - P_STABLE
+
+PSTATE is therefore set one cycle before PREQ rises and changes only in
+P_STABLE. After a deny it keeps the denied value until the next handshake,
+which the protocol allows because the device reads PSTATE only while PREQ
+is high.
+
+``p_done_o`` is 1 in P_STABLE and P_COMPLETE when the accepted state
+equals ``p_req_state_i``, and in a forced wait (below) whose PSTATE equals
+``p_req_state_i``. It is combinational on ``p_req_state_i``, so it is 0 in
+the cycle the request changes.
+
+Deny
+~~~~
+
+An unforced deny sets a block flag for the denied state. ``p_denied_o``
+is 1 from P_CONTINUE on, for as long as ``p_req_state_i`` still asks for
+that state, and no new handshake is started for it. shp_pd_ctl handles it
+as a Q-Channel deny: it moves ``p_req_state_i`` back to PST_ON (which
+clears ``p_denied_o`` and gives ``p_done_o`` once the deny handshake has
+ended), backs off and asks again. A forced deny is retried at once through
+P_STABLE and does not set ``p_denied_o``.
+
+Timeout and forcing
+~~~~~~~~~~~~~~~~~~~
+
+The timer is the Q-Channel timer (LPI_TIMEOUT, ``us_tick_i``). It runs
+while the controller is out of P_STABLE and while a change is pending, so
+forced retries after a deny share one timer.
+
+- On expiry ``timeout_evt_o[c]`` pulses once for that wait. An unforced
+  handshake keeps waiting with PREQ as it is.
+- A forced handshake whose timer has expired, in P_REQUEST, P_COMPLETE or
+  P_CONTINUE, is marked forced and pulses ``forced_evt_o[c]``. The pins do
+  not move: PREQ stays high in P_REQUEST, because the protocol does not
+  let it fall before an answer. ``p_done_o`` then reports the target as
+  reached. The handshake finishes normally if the device answers later.
+- The forced mark clears when the force is withdrawn or the handshake ends.
+  Only the domain reset or a late answer ends a forced P_REQUEST.
+
+PACTIVE wake
+~~~~~~~~~~~~
+
+``wake_o[c]`` includes the P-Channel wake: the controller is in P_STABLE
+with an accepted state other than PST_ON, the cluster reset is released,
+and the synchronized PACTIVE has bit 3 set, or bit 0 set while the
+accepted state is PST_OFF. The controller does not start a handshake on
+PACTIVE alone.
+
+Reset behaviour
+~~~~~~~~~~~~~~~
+
+While ``rst_asserted_i[c]`` is 1, ``preq_o`` is 0 and PSTATE is PST_OFF,
+so the device leaves its reset in PST_OFF, and a handshake in progress is
+abandoned. After the release the controller starts from PST_OFF and
+follows ``p_req_state_i``. shp_pd_ctl asks for PST_ON after the reset
+release of a power-up, so a warm reset of a cluster that stays NORMAL
+also ends with a handshake back to PST_ON.
+
+Latency
+~~~~~~~
+
+- ``preq_o`` rises 2 edges after ``p_req_state_i`` changes (1 when PSTATE
+  already holds the target, as in a retry).
+- A device answer changes the state 2 to 3 edges after the pin moves, as
+  for the Q-Channel.
+
+Assertions
+~~~~~~~~~~
+
+Each controller checks, with ``core_rst_n`` released:
+
+- ``preq_o`` is 1 exactly in P_REQUEST, rises only from P_STABLE with
+  PACCEPT and PDENY low (synchronized and at the pins), with PSTATE
+  unchanged in that cycle;
+- ``preq_o`` falls only after PACCEPT or PDENY, or in the cluster reset;
+- PSTATE changes only in P_STABLE with PREQ, PACCEPT and PDENY low, or in
+  the cluster reset, and always holds one of the three encodings;
+- P_REQUEST asks for a state other than the accepted one, and P_COMPLETE
+  holds the accepted state;
+- ``forced_evt_o`` follows a cycle with a force.
+
+Formal checks
+-------------
+
+The harness in ``formal/lpi`` builds four Q-Channel controllers and two
+P-Channel controllers, each with a device model that follows the protocol
+and answers after any number of cycles: a Q device accepts or denies a
+request and completes an exit or a continue, a P device accepts (taking
+PSTATE as its state) or denies and then drops its answer. Every controller
+input is free, with two assumptions: ``p_req_state_i`` holds one of the
+three encodings, and a domain reset lasts at least 3 cycles, longer than
+the input synchronizer. A device is in reset while its domain reset is
+asserted. Each property is also a concurrent assertion in the RTL, and
+the check of ``p_done_o`` against the device state runs in the unit
+testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Engine
+     - Result
+   * - QREQn falls only in Q_RUN (QACCEPTn 1, QDENY 0) or in the domain
+       reset, a forced stop included
+     - PDR
+     - proved, unbounded
+   * - QREQn rises only in Q_STOPPED or Q_DENIED (QACCEPTn equal to QDENY)
+     - PDR
+     - proved, unbounded
+   * - Q_STOPPED is reported only with QACCEPTn low, or forced, or in the
+       domain reset
+     - PDR
+     - proved, unbounded
+   * - a forced Q or P handshake only after a cycle with ``force_i`` or
+       ``warm_quiesce_req_i``
+     - PDR
+     - proved, unbounded
+   * - PREQ rises only with PACCEPT and PDENY low, and falls only after
+       PACCEPT or PDENY or in the cluster reset
+     - PDR
+     - proved, unbounded
+   * - PSTATE changes only with PREQ, PACCEPT and PDENY low (before and
+       after) or in the cluster reset, and holds a cluster state
+     - PDR
+     - proved, unbounded
+   * - ``p_done_o`` only when the device is in ``p_req_state_i``, unless
+       forced or in the cluster reset
+     - PDR
+     - proved, unbounded
+   * - reachability of a forced Q stop, an accepted Q stop, a Q deny, a P
+       accept to PST_ON, a forced P handshake and a P deny
+     - smtbmc cover
+     - all reached within 15 steps
 
 Resets (shp_rst)
 ================

@@ -155,6 +155,18 @@ module shp_lpi_tb;
     );
   end
 
+  // P-CHANNEL DONE AGAINST THE DEVICE, as in the formal harness
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_pdone_check
+    DoneMatchesDevice_A :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        p_done[c] && !rst_asserted[c] && !$past(rst_asserted[c])
+        && !u_dut.g_pch[c].u_pch.forced_q |-> pdev_state[c] == p_req_state[c])
+    else begin
+      errors++;
+      $error("cluster %0d: p_done with the device in another state", c);
+    end
+  end
+
   // EVENT COUNTERS
   int denied_pulses[NUM_DOMAINS];
   int timeout_pulses[NUM_DOMAINS];
