@@ -1,0 +1,32 @@
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 60
+cover: mode cover
+cover: depth 200
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+cover: smtbmc yices
+
+[script]
+prove: read_slang -D SYNTHESIS -D PROGRESS -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+bmc: read_slang -D SYNTHESIS -D PROGRESS -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+cover: read_slang -D SYNTHESIS -D REACH -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+prep -top shp_progress_formal
+
+[files]
+../../rtl/pkg/shp_pkg.sv
+../../rtl/pkg/shp_assert.svh
+../../rtl/cells/shp_sync_2ff.sv
+../../rtl/power/shp_pd_sched.sv
+../../rtl/power/shp_pd_ctl.sv
+../../rtl/lpi/shp_qch_ctl.sv
+shp_progress_follower.sv
+shp_progress_formal.sv

@@ -1,0 +1,290 @@
+// Formal harness: every domain reaches its target within a bound when the models answer within 4 cycles.
+module shp_progress_formal
+  import shp_pkg::*;
+#(
+    parameter int unsigned Bound = 160
+) (
+    input logic           clk_i,
+    input pd_req_t        fw_req_i,
+    input pd_req_t        aon_req_i,
+    input req_src_e       aon_src_i,
+    input logic           hot_shutdown_i,
+    input logic     [2:0] rush_limit_i,
+    input logic     [3:0] ret_en_i,
+    input logic     [3:0] sram_off_i,
+    input logic     [3:0] trickle_move_i,  // a model answers early when its move input is 1
+    input logic     [3:0] main_move_i,
+    input logic     [3:0] clk_move_i,
+    input logic     [3:0] rst_move_i,
+    input logic     [3:0] dev_move_i
+);
+
+  localparam int unsigned N = 4;
+  localparam int unsigned PwrgoodCycles = 3;
+  localparam int unsigned CountW = 9;
+
+  // D0 root (NOC), D1 and D2 on D0 (memories), D3 on D1 and D0 (a cluster)
+  localparam logic [N-1:0][N-1:0] Parents = '{4'b0011, 4'b0001, 4'b0001, 4'b0000};
+  localparam logic [N-1:0][LEVEL_W-1:0] Levels = '{2'd2, 2'd1, 2'd1, 2'd0};
+  localparam pstate_row_t [2:0] Rows = '{
+      '{must_on: dom_vec_t'(0), must_off: dom_vec_t'(4'hF)},
+      '{must_on: dom_vec_t'(1), must_off: dom_vec_t'(0)},
+      '{must_on: dom_vec_t'(4'hF), must_off: dom_vec_t'(0)}
+  };
+
+  // RESET FOR ONE CYCLE
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    rst_n <= 1'b1;
+  end
+
+  // SCHEDULER AND DOMAIN CONTROLLERS
+  // The microsecond tick is held low: with every model answering within 4
+  // cycles no switch or LPI timeout is needed, and none can fire.
+  pd_rsp_t fw_rsp;
+  pd_rsp_t aon_rsp;
+  logic hot_done;
+  pd_state_e [N-1:0] state;
+  logic [N-1:0] token_hold;
+  logic [N-1:0] target;
+  logic [N-1:0] token;
+  logic [N-1:0] children_off;
+  logic [N-1:0] parents_normal;
+  logic [N-1:0] hold_off;
+  logic [N-1:0] force_on;
+  logic err_evt;
+  pd_err_evt_t err;
+
+  logic [N-1:0] powering_up;
+  logic [N-1:0] trickle_en;
+  logic [N-1:0] main_en;
+  logic [N-1:0] iso_en;
+  logic [N-1:0] ret_save;
+  logic [N-1:0] ret_restore;
+  sram_pm_e [N-1:0] sram_pm;
+  logic [N-1:0] q_stop_req;
+  logic [N-1:0] clk_stop_req;
+  logic [N-1:0] clk_stop_arm;
+  logic [N-1:0] soft_rst_hold;
+  logic [N-1:0] done_evt;
+  logic [N-1:0] deny_evt;
+  logic [N-1:0] timeout_evt;
+
+  logic [N-1:0] trickle_ack;
+  logic [N-1:0] main_ack;
+  logic [N-1:0] clk_gated;
+  logic [N-1:0] rst_released;
+  logic [N-1:0] q_stopped;
+  logic [N-1:0] q_denied;
+  logic [N-1:0] q_running;
+
+  shp_pd_sched #(
+      .NumDomains  (N),
+      .Parents     (Parents),
+      .Levels      (Levels),
+      .NumRows     (3),
+      .Rows        (Rows),
+      .SystemOffRow(2)
+  ) u_sched (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .fw_req_i           (fw_req_i),
+      .fw_rsp_o           (fw_rsp),
+      .aon_req_i          (aon_req_i),
+      .aon_src_i          (aon_src_i),
+      .aon_rsp_o          (aon_rsp),
+      .hot_shutdown_i     (hot_shutdown_i),
+      .hot_shutdown_done_o(hot_done),
+      .rush_limit_i       (rush_limit_i),
+      .state_i            (state),
+      .token_hold_i       (token_hold),
+      .target_o           (target),
+      .token_o            (token),
+      .children_off_o     (children_off),
+      .parents_normal_o   (parents_normal),
+      .hold_off_o         (hold_off),
+      .force_o            (force_on),
+      .err_evt_o          (err_evt),
+      .err_o              (err)
+  );
+
+  for (genvar d = 0; d < N; d++) begin : g_dom
+    shp_pd_ctl #(
+        .HasRetention(1'b1)
+    ) u_ctl (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .us_tick_i       (1'b0),
+        .target_on_i     (target[d]),
+        .token_i         (token[d]),
+        .children_off_i  (children_off[d]),
+        .parents_normal_i(parents_normal[d]),
+        .hold_off_i      (hold_off[d]),
+        .force_i         (force_on[d]),
+        .pwrgood_cnt_i   (CNT_W'(PwrgoodCycles)),
+        .sw_timeout_us_i (CNT_W'(2)),
+        .deny_backoff_i  (CNT_W'(2)),
+        .ret_en_i        (ret_en_i[d]),
+        .sram_off_i      (sram_off_i[d]),
+        .sw_trickle_ack_i(trickle_ack[d]),
+        .sw_main_ack_i   (main_ack[d]),
+        .q_stopped_i     (q_stopped[d]),
+        .q_denied_i      (q_denied[d]),
+        .q_running_i     (q_running[d]),
+        .clk_stopped_i   (clk_gated[d]),
+        .clk_running_i   (!clk_gated[d]),
+        .rst_released_i  (rst_released[d]),
+        .state_o         (state[d]),
+        .token_hold_o    (token_hold[d]),
+        .powering_up_o   (powering_up[d]),
+        .sw_trickle_en_o (trickle_en[d]),
+        .sw_main_en_o    (main_en[d]),
+        .iso_en_o        (iso_en[d]),
+        .ret_save_o      (ret_save[d]),
+        .ret_restore_o   (ret_restore[d]),
+        .sram_pm_o       (sram_pm[d]),
+        .q_stop_req_o    (q_stop_req[d]),
+        .clk_stop_req_o  (clk_stop_req[d]),
+        .clk_stop_arm_o  (clk_stop_arm[d]),
+        .soft_rst_hold_o (soft_rst_hold[d]),
+        .done_evt_o      (done_evt[d]),
+        .deny_evt_o      (deny_evt[d]),
+        .timeout_evt_o   (timeout_evt[d])
+    );
+
+    // Q-CHANNEL AND ITS DEVICE
+    // The device follows QREQn with QACCEPTn and never denies. It is held in
+    // Q_STOPPED while the domain reset is asserted.
+    logic qreqn;
+    logic qacceptn;
+    logic unused_idle_ack;
+    logic unused_wake;
+    logic unused_timeout;
+    logic unused_forced;
+
+    shp_qch_ctl u_qch (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .us_tick_i         (1'b0),
+        .timeout_us_i      (CNT_W'(2)),
+        .stop_req_i        (q_stop_req[d]),
+        .idle_req_i        (1'b0),
+        .warm_quiesce_req_i(1'b0),
+        .force_i           (force_on[d]),
+        .rst_asserted_i    (!rst_released[d]),
+        .stopped_o         (q_stopped[d]),
+        .denied_o          (q_denied[d]),
+        .running_o         (q_running[d]),
+        .idle_ack_o        (unused_idle_ack),
+        .wake_o            (unused_wake),
+        .timeout_evt_o     (unused_timeout),
+        .forced_evt_o      (unused_forced),
+        .qreqn_o           (qreqn),
+        .qacceptn_i        (qacceptn),
+        .qdeny_i           (1'b0),
+        .qactive_i         (1'b0)
+    );
+
+    shp_progress_follower u_device (
+        .clk_i (clk_i),
+        .rst_ni(rst_n && rst_released[d]),
+        .move_i(dev_move_i[d]),
+        .d_i   (qreqn),
+        .q_o   (qacceptn)
+    );
+
+    // SWITCH CHAIN, CLOCK AND RESET MODELS
+    shp_progress_follower u_trickle (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .move_i(trickle_move_i[d]),
+        .d_i   (trickle_en[d]),
+        .q_o   (trickle_ack[d])
+    );
+
+    shp_progress_follower u_main (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .move_i(main_move_i[d]),
+        .d_i   (main_en[d]),
+        .q_o   (main_ack[d])
+    );
+
+    shp_progress_follower #(
+        .ResetValue(1'b1)
+    ) u_clock (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .move_i(clk_move_i[d]),
+        .d_i   (clk_stop_req[d]),
+        .q_o   (clk_gated[d])
+    );
+
+    shp_progress_follower u_reset (
+        .clk_i (clk_i),
+        .rst_ni(rst_n),
+        .move_i(rst_move_i[d]),
+        .d_i   (!soft_rst_hold[d]),
+        .q_o   (rst_released[d])
+    );
+  end
+
+  // REQUESTERS
+  // A requester holds a request until it is answered and drops it afterwards.
+  logic fw_valid_q = 1'b0;
+  logic fw_done_q = 1'b0;
+  logic aon_valid_q = 1'b0;
+  logic aon_done_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    fw_valid_q  <= fw_req_i.valid;
+    fw_done_q   <= fw_rsp.done;
+    aon_valid_q <= aon_req_i.valid;
+    aon_done_q  <= aon_rsp.done;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!(fw_valid_q && !fw_done_q) || fw_req_i.valid);
+      assume (!fw_done_q || !fw_req_i.valid);
+      assume (!(aon_valid_q && !aon_done_q) || aon_req_i.valid);
+      assume (!aon_done_q || !aon_req_i.valid);
+    end
+    assume (rush_limit_i != 3'd0);
+  end
+
+  // PROGRESS
+  // Cycles since the target vector last changed, saturating
+  logic [N-1:0] target_q = '0;
+  logic [CountW-1:0] settle = '0;
+  logic [N-1:0] at_target;
+
+  always_ff @(posedge clk_i) begin
+    target_q <= target;
+    if (!rst_n || target != target_q) begin
+      settle <= '0;
+    end else if (settle != {CountW{1'b1}}) begin
+      settle <= settle + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned d = 0; d < N; d++) begin
+      at_target[d] = target[d] ? (state[d] == PD_NORMAL) : (state[d] == PD_OFF);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n) begin
+`ifdef PROGRESS
+      assert (target != target_q || settle < CountW'(Bound) || &at_target);
+`endif
+`ifdef REACH
+      cover (target == target_q && settle == CountW'(Bound - 1) && !(&at_target));
+      cover (&at_target && target == 4'hF && settle > 0);
+`endif
+    end
+  end
+
+endmodule
