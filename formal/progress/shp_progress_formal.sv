@@ -2,7 +2,8 @@
 module shp_progress_formal
   import shp_pkg::*;
 #(
-    parameter int unsigned Bound = 160
+    parameter int unsigned Bound = 144,
+    parameter int unsigned Quiet = 16
 ) (
     input logic           clk_i,
     input pd_req_t        fw_req_i,
@@ -21,7 +22,7 @@ module shp_progress_formal
 
   localparam int unsigned N = 4;
   localparam int unsigned PwrgoodCycles = 3;
-  localparam int unsigned CountW = 9;
+  localparam int unsigned CountW = $clog2(Bound + 1);
 
   // D0 root (NOC), D1 and D2 on D0 (memories), D3 on D1 and D0 (a cluster)
   localparam logic [N-1:0][N-1:0] Parents = '{4'b0011, 4'b0001, 4'b0001, 4'b0000};
@@ -255,7 +256,7 @@ module shp_progress_formal
   end
 
   // PROGRESS
-  // Cycles since the target vector last changed, saturating
+  // Cycles since the target vector last changed, saturating at the bound
   logic [N-1:0] target_q = '0;
   logic [CountW-1:0] settle = '0;
   logic [N-1:0] at_target;
@@ -264,7 +265,7 @@ module shp_progress_formal
     target_q <= target;
     if (!rst_n || target != target_q) begin
       settle <= '0;
-    end else if (settle != {CountW{1'b1}}) begin
+    end else if (settle != CountW'(Bound)) begin
       settle <= settle + 1'b1;
     end
   end
@@ -275,8 +276,25 @@ module shp_progress_formal
     end
   end
 
+  // Cycles in which the target is held, some domain is off its target and
+  // no domain controller changes state
+  pd_state_e [N-1:0] state_q = '{default: PD_OFF};
+  logic [4:0] quiet = '0;
+
+  always_ff @(posedge clk_i) begin
+    state_q <= state;
+    if (!rst_n || target != target_q || state != state_q || &at_target) begin
+      quiet <= '0;
+    end else if (quiet != 5'(Quiet)) begin
+      quiet <= quiet + 5'd1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
+`ifdef QUIET
+      assert (quiet < 5'(Quiet));
+`endif
 `ifdef PROGRESS
       assert (target != target_q || settle < CountW'(Bound) || &at_target);
 `endif
