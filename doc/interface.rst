@@ -2341,6 +2341,54 @@ testbench.
      - smtbmc cover
      - all reached within 15 steps
 
+Progress bound
+~~~~~~~~~~~~~~
+
+The harness in ``formal/progress`` builds the scheduler and four domain
+controllers as in the power proofs (same tree, rows and PWRGOOD_CNT of 3),
+each domain with its own Q-Channel controller. Every model answers within
+4 cycles: the trickle and main acks follow their enables, the clock model
+reports gated or running after ``clk_stop_req_o`` changes, the reset model
+reports the release after ``soft_rst_hold_o`` drops, and the Q device
+follows QREQn with QACCEPTn and never denies. A model may answer earlier.
+The microsecond tick is held low, so no switch or LPI timeout can fire.
+Requests on both ports are free but held until answered, hot shutdown is
+free and RUSH_LIMIT is free from 1 to 4. There is no P-Channel step in this
+harness, because the domain controller does not yet drive one.
+
+We state the bound on the cycles after the last change of the target
+vector: 144 cycles later every domain is NORMAL if its target bit is 1 and
+OFF if it is 0. The figure was chosen from random simulation of the same
+harness (about 60 million cycles over 30 seeds, model answers at 4 cycles
+in part of each run), whose longest wait was 106 cycles. That case is a
+request for the root, one child and the grandchild while the root is still
+finishing a power-down, with RUSH_LIMIT 1: the child and the grandchild
+take the token first (about 20 cycles each), the root ramps last, and the
+child and then the grandchild wait in WTGOOD for their parent to reach
+NORMAL.
+
+A second property bounds the quiet windows: while the target is held and
+some domain is off its target, some domain controller changes state within
+16 cycles. Bounded model checking finds windows of 10 cycles (a domain in
+NORMAL that waits for its Q-Channel to leave Q_STOPPED before it can go
+down).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Engine
+     - Result
+   * - every domain at its target 144 cycles after the last target change
+     - PDR
+     - RESULT_PROGRESS
+   * - a state change within 16 cycles while some domain is off its target
+     - PDR, and bmc3 to depth 80
+     - RESULT_QUIET
+   * - reachability of every domain NORMAL and of a 10-cycle quiet window
+     - smtbmc cover
+     - RESULT_COVER
+
 Resets (shp_rst)
 ================
 

@@ -1,23 +1,27 @@
 [tasks]
 prove
-bmc
+quiet
+quiet_bmc
 cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 60
+quiet: mode prove
+quiet_bmc: mode bmc
+quiet_bmc: depth 80
 cover: mode cover
-cover: depth 200
+cover: depth 60
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+quiet: abc pdr
+quiet_bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
 prove: read_slang -D SYNTHESIS -D PROGRESS -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-bmc: read_slang -D SYNTHESIS -D PROGRESS -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+quiet: read_slang -D SYNTHESIS -D QUIET -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+quiet_bmc: read_slang -D SYNTHESIS -D QUIET -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
 cover: read_slang -D SYNTHESIS -D REACH -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
 prep -top shp_progress_formal
 

@@ -107,8 +107,8 @@ module shp_lpi
 
   // ASSERTIONS
   `SHP_ASSERT(StoppedAndRunningExclusive_A, (q_stopped_o & q_running_o) == '0, clk_i, rst_ni)
-  `SHP_ASSERT(PreqLowInClusterReset_A,
-              (preq_o & $past(rst_asserted_i[NUM_CLUSTERS-1:0])) == '0, clk_i, rst_ni)
+  `SHP_ASSERT(PreqLowInClusterReset_A, (preq_o & $past(rst_asserted_i[NUM_CLUSTERS-1:0])) == '0,
+              clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(QreqnKnown_A, qreqn_o, clk_i, rst_ni)
 
 endmodule

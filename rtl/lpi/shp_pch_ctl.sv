@@ -4,23 +4,23 @@
 module shp_pch_ctl
   import shp_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 us_tick_i,
-    input  logic [    CNT_W-1:0] timeout_us_i,
-    input  pstate_e              req_state_i,
-    input  logic                 force_i,
-    input  logic                 rst_asserted_i,
-    output logic                 done_o,
-    output logic                 denied_o,
-    output logic                 wake_o,
-    output logic                 timeout_evt_o,
-    output logic                 forced_evt_o,
-    output logic                 preq_o,
-    output pstate_e              pstate_o,
-    input  logic                 paccept_i,
-    input  logic                 pdeny_i,
-    input  logic [PACTIVE_W-1:0] pactive_i
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    us_tick_i,
+    input  logic    [    CNT_W-1:0] timeout_us_i,
+    input  pstate_e                 req_state_i,
+    input  logic                    force_i,
+    input  logic                    rst_asserted_i,
+    output logic                    done_o,
+    output logic                    denied_o,
+    output logic                    wake_o,
+    output logic                    timeout_evt_o,
+    output logic                    forced_evt_o,
+    output logic                    preq_o,
+    output pstate_e                 pstate_o,
+    input  logic                    paccept_i,
+    input  logic                    pdeny_i,
+    input  logic    [PACTIVE_W-1:0] pactive_i
 );
 
   typedef enum logic [1:0] {
@@ -34,39 +34,39 @@ module shp_pch_ctl
   localparam int unsigned ActiveRet = 0;  // PACTIVE bit asking for retention
   localparam int unsigned ActiveOn = 3;  // PACTIVE bit asking for ON
 
-  p_state_e             state_q;
-  p_state_e             state_d;
-  logic                 preq_q;
-  logic                 preq_d;
-  pstate_e              pstate_q;
-  pstate_e              pstate_d;
-  pstate_e              current_q;  // state the device last accepted
-  pstate_e              current_d;
-  logic                 forced_q;
-  logic                 forced_d;
-  logic                 deny_block_q;
-  logic                 deny_block_d;
-  logic     [CNT_W-1:0] timer_q;
-  logic     [CNT_W-1:0] timer_d;
-  logic                 expired_q;
-  logic                 expired_d;
-  logic                 timeout_evt_q;
-  logic                 timeout_evt_d;
-  logic                 forced_evt_q;
-  logic                 forced_evt_d;
+  p_state_e                 state_q;
+  p_state_e                 state_d;
+  logic                     preq_q;
+  logic                     preq_d;
+  pstate_e                  pstate_q;
+  pstate_e                  pstate_d;
+  pstate_e                  current_q;  // state the device last accepted
+  pstate_e                  current_d;
+  logic                     forced_q;
+  logic                     forced_d;
+  logic                     deny_block_q;
+  logic                     deny_block_d;
+  logic     [    CNT_W-1:0] timer_q;
+  logic     [    CNT_W-1:0] timer_d;
+  logic                     expired_q;
+  logic                     expired_d;
+  logic                     timeout_evt_q;
+  logic                     timeout_evt_d;
+  logic                     forced_evt_q;
+  logic                     forced_evt_d;
 
-  logic                 accept;
-  logic                 deny;
-  logic [PACTIVE_W-1:0] active;
-  logic                 change_wanted;
-  logic                 blocked;
-  logic                 pending;
-  logic                 waiting;
-  logic                 force_now;
+  logic                     accept;
+  logic                     deny;
+  logic     [PACTIVE_W-1:0] active;
+  logic                     change_wanted;
+  logic                     blocked;
+  logic                     pending;
+  logic                     waiting;
+  logic                     force_now;
 
   // DEVICE INPUT SYNCHRONIZERS
-  logic [   DevInW-1:0] dev_async;
-  logic [   DevInW-1:0] dev_sync;
+  logic     [   DevInW-1:0] dev_async;
+  logic     [   DevInW-1:0] dev_sync;
 
   assign dev_async = {pactive_i, pdeny_i, paccept_i};
 
@@ -255,8 +255,8 @@ module shp_pch_ctl
     end
   end
 
-  assign rise_ok = (state_prev_q == PStable) && !accept_prev_q && !deny_prev_q && !rst_prev_q;
-  assign fall_ok = accept_prev_q || deny_prev_q || rst_prev_q;
+  assign rise_ok   = (state_prev_q == PStable) && !accept_prev_q && !deny_prev_q && !rst_prev_q;
+  assign fall_ok   = accept_prev_q || deny_prev_q || rst_prev_q;
   assign pstate_ok = (pstate_q == pstate_prev_q) || (state_prev_q == PStable) || rst_prev_q;
   assign forced_ok = !forced_evt_q || force_prev_q;
 
@@ -269,11 +269,11 @@ module shp_pch_ctl
 
   // Pin order, as proved by the formal harness
   `SHP_ASSERT(PreqRisesInStable_A, $rose(preq_q) |-> $past(!paccept_i && !pdeny_i), clk_i, rst_ni)
-  `SHP_ASSERT(PreqFallsOnAnswerPins_A,
-              $fell(preq_q) |-> $past(paccept_i || pdeny_i || rst_asserted_i), clk_i, rst_ni)
+  `SHP_ASSERT(PreqFallsOnAnswerPins_A, $fell(preq_q) |-> $past
+                                       (paccept_i || pdeny_i || rst_asserted_i), clk_i, rst_ni)
   `SHP_ASSERT(PstateChangesInStable_A,
-              (pstate_q != pstate_prev_q) |-> rst_prev_q
-              || (!preq_q && $past(!preq_q && !paccept_i && !pdeny_i)), clk_i, rst_ni)
+              (pstate_q != pstate_prev_q) |-> rst_prev_q || (!preq_q && $past
+              (!preq_q && !paccept_i && !pdeny_i)), clk_i, rst_ni)
   `SHP_ASSERT(RequestMovesState_A, (state_q == PRequest) |-> pstate_q != current_q, clk_i, rst_ni)
   `SHP_ASSERT(AcceptedIsCurrent_A, (state_q == PComplete) |-> pstate_q == current_q, clk_i, rst_ni)
   `SHP_ASSERT(PstateLegal_A, pstate_q inside {PST_OFF, PST_RET, PST_ON}, clk_i, rst_ni)

@@ -270,11 +270,10 @@ module shp_qch_ctl
   `SHP_ASSERT(DeniedOneCycle_A, denied_o |=> !denied_o, clk_i, rst_ni)
 
   // Pin order, as proved by the formal harness
-  `SHP_ASSERT(QreqnFallsInQRun_A,
-              $fell(qreqn_q) |-> $past(qacceptn_i && !qdeny_i) || $past(rst_asserted_i), clk_i,
-              rst_ni)
-  `SHP_ASSERT(QreqnRisesInStoppedOrDenied_A, $rose(qreqn_q) |-> $past(qacceptn_i == qdeny_i), clk_i,
-              rst_ni)
+  `SHP_ASSERT(QreqnFallsInQRun_A, $fell(qreqn_q) |-> $past(qacceptn_i && !qdeny_i) || $past
+                                  (rst_asserted_i), clk_i, rst_ni)
+  `SHP_ASSERT(QreqnRisesInStoppedOrDenied_A, $rose(qreqn_q) |-> $past(qacceptn_i == qdeny_i),
+              clk_i, rst_ni)
   `SHP_ASSERT(StoppedPinsAccepted_A,
               stopped_o |-> !qacceptn_i || forced_q || rst_asserted_i || $past(rst_asserted_i),
               clk_i, rst_ni)
