@@ -2358,14 +2358,14 @@ harness, because the domain controller does not yet drive one.
 
 We state the bound on the cycles after the last change of the target
 vector: 144 cycles later every domain is NORMAL if its target bit is 1 and
-OFF if it is 0. The figure was chosen from random simulation of the same
-harness (about 60 million cycles over 30 seeds, model answers at 4 cycles
-in part of each run), whose longest wait was 106 cycles. That case is a
-request for the root, one child and the grandchild while the root is still
-finishing a power-down, with RUSH_LIMIT 1: the child and the grandchild
-take the token first (about 20 cycles each), the root ramps last, and the
-child and then the grandchild wait in WTGOOD for their parent to reach
-NORMAL.
+OFF if it is 0. The figure was chosen with a third of margin over random
+simulation of the same harness (53 runs of 2 million cycles, every model
+answering at exactly 4 cycles for a quarter of each run), whose longest
+wait was 106 cycles. A traced case of 105 cycles is a request for the
+root, one child and the grandchild while the root is still finishing a
+power-down, with RUSH_LIMIT 1: the child and the grandchild take the token
+first (about 20 cycles each), the root ramps last, and the child and then
+the grandchild wait in WTGOOD for their parent to reach NORMAL.
 
 A second property bounds the quiet windows: while the target is held and
 some domain is off its target, some domain controller changes state within
@@ -2381,13 +2381,13 @@ down).
      - Result
    * - every domain at its target 144 cycles after the last target change
      - PDR
-     - RESULT_PROGRESS
+     - not decided: no result after 25 minutes, so the bound is not proved
    * - a state change within 16 cycles while some domain is off its target
-     - PDR, and bmc3 to depth 80
-     - RESULT_QUIET
+     - bmc3
+     - holds to depth 45 (bounded). PDR gave no result in 5 minutes
    * - reachability of every domain NORMAL and of a 10-cycle quiet window
      - smtbmc cover
-     - RESULT_COVER
+     - both reached, in 31 and 42 steps
 
 Resets (shp_rst)
 ================

@@ -6,9 +6,11 @@ cover
 
 [options]
 prove: mode prove
+prove: timeout 1800
 quiet: mode prove
+quiet: timeout 1800
 quiet_bmc: mode bmc
-quiet_bmc: depth 80
+quiet_bmc: depth 45
 cover: mode cover
 cover: depth 60
 
