@@ -59,7 +59,8 @@ elab:
 FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
                power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:bmc clk/clk_pulse.sby:cover \
                lpi/lpi_order.sby:prove lpi/lpi_order.sby:cover \
-               progress/pd_progress.sby:quiet_bmc progress/pd_progress.sby:cover \
+               progress/pd_progress.sby:ramp progress/pd_progress.sby:quiet_bmc \
+               progress/pd_progress.sby:cover \
                progress/pd_progress.sby:prove
 
 formal:

@@ -2367,7 +2367,10 @@ power-down, with RUSH_LIMIT 1: the child and the grandchild take the token
 first (about 20 cycles each), the root ramps last, and the child and then
 the grandchild wait in WTGOOD for their parent to reach NORMAL.
 
-A second property bounds the quiet windows: while the target is held and
+Two smaller properties bound the pieces of a wait. A domain holds its
+rush token for at most 24 consecutive cycles, so every ramp ahead of a
+waiting domain ends (bounded model checking finds holds of 18 cycles and
+none of 21 within 40 steps). And while the target is held and
 some domain is off its target, some domain controller changes state within
 16 cycles. Bounded model checking finds windows of 10 cycles (a domain in
 NORMAL that waits for its Q-Channel to leave Q_STOPPED before it can go
@@ -2382,6 +2385,9 @@ down).
    * - every domain at its target 144 cycles after the last target change
      - PDR
      - not decided: no result after 25 minutes, so the bound is not proved
+   * - a rush token held for at most 24 consecutive cycles, every domain
+     - PDR
+     - proved, unbounded
    * - a state change within 16 cycles while some domain is off its target
      - bmc3
      - holds to depth 45 (bounded). PDR gave no result in 5 minutes

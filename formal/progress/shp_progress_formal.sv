@@ -290,8 +290,30 @@ module shp_progress_formal
     end
   end
 
+  // Consecutive cycles each domain holds its rush token
+  logic [N-1:0][4:0] held;
+
+  for (genvar d = 0; d < N; d++) begin : g_held
+    logic [4:0] count = '0;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_n || !token_hold[d]) begin
+        count <= '0;
+      end else if (count != 5'd31) begin
+        count <= count + 5'd1;
+      end
+    end
+
+    assign held[d] = count;
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
+`ifdef RAMP
+      for (int unsigned d = 0; d < N; d++) begin
+        assert (held[d] < 5'd24);
+      end
+`endif
 `ifdef QUIET
       assert (quiet < 5'(Quiet));
 `endif
