@@ -87,18 +87,21 @@ synth:
 
 # FORMAL (outside CI until every unit runs at the top level)
 FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
-               power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:prove clk/clk_pulse.sby:cover
+               power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:prove clk/clk_pulse.sby:cover \
+               lpi/lpi_order.sby:prove lpi/lpi_order.sby:cover \
+               progress/pd_progress.sby:ramp progress/pd_progress.sby:quiet_bmc \
+               progress/pd_progress.sby:cover \
+               progress/pd_progress.sby:prove
 
 formal:
 	@mkdir -p $(BUILD)
-	@set -e; for job in $(FORMAL_JOBS); do \
+	@failed=0; for job in $(FORMAL_JOBS); do \
 	  file=$${job%%:*}; task=$$( [ "$$job" = "$$file" ] || echo $${job#*:} ); \
 	  log=$(BUILD)/formal-$$(echo $$job | tr '/:' '__').log; \
-	  echo "formal: $$file $$task"; \
-	  ( cd formal/$$(dirname $$file) && sby -f $$(basename $$file) $$task ) > $$log 2>&1 \
-	    || { tail -n 20 $$log; exit 1; }; \
-	  grep -E "DONE \((PASS|FAIL)" $$log | tail -n 1; \
-	done
+	  ( cd formal/$$(dirname $$file) && sby -f $$(basename $$file) $$task ) > $$log 2>&1 || failed=1; \
+	  echo "formal: $$job: $$(grep -E 'DONE \((PASS|FAIL|UNKNOWN|ERROR|TIMEOUT)' $$log | tail -n 1 | sed 's/.*DONE/DONE/' || echo 'no result')"; \
+	  grep -q 'DONE (PASS' $$log || failed=1; \
+	done; exit $$failed
 
 # MUTANTS
 mutants:

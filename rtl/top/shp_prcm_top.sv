@@ -174,7 +174,9 @@ module shp_prcm_top
   logic [7:0]   rst_stage_cycles;
   rst_cause_e   rst_cause;
   logic         therm_rst;
-  pstate_e [NUM_CLUSTERS-1:0] unused_pd_p_req_state;
+  pstate_e [NUM_CLUSTERS-1:0] pd_p_req_state;
+  logic    [NUM_CLUSTERS-1:0] lpi_p_done;
+  logic    [NUM_CLUSTERS-1:0] lpi_p_denied;
 
   // CLOCK PATH
   clk_vec_t             slice_clk;  // undivided, for the reset synchronizers
@@ -343,6 +345,8 @@ module shp_prcm_top
   // DOMAIN POWER CONTROLLERS
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_pd
     pstate_e p_req_state;
+    logic    p_done;
+    logic    p_denied;
 
     shp_pd_ctl #(
       .HasRetention (1'b1),
@@ -370,8 +374,8 @@ module shp_prcm_top
       .clk_stopped_i     (clk_stopped[d]),
       .clk_running_i     (clk_running[d]),
       .rst_released_i    (rst_released[d]),
-      .p_done_i          (1'b1),
-      .p_denied_i        (1'b0),
+      .p_done_i          (p_done),
+      .p_denied_i        (p_denied),
       .state_o           (pd_state[d]),
       .token_hold_o      (pd_token_hold[d]),
       .powering_up_o     (pd_powering_up[d]),
@@ -392,15 +396,20 @@ module shp_prcm_top
     );
 
     if (d < NUM_CLUSTERS) begin : g_pch
-      assign unused_pd_p_req_state[d] = p_req_state;
+      assign pd_p_req_state[d] = p_req_state;
+      assign p_done            = lpi_p_done[d];
+      assign p_denied          = lpi_p_denied[d];
     end else begin : g_no_pch
       pstate_e unused_p_req_state;
 
       assign unused_p_req_state = p_req_state;
+      assign p_done             = 1'b1;
+      assign p_denied           = 1'b0;
     end
   end
 
   // LOW-POWER INTERFACES
+
   shp_lpi u_lpi (
     .clk_i               (sys_clk_i),
     .rst_ni              (core_rst_n),
@@ -411,6 +420,9 @@ module shp_prcm_top
     .warm_quiesce_req_i  (warm_quiesce_req),
     .force_i             (pd_force),
     .rst_asserted_i      (rst_asserted),
+    .p_req_state_i       (pd_p_req_state),
+    .p_done_o            (lpi_p_done),
+    .p_denied_o          (lpi_p_denied),
     .q_stopped_o         (lpi_q_stopped),
     .q_denied_o          (lpi_q_denied),
     .q_running_o         (lpi_q_running),
