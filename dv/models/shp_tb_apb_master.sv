@@ -62,8 +62,10 @@ module shp_tb_apb_master
     req_wdata   = wdata;
     req_strb    = strb;
     req_idle    = idle;
-    req_pending = 1'b1;
-    while (req_pending) @(posedge pclk_i);
+    // The slot flag moves by nonblocking assignment on both sides, so the edge at which the
+    // bus process takes a request, and the caller its answer, never depends on process order.
+    req_pending <= 1'b1;
+    do @(posedge pclk_i); while (req_pending);
     rdata = rsp_rdata;
     err   = rsp_err;
     busy  = 1'b0;
@@ -97,7 +99,7 @@ module shp_tb_apb_master
       psel_o    <= 1'b0;
       penable_o <= 1'b0;
       transfers++;
-      req_pending = 1'b0;
+      req_pending <= 1'b0;
     end
   end
 

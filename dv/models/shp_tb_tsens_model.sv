@@ -18,8 +18,9 @@ module shp_tb_tsens_model #(
   realtime last_valid_time;  // rising sys_clk edge that samples the last valid
   int      last_valid_code;
 
+  // Settings land after the sampling processes of the current time step have run
   task automatic set_code(int value);
-    code = value;
+    code <= value;
   endtask
 
   task automatic set_period_cycles(int value);
@@ -28,7 +29,7 @@ module shp_tb_tsens_model #(
   endtask
 
   task automatic set_stale(bit value);
-    stale = value;
+    stale <= value;
   endtask
 
   initial begin
