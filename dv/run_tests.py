@@ -12,18 +12,34 @@ RESULT = re.compile(r"^TEST (PASSED|FAILED) (\S+)")
 FIGURE = re.compile(r"^FIGURE (\S+) (\S+) (\S+)")
 
 
+def parse_entry(line, path):
+    """A list line is a test name, optionally followed by seed=N."""
+    words = line.split()
+    seed = None
+    for word in words[1:]:
+        match = re.fullmatch(r"seed=(\d+)", word)
+        if not match:
+            raise SystemExit(f"{path}: cannot parse '{line}'")
+        seed = int(match.group(1))
+    return words[0], seed
+
+
 def read_list(path):
-    names = []
+    entries = []
     with open(path) as handle:
         for line in handle:
             line = line.split("#", 1)[0].strip()
             if line:
-                names.append(line)
-    return names
+                entries.append(parse_entry(line, path))
+    return entries
 
 
-def run_one(command, name, seed, log_dir, timeout):
-    log_path = os.path.join(log_dir, f"{name}.log")
+def label_of(name, seed):
+    return name if seed is None else f"{name} seed={seed}"
+
+
+def run_one(command, name, seed, log_dir, timeout, seeded):
+    log_path = os.path.join(log_dir, f"{name}_seed{seed}.log" if seeded else f"{name}.log")
     argv = [part.replace("{test}", name).replace("{seed}", str(seed)) for part in command]
     start = time.time()
     try:
@@ -39,7 +55,7 @@ def run_one(command, name, seed, log_dir, timeout):
     verdicts = [m.group(1) for m in map(RESULT.match, output.splitlines()) if m and m.group(2) == name]
     figures = [m.groups() for m in map(FIGURE.match, output.splitlines()) if m]
     passed = code == 0 and verdicts == ["PASSED"]
-    return name, passed, time.time() - start, figures, log_path
+    return label_of(name, seed if seeded else None), passed, time.time() - start, figures, log_path
 
 
 def main():
@@ -55,30 +71,38 @@ def main():
     args = parser.parse_args()
 
     command = args.command[1:] if args.command[:1] == ["--"] else args.command
-    names = []
+    entries = []
     for path in args.lists:
-        names += read_list(path)
-    known = set(read_list(args.known)) if args.known and os.path.exists(args.known) else set()
+        entries += read_list(path)
+    known = set()
+    if args.known and os.path.exists(args.known):
+        known = {label_of(name, seed) for name, seed in read_list(args.known)}
     os.makedirs(args.logs, exist_ok=True)
-    if not names:
+    if not entries:
         print(f"{args.label}: no tests listed")
         return 1
 
+    # A known-issue line without a seed covers every seed of that test
+    def is_known(label):
+        return label in known or label.split()[0] in known
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, command, n, args.seed, args.logs, args.timeout) for n in names]
+        futures = [pool.submit(run_one, command, name, args.seed if seed is None else seed,
+                               args.logs, args.timeout, seed is not None)
+                   for name, seed in entries]
         for future in concurrent.futures.as_completed(futures):
             name, passed, seconds, figures, log_path = future.result()
-            tag = "PASS" if passed else ("KNOWN" if name in known else "FAIL")
+            tag = "PASS" if passed else ("KNOWN" if is_known(name) else "FAIL")
             print(f"{args.label}: {tag:5} {name} ({seconds:.0f} s) {'' if passed else log_path}", flush=True)
             for fig in figures:
                 print(f"{args.label}: FIGURE {' '.join(fig)}", flush=True)
             results.append((name, passed))
 
-    failed = [n for n, ok in results if not ok and n not in known]
-    known_failed = [n for n, ok in results if not ok and n in known]
+    failed = [n for n, ok in results if not ok and not is_known(n)]
+    known_failed = [n for n, ok in results if not ok and is_known(n)]
     passed = [n for n, ok in results if ok]
-    print(f"{args.label}: {len(known_failed)} known issues failed as listed: {' '.join(sorted(known_failed))}")
+    print(f"{args.label}: {len(known_failed)} known issues failed as listed: {', '.join(sorted(known_failed))}")
     print(f"{args.label}: {len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 

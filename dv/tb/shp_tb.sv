@@ -540,6 +540,9 @@ module shp_tb;
   `include "shp_tests_power.svh"
   `include "shp_tests_clock.svh"
 
+  // RANDOM TESTS
+  `include "shp_tests_random.svh"
+
   // DISPATCH
   initial begin
     bit known;
@@ -562,6 +565,7 @@ module shp_tb;
     watchdog_start = 0;
     run_power_test(test_name, known);
     if (!known) run_clock_test(test_name, known);
+    if (!known) run_random_test(test_name, known);
     if (!known) fail($sformatf("unknown test %s", test_name));
     report();
   end
