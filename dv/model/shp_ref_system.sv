@@ -67,6 +67,21 @@ package shp_ref_system;
     logic [9:0]       irq_status;
     logic [3:0]       lock;
     rst_cause_e       cause;
+    bit               hot;                   // hot shutdown held until a cold reset
+    dom_vec_t         faulted;               // domains left in FAULT by a switch timeout
+
+    // Pin latencies past their timeouts, set by the test
+    int               fault_stage[NUM_DOMAINS];  // 0 none, 1 trickle ack late, 2 main ack late
+    bit               lock_slow  [NUM_RAILS];    // every relock on the rail times out
+    bit               vreg_slow  [NUM_RAILS];    // every regulator step on the rail times out
+
+    // Outcome counts for the run summary
+    int unsigned      accepted;
+    int unsigned      rejected;
+    int unsigned      faults;
+    int unsigned      aborts;
+    int unsigned      refusals;
+    int unsigned      transitions;
 
     // Outcomes that depend on timing the model does not follow are masked until the next clear
     dom_vec_t         pd_done_unsure;
@@ -76,6 +91,11 @@ package shp_ref_system;
     function new();
       power = new();
       therm = new();
+      for (int d = 0; d < NUM_DOMAINS; d++) fault_stage[d] = 0;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        lock_slow[r] = 1'b0;
+        vreg_slow[r] = 1'b0;
+      end
       reset_cold();
       cause = CAUSE_POR;
     endfunction
@@ -100,6 +120,8 @@ package shp_ref_system;
       pd_done          = '0;
       irq_status       = '0;
       lock             = '0;
+      hot              = 1'b0;
+      faulted          = '0;
       pd_done_unsure   = '0;
       dvfs_done_unsure = '0;
       irq_unsure       = '0;
@@ -108,10 +130,63 @@ package shp_ref_system;
     // Boot from a blank OTP: every domain on, each boot transition done on every rail
     function void boot();
       void'(power.boot('0));
-      pd_done    = DOM_ALL;
+      pd_done    = '0;
+      for (int d = 0; d < NUM_DOMAINS; d++) power_up_outcome(d);
       dvfs_done  = 3'b111;
-      irq_status[IRQ_PD_DONE]   = 1'b1;
       irq_status[IRQ_DVFS_DONE] = 1'b1;
+    endfunction
+
+    // A power-up ends in NORMAL, or in FAULT when a switch ack comes after its timeout
+    function void power_up_outcome(int d);
+      if (fault_stage[d] != 0) begin
+        faults++;
+        faulted[d] = 1'b1;
+        pd_err     = (pd_err & 32'hF) | PD_ERR_TIMEOUT;
+        irq_status[IRQ_PD_ERR] = 1'b1;
+      end else begin
+        faulted[d] = 1'b0;
+        pd_done[d] = 1'b1;
+        irq_status[IRQ_PD_DONE] = 1'b1;
+      end
+    endfunction
+
+    function pd_state_e final_state(int d);
+      if (faulted[d]) return PD_FAULT;
+      return power.target[d] ? PD_NORMAL : PD_OFF;
+    endfunction
+
+    // Pins of a power-up, or of one that faults on a late switch ack
+    function event_list_t up_events(int d);
+      event_list_t events;
+      if (fault_stage[d] == 0) return power.power_up(d);
+      events.push_back(EV_TRICKLE_ON);
+      if (fault_stage[d] == 2) begin
+        events.push_back(EV_TRICKLE_ACK);
+        events.push_back(EV_MAIN_ON);
+        events.push_back(EV_MAIN_OFF);
+      end
+      events.push_back(EV_TRICKLE_OFF);
+      return events;
+    endfunction
+
+    // A domain in FAULT leaves it for OFF without moving a pin
+    function event_list_t down_events(int d);
+      event_list_t events;
+      if (faulted[d]) return events;
+      return power.power_down(d);
+    endfunction
+
+    // Every on domain goes down and firmware requests are refused until a cold reset
+    function dom_vec_t hot_shutdown();
+      dom_vec_t previous;
+      previous = power.target;
+      power.target = '0;
+      pd_done |= previous;
+      if (previous != '0) irq_status[IRQ_PD_DONE] = 1'b1;
+      faulted = '0;
+      hot     = 1'b1;
+      cause   = CAUSE_THERMAL;
+      return previous;
     endfunction
 
     // POWER REQUESTS
@@ -119,16 +194,30 @@ package shp_ref_system;
       dom_vec_t previous;
       verdict_e verdict;
       previous  = power.target;
+      if (hot) begin
+        pd_err = (pd_err & 32'hF) | PD_ERR_STATE;
+        irq_status[IRQ_PD_ERR] = 1'b1;
+        return VERDICT_STATE;
+      end
       verdict = power.apply(power_off, mask);
+      if (verdict == VERDICT_ACCEPT) accepted++;
+      else rejected++;
       if (verdict == VERDICT_DEP) begin
         pd_err = (pd_err & 32'hF) | PD_ERR_DEP;
         irq_status[IRQ_PD_ERR] = 1'b1;
       end else if (verdict == VERDICT_STATE) begin
         pd_err = (pd_err & 32'hF) | PD_ERR_STATE;
         irq_status[IRQ_PD_ERR] = 1'b1;
-      end else if (power.target != previous) begin
-        pd_done |= power.target ^ previous;
-        irq_status[IRQ_PD_DONE] = 1'b1;
+      end else begin
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          if (power.target[d] && (!previous[d] || (faulted[d] && !power_off && mask[d]))) begin
+            power_up_outcome(d);
+          end else if (!power.target[d] && previous[d]) begin
+            faulted[d] = 1'b0;
+            pd_done[d] = 1'b1;
+            irq_status[IRQ_PD_DONE] = 1'b1;
+          end
+        end
       end
       return verdict;
     endfunction
@@ -152,15 +241,52 @@ package shp_ref_system;
       waiting[r] = 1'b0;
       if (goal == opp_cur[r]) return;
       if (refused(r)) begin
+        refusals++;
         dvfs_err[4 * r + DVFS_ERR_REFUSED] = 1'b1;
         irq_status[IRQ_DVFS_ERR] = 1'b1;
         waiting[r] = 1'b1;
         return;
       end
+      if (goal > opp_cur[r]) begin
+        // Raise: voltage, then frequency
+        if (vreg_slow[r]) begin
+          abort(r, DVFS_ERR_VREG_TIMEOUT);
+          return;
+        end
+        if (relock(r) && lock_slow[r]) begin
+          abort(r, DVFS_ERR_LOCK_TIMEOUT);
+          return;
+        end
+      end else begin
+        // Lower: frequency, then voltage; a regulator timeout leaves the new frequency running
+        if (relock(r) && lock_slow[r]) begin
+          abort(r, DVFS_ERR_LOCK_TIMEOUT);
+          return;
+        end
+        if (vreg_slow[r]) begin
+          opp_cur[r] = goal;
+          if (r == RAIL_COMPUTE) active_pll = !active_pll;
+          abort(r, DVFS_ERR_VREG_TIMEOUT);
+          return;
+        end
+      end
+      transitions++;
       opp_cur[r]   = goal;
       dvfs_done[r] = 1'b1;
       irq_status[IRQ_DVFS_DONE] = 1'b1;
       if (r == RAIL_COMPUTE) active_pll = !active_pll;
+    endfunction
+
+    // Every entry of the reset tables has its own PLL setting on COMPUTE and NOC, one on SOC
+    function bit relock(int r);
+      return r != RAIL_SOC;
+    endfunction
+
+    function void abort(int r, int unsigned cause_bit);
+      aborts++;
+      dvfs_err[4 * r + cause_bit] = 1'b1;
+      irq_status[IRQ_DVFS_ERR] = 1'b1;
+      waiting[r] = 1'b1;
     endfunction
 
     function bit opp_request(int r, logic [31:0] word);
@@ -170,9 +296,15 @@ package shp_ref_system;
       return 1'b1;
     endfunction
 
-    // Cap changes after a settled sensor change
-    function void caps_changed();
-      for (int r = 0; r < NUM_RAILS; r++) rail_update(r, 1'b1);
+    // Rails whose cap moved start again, even after an abort
+    function void caps_changed(opp_idx_t previous[NUM_RAILS]);
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (therm.cap(r) != previous[r]) rail_update(r, 1'b1);
+      end
+    endfunction
+
+    function void caps(output opp_idx_t value[NUM_RAILS]);
+      for (int r = 0; r < NUM_RAILS; r++) value[r] = therm.cap(r);
     endfunction
 
     // CLOCK CONFIGURATION
@@ -195,7 +327,7 @@ package shp_ref_system;
       int unsigned d;
       d = clk_domain(clock);
       if (d >= NUM_DOMAINS) return 1'b0;
-      return !power.target[d];
+      return !power.target[d] || faulted[d];
     endfunction
 
     function real clock_mhz(int unsigned clock, real ro_mhz);
@@ -207,6 +339,7 @@ package shp_ref_system;
         SRC_PLL3: source = opp_mhz(RAIL_SOC, opp_cur[RAIL_SOC]);
         default:  source = opp_mhz(RAIL_COMPUTE, opp_cur[RAIL_COMPUTE]);
       endcase
+      if (therm.throttle() && clk_rail(clock) == RAIL_COMPUTE) source = source / 2.0;
       return source / real'(clk_div[clock]);
     endfunction
 
@@ -218,11 +351,16 @@ package shp_ref_system;
     endfunction
 
     // A sensor whose code is held long enough for the filter to settle within its floor
-    function void sensor_settled(int s, logic [TEMP_W-1:0] code);
+    // Returns 1 when the sensor starts a hot shutdown
+    function bit sensor_settled(int s, logic [TEMP_W-1:0] code);
       bit was_warn;
+      bit was_crit;
       was_warn = therm.warn[s];
+      was_crit = therm.crit[s];
       for (int i = 0; i < 64; i++) therm.sample(s, code);
       if (therm.warn[s] && !was_warn) irq_status[IRQ_THERM_WARN] = 1'b1;
+      if (therm.crit[s] && !was_crit) irq_status[IRQ_THERM_CRIT] = 1'b1;
+      return therm.crit[s] && !hot;
     endfunction
 
     function logic [31:0] therm_stat();

@@ -47,13 +47,18 @@ module shp_tb_switch_chain
       end
     end
 
+    function automatic int unsigned delay_ns(bit level, int unsigned close_ns);
+      if (level || shp_tb_pkg::sw_open_delay_ns[d] < 0) return close_ns;
+      return shp_tb_pkg::sw_open_delay_ns[d];
+    endfunction
+
     task automatic follow_trickle(int unsigned seq, bit level);
-      #(shp_tb_pkg::sw_trickle_delay_ns[d] * 1ns);
+      #(delay_ns(level, shp_tb_pkg::sw_trickle_delay_ns[d]) * 1ns);
       if (seq == trickle_seq) trickle_ack_o[d] = level;
     endtask
 
     task automatic follow_main(int unsigned seq, bit level);
-      #(shp_tb_pkg::sw_main_delay_ns[d] * 1ns);
+      #(delay_ns(level, shp_tb_pkg::sw_main_delay_ns[d]) * 1ns);
       if (seq == main_seq) main_ack_o[d] = level;
     endtask
 

@@ -54,6 +54,7 @@ package shp_tb_pkg;
   int unsigned sw_main_delay_ns[NUM_DOMAINS];
   bit          sw_trickle_no_ack[NUM_DOMAINS];
   bit          sw_main_no_ack[NUM_DOMAINS];
+  int          sw_open_delay_ns[NUM_DOMAINS];   // ack fall of both stages, or -1 to follow the rise
 
   function automatic void switch_defaults();
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -61,6 +62,7 @@ package shp_tb_pkg;
       sw_main_delay_ns[d]    = 300;
       sw_trickle_no_ack[d]   = 1'b0;
       sw_main_no_ack[d]      = 1'b0;
+      sw_open_delay_ns[d]    = -1;
     end
   endfunction
 

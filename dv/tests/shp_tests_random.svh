@@ -10,7 +10,8 @@ int unsigned rn_check_every;
 
 // Expected ordered events of each domain since the last comparison
 shp_ref_model::event_list_t rn_expected[NUM_DOMAINS];
-bit          rn_log_valid;        // cleared by a reset whose events are not predicted
+dom_vec_t    rn_log_unsure;       // domains whose events the last reset made timing dependent
+dom_vec_t    rn_moving;           // domains moved by the last power request
 logic [TEMP_W-1:0] rn_code[NUM_SENSORS];
 int unsigned rn_op_count[16];
 int unsigned rn_checks_done;
@@ -69,18 +70,15 @@ task automatic rn_after_cold_boot();
   end while (!data[8] && $realtime < deadline);
   check(data[8], "random: SYS_STAT.BOOT_DONE never set");
   rn_model.boot();
-  for (int s = 0; s < NUM_SENSORS; s++) rn_model.sensor_settled(s, rn_code[s]);
-  rn_model.caps_changed();
-  for (int d = 0; d < NUM_DOMAINS; d++) begin
-    rn_expected[d] = rn_model.power.boot_up(d);
-  end
-  rn_log_valid = 1'b1;
+  for (int s = 0; s < NUM_SENSORS; s++) void'(rn_model.sensor_settled(s, rn_code[s]));
+  for (int d = 0; d < NUM_DOMAINS; d++) rn_expected[d] = rn_model.up_events(d);
+  rn_moving = '0;
   rn_settle("boot");
 endtask
 
 // SETTLING
 function automatic pd_state_e rn_final_state(int d);
-  return rn_model.power.target[d] ? PD_NORMAL : PD_OFF;
+  return rn_model.final_state(d);
 endfunction
 
 task automatic rn_wait_domains(string what);
@@ -145,7 +143,8 @@ task automatic rn_check_state(string what);
   logic [31:0] unsure;
   rn_checks_done++;
   rn_check_reg(REG_PD_TARGET, 32'(rn_model.power.target), 32'hFF_FFFF, what);
-  rn_check_reg(REG_PD_FAULT, 32'h0, 32'hFF_FFFF, what);
+  rn_check_reg(REG_PD_FAULT, 32'(rn_model.faulted), 32'hFF_FFFF, what);
+  rn_check_reg(REG_RST_CAUSE, 32'(rn_model.cause), 32'h7, what);
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     expected = {23'd0, rn_model.power.target[d], 4'd0, 4'(rn_final_state(d))};
     rn_check_reg(REG_PD_STAT0 + APB_ADDR_W'(4 * d), expected, 32'h10F, what);
@@ -174,16 +173,21 @@ task automatic rn_check_state(string what);
   rn_check_reg(REG_THERM_STAT, rn_model.therm_stat(), 32'hFF_FFFF, what);
   rn_check_reg(REG_IRQ_STATUS, 32'(rn_model.irq_status), ~32'(rn_model.irq_unsure) & 32'h3FF,
                what);
+  check(irq === 1'b0, $sformatf("random %s: irq_o high with IRQ_ENABLE clear", what));
+
+  // Two running clocks at the model's frequency
+  rn_check_clock(rn_pick(0, NUM_CLOCKS - 1), what);
+  rn_check_clock(rn_pick(0, NUM_CLOCKS - 1), what);
 
   // Logs
-  if (rn_log_valid) begin
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    if (!rn_log_unsure[d]) begin
       void'(shp_ref_model::compare_log(d, rn_expected[d], $sformatf("random %s", what)));
     end
+    rn_expected[d].delete();
   end
-  for (int d = 0; d < NUM_DOMAINS; d++) rn_expected[d].delete();
   clear_all_logs();
-  rn_log_valid = 1'b1;
+  rn_log_unsure = '0;
 
   // Clear every flag so that the next window starts from zero
   reg_write(REG_PD_ERR, 32'hF);
@@ -202,6 +206,24 @@ task automatic rn_check_state(string what);
   rn_model.clear_irq('1);
 endtask
 
+// A gated clock makes no edge; a running one is measured over at least eight periods
+task automatic rn_check_clock(int unsigned c, string what);
+  real     expected;
+  real     seen;
+  realtime window;
+  expected = rn_model.clock_mhz(c, shp_ref_clock::src_mhz(SRC_RO, ck_env));
+  window   = 8.0 * 1000.0 / expected * 1ns;
+  if (window < 1us) window = 1us;
+  if (rn_model.gated(c)) begin
+    ck_check_stopped(c, window, $sformatf("random %s", what));
+  end else begin
+    ck_measure(c, window, seen);
+    check(shp_ref_clock::close(seen, expected, 0.01),
+          $sformatf("random %s: clock %0d runs at %0.3f MHz, model %0.3f MHz (CLK_CFG src %s div %0d)",
+                    what, c, seen, expected, rn_model.clk_src[c].name(), rn_model.clk_div[c]));
+  end
+endtask
+
 // OPERATIONS
 // Masks lean on the clusters and their memories, so that most requests are valid
 function automatic dom_vec_t rn_mask();
@@ -217,17 +239,19 @@ function automatic dom_vec_t rn_mask();
 endfunction
 
 task automatic rn_op_power();
-  dom_vec_t               mask;
+  rn_power_request(rn_mask(), rn_chance(50));
+endtask
+
+task automatic rn_power_request(dom_vec_t mask, bit power_off);
   dom_vec_t               previous;
-  bit                     power_off;
+  dom_vec_t               rn_faulted_before;
   shp_ref_model::verdict_e verdict;
   logic [31:0]            err;
 
   // The previous request ends first, so each domain moves at most once per request
   rn_wait_domains("before a power request");
-  mask      = rn_mask();
-  power_off = rn_chance(50);
   previous  = rn_model.power.target;
+  rn_faulted_before = rn_model.faulted;
   verdict   = rn_model.pd_request(power_off, mask);
   reg_write(power_off ? REG_PD_REQ_SET : REG_PD_REQ_CLR, 32'(mask));
   rn_check_reg(REG_PD_TARGET, 32'(rn_model.power.target), 32'hFF_FFFF, "power request");
@@ -238,29 +262,33 @@ task automatic rn_op_power();
   if (verdict != shp_ref_model::VERDICT_ACCEPT) begin
     check(err[9:8] == 2'd0, $sformatf("random: rejected request with PD_ERR.SRC %0d", err[9:8]));
   end
+  rn_moving = '0;
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     shp_ref_model::event_list_t events;
     if (previous[d] && !rn_model.power.target[d]) begin
-      events = rn_model.power.power_down(d);
-      foreach (events[i]) rn_expected[d].push_back(events[i]);
-    end else if (!previous[d] && rn_model.power.target[d]) begin
-      events = rn_model.power.power_up(d);
-      foreach (events[i]) rn_expected[d].push_back(events[i]);
+      events = rn_faulted_before[d] ? events : rn_model.power.power_down(d);
+      rn_moving[d] = 1'b1;
+    end else if (rn_model.power.target[d] && (!previous[d] || (rn_faulted_before[d] && !power_off && mask[d]))) begin
+      events = rn_model.up_events(d);
+      rn_moving[d] = 1'b1;
     end
+    foreach (events[i]) rn_expected[d].push_back(events[i]);
   end
   rn_op_count[0]++;
 endtask
 
 task automatic rn_op_opp();
-  int unsigned r;
   logic [31:0] word;
-  bit          err;
-  r = rn_pick(0, NUM_RAILS - 1);
-  rn_wait_rail(r, "before OPP_REQ");
-  if (r == RAIL_NOC) rn_wait_domains("before a NOC OPP_REQ");
   if (rn_chance(85)) word = rn_pick(0, 7);
   else if (rn_chance(50)) word = rn_pick(8, 15);
   else word = (32'(rn_pick(1, 255)) << rn_pick(3, 24)) | rn_pick(0, 7);
+  rn_opp_request(rn_pick(0, NUM_RAILS - 1), word);
+endtask
+
+task automatic rn_opp_request(int unsigned r, logic [31:0] word);
+  bit          err;
+  rn_wait_rail(r, "before OPP_REQ");
+  if (r == RAIL_NOC) rn_wait_domains("before a NOC OPP_REQ");
   u_apb.write(REG_OPP_REQ0 + APB_ADDR_W'(4 * r), word, err);
   check(err == !rn_model.opp_request(r, word),
         $sformatf("random: OPP_REQ[%0d] = 'h%08h answered PSLVERR %0d", r, word, err));
@@ -304,33 +332,62 @@ task automatic rn_op_therm();
   int          target;
   int          start;
   int          steps;
-  int          code;
   int          warn;
   int          crit;
   int          hyst;
+  opp_idx_t    caps_before[NUM_RAILS];
+  dom_vec_t    previous;
   s    = rn_pick(0, NUM_SENSORS - 1);
   warn = int'(rn_model.therm.trip[s].warn);
   crit = int'(rn_model.therm.trip[s].crit);
   hyst = int'(rn_model.therm.trip[s].hyst);
 
   // Codes stay clear of each threshold and its clear level by more than the filter floor
-  if (rn_chance(50)) target = rn_pick(warn + 16, (rn_crit ? crit + 64 : crit - 64));
+  if (rn_crit && !rn_model.hot && rn_chance(30)) target = rn_pick(crit + 16, crit + 128);
+  else if (rn_chance(50)) target = rn_pick(warn + 16, crit - hyst - 16);
   else target = rn_pick(256, warn - hyst - 16);
-  if (!rn_crit && target >= crit - 32) target = crit - 64;
 
+  // Caps and a hot shutdown land on settled rails and domains, so their outcome is exact
   rn_wait_rails("before a sensor ramp");
+  rn_wait_domains("before a sensor ramp");
+  rn_model.caps(caps_before);
   start = int'(rn_code[s]);
   steps = rn_pick(2, 6);
   for (int i = 1; i <= steps; i++) begin
-    code = start + (target - start) * i / steps;
-    ck_set_sensor(s, code);
+    ck_set_sensor(s, start + (target - start) * i / steps);
     wait_sys(64 * rn_pick(1, 3));
   end
   rn_code[s] = TEMP_W'(target);
   wait_sys(64 * 48);
-  rn_model.sensor_settled(s, TEMP_W'(target));
-  rn_model.caps_changed();
+  previous = rn_model.power.target;
+  if (rn_model.sensor_settled(s, TEMP_W'(target))) begin
+    previous = rn_model.hot_shutdown();
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      shp_ref_model::event_list_t events;
+      if (previous[d]) begin
+        events = rn_model.power.power_down(d);
+        foreach (events[i]) rn_expected[d].push_back(events[i]);
+      end
+    end
+    rn_op_count[8]++;
+  end
+  rn_model.caps_changed(caps_before);
   rn_op_count[3]++;
+endtask
+
+// Sensors back below every clear level, as before a reboot after a hot shutdown
+task automatic rn_cool_sensors();
+  opp_idx_t caps_before[NUM_RAILS];
+  rn_model.caps(caps_before);
+  for (int s = 0; s < NUM_SENSORS; s++) begin
+    if (rn_code[s] >= rn_model.therm.trip[s].warn - rn_model.therm.trip[s].hyst - 16) begin
+      rn_code[s] = 12'h200;
+      ck_set_sensor(s, 'h200);
+    end
+  end
+  wait_sys(64 * 48);
+  for (int s = 0; s < NUM_SENSORS; s++) void'(rn_model.sensor_settled(s, rn_code[s]));
+  rn_model.caps_changed(caps_before);
 endtask
 
 // Resets in mid-traffic, with an APB access in the first cycle the reset allows
@@ -341,8 +398,26 @@ task automatic rn_op_reset();
   bit          cold;
   rst_cause_e  cause;
   kind = rn_pick(0, 4);
-  cold = kind >= 3;
+  cold = kind >= 3 || rn_model.hot;
+  if (rn_model.hot) begin
+    rn_wait_rails("before the reboot after a hot shutdown");
+    rn_cool_sensors();
+    kind = rn_chance(50) ? 3 : 4;
+  end
   for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
+
+  // A warm reset quiesces every NORMAL domain but HOST; one still moving may or may not be in
+  if (!cold) begin
+    rn_log_unsure |= rn_moving;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (d != D_HOST && rn_model.final_state(d) == PD_NORMAL && !rn_moving[d]) begin
+        rn_expected[d].push_back(EV_QREQ_LO);
+        rn_expected[d].push_back(EV_QACCEPT);
+        rn_expected[d].push_back(EV_QREQ_HI);
+      end
+    end
+  end
+
   case (kind)
     0: begin
       cause = CAUSE_SW;
@@ -352,13 +427,13 @@ task automatic rn_op_reset();
     1: begin
       cause = CAUSE_WDOG;
       wdog_req = 1'b1;
-      wait_ref(4);
+      wait_ref(rn_pick(2, 6));
       wdog_req = 1'b0;
     end
     2: begin
       cause = CAUSE_DEBUG;
       dbg_req = 1'b1;
-      wait_ref(4);
+      wait_ref(rn_pick(2, 6));
       dbg_req = 1'b0;
     end
     3: begin
@@ -377,13 +452,17 @@ task automatic rn_op_reset();
   if (cold) begin
     // The read is issued while the core is held, so it completes in the first cycle allowed
     wait (rst_n[R_MGMT] === 1'b0);
+    wait_ref(2);
+    clear_all_logs();
     u_apb.read_now(REG_ID, data, err);
     check(!err && data == shp_ref_system::ID_VALUE,
           $sformatf("random: first read after a cold reset 'h%08h err %0d", data, err));
     rn_model.reset_cold();
     rn_model.cause = cause;
-    clear_all_logs();
+    rush_limit_tb  = RUSH_LIMIT_MAX;
+    if (rn_slow) rn_timeouts_off();
     rn_after_cold_boot();
+    if (rn_slow) rn_timeouts_on();
   end else begin
     wait (rst_n[R_MGMT] === 1'b0);
     wait (rst_n[R_MGMT] === 1'b1);
@@ -391,15 +470,109 @@ task automatic rn_op_reset();
     check(!err && data[2:0] == 3'(cause),
           $sformatf("random: RST_CAUSE 'h%0h after a warm reset, expected %s", data, cause.name()));
     rn_model.cause = cause;
-
-    // The forced quiesce of a warm reset is not predicted event by event
-    rn_log_valid = 1'b0;
   end
-  reg_read(REG_RST_CAUSE, data);
-  check(data[2:0] == 3'(cause), $sformatf("random: RST_CAUSE %0d, expected %s", data[2:0],
-                                          cause.name()));
   for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
   rn_op_count[4]++;
+endtask
+
+// A source stops and restarts; a slice on it may be moved away while it is stopped
+task automatic rn_op_source();
+  int unsigned p;
+  int unsigned moved;
+  logic [31:0] word;
+  bit          err;
+  rn_wait_domains("before a source stop");
+  rn_wait_rails("before a source stop");
+
+  // The source under SYS stays up, because sys_clk cannot leave it on its own
+  p = rn_pick(0, NUM_PLLS - 1);
+  if (rn_model.clk_src[C_SYS] == SRC_PLL3 && p == 3) p = rn_pick(0, 2);
+  if (p == 1 && !rn_model.active_pll) p = 0;
+  if (p == 0 && rn_model.active_pll) p = 1;
+  ck_pll_stop(p, rn_chance(50));
+  wait_sys(rn_pick(20, 400));
+
+  if (rn_chance(70)) begin
+    moved = NUM_CLOCKS;
+    for (int c = 1; c < NUM_CLOCKS; c++) begin
+      if (rn_model.stat_src(c) == clk_src_e'(SRC_PLL0 + p) && moved == NUM_CLOCKS) moved = c;
+    end
+    if (moved != NUM_CLOCKS) begin
+      word = {17'd0, 7'(rn_pick(1, 4)), 5'd0, 3'(rn_chance(50) ? SRC_RO : SRC_REF)};
+      u_apb.write(REG_CLK_CFG0 + APB_ADDR_W'(4 * moved), word, err);
+      check(err == !rn_model.clk_cfg(moved, word),
+            $sformatf("random: CLK_CFG[%0d] = 'h%08h off a stopped PLL%0d answered PSLVERR %0d",
+                      moved, word, p, err));
+      rn_wait_slices($sformatf("leaving stopped PLL%0d", p));
+    end
+  end
+  wait_sys(rn_pick(20, 400));
+  ck_pll_resume(p);
+  rn_op_count[5]++;
+endtask
+
+// RUSH_LIMIT between 1 and 4, or a refused value
+task automatic rn_op_rush();
+  logic [31:0] word;
+  bit          err;
+  word = rn_chance(80) ? rn_pick(1, 4) : (rn_chance(50) ? rn_pick(5, 7) : 32'(rn_pick(1, 255)) << 8);
+  u_apb.write(REG_RUSH_LIMIT, word, err);
+  check(err == (word > 4), $sformatf("random: RUSH_LIMIT = 'h%0h answered PSLVERR %0d", word, err));
+  if (!err) rush_limit_tb = word;
+  rn_op_count[6]++;
+endtask
+
+// TIMEOUT SETTINGS
+// Set after boot, so that the boot itself runs clean: short timeouts, then one cluster's
+// switch ack, the COMPUTE lock and one rail's regulator made later than their timeouts.
+localparam int unsigned RN_SHORT_TIMEOUT_US = 4;
+localparam int unsigned RN_LATE_NS          = 9000;
+
+int          rn_late_domain;
+int unsigned rn_late_stage;
+bit          rn_late_lock;
+int unsigned rn_late_rail;
+
+task automatic rn_timeouts();
+  rn_late_domain = rn_pick(0, NUM_CLUSTERS - 1);
+  rn_late_stage  = rn_pick(1, 2);
+  rn_late_lock   = rn_chance(50);
+  rn_late_rail   = rn_pick(0, NUM_RAILS - 1);
+  // Only the closing ack is late, so the power-down and its wait for open chains run clean
+  if (rn_late_stage == 1) sw_trickle_delay_ns[rn_late_domain] = RN_LATE_NS;
+  else sw_main_delay_ns[rn_late_domain] = RN_LATE_NS;
+  sw_open_delay_ns[rn_late_domain] = rn_pick(50, 1500);
+  if (rn_late_lock) begin
+    g_pll[0].u_pll.set_lock_ns(RN_LATE_NS);
+    g_pll[1].u_pll.set_lock_ns(RN_LATE_NS);
+  end
+  case (rn_late_rail)
+    0: g_vreg[0].u_vreg.set_settle_ns(RN_LATE_NS);
+    1: g_vreg[1].u_vreg.set_settle_ns(RN_LATE_NS);
+    default: g_vreg[2].u_vreg.set_settle_ns(RN_LATE_NS);
+  endcase
+  info($sformatf("random: late switch ack on %s stage %0d, COMPUTE lock late %0d, rail %0d regulator late",
+                 dom_name(rn_late_domain), rn_late_stage, rn_late_lock, rn_late_rail));
+  rn_timeouts_on();
+endtask
+
+// The timeout registers return to their reset values on a cold reset, and with them the
+// late answers fall back inside the limits
+task automatic rn_timeouts_on();
+  reg_write(REG_SW_TIMEOUT, RN_SHORT_TIMEOUT_US);
+  reg_write(REG_PLL_LOCK_TIMEOUT, RN_SHORT_TIMEOUT_US);
+  reg_write(REG_VREG_TIMEOUT, RN_SHORT_TIMEOUT_US);
+  rn_model.fault_stage[rn_late_domain]  = rn_late_stage;
+  rn_model.lock_slow[RAIL_COMPUTE]      = rn_late_lock;
+  rn_model.vreg_slow[rn_late_rail]      = 1'b1;
+endtask
+
+task automatic rn_timeouts_off();
+  for (int d = 0; d < NUM_DOMAINS; d++) rn_model.fault_stage[d] = 0;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    rn_model.lock_slow[r] = 1'b0;
+    rn_model.vreg_slow[r] = 1'b0;
+  end
 endtask
 
 // MAIN LOOP
@@ -407,29 +580,46 @@ task automatic test_random_mix(bit crit, bit slow);
   int unsigned pick;
   rn_crit = crit;
   rn_slow = slow;
-  if (!$value$plusargs("RN_OPS=%d", rn_ops)) rn_ops = 40;
+  if (!$value$plusargs("RN_OPS=%d", rn_ops)) rn_ops = 60;
   rn_check_every = 8;
   rn_checks_done = 0;
+  rn_log_unsure  = '0;
+  rn_moving      = '0;
   foreach (rn_op_count[i]) rn_op_count[i] = 0;
   for (int s = 0; s < NUM_SENSORS; s++) rn_code[s] = 12'h200;
   set_watchdog(longint'(rn_ops) * 200_000 + 2_000_000);
   rn_latencies();
   rn_boot();
   ramp_check_en = 1'b1;
+  if (slow) begin
+    rn_timeouts();
+
+    // Each late answer is met at least once before the random mix
+    rn_power_request(dom_vec_t'(1) << rn_late_domain, 1'b1);
+    rn_power_request(dom_vec_t'(1) << rn_late_domain, 1'b0);
+    rn_opp_request(RAIL_COMPUTE, rn_pick(1, 7));
+    rn_opp_request(rn_late_rail, rn_pick(1, 7));
+    rn_settle("after the first timeouts");
+  end
 
   for (int unsigned op = 0; op < rn_ops; op++) begin
     pick = rn_pick(0, 99);
-    if (pick < 30) rn_op_power();
-    else if (pick < 50) rn_op_opp();
-    else if (pick < 85) rn_op_clock();
-    else if (pick < 95) rn_op_therm();
+    if (pick < 28) rn_op_power();
+    else if (pick < 45) rn_op_opp();
+    else if (pick < 75) rn_op_clock();
+    else if (pick < 86) rn_op_therm();
+    else if (pick < 91) rn_op_source();
+    else if (pick < 95) rn_op_rush();
     else rn_op_reset();
     if (op % rn_check_every == rn_check_every - 1) rn_settle($sformatf("after op %0d", op));
   end
   rn_settle("at the end");
-  info($sformatf("random: %0d power, %0d OPP, %0d clock, %0d sensor, %0d reset operations, %0d checkpoints",
-                 rn_op_count[0], rn_op_count[1], rn_op_count[2], rn_op_count[3], rn_op_count[4],
-                 rn_checks_done));
+  info($sformatf("random: %0d power, %0d OPP, %0d clock, %0d sensor (%0d hot shutdowns), %0d source stop, %0d rush, %0d reset operations, %0d checkpoints",
+                 rn_op_count[0], rn_op_count[1], rn_op_count[2], rn_op_count[3], rn_op_count[8],
+                 rn_op_count[5], rn_op_count[6], rn_op_count[4], rn_checks_done));
+  info($sformatf("random: model saw %0d accepted and %0d rejected power requests, %0d switch faults, %0d OPP transitions, %0d aborts, %0d refusals",
+                 rn_model.accepted, rn_model.rejected, rn_model.faults, rn_model.transitions,
+                 rn_model.aborts, rn_model.refusals));
 endtask
 
 // DISPATCH
