@@ -149,13 +149,32 @@ package shp_ref_model;
 
   // SCOREBOARD
   // Compares the ordered pin events of one domain with the prediction and reports both.
+  // A switch timeout in MAIN opens both switches in one cycle, so those two edges have no order
+  function automatic bit free_pair(event_list_t expected, int i);
+    return i > 0 && expected[i - 1] == EV_MAIN_ON && expected[i] == EV_MAIN_OFF
+           && expected[i + 1] == EV_TRICKLE_OFF;
+  endfunction
+
   function automatic bit compare_log(int d, event_list_t expected, string what);
     event_list_t seen;
+    realtime     seen_time[$];
     string       seen_text;
     string       expected_text;
     bit          same;
+    pin_event_e  kind;
     for (int i = 0; i < event_log[d].size(); i++) begin
-      if (ordered_kind(event_log[d][i].kind)) seen.push_back(event_log[d][i].kind);
+      if (ordered_kind(event_log[d][i].kind)) begin
+        seen.push_back(event_log[d][i].kind);
+        seen_time.push_back(event_log[d][i].time_ns);
+      end
+    end
+    for (int i = 0; i + 1 < seen.size() && i + 1 < expected.size(); i++) begin
+      if (free_pair(expected, i) && seen[i] != expected[i] && seen_time[i] == seen_time[i + 1]
+          && seen[i + 1] == expected[i] && seen[i] == expected[i + 1]) begin
+        kind            = seen[i];
+        seen[i]         = seen[i + 1];
+        seen[i + 1]     = kind;
+      end
     end
     seen_text     = "";
     expected_text = "";

@@ -91,6 +91,12 @@ package shp_ref_system;
     function new();
       power = new();
       therm = new();
+      accepted    = 0;
+      rejected    = 0;
+      faults      = 0;
+      aborts      = 0;
+      refusals    = 0;
+      transitions = 0;
       for (int d = 0; d < NUM_DOMAINS; d++) fault_stage[d] = 0;
       for (int r = 0; r < NUM_RAILS; r++) begin
         lock_slow[r] = 1'b0;
@@ -195,6 +201,7 @@ package shp_ref_system;
       verdict_e verdict;
       previous  = power.target;
       if (hot) begin
+        rejected++;
         pd_err = (pd_err & 32'hF) | PD_ERR_STATE;
         irq_status[IRQ_PD_ERR] = 1'b1;
         return VERDICT_STATE;
@@ -220,6 +227,12 @@ package shp_ref_system;
         end
       end
       return verdict;
+    endfunction
+
+    // A device that denies its quiesce returns the domain to NORMAL; the power-down is retried
+    function void denied(int d);
+      pd_err = (pd_err & 32'hF) | PD_ERR_DENY;
+      irq_status[IRQ_PD_ERR] = 1'b1;
     endfunction
 
     // OPP RULES

@@ -20,13 +20,13 @@ module shp_tb_apb_master
 
   // SETTINGS AND STATISTICS
   int unsigned max_idle = 3;
-  int unsigned transfers;
-  int unsigned protocol_errors;
-  int unsigned last_wait_cycles;   // PCLK cycles from the access phase to PREADY
+  int unsigned transfers = 0;
+  int unsigned protocol_errors = 0;
+  int unsigned last_wait_cycles = 0;   // PCLK cycles from the access phase to PREADY
   realtime     last_setup_time;
-  longint      last_setup_cycle;   // sys cycle count in the setup cycle
+  longint      last_setup_cycle = 0;   // sys cycle count in the setup cycle
   realtime     last_done_time;
-  bit          busy;
+  bit          busy = 1'b0;
 
   initial begin
     psel_o    = 1'b0;
@@ -42,7 +42,7 @@ module shp_tb_apb_master
   // Callers fill the slot and wait; one process runs the bus. Keeping the bus sequence in a
   // single process also keeps the compiled testbench small, because a task body is copied
   // into every caller.
-  bit                    req_pending;
+  bit                    req_pending = 1'b0;
   bit                    req_write;
   logic [APB_ADDR_W-1:0] req_addr;
   logic [APB_DATA_W-1:0] req_wdata;

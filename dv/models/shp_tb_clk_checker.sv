@@ -10,16 +10,16 @@ module shp_tb_clk_checker #(
 );
 
   // RESULTS
-  int      violations;
-  int      rises;
-  realtime last_rise;
-  realtime last_fall;
+  int      violations = 0;
+  int      rises = 0;
+  realtime last_rise = 0;
+  realtime last_fall = 0;
   realtime last_period;
   realtime max_high;
   realtime max_low;
   realtime narrowest;
-  bit      seen_rise;
-  bit      seen_fall;
+  bit      seen_rise = 1'b0;
+  bit      seen_fall = 1'b0;
 
   // Restart the gap figures so that a test can measure one window
   function automatic void clear_figures();

@@ -12,8 +12,8 @@ module shp_tb_otp_model
   output logic                  err_o
 );
 
-  int unsigned violations;
-  int unsigned answered;
+  int unsigned violations = 0;
+  int unsigned answered = 0;
 
   initial begin
     ack_o   = 1'b0;

@@ -19,15 +19,15 @@ module shp_tb_pll_model #(
 
   // STATE
   int      lock_ns = 2000;
-  bit      lost;
-  bit      stop_req;
-  bit      stop_level;
-  realtime stable_since;
+  bit      lost = 1'b0;
+  bit      stop_req = 1'b0;
+  bit      stop_level = 1'b0;
+  realtime stable_since = 0;
   event    control_change;
-  int      cfg_change_errors;  // configuration moved while enabled
-  int      lock_count;
+  int      cfg_change_errors = 0;  // configuration moved while enabled
+  int      lock_count = 0;
   realtime lock_time;
-  int      edges;
+  int      edges = 0;
 
   function automatic bit cfg_legal(shp_pkg::pll_cfg_t cfg);
     return cfg.refdiv != 0 && cfg.fbdiv != 0 && cfg.postdiv != 0;

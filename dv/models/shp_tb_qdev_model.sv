@@ -30,12 +30,12 @@ module shp_tb_qdev_model #(
   logic        qreqn_sync;
   logic        qacceptn_q;
   logic        qdeny_q;
-  int unsigned wait_count;
-  int unsigned traffic_count;
+  int unsigned wait_count = 0;
+  int unsigned traffic_count = 0;
   logic        prev_qreqn;
-  bit          prev_live;
-  bit          reset_seen;
-  int unsigned violations;
+  bit          prev_live = 1'b0;
+  bit          reset_seen = 1'b0;
+  int unsigned violations = 0;
 
   // Outputs of an isolated or unpowered domain are clamped low
   assign qacceptn_o = (iso_en_i === 1'b0 && powered_i === 1'b1) ? qacceptn_q : 1'b0;
@@ -98,9 +98,16 @@ module shp_tb_qdev_model #(
                 qdev_accepts[Domain]++;
               end
               QDEV_DENY: begin
-                state   <= DEV_DENIED;
-                qdeny_q <= 1'b1;
-                qdev_denies[Domain]++;
+                if (qdev_deny_budget[Domain] == 0) begin
+                  state      <= DEV_STOPPED;
+                  qacceptn_q <= 1'b0;
+                  qdev_accepts[Domain]++;
+                end else begin
+                  state   <= DEV_DENIED;
+                  qdeny_q <= 1'b1;
+                  qdev_denies[Domain]++;
+                  if (qdev_deny_budget[Domain] > 0) qdev_deny_budget[Domain]--;
+                end
               end
               default: ;
             endcase

@@ -14,10 +14,10 @@ module shp_tb_ro_model (
 
   // STATE
   real  untrimmed_ps = 700.0;
-  bit   stop_req;
-  bit   stop_level;
+  bit   stop_req = 1'b0;
+  bit   stop_level = 1'b0;
   event control_change;
-  int   edges;
+  int   edges = 0;
 
   function automatic real period_ns();
     real exponent;

@@ -11,7 +11,7 @@ module shp_tb_switch_chain
 );
 
   // PROTOCOL ERRORS
-  int unsigned violations;
+  int unsigned violations = 0;
 
   initial begin
     trickle_ack_o = '0;
@@ -22,8 +22,8 @@ module shp_tb_switch_chain
 
     // The ack follows its enable after the stage's delay; a stage set to no-ack keeps it low.
     // Each edge carries a sequence number so that a late edge of a withdrawn enable is dropped.
-    int unsigned trickle_seq;
-    int unsigned main_seq;
+    int unsigned trickle_seq = 0;
+    int unsigned main_seq = 0;
 
     always @(trickle_en_i[d]) begin
       trickle_seq++;

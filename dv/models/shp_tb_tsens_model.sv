@@ -12,11 +12,11 @@ module shp_tb_tsens_model #(
   // STATE
   int      code = 'h200;
   int      period_cycles = 64;
-  bit      stale;
-  int      count;
-  int      samples;
-  realtime last_valid_time;  // rising sys_clk edge that samples the last valid
-  int      last_valid_code;
+  bit      stale = 1'b0;
+  int      count = 0;
+  int      samples = 0;
+  realtime last_valid_time = 0;  // rising sys_clk edge that samples the last valid
+  int      last_valid_code = 0;
 
   // Settings land after the sampling processes of the current time step have run
   task automatic set_code(int value);

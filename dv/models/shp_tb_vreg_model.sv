@@ -13,11 +13,11 @@ module shp_tb_vreg_model #(
 
   // STATE
   int            settle_ns = 500;
-  bit            no_ack;
+  bit            no_ack = 1'b0;
   logic    [7:0] applied_code;  // voltage the rail has settled at
   realtime       ack_time;
-  int            ack_count;
-  int            protocol_errors;
+  int            ack_count = 0;
+  int            protocol_errors = 0;
 
   task automatic set_settle_ns(int value);
     settle_ns = value;

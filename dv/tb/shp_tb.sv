@@ -140,8 +140,8 @@ module shp_tb;
   );
 
   // MONITOR ENABLES
-  bit      mon_en;                       // pin event log and invariants
-  bit      apb_mon_en;
+  bit      mon_en = 1'b0;  // pin event log and invariants
+  bit      apb_mon_en = 1'b0;
   bit      clk_check_en[NUM_CLOCKS];
   realtime clk_min_pulse[NUM_CLOCKS];
 
@@ -155,7 +155,7 @@ module shp_tb;
   end
 
   // Errors that the clock-side models report with $error are added to the report
-  int unsigned source_model_errors[NUM_PLLS + NUM_RAILS];
+  int unsigned source_model_errors[NUM_PLLS + NUM_RAILS] = '{default: 0};
 
   // SOURCE MODELS
   shp_tb_ro_model u_ro (
@@ -271,8 +271,8 @@ module shp_tb;
   always @(posedge sys_clk) sys_cycles++;
 
   // PIN EVENT MONITORS
-  bit       clk_live[NUM_DOMAINS];
-  int       clk_isolated_errors;
+  bit       clk_live[NUM_DOMAINS] = '{default: 1'b0};
+  int       clk_isolated_errors = 0;
   dom_vec_t dom_rst_released;
 
   always_comb begin
@@ -324,13 +324,13 @@ module shp_tb;
   // A domain ramps from its trickle enable until PWRGOOD_CNT sys cycles after its main ack.
   // The count starts at the ack pin, ahead of the controller's synchronized copy, so the
   // window here closes a few cycles before the rush token is returned.
-  bit          ramp_check_en;
+  bit          ramp_check_en = 1'b0;
   int unsigned pwrgood_cnt_tb = PWRGOOD_CNT_RESET;
   int unsigned rush_limit_tb = RUSH_LIMIT_MAX;
-  dom_vec_t    ramping;
-  int unsigned ramp_count[NUM_DOMAINS];
-  int unsigned ramp_wave[NUM_DOMAINS];
-  int unsigned completed_wave;
+  dom_vec_t    ramping = '0;
+  int unsigned ramp_count[NUM_DOMAINS] = '{default: 0};
+  int unsigned ramp_wave[NUM_DOMAINS] = '{default: 0};
+  int unsigned completed_wave = 0;
   int unsigned ramping_now;
 
   always_comb ramping_now = $countones(ramping);
@@ -374,26 +374,31 @@ module shp_tb;
   endfunction
 
   // WATCHDOG
-  // The sys limit is the test's budget; the ref limit catches a dead sys_clk.
+  // The sys limit is the test's budget; the ref limit catches a dead sys_clk. Both count from
+  // the last set_watchdog, so a test can also budget each of its steps.
   longint unsigned watchdog_sys_limit = 400_000;
-  longint unsigned watchdog_start;
+  longint unsigned watchdog_ref_limit = (400_000 + 20_000) * REF_PER_SYS_WORST;
+  longint unsigned watchdog_start = 0;
+  longint unsigned watchdog_ref_start = 0;
+  longint unsigned ref_cycles = 0;
   string           test_name;
 
-  task automatic set_watchdog(longint unsigned sys_limit);
+  task automatic set_watchdog(longint unsigned sys_limit, longint unsigned ref_limit = 0);
     watchdog_sys_limit = sys_limit;
+    watchdog_ref_limit = ref_limit != 0 ? ref_limit : (sys_limit + 20_000) * REF_PER_SYS_WORST;
     watchdog_start     = sys_cycles;
+    watchdog_ref_start = ref_cycles;
   endtask
 
   initial begin
-    longint unsigned ref_count;
-    ref_count = 0;
     forever begin
       @(posedge ref_clk);
-      ref_count++;
+      ref_cycles++;
       if (sys_cycles - watchdog_start > watchdog_sys_limit
-          || ref_count > (watchdog_sys_limit + 20_000) * REF_PER_SYS_WORST) begin
-        fail($sformatf("watchdog: test ran past %0d sys cycles (%0d ref cycles)",
-                       watchdog_sys_limit, ref_count));
+          || ref_cycles - watchdog_ref_start > watchdog_ref_limit) begin
+        fail($sformatf("watchdog: test ran past %0d sys cycles or %0d ref cycles (%0d sys, %0d ref)",
+                       watchdog_sys_limit, watchdog_ref_limit, sys_cycles - watchdog_start,
+                       ref_cycles - watchdog_ref_start));
         report();
       end
     end
@@ -420,7 +425,7 @@ module shp_tb;
   endfunction
 
   // Every clock checker must end a test without a violation
-  int unsigned clk_violations[NUM_CLOCKS];
+  int unsigned clk_violations[NUM_CLOCKS] = '{default: 0};
 
   for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_clk_result
     always @(g_clk_check[c].u_check.violations) clk_violations[c] = g_clk_check[c].u_check.violations;

@@ -6,10 +6,10 @@ package shp_tb_pkg;
   import shp_pkg::*;
 
   // RESULT COUNTERS
-  int unsigned error_count;
-  int unsigned check_count;
-  int unsigned figure_count;
-  bit          verbose;
+  int unsigned error_count = 0;
+  int unsigned check_count = 0;
+  int unsigned figure_count = 0;
+  bit          verbose = 1'b0;
 
   // Every failure is counted; only the first ones are printed to keep logs readable
   localparam int unsigned PRINTED_ERRORS = 50;
@@ -47,7 +47,7 @@ package shp_tb_pkg;
   endfunction
 
   // Pin models check protocol only once the reset values have settled
-  bit models_armed;
+  bit models_armed = 1'b0;
 
   // SWITCH CHAIN SETTINGS (per domain)
   int unsigned sw_trickle_delay_ns[NUM_DOMAINS];
@@ -71,8 +71,8 @@ package shp_tb_pkg;
   logic [31:0] otp_word[OTP_WORDS];
   bit          otp_read_err[OTP_WORDS];
   bit          otp_no_ack[OTP_WORDS];
-  int unsigned otp_delay_cycles;
-  int unsigned otp_reads[OTP_WORDS];
+  int unsigned otp_delay_cycles = 3;
+  int unsigned otp_reads[OTP_WORDS] = '{default: 0};
 
   function automatic void otp_blank();
     for (int w = 0; w < OTP_WORDS; w++) begin
@@ -99,18 +99,20 @@ package shp_tb_pkg;
 
   qdev_mode_e  qdev_mode[NUM_DOMAINS];
   int unsigned qdev_delay_cycles[NUM_DOMAINS];   // device clock cycles before the answer
+  int          qdev_deny_budget[NUM_DOMAINS];    // denies left before accepting, or -1 for ever
   bit          qdev_qactive[NUM_DOMAINS];
   bit          qdev_traffic_en[NUM_DOMAINS];
   bit          qdev_allow_forced[NUM_DOMAINS];   // isolation or reset without an accept is expected
-  int unsigned qdev_traffic[NUM_DOMAINS];        // transfers made
-  int unsigned qdev_accepts[NUM_DOMAINS];
-  int unsigned qdev_denies[NUM_DOMAINS];
-  int unsigned qdev_first_access[NUM_DOMAINS];   // accesses in the first cycle after reset
+  int unsigned qdev_traffic[NUM_DOMAINS] = '{default: 0};  // transfers made
+  int unsigned qdev_accepts[NUM_DOMAINS] = '{default: 0};
+  int unsigned qdev_denies[NUM_DOMAINS] = '{default: 0};
+  int unsigned qdev_first_access[NUM_DOMAINS] = '{default: 0};  // accesses in the first cycle after reset
 
   function automatic void qdev_defaults();
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       qdev_mode[d]         = QDEV_ACCEPT;
       qdev_delay_cycles[d] = 2;
+      qdev_deny_budget[d]  = -1;
       qdev_qactive[d]      = 1'b0;
       qdev_traffic_en[d]   = 1'b1;
       qdev_allow_forced[d] = 1'b0;
@@ -144,7 +146,7 @@ package shp_tb_pkg;
   } pin_event_t;
 
   pin_event_t event_log[NUM_DOMAINS][$];
-  longint     sys_cycles;   // sys_clk edges since time zero
+  longint     sys_cycles = 0;   // sys_clk edges since time zero
 
   function automatic void log_event(int d, pin_event_e kind);
     pin_event_t entry;
@@ -190,9 +192,9 @@ package shp_tb_pkg;
   endfunction
 
   // RAMP ACCOUNTING
-  int unsigned max_ramping;
-  int unsigned ramp_waves;
-  int unsigned ramp_starts;
+  int unsigned max_ramping = 0;
+  int unsigned ramp_waves = 0;
+  int unsigned ramp_starts = 0;
 
   function automatic void clear_ramp_stats();
     max_ramping = 0;

@@ -15,6 +15,12 @@ dom_vec_t    rn_moving;           // domains moved by the last power request
 logic [TEMP_W-1:0] rn_code[NUM_SENSORS];
 int unsigned rn_op_count[16];
 int unsigned rn_checks_done;
+int unsigned rn_denies;
+
+// Each operation is printed, so a failing seed can be read back step by step
+function automatic void rn_trace(string text);
+  $display("%t RANDOM: %s", $realtime, text);
+endfunction
 
 // PICKING
 function automatic int unsigned rn_pick(int unsigned low, int unsigned high);
@@ -123,6 +129,7 @@ endtask
 
 task automatic rn_settle(string what);
   rn_wait_domains(what);
+  rn_devices_accept();
   rn_wait_rails(what);
   rn_wait_slices(what);
   rn_check_state(what);
@@ -142,6 +149,7 @@ task automatic rn_check_state(string what);
   logic [31:0] expected;
   logic [31:0] unsure;
   rn_checks_done++;
+  rn_trace($sformatf("checkpoint %s", what));
   rn_check_reg(REG_PD_TARGET, 32'(rn_model.power.target), 32'hFF_FFFF, what);
   rn_check_reg(REG_PD_FAULT, 32'(rn_model.faulted), 32'hFF_FFFF, what);
   rn_check_reg(REG_RST_CAUSE, 32'(rn_model.cause), 32'h7, what);
@@ -197,6 +205,8 @@ task automatic rn_check_state(string what);
   reg_write(REG_LPI_ERR, 32'hFF_FFFF);
   reg_write(REG_LPI_FORCED, 32'hFF_FFFF);
   reg_write(REG_IRQ_STATUS, 32'h3FF);
+  rn_check_reg(REG_PD_ERR, 32'h0, 32'hF, {what, ", PD_ERR after its clear"});
+  rn_check_reg(REG_DVFS_ERR, 32'h0, 32'hFFF, {what, ", DVFS_ERR after its clear"});
   rn_model.pd_err           = '0;
   rn_model.pd_done          = '0;
   rn_model.dvfs_err         = '0;
@@ -242,6 +252,13 @@ task automatic rn_op_power();
   rn_power_request(rn_mask(), rn_chance(50));
 endtask
 
+task automatic rn_devices_accept();
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    qdev_mode[d]        = QDEV_ACCEPT;
+    qdev_deny_budget[d] = -1;
+  end
+endtask
+
 task automatic rn_power_request(dom_vec_t mask, bit power_off);
   dom_vec_t               previous;
   dom_vec_t               rn_faulted_before;
@@ -250,9 +267,12 @@ task automatic rn_power_request(dom_vec_t mask, bit power_off);
 
   // The previous request ends first, so each domain moves at most once per request
   rn_wait_domains("before a power request");
+  rn_devices_accept();
   previous  = rn_model.power.target;
   rn_faulted_before = rn_model.faulted;
   verdict   = rn_model.pd_request(power_off, mask);
+  rn_trace($sformatf("%s 'h%06h, model %s, target 'h%06h", power_off ? "PD_REQ_SET" : "PD_REQ_CLR",
+                     mask, verdict.name(), rn_model.power.target));
   reg_write(power_off ? REG_PD_REQ_SET : REG_PD_REQ_CLR, 32'(mask));
   rn_check_reg(REG_PD_TARGET, 32'(rn_model.power.target), 32'hFF_FFFF, "power request");
   reg_read(REG_PD_ERR, err);
@@ -266,6 +286,18 @@ task automatic rn_power_request(dom_vec_t mask, bit power_off);
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     shp_ref_model::event_list_t events;
     if (previous[d] && !rn_model.power.target[d]) begin
+      // Some devices deny a few times before they accept
+      if (!rn_faulted_before[d] && rn_chance(15)) begin
+        qdev_mode[d]        = QDEV_DENY;
+        qdev_deny_budget[d] = rn_pick(1, 3);
+        for (int i = 0; i < qdev_deny_budget[d]; i++) begin
+          shp_ref_model::event_list_t denial;
+          denial = rn_model.power.denied(d);
+          foreach (denial[j]) rn_expected[d].push_back(denial[j]);
+          rn_model.denied(d);
+        end
+        rn_denies += qdev_deny_budget[d];
+      end
       events = rn_faulted_before[d] ? events : rn_model.power.power_down(d);
       rn_moving[d] = 1'b1;
     end else if (rn_model.power.target[d] && (!previous[d] || (rn_faulted_before[d] && !power_off && mask[d]))) begin
@@ -290,6 +322,7 @@ task automatic rn_opp_request(int unsigned r, logic [31:0] word);
   rn_wait_rail(r, "before OPP_REQ");
   if (r == RAIL_NOC) rn_wait_domains("before a NOC OPP_REQ");
   u_apb.write(REG_OPP_REQ0 + APB_ADDR_W'(4 * r), word, err);
+  rn_trace($sformatf("OPP_REQ[%0d] = 'h%0h", r, word));
   check(err == !rn_model.opp_request(r, word),
         $sformatf("random: OPP_REQ[%0d] = 'h%08h answered PSLVERR %0d", r, word, err));
   rn_op_count[1]++;
@@ -321,6 +354,7 @@ task automatic rn_op_clock();
     rn_wait_rail(clk_rail(c), "before a PLL select");
   end
   u_apb.write(REG_CLK_CFG0 + APB_ADDR_W'(4 * c), word, err);
+  rn_trace($sformatf("CLK_CFG[%0d] = src %0d div %0d", c, src, div));
   check(err == !rn_model.clk_cfg(c, word),
         $sformatf("random: CLK_CFG[%0d] = 'h%08h answered PSLVERR %0d", c, word, err));
   rn_op_count[2]++;
@@ -336,16 +370,19 @@ task automatic rn_op_therm();
   int          crit;
   int          hyst;
   opp_idx_t    caps_before[NUM_RAILS];
-  dom_vec_t    previous;
   s    = rn_pick(0, NUM_SENSORS - 1);
   warn = int'(rn_model.therm.trip[s].warn);
   crit = int'(rn_model.therm.trip[s].crit);
   hyst = int'(rn_model.therm.trip[s].hyst);
 
   // Codes stay clear of each threshold and its clear level by more than the filter floor
-  if (rn_crit && !rn_model.hot && rn_chance(30)) target = rn_pick(crit + 16, crit + 128);
-  else if (rn_chance(50)) target = rn_pick(warn + 16, crit - hyst - 16);
-  else target = rn_pick(256, warn - hyst - 16);
+  if (rn_crit && !rn_model.hot && rn_chance(30) && crit + 16 < 'hFFF) begin
+    target = rn_pick(crit + 16, crit + 128 < 'hFFF ? crit + 128 : 'hFFF);
+  end else if (rn_chance(50) && crit - hyst - 16 > warn + 16) begin
+    target = rn_pick(warn + 16, crit - hyst - 16);
+  end else begin
+    target = rn_pick(256, warn - hyst - 16);
+  end
 
   // Caps and a hot shutdown land on settled rails and domains, so their outcome is exact
   rn_wait_rails("before a sensor ramp");
@@ -358,9 +395,17 @@ task automatic rn_op_therm();
     wait_sys(64 * rn_pick(1, 3));
   end
   rn_code[s] = TEMP_W'(target);
+  rn_trace($sformatf("sensor %0d ramped from 'h%03h to 'h%03h in %0d steps", s, start, target, steps));
   wait_sys(64 * 48);
-  previous = rn_model.power.target;
-  if (rn_model.sensor_settled(s, TEMP_W'(target))) begin
+  rn_therm_outcome(s, caps_before);
+  rn_op_count[3]++;
+endtask
+
+// Warn caps and a crit's hot shutdown, once the sensor has settled
+task automatic rn_therm_outcome(int unsigned s, opp_idx_t caps_before[NUM_RAILS]);
+  dom_vec_t previous;
+  if (rn_model.sensor_settled(s, rn_code[s])) begin
+    rn_trace($sformatf("sensor %0d in crit: hot shutdown", s));
     previous = rn_model.hot_shutdown();
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       shp_ref_model::event_list_t events;
@@ -372,7 +417,49 @@ task automatic rn_op_therm();
     rn_op_count[8]++;
   end
   rn_model.caps_changed(caps_before);
-  rn_op_count[3]++;
+endtask
+
+// New trip points for one sensor. Every level stays clear of the held code by more than the
+// filter floor; without the crit set, crit stays above the code.
+function automatic bit rn_clear_of(int code, int level);
+  return code > level + 24 || code < level - 24;
+endfunction
+
+task automatic rn_op_trip();
+  int unsigned s;
+  int          code;
+  int          warn;
+  int          crit;
+  int          hyst;
+  bit          found;
+  logic [31:0] word;
+  bit          err;
+  opp_idx_t    caps_before[NUM_RAILS];
+  s     = rn_pick(0, NUM_SENSORS - 1);
+  code  = int'(rn_code[s]);
+  found = 1'b0;
+  for (int attempt = 0; attempt < 16 && !found; attempt++) begin
+    warn  = rn_pick('h300, 'hD00);
+    crit  = warn + rn_pick('h80, 'h300);
+    hyst  = rn_pick('h10, 'h80);
+    found = crit <= 'hFF0 && rn_clear_of(code, warn) && rn_clear_of(code, warn - hyst)
+            && rn_clear_of(code, crit) && rn_clear_of(code, crit - hyst)
+            && ((rn_crit && !rn_model.hot) || code < crit - hyst - 24);
+  end
+  if (!found) return;
+
+  rn_wait_rails("before a trip change");
+  rn_wait_domains("before a trip change");
+  rn_model.caps(caps_before);
+  word = {8'(hyst), 12'(crit), 12'(warn)};
+  u_apb.write(REG_THERM_TRIP0 + APB_ADDR_W'(4 * s), word, err);
+  rn_trace($sformatf("THERM_TRIP[%0d] = warn 'h%03h crit 'h%03h hyst 'h%02h, code 'h%03h", s, warn,
+                     crit, hyst, code));
+  check(!err, $sformatf("random: THERM_TRIP[%0d] = 'h%08h answered PSLVERR", s, word));
+  rn_model.trip_written(s, word);
+  wait_sys(64 * 4);
+  rn_therm_outcome(s, caps_before);
+  rn_op_count[7]++;
 endtask
 
 // Sensors back below every clear level, as before a reboot after a hot shutdown
@@ -418,6 +505,7 @@ task automatic rn_op_reset();
     end
   end
 
+  rn_trace($sformatf("reset kind %0d (0 warm, 1 watchdog, 2 debug, 3 cold, 4 brownout)", kind));
   case (kind)
     0: begin
       cause = CAUSE_SW;
@@ -490,6 +578,7 @@ task automatic rn_op_source();
   if (p == 1 && !rn_model.active_pll) p = 0;
   if (p == 0 && rn_model.active_pll) p = 1;
   ck_pll_stop(p, rn_chance(50));
+  rn_trace($sformatf("PLL%0d stopped", p));
   wait_sys(rn_pick(20, 400));
 
   if (rn_chance(70)) begin
@@ -517,6 +606,7 @@ task automatic rn_op_rush();
   bit          err;
   word = rn_chance(80) ? rn_pick(1, 4) : (rn_chance(50) ? rn_pick(5, 7) : 32'(rn_pick(1, 255)) << 8);
   u_apb.write(REG_RUSH_LIMIT, word, err);
+  rn_trace($sformatf("RUSH_LIMIT = 'h%0h", word));
   check(err == (word > 4), $sformatf("random: RUSH_LIMIT = 'h%0h answered PSLVERR %0d", word, err));
   if (!err) rush_limit_tb = word;
   rn_op_count[6]++;
@@ -576,6 +666,11 @@ task automatic rn_timeouts_off();
 endtask
 
 // MAIN LOOP
+// Every operation, and every checkpoint, ends within its own budget, so a hang fails quickly.
+// The longest are a cold reset with its boot and a checkpoint (under 100 us each).
+localparam longint unsigned RN_STEP_SYS_CYCLES = 120_000;
+localparam longint unsigned RN_STEP_REF_CYCLES = 40_000;
+
 task automatic test_random_mix(bit crit, bit slow);
   int unsigned pick;
   rn_crit = crit;
@@ -583,11 +678,12 @@ task automatic test_random_mix(bit crit, bit slow);
   if (!$value$plusargs("RN_OPS=%d", rn_ops)) rn_ops = 60;
   rn_check_every = 8;
   rn_checks_done = 0;
+  rn_denies      = 0;
   rn_log_unsure  = '0;
   rn_moving      = '0;
   foreach (rn_op_count[i]) rn_op_count[i] = 0;
   for (int s = 0; s < NUM_SENSORS; s++) rn_code[s] = 12'h200;
-  set_watchdog(longint'(rn_ops) * 200_000 + 2_000_000);
+  set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
   rn_latencies();
   rn_boot();
   ramp_check_en = 1'b1;
@@ -603,23 +699,29 @@ task automatic test_random_mix(bit crit, bit slow);
   end
 
   for (int unsigned op = 0; op < rn_ops; op++) begin
+    set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
     pick = rn_pick(0, 99);
     if (pick < 28) rn_op_power();
     else if (pick < 45) rn_op_opp();
     else if (pick < 75) rn_op_clock();
-    else if (pick < 86) rn_op_therm();
+    else if (pick < 83) rn_op_therm();
+    else if (pick < 87) rn_op_trip();
     else if (pick < 91) rn_op_source();
     else if (pick < 95) rn_op_rush();
     else rn_op_reset();
-    if (op % rn_check_every == rn_check_every - 1) rn_settle($sformatf("after op %0d", op));
+    if (op % rn_check_every == rn_check_every - 1) begin
+      set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
+      rn_settle($sformatf("after op %0d", op));
+    end
   end
+  set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
   rn_settle("at the end");
-  info($sformatf("random: %0d power, %0d OPP, %0d clock, %0d sensor (%0d hot shutdowns), %0d source stop, %0d rush, %0d reset operations, %0d checkpoints",
-                 rn_op_count[0], rn_op_count[1], rn_op_count[2], rn_op_count[3], rn_op_count[8],
-                 rn_op_count[5], rn_op_count[6], rn_op_count[4], rn_checks_done));
-  info($sformatf("random: model saw %0d accepted and %0d rejected power requests, %0d switch faults, %0d OPP transitions, %0d aborts, %0d refusals",
-                 rn_model.accepted, rn_model.rejected, rn_model.faults, rn_model.transitions,
-                 rn_model.aborts, rn_model.refusals));
+  info($sformatf("random: %0d power, %0d OPP, %0d clock, %0d sensor ramp, %0d trip, %0d source stop, %0d rush, %0d reset operations, %0d hot shutdowns, %0d checkpoints",
+                 rn_op_count[0], rn_op_count[1], rn_op_count[2], rn_op_count[3], rn_op_count[7],
+                 rn_op_count[5], rn_op_count[6], rn_op_count[4], rn_op_count[8], rn_checks_done));
+  info($sformatf("random: model saw %0d accepted and %0d rejected power requests, %0d denies, %0d switch faults, %0d OPP transitions, %0d aborts, %0d refusals",
+                 rn_model.accepted, rn_model.rejected, rn_denies, rn_model.faults,
+                 rn_model.transitions, rn_model.aborts, rn_model.refusals));
 endtask
 
 // DISPATCH
