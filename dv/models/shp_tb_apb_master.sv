@@ -27,6 +27,9 @@ module shp_tb_apb_master
   longint      last_setup_cycle = 0;   // sys cycle count in the setup cycle
   realtime     last_done_time;
   bit          busy = 1'b0;
+  bit          trace = 1'b0;
+
+  initial trace = $test$plusargs("APB_TRACE");
 
   initial begin
     psel_o    = 1'b0;
@@ -43,6 +46,8 @@ module shp_tb_apb_master
   // single process also keeps the compiled testbench small, because a task body is copied
   // into every caller.
   bit                    req_pending = 1'b0;
+  int unsigned           req_seq = 0;     // requests posted
+  int unsigned           done_seq = 0;    // requests answered
   bit                    req_write;
   logic [APB_ADDR_W-1:0] req_addr;
   logic [APB_DATA_W-1:0] req_wdata;
@@ -62,10 +67,12 @@ module shp_tb_apb_master
     req_wdata   = wdata;
     req_strb    = strb;
     req_idle    = idle;
-    // The slot flag moves by nonblocking assignment on both sides, so the edge at which the
-    // bus process takes a request, and the caller its answer, never depends on process order.
+    // The slot flag and the done count move by nonblocking assignment, so the edge at which
+    // the bus process takes a request, and the caller its answer, never depends on process
+    // order. The count also covers a caller that wakes on an edge of its own time step.
+    req_seq++;
     req_pending <= 1'b1;
-    do @(posedge pclk_i); while (req_pending);
+    do @(posedge pclk_i); while (done_seq != req_seq);
     rdata = rsp_rdata;
     err   = rsp_err;
     busy  = 1'b0;
@@ -95,11 +102,16 @@ module shp_tb_apb_master
       end while (pready_i !== 1'b1);
       rsp_rdata      = prdata_i;
       rsp_err        = pslverr_i;
+      if (trace) begin
+        $display("%t APB %s 'h%03h = 'h%08h%s", $realtime, req_write ? "write" : "read ", req_addr,
+                 req_write ? req_wdata : prdata_i, pslverr_i === 1'b1 ? " PSLVERR" : "");
+      end
       last_done_time = $realtime;
       psel_o    <= 1'b0;
       penable_o <= 1'b0;
       transfers++;
       req_pending <= 1'b0;
+      done_seq    <= req_seq;
     end
   end
 
