@@ -115,16 +115,18 @@ task automatic rn_wait_rails(string what);
   for (int r = 0; r < NUM_RAILS; r++) rn_wait_rail(r, what);
 endtask
 
-task automatic rn_wait_slices(string what);
+task automatic rn_wait_slice(int unsigned c, string what);
   logic [31:0] data;
   realtime     deadline;
   deadline = $realtime + 100us;
-  for (int c = 0; c < NUM_CLOCKS; c++) begin
-    do begin
-      reg_read(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), data);
-    end while (data[16] && $realtime < deadline);
-    check(!data[16], $sformatf("random %s: clock %0d still busy", what, c));
-  end
+  do begin
+    reg_read(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), data);
+  end while (data[16] && $realtime < deadline);
+  check(!data[16], $sformatf("random %s: clock %0d still busy", what, c));
+endtask
+
+task automatic rn_wait_slices(string what);
+  for (int c = 0; c < NUM_CLOCKS; c++) rn_wait_slice(c, what);
 endtask
 
 task automatic rn_settle(string what);
@@ -273,15 +275,6 @@ task automatic rn_power_request(dom_vec_t mask, bit power_off);
   verdict   = rn_model.pd_request(power_off, mask);
   rn_trace($sformatf("%s 'h%06h, model %s, target 'h%06h", power_off ? "PD_REQ_SET" : "PD_REQ_CLR",
                      mask, verdict.name(), rn_model.power.target));
-  reg_write(power_off ? REG_PD_REQ_SET : REG_PD_REQ_CLR, 32'(mask));
-  rn_check_reg(REG_PD_TARGET, 32'(rn_model.power.target), 32'hFF_FFFF, "power request");
-  reg_read(REG_PD_ERR, err);
-  check((err & 32'h3) == (rn_model.pd_err & 32'h3),
-        $sformatf("random %s of 'h%06h: PD_ERR 'h%08h, model flags 'h%0h",
-                  power_off ? "PD_REQ_SET" : "PD_REQ_CLR", mask, err, rn_model.pd_err & 32'h3));
-  if (verdict != shp_ref_model::VERDICT_ACCEPT) begin
-    check(err[9:8] == 2'd0, $sformatf("random: rejected request with PD_ERR.SRC %0d", err[9:8]));
-  end
   rn_moving = '0;
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     shp_ref_model::event_list_t events;
@@ -305,6 +298,17 @@ task automatic rn_power_request(dom_vec_t mask, bit power_off);
       rn_moving[d] = 1'b1;
     end
     foreach (events[i]) rn_expected[d].push_back(events[i]);
+  end
+
+  // Devices are set up before the write, because a quiesce starts a few cycles after it
+  reg_write(power_off ? REG_PD_REQ_SET : REG_PD_REQ_CLR, 32'(mask));
+  rn_check_reg(REG_PD_TARGET, 32'(rn_model.power.target), 32'hFF_FFFF, "power request");
+  reg_read(REG_PD_ERR, err);
+  check((err & 32'h3) == (rn_model.pd_err & 32'h3),
+        $sformatf("random %s of 'h%06h: PD_ERR 'h%08h, model flags 'h%0h",
+                  power_off ? "PD_REQ_SET" : "PD_REQ_CLR", mask, err, rn_model.pd_err & 32'h3));
+  if (verdict != shp_ref_model::VERDICT_ACCEPT) begin
+    check(err[9:8] == 2'd0, $sformatf("random: rejected request with PD_ERR.SRC %0d", err[9:8]));
   end
   rn_op_count[0]++;
 endtask
@@ -335,8 +339,12 @@ task automatic rn_op_clock();
   logic [31:0] word;
   bit          legal;
   bit          err;
+  bit          strict;
+  real         source_ns;
+  real         narrowest;
+  realtime     generic;
   c   = rn_pick(0, NUM_CLOCKS - 1);
-  src = rn_pick(0, 7);
+  src = rn_chance(30) ? int'(rn_model.clk_src[c]) : rn_pick(0, 7);
   if (rn_chance(70)) div = rn_pick(1, 8);
   else if (rn_chance(70)) div = rn_pick(9, 64);
   else div = rn_chance(50) ? 0 : rn_pick(65, 127);
@@ -353,12 +361,45 @@ task automatic rn_op_clock();
   if (legal && shp_ref_system::rail_pll_src(src)) begin
     rn_wait_rail(clk_rail(c), "before a PLL select");
   end
+  // A divider change alone on a running slice: no phase may be shorter than the narrower of
+  // the old and new divided phases, because the new value is taken at the end of a period
+  strict = legal && c != C_SYS && src == rn_model.clk_src[c] && div != rn_model.clk_div[c]
+           && !rn_model.gated(c) && !rn_clock_moving(c)
+           && !(rn_model.therm.throttle() && clk_rail(c) == RAIL_COMPUTE);
+  if (strict) begin
+    source_ns  = 1000.0 / (rn_model.clock_mhz(c, shp_ref_clock::src_mhz(SRC_RO, ck_env))
+                           * real'(rn_model.clk_div[c]));
+    generic    = clk_min_pulse[c];
+    narrowest  = rn_phase_ns(source_ns, rn_model.clk_div[c]);
+    if (rn_phase_ns(source_ns, div) < narrowest) narrowest = rn_phase_ns(source_ns, div);
+    clk_min_pulse[c] = narrowest * 0.98 * 1ns;
+  end
+
   u_apb.write(REG_CLK_CFG0 + APB_ADDR_W'(4 * c), word, err);
-  rn_trace($sformatf("CLK_CFG[%0d] = src %0d div %0d", c, src, div));
+  rn_trace($sformatf("CLK_CFG[%0d] = src %0d div %0d%s", c, src, div,
+                     strict ? " (divider change checked)" : ""));
   check(err == !rn_model.clk_cfg(c, word),
         $sformatf("random: CLK_CFG[%0d] = 'h%08h answered PSLVERR %0d", c, word, err));
+
+  if (strict) begin
+    rn_wait_slice(c, "after a divider change");
+    #(2.0 * source_ns * real'(div) * 1ns);
+    clk_min_pulse[c] = generic;
+    rn_op_count[9]++;
+  end
   rn_op_count[2]++;
 endtask
+
+function automatic bit rn_clock_moving(int unsigned c);
+  if (clk_domain(c) >= NUM_DOMAINS) return 1'b0;
+  return rn_moving[clk_domain(c)];
+endfunction
+
+// Narrowest phase of a divided clock: half a source period undivided, else the shorter half
+function automatic real rn_phase_ns(real source_ns, int unsigned div);
+  if (div <= 1) return source_ns / 2.0;
+  return source_ns * real'(div / 2);
+endfunction
 
 // Ramp one sensor to a new code in steps of a few samples each
 task automatic rn_op_therm();
@@ -716,6 +757,7 @@ task automatic test_random_mix(bit crit, bit slow);
   end
   set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
   rn_settle("at the end");
+  info($sformatf("random: %0d divider changes checked for a truncated period", rn_op_count[9]));
   info($sformatf("random: %0d power, %0d OPP, %0d clock, %0d sensor ramp, %0d trip, %0d source stop, %0d rush, %0d reset operations, %0d hot shutdowns, %0d checkpoints",
                  rn_op_count[0], rn_op_count[1], rn_op_count[2], rn_op_count[3], rn_op_count[7],
                  rn_op_count[5], rn_op_count[6], rn_op_count[4], rn_op_count[8], rn_checks_done));
