@@ -15,6 +15,8 @@ FIGURE = re.compile(r"^FIGURE (\S+) (\S+) (\S+)")
 def parse_entry(line, path):
     """A list line is a test name, optionally followed by seed=N."""
     words = line.split()
+    if words[0].endswith(":"):
+        raise SystemExit(f"{path}: a run label is only allowed in the known-issues list: '{line}'")
     seed = None
     for word in words[1:]:
         match = re.fullmatch(r"seed=(\d+)", word)
@@ -32,6 +34,23 @@ def read_list(path):
             if line:
                 entries.append(parse_entry(line, path))
     return entries
+
+
+def read_known(path, label):
+    """Known-issue lines, each optionally starting with 'LABEL:' to hold for that run only."""
+    known = set()
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split(None, 1)
+            if words[0].endswith(":"):
+                if words[0][:-1] != label:
+                    continue
+                line = words[1]
+            known.add(label_of(*parse_entry(line, path)))
+    return known
 
 
 def label_of(name, seed):
@@ -76,7 +95,7 @@ def main():
         entries += read_list(path)
     known = set()
     if args.known and os.path.exists(args.known):
-        known = {label_of(name, seed) for name, seed in read_list(args.known)}
+        known = read_known(args.known, args.label)
     os.makedirs(args.logs, exist_ok=True)
     if not entries:
         print(f"{args.label}: no tests listed")
