@@ -641,6 +641,50 @@ task automatic rn_op_source();
   rn_op_count[5]++;
 endtask
 
+// A PLL with its meter on stops for longer than two meter windows: every slice that runs on
+// it fails over to the RO with FAILOVER_DIV until firmware clears CLK_FAIL.
+localparam int unsigned RN_METER_WINDOW_NS = 20_000;  // reset MON_WINDOW, 2000 reference cycles
+
+task automatic rn_op_failover();
+  int unsigned p;
+  int unsigned meter;
+  logic [31:0] data;
+  logic [31:0] expected;
+  bit          affected[NUM_CLOCKS];
+  rn_wait_domains("before a metered source stop");
+  rn_wait_rails("before a metered source stop");
+  p = rn_model.active_pll ? 1 : 0;
+  if (rn_chance(50)) p = rn_model.clk_src[C_SYS] == SRC_PLL3 ? 2 : rn_pick(2, 3);
+  meter = 1 + p;
+  for (int c = 0; c < NUM_CLOCKS; c++) affected[c] = rn_model.stat_src(c) == clk_src_e'(SRC_PLL0 + p);
+
+  reg_write(REG_CLKMON_EN, 32'(1) << meter);
+  #(RN_METER_WINDOW_NS * 1ns);
+  ck_pll_stop(p, rn_chance(50));
+  rn_trace($sformatf("PLL%0d stopped under its meter", p));
+  #(5 * RN_METER_WINDOW_NS / 2 * 1ns);
+  ck_pll_resume(p);
+  #(RN_METER_WINDOW_NS * 1ns);
+
+  // Failure flag, interrupt and the slices held on the RO
+  rn_check_reg(REG_CLK_FAIL, 32'(1) << meter, 32'h3FFF, "metered source stop");
+  rn_model.irq_status[IRQ_CLK_FAIL] = 1'b1;
+  for (int c = 0; c < NUM_CLOCKS; c++) begin
+    if (affected[c]) begin
+      rn_wait_slice(c, "failover");
+      expected = {12'd0, rn_model.gated(c), 1'b0, 1'b1, 1'b0, 1'b0, 7'(FAILOVER_DIV_RESET), 5'd0,
+                  3'(SRC_RO)};
+      rn_check_reg(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), expected, 32'hF_7F07, "failover");
+    end
+  end
+
+  // Released by the clear, each slice goes back to its own setting
+  reg_write(REG_CLK_FAIL, 32'(1) << meter);
+  rn_wait_slices("after the failover is cleared");
+  reg_write(REG_CLKMON_EN, 32'h0);
+  rn_op_count[10]++;
+endtask
+
 // RUSH_LIMIT between 1 and 4, or a refused value
 task automatic rn_op_rush();
   logic [31:0] word;
@@ -747,7 +791,8 @@ task automatic test_random_mix(bit crit, bit slow);
     else if (pick < 75) rn_op_clock();
     else if (pick < 83) rn_op_therm();
     else if (pick < 87) rn_op_trip();
-    else if (pick < 91) rn_op_source();
+    else if (pick < 89) rn_op_source();
+    else if (pick < 91) rn_op_failover();
     else if (pick < 95) rn_op_rush();
     else rn_op_reset();
     if (op % rn_check_every == rn_check_every - 1) begin
@@ -757,7 +802,8 @@ task automatic test_random_mix(bit crit, bit slow);
   end
   set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
   rn_settle("at the end");
-  info($sformatf("random: %0d divider changes checked for a truncated period", rn_op_count[9]));
+  info($sformatf("random: %0d divider changes checked for a truncated period, %0d metered source stops",
+                 rn_op_count[9], rn_op_count[10]));
   info($sformatf("random: %0d power, %0d OPP, %0d clock, %0d sensor ramp, %0d trip, %0d source stop, %0d rush, %0d reset operations, %0d hot shutdowns, %0d checkpoints",
                  rn_op_count[0], rn_op_count[1], rn_op_count[2], rn_op_count[3], rn_op_count[7],
                  rn_op_count[5], rn_op_count[6], rn_op_count[4], rn_op_count[8], rn_checks_done));
