@@ -229,6 +229,15 @@ package shp_ref_system;
       return verdict;
     endfunction
 
+    // PD_ERR.DOMAIN of a rejected request: the lowest domain on with a parent off, or 31
+    function int unsigned error_domain(verdict_e verdict, dom_vec_t candidate);
+      if (verdict == VERDICT_STATE) return 31;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (candidate[d] && (candidate & dom_parents(d)) != dom_parents(d)) return d;
+      end
+      return 31;
+    endfunction
+
     // A device that denies its quiesce returns the domain to NORMAL; the power-down is retried
     function void denied(int d);
       pd_err = (pd_err & 32'hF) | PD_ERR_DENY;

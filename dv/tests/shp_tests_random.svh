@@ -180,6 +180,8 @@ task automatic rn_check_state(string what);
     rn_check_reg(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), expected, 32'hF_7F07, what);
   end
   rn_check_reg(REG_CLK_FAIL, 32'h0, 32'h3FFF, what);
+  rn_check_reg(REG_LPI_ERR, 32'h0, 32'hFF_FFFF, what);
+  rn_check_reg(REG_LPI_FORCED, 32'h0, 32'hFF_FFFF, what);
   rn_check_reg(REG_THERM_STAT, rn_model.therm_stat(), 32'hFF_FFFF, what);
   rn_check_reg(REG_IRQ_STATUS, 32'(rn_model.irq_status), ~32'(rn_model.irq_unsure) & 32'h3FF,
                what);
@@ -263,6 +265,7 @@ endtask
 
 task automatic rn_power_request(dom_vec_t mask, bit power_off);
   dom_vec_t               previous;
+  dom_vec_t               candidate;
   dom_vec_t               rn_faulted_before;
   shp_ref_model::verdict_e verdict;
   logic [31:0]            err;
@@ -271,6 +274,7 @@ task automatic rn_power_request(dom_vec_t mask, bit power_off);
   rn_wait_domains("before a power request");
   rn_devices_accept();
   previous  = rn_model.power.target;
+  candidate = power_off ? previous & ~mask : previous | mask;
   rn_faulted_before = rn_model.faulted;
   verdict   = rn_model.pd_request(power_off, mask);
   rn_trace($sformatf("%s 'h%06h, model %s, target 'h%06h", power_off ? "PD_REQ_SET" : "PD_REQ_CLR",
@@ -309,6 +313,9 @@ task automatic rn_power_request(dom_vec_t mask, bit power_off);
                   power_off ? "PD_REQ_SET" : "PD_REQ_CLR", mask, err, rn_model.pd_err & 32'h3));
   if (verdict != shp_ref_model::VERDICT_ACCEPT) begin
     check(err[9:8] == 2'd0, $sformatf("random: rejected request with PD_ERR.SRC %0d", err[9:8]));
+    check(err[20:16] == rn_model.error_domain(verdict, candidate),
+          $sformatf("random: rejected request with PD_ERR.DOMAIN %0d, model %0d", err[20:16],
+                    rn_model.error_domain(verdict, candidate)));
   end
   rn_op_count[0]++;
 endtask
@@ -445,7 +452,13 @@ endtask
 // Warn caps and a crit's hot shutdown, once the sensor has settled
 task automatic rn_therm_outcome(int unsigned s, opp_idx_t caps_before[NUM_RAILS]);
   dom_vec_t previous;
-  if (rn_model.sensor_settled(s, rn_code[s])) begin
+  bit       crit;
+
+  // The cap moves at the sample, microseconds before a hot shutdown has powered anything down,
+  // so a NOC relock it starts still meets MEMCTL_PHY running
+  crit = rn_model.sensor_settled(s, rn_code[s]);
+  rn_model.caps_changed(caps_before);
+  if (crit) begin
     rn_trace($sformatf("sensor %0d in crit: hot shutdown", s));
     previous = rn_model.hot_shutdown();
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -457,7 +470,6 @@ task automatic rn_therm_outcome(int unsigned s, opp_idx_t caps_before[NUM_RAILS]
     end
     rn_op_count[8]++;
   end
-  rn_model.caps_changed(caps_before);
 endtask
 
 // New trip points for one sensor. Every level stays clear of the held code by more than the
