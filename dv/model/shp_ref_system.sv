@@ -133,13 +133,18 @@ package shp_ref_system;
       irq_unsure       = '0;
     endfunction
 
-    // Boot from a blank OTP: every domain on, each boot transition done on every rail
-    function void boot();
+    // Boot: every domain on and each rail's boot transition done, then the OTP list as an
+    // ordinary power-down request from the boot source
+    function verdict_e boot(dom_vec_t otp_list);
+      verdict_e verdict;
+      pd_done = '0;
       void'(power.boot('0));
-      pd_done    = '0;
       for (int d = 0; d < NUM_DOMAINS; d++) power_up_outcome(d);
-      dvfs_done  = 3'b111;
+      dvfs_done = 3'b111;
       irq_status[IRQ_DVFS_DONE] = 1'b1;
+      verdict = VERDICT_ACCEPT;
+      if (otp_list != '0) verdict = pd_request(1'b1, otp_list);
+      return verdict;
     endfunction
 
     // A power-up ends in NORMAL, or in FAULT when a switch ack comes after its timeout

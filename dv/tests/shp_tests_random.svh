@@ -16,6 +16,9 @@ logic [TEMP_W-1:0] rn_code[NUM_SENSORS];
 int unsigned rn_op_count[16];
 int unsigned rn_checks_done;
 int unsigned rn_denies;
+dom_vec_t    rn_otp_list;         // boot power-down list in the OTP
+int unsigned rn_overlaps;
+bit          rn_last_power_off;
 
 // Each operation is printed, so a failing seed can be read back step by step
 function automatic void rn_trace(string text);
@@ -55,7 +58,7 @@ task automatic rn_boot();
   logic [RO_TRIM_W-1:0] trim;
   trim = shp_ref_clock::ro_trim_for(ck_untrimmed_ps, 1000.0);
   u_ro.set_untrimmed_ps(int'(ck_untrimmed_ps));
-  otp_program(trim, RO_DIV_W'(4), '0);
+  otp_program(trim, RO_DIV_W'(4), rn_otp_list);
   ck_env         = shp_ref_clock::boot_env(ck_untrimmed_ps);
   ck_env.ro_trim = trim;
   ck_env.ro_div  = RO_DIV_W'(4);
@@ -67,17 +70,35 @@ endtask
 
 // Wait for the boot that follows any cold reset, then predict its outcome
 task automatic rn_after_cold_boot();
-  realtime deadline;
-  logic [31:0] data;
+  realtime                 deadline;
+  logic [31:0]             data;
+  shp_ref_model::verdict_e verdict;
   wait_mgmt_released();
   deadline = $realtime + 60us;
   do begin
     reg_read(REG_SYS_STAT, data);
   end while (!data[8] && $realtime < deadline);
   check(data[8], "random: SYS_STAT.BOOT_DONE never set");
-  rn_model.boot();
+  verdict = rn_model.boot(rn_otp_list);
+  rn_trace($sformatf("boot with OTP list 'h%06h, model %s", rn_otp_list, verdict.name()));
   for (int s = 0; s < NUM_SENSORS; s++) void'(rn_model.sensor_settled(s, rn_code[s]));
-  for (int d = 0; d < NUM_DOMAINS; d++) rn_expected[d] = rn_model.up_events(d);
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    rn_expected[d] = rn_model.up_events(d);
+    if (!rn_model.power.target[d]) begin
+      shp_ref_model::event_list_t events;
+      events = rn_model.power.power_down(d);
+      foreach (events[i]) rn_expected[d].push_back(events[i]);
+    end
+  end
+
+  // The list's outcome: OTP_STAT, OTP_PDLIST and, when rejected, PD_ERR from the boot source
+  rn_check_reg(REG_OTP_STAT, {24'd0, verdict != shp_ref_model::VERDICT_ACCEPT, 1'b0, 1'b0, 5'd1},
+               32'hFF, "boot");
+  rn_check_reg(REG_OTP_PDLIST, 32'(rn_otp_list), 32'hFF_FFFF, "boot");
+  if (verdict != shp_ref_model::VERDICT_ACCEPT) begin
+    rn_check_reg(REG_PD_ERR, {11'd0, 5'(rn_model.error_domain(verdict, DOM_ALL & ~rn_otp_list)),
+                              6'd0, 2'd1, 8'd0}, 32'h1F_0300, "boot list rejected");
+  end
   rn_moving = '0;
   rn_settle("boot");
 endtask
@@ -252,8 +273,16 @@ function automatic dom_vec_t rn_mask();
   return mask;
 endfunction
 
+// A quarter of the requests overtake the one before; a domain that both move ends at its
+// target, but its events and PD_DONE depend on where the second request caught it
 task automatic rn_op_power();
-  rn_power_request(rn_mask(), rn_chance(50));
+  bit overlap;
+  overlap = rn_chance(25) && !rn_slow;
+  if (overlap && rn_moving != '0 && rn_chance(60)) begin
+    rn_power_request(rn_moving, !rn_last_power_off, 1'b1);
+  end else begin
+    rn_power_request(rn_mask(), rn_chance(50), overlap);
+  end
 endtask
 
 task automatic rn_devices_accept();
@@ -263,28 +292,36 @@ task automatic rn_devices_accept();
   end
 endtask
 
-task automatic rn_power_request(dom_vec_t mask, bit power_off);
+task automatic rn_power_request(dom_vec_t mask, bit power_off, bit overlap = 1'b0);
   dom_vec_t               previous;
   dom_vec_t               candidate;
   dom_vec_t               rn_faulted_before;
   shp_ref_model::verdict_e verdict;
   logic [31:0]            err;
 
-  // The previous request ends first, so each domain moves at most once per request
-  rn_wait_domains("before a power request");
-  rn_devices_accept();
+  // Otherwise the previous request ends first, so each domain moves at most once per request
+  if (!overlap) begin
+    rn_wait_domains("before a power request");
+    rn_devices_accept();
+    rn_moving = '0;
+  end
   previous  = rn_model.power.target;
   candidate = power_off ? previous & ~mask : previous | mask;
   rn_faulted_before = rn_model.faulted;
   verdict   = rn_model.pd_request(power_off, mask);
   rn_trace($sformatf("%s 'h%06h, model %s, target 'h%06h", power_off ? "PD_REQ_SET" : "PD_REQ_CLR",
                      mask, verdict.name(), rn_model.power.target));
-  rn_moving = '0;
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     shp_ref_model::event_list_t events;
+    if (overlap && rn_moving[d] && previous[d] != rn_model.power.target[d]) begin
+      rn_log_unsure[d]           = 1'b1;
+      rn_model.pd_done_unsure[d] = 1'b1;
+      rn_model.irq_unsure[IRQ_PD_DONE] = 1'b1;
+      rn_overlaps++;
+    end
     if (previous[d] && !rn_model.power.target[d]) begin
       // Some devices deny a few times before they accept
-      if (!rn_faulted_before[d] && rn_chance(15)) begin
+      if (!overlap && !rn_faulted_before[d] && rn_chance(15)) begin
         qdev_mode[d]        = QDEV_DENY;
         qdev_deny_budget[d] = rn_pick(1, 3);
         for (int i = 0; i < qdev_deny_budget[d]; i++) begin
@@ -305,6 +342,7 @@ task automatic rn_power_request(dom_vec_t mask, bit power_off);
   end
 
   // Devices are set up before the write, because a quiesce starts a few cycles after it
+  rn_last_power_off = power_off;
   reg_write(power_off ? REG_PD_REQ_SET : REG_PD_REQ_CLR, 32'(mask));
   rn_check_reg(REG_PD_TARGET, 32'(rn_model.power.target), 32'hFF_FFFF, "power request");
   reg_read(REG_PD_ERR, err);
@@ -374,6 +412,8 @@ task automatic rn_op_clock();
            && !rn_model.gated(c) && !rn_clock_moving(c)
            && !(rn_model.therm.throttle() && clk_rail(c) == RAIL_COMPUTE);
   if (strict) begin
+    // A switch still in flight may legally show half-period phases of its source
+    rn_wait_slice(c, "before a divider change");
     source_ns  = 1000.0 / (rn_model.clock_mhz(c, shp_ref_clock::src_mhz(SRC_RO, ck_env))
                            * real'(rn_model.clk_div[c]));
     generic    = clk_min_pulse[c];
@@ -780,6 +820,9 @@ task automatic test_random_mix(bit crit, bit slow);
   rn_moving      = '0;
   foreach (rn_op_count[i]) rn_op_count[i] = 0;
   for (int s = 0; s < NUM_SENSORS; s++) rn_code[s] = 12'h200;
+  rn_overlaps = 0;
+  rn_otp_list = '0;
+  if (rn_chance(50)) rn_otp_list = rn_mask();
   set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
   rn_latencies();
   rn_boot();
@@ -819,8 +862,8 @@ task automatic test_random_mix(bit crit, bit slow);
   info($sformatf("random: %0d power, %0d OPP, %0d clock, %0d sensor ramp, %0d trip, %0d source stop, %0d rush, %0d reset operations, %0d hot shutdowns, %0d checkpoints",
                  rn_op_count[0], rn_op_count[1], rn_op_count[2], rn_op_count[3], rn_op_count[7],
                  rn_op_count[5], rn_op_count[6], rn_op_count[4], rn_op_count[8], rn_checks_done));
-  info($sformatf("random: model saw %0d accepted and %0d rejected power requests, %0d denies, %0d switch faults, %0d OPP transitions, %0d aborts, %0d refusals",
-                 rn_model.accepted, rn_model.rejected, rn_denies, rn_model.faults,
+  info($sformatf("random: model saw %0d accepted and %0d rejected power requests, %0d overtaken domains, %0d denies, %0d switch faults, %0d OPP transitions, %0d aborts, %0d refusals",
+                 rn_model.accepted, rn_model.rejected, rn_overlaps, rn_denies, rn_model.faults,
                  rn_model.transitions, rn_model.aborts, rn_model.refusals));
 endtask
 
