@@ -68,6 +68,7 @@ package shp_ref_system;
     logic [3:0]       lock;
     rst_cause_e       cause;
     bit               hot;                   // hot shutdown held until a cold reset
+    logic [DIV_W-1:0] failover_div;
     dom_vec_t         faulted;               // domains left in FAULT by a switch timeout
 
     // Pin latencies past their timeouts, set by the test
@@ -126,6 +127,7 @@ package shp_ref_system;
       pd_done          = '0;
       irq_status       = '0;
       lock             = '0;
+      failover_div     = FAILOVER_DIV_RESET;
       hot              = 1'b0;
       faulted          = '0;
       pd_done_unsure   = '0;
@@ -339,6 +341,17 @@ package shp_ref_system;
       if (lock[0] || !clk_cfg_legal(clock, word)) return 1'b0;
       clk_src[clock] = clk_src_e'(word[2:0]);
       clk_div[clock] = word[14:8];
+      return 1'b1;
+    endfunction
+
+    // Registers of a locked group refuse every write
+    function bit locked(int unsigned group);
+      return lock[group];
+    endfunction
+
+    function bit failover_div_write(logic [31:0] word);
+      if (lock[0] || word[6:0] < 1 || word[6:0] > 64) return 1'b0;
+      failover_div = word[6:0];
       return 1'b1;
     endfunction
 

@@ -201,6 +201,8 @@ task automatic rn_check_state(string what);
     rn_check_reg(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), expected, 32'hF_7F07, what);
   end
   rn_check_reg(REG_CLK_FAIL, 32'h0, 32'h3FFF, what);
+  rn_check_reg(REG_LOCK, 32'(rn_model.lock), 32'hF, what);
+  rn_check_reg(REG_FAILOVER_DIV, 32'(rn_model.failover_div), 32'h7F, what);
   rn_check_reg(REG_LPI_ERR, 32'h0, 32'hFF_FFFF, what);
   rn_check_reg(REG_LPI_FORCED, 32'h0, 32'hFF_FFFF, what);
   rn_check_reg(REG_THERM_STAT, rn_model.therm_stat(), 32'hFF_FFFF, what);
@@ -400,7 +402,7 @@ task automatic rn_op_clock();
     else div = rn_pick(1, 2);
   end
   word = {17'd0, 7'(div), 5'd0, 3'(src)};
-  legal = shp_ref_system::clk_cfg_legal(c, word);
+  legal = shp_ref_system::clk_cfg_legal(c, word) && !rn_model.locked(0);
 
   // The rail's PLL is selected only while the rail is idle
   if (legal && shp_ref_system::rail_pll_src(src)) begin
@@ -548,7 +550,10 @@ task automatic rn_op_trip();
   u_apb.write(REG_THERM_TRIP0 + APB_ADDR_W'(4 * s), word, err);
   rn_trace($sformatf("THERM_TRIP[%0d] = warn 'h%03h crit 'h%03h hyst 'h%02h, code 'h%03h", s, warn,
                      crit, hyst, code));
-  check(!err, $sformatf("random: THERM_TRIP[%0d] = 'h%08h answered PSLVERR", s, word));
+  check(err == rn_model.locked(2),
+        $sformatf("random: THERM_TRIP[%0d] = 'h%08h answered PSLVERR %0d with LOCK 'h%0h", s, word,
+                  err, rn_model.lock));
+  if (err) return;
   rn_model.trip_written(s, word);
   wait_sys(64 * 4);
   rn_therm_outcome(s, caps_before);
@@ -703,6 +708,7 @@ task automatic rn_op_failover();
   logic [31:0] data;
   logic [31:0] expected;
   bit          affected[NUM_CLOCKS];
+  if (rn_model.locked(0)) return;
   rn_wait_domains("before a metered source stop");
   rn_wait_rails("before a metered source stop");
   p = rn_model.active_pll ? 1 : 0;
@@ -724,7 +730,7 @@ task automatic rn_op_failover();
   for (int c = 0; c < NUM_CLOCKS; c++) begin
     if (affected[c]) begin
       rn_wait_slice(c, "failover");
-      expected = {12'd0, rn_model.gated(c), 1'b0, 1'b1, 1'b0, 1'b0, 7'(FAILOVER_DIV_RESET), 5'd0,
+      expected = {12'd0, rn_model.gated(c), 1'b0, 1'b1, 1'b0, 1'b0, rn_model.failover_div, 5'd0,
                   3'(SRC_RO)};
       rn_check_reg(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), expected, 32'hF_7F07, "failover");
     end
@@ -737,15 +743,31 @@ task automatic rn_op_failover();
   rn_op_count[10]++;
 endtask
 
-// RUSH_LIMIT between 1 and 4, or a refused value
+// RUSH_LIMIT between 1 and 4 or refused, FAILOVER_DIV in or out of range, now and then a lock bit
 task automatic rn_op_rush();
   logic [31:0] word;
   bit          err;
-  word = rn_chance(80) ? rn_pick(1, 4) : (rn_chance(50) ? rn_pick(5, 7) : 32'(rn_pick(1, 255)) << 8);
-  u_apb.write(REG_RUSH_LIMIT, word, err);
-  rn_trace($sformatf("RUSH_LIMIT = 'h%0h", word));
-  check(err == (word > 4), $sformatf("random: RUSH_LIMIT = 'h%0h answered PSLVERR %0d", word, err));
-  if (!err) rush_limit_tb = word;
+  int unsigned pick;
+  pick = rn_pick(0, 9);
+  if (pick < 6) begin
+    word = rn_chance(80) ? rn_pick(1, 4) : (rn_chance(50) ? rn_pick(5, 7) : 32'(rn_pick(1, 255)) << 8);
+    u_apb.write(REG_RUSH_LIMIT, word, err);
+    rn_trace($sformatf("RUSH_LIMIT = 'h%0h", word));
+    check(err == (word > 4), $sformatf("random: RUSH_LIMIT = 'h%0h answered PSLVERR %0d", word, err));
+    if (!err) rush_limit_tb = word;
+  end else if (pick < 9) begin
+    word = rn_chance(80) ? rn_pick(1, 64) : (rn_chance(50) ? 0 : rn_pick(65, 127));
+    u_apb.write(REG_FAILOVER_DIV, word, err);
+    rn_trace($sformatf("FAILOVER_DIV = %0d", word));
+    check(err == !rn_model.failover_div_write(word),
+          $sformatf("random: FAILOVER_DIV = %0d answered PSLVERR %0d", word, err));
+  end else begin
+    // Each group stays locked until the next cold reset
+    word = 32'(1) << (rn_chance(50) ? 0 : 2);
+    reg_write(REG_LOCK, word);
+    rn_model.lock |= word[3:0];
+    rn_trace($sformatf("LOCK = 'h%0h", word));
+  end
   rn_op_count[6]++;
 endtask
 
