@@ -79,7 +79,8 @@ def run_one(command, name, seed, log_dir, timeout, seeded):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--lists", nargs="+", required=True)
+    parser.add_argument("--lists", nargs="+", default=[])
+    parser.add_argument("--tests", nargs="+", default=[], help="list lines given directly")
     parser.add_argument("--known", default=None, help="tests listed as known issues")
     parser.add_argument("--logs", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -93,6 +94,7 @@ def main():
     entries = []
     for path in args.lists:
         entries += read_list(path)
+    entries += [parse_entry(line, "--tests") for line in args.tests]
     known = set()
     if args.known and os.path.exists(args.known):
         known = read_known(args.known, args.label)
