@@ -119,25 +119,27 @@ synchronized inside the PRCM. Reset values are those seen while
      - 1
      - async
      - 
-     - watchdog reset request, a level of at least two ref_clk cycles
+     - watchdog reset request, a pulse of any width or a rising level
    * - ``dbg_rst_req_i``
      - in
      - 1
      - async
      - 
-     - debugger reset request, a level of at least two ref_clk cycles
+     - debugger reset request, a pulse of any width or a rising level
    * - ``wake_pin_i``
      - in
      - 1
      - async
      - 
-     - wake pin; a rising edge is a wake event
+     - wake pin; a rising edge is a wake event, with low and high
+       phases of at least two ref_clk cycles each
    * - ``host_wake_i``
      - in
      - 1
      - async
      - 
-     - host wake request; a rising edge is a wake event
+     - host wake request; a rising edge is a wake event, with low and high
+       phases of at least two ref_clk cycles each
    * - ``irq_o``
      - out
      - 1
@@ -634,6 +636,8 @@ request, no window crossing). The cases are:
   * RUSH_LIMIT above 4 (the whole 32-bit word compared);
   * OPP_REQ above 7 (the whole 32-bit word compared);
   * MON_WINDOW or MON_LIMIT of a meter whose CLKMON_EN bit is 1;
+  * MON_WINDOW whose WINDOW field is above the meter's longest window, 4368
+    for meter 0 and 14562 for meters 1 to 12 (see the clock monitor);
   * RST_REQ with the value 3.
 
 A read of an unmapped address returns PRDATA 0 with PSLVERR. A read of a WO
@@ -719,15 +723,17 @@ after the write that clears the last enabled cause.
 bit   cause        set by
 ===== ============ ===============================================================
 0     PD_DONE      any domain controller finishing a power-up or power-down
-1     PD_ERR       a scheduler error event, a quiesce deny or a switch-ack timeout
+1     PD_ERR       a scheduler error event, a quiesce deny, a switch-ack timeout or a
+                   release chain timeout
 2     LPI_ERR      an LPI handshake timeout
 3     CLK_FAIL     a clock meter failure
 4     DVFS_DONE    a rail finishing an OPP transition
-5     DVFS_ERR     a rail aborting or refusing an OPP transition
+5     DVFS_ERR     a rail aborting or refusing an OPP transition, or a failure in its
+                   system OFF entry or exit
 6     THERM_WARN   a sensor entering warn
 7     THERM_CRIT   a sensor entering crit
 8     THERM_FAULT  a sensor fault (range or stale)
-9     SYS_MODE     shp_aon_ctl resolving a SYS_MODE write (see the always-on notes)
+9     SYS_MODE     shp_aon_ctl ending a mode transition (see the always-on notes)
 ===== ============ ===============================================================
 
 Clearing a unit flag (for example a bit of PD_DONE) does not clear
@@ -763,7 +769,8 @@ offset name           access reset     fields
 0x044  PD_REQ_CLR     WO     -         [23:0] domains to power up
 0x048  PD_TARGET      RO     0x0       [23:0] accepted target, 1 is on (scheduler)
 0x04C  PD_ERR         mixed  0x0       [0] DEP W1C, [1] STATE W1C, [2] DENY W1C,
-                                       [3] TIMEOUT W1C, [9:8] SRC RO, [20:16] DOMAIN RO
+                                       [3] TIMEOUT W1C, [4] CHAIN W1C, [9:8] SRC RO,
+                                       [20:16] DOMAIN RO
 0x050  PD_DONE        W1C    0x0       [23:0] domain finished a power-up or power-down
 0x054  PD_FAULT       RO     0x0       [23:0] domain is in FAULT
 0x058  RUSH_LIMIT     RW     0x4       [2:0] domains ramping at once, 0 to 4 (above 4 refused)
@@ -779,14 +786,26 @@ offset name           access reset     fields
                                        d = 0..23, stride 4 (0x080..0x0DC)
 ====== ============== ====== ========= =====================================================
 
-PD_ERR keeps the last event. DOMAIN is written by every error event and SRC
-only by scheduler events (DEP, STATE and any DENY or TIMEOUT the scheduler
-reports), because a deny or switch timeout raised by a domain controller has
-no request source. When several domain controllers raise events in the same
-cycle, DOMAIN takes the lowest domain index, and a scheduler event in that
-cycle takes priority. SRC uses req_src_e (0 firmware, 1 boot, 2 system mode,
-3 hot shutdown). A rejected PD_REQ_SET or PD_REQ_CLR shows as DEP or STATE
-with SRC 0.
+PD_ERR keeps the last event, and every event writes both DOMAIN and SRC.
+There are three kinds:
+
+- A scheduler event (DEP, STATE, and any DENY or TIMEOUT the scheduler
+  reports) brings its own domain and source.
+- A quiesce deny or a switch-ack timeout of a domain controller sets DENY or
+  TIMEOUT. DOMAIN is that domain and SRC is the source of the accepted
+  request that last changed its target bit (``pd_dom_src_i`` of the
+  scheduler).
+- A release chain timeout of shp_rst (``chain_err_evt_i``) sets CHAIN.
+  DOMAIN is the domain the chain stopped waiting for
+  (``chain_err_dom_i``) and SRC is that domain's ``pd_dom_src_i``.
+
+Every flag of the events in one cycle is set. DOMAIN and SRC come from one
+of them, in this priority: the scheduler event, then the domain controller
+event of the lowest domain index, then the chain. SRC uses req_src_e
+(0 firmware, 1 boot, 2 system mode, 3 hot shutdown). A rejected PD_REQ_SET
+or PD_REQ_CLR shows as DEP or STATE with SRC 0. The inputs are registered
+together, so the source read for a domain is the one presented in the cycle
+of its event.
 
 Power registers have no lock group.
 
@@ -803,15 +822,21 @@ offset name              access reset     lock  fields
 0x104  RST_CAUSE         RO     -         -     [2:0] rst_cause_e: 0 POR, 1 brownout,
                                                 2 watchdog, 3 software, 4 debug, 5 thermal
 0x108  RST_CFG           RW     0x0       RST   [0] WDOG_COLD, [1] DBG_COLD
-0x10C  RST_STAGE_CYCLES  RW     0x8       RST   [7:0] release extender length, cycles of
-                                                each reset's own clock
+0x10C  RST_STAGE_CYCLES  RW     0x8       RST   [7:0] release extender length,
+                                                ``sys_clk`` cycles
 0x140  SYS_MODE          RW     0x0       -     [1:0] sys_mode_e: 0 ACTIVE, 1 IDLE, 2 SLEEP,
-                                                3 OFF
+                                                3 OFF; reads REQUESTED (refused cases in
+                                                the system mode notes)
 0x144  SYS_STAT          RO     0x0       -     [1:0] MODE in effect, [3:2] REQUESTED,
-                                                [4] NOT_ENTERED, [8] BOOT_DONE
+                                                [4] ENTRY, [5] EXIT, [8] BOOT_DONE, [9] HOT,
+                                                [14:12] ABORT: 0 none, 1 wake, 2 deny,
+                                                3 refused, 4 warm reset; [20:16]
+                                                ABORT_DOMAIN (valid with ABORT deny)
 0x148  IDLE_MASK         RW     0x0       -     [23:0] domains quiesced in IDLE
 0x14C  SLEEP_MASK        RW     0x0       -     [23:0] domains powered down in SLEEP
-0x150  WAKE_EN           RW     0x1       -     [0] PIN, [1] HOST, [2] TIMER, [3] DEVICE
+0x150  WAKE_EN           mixed  0x1       -     [0] PIN, [1] HOST, [2] TIMER, [3] DEVICE
+                                                enables RW; [11:8] WAKE_CAUSE W1C, same
+                                                order
 0x154  AON_TIMER         RW     0x0       -     [31:0] wake timer, counts down once per
                                                 microsecond to 0
 0x158  OTP_STAT          RO     0x0       -     [0] DONE, [1] CLOCK_ERR, [2] CLOCK_TIMEOUT,
@@ -823,7 +848,10 @@ offset name              access reset     lock  fields
 ====== ================= ====== ========= ===== ================================================
 
 RO_TRIM and RO_DIV show their reset value only until the boot sequence has
-applied the OTP values. RST_CAUSE has no reset value of its own, it reads the
+applied the OTP values. ABORT and ABORT_DOMAIN keep the last abort until an
+accepted SYS_MODE write starts the next entry. A cold reset returns SYS_MODE
+and the MODE, REQUESTED, ENTRY, EXIT and HOT fields to 0 but keeps ABORT and
+WAKE_CAUSE. RST_CAUSE has no reset value of its own, it reads the
 cause log of shp_rst.
 
 Clocks
@@ -840,10 +868,12 @@ offset name               access reset        lock  fields
 0x340  FAILOVER_DIV       RW     0x4          CLK   [6:0] failover divider, 1 to 64
 0x344  CLK_FAIL           W1C    0x0          -     [12:0] meter failed, [13] reference lost
 0x348  CLKMON_EN          RW     0x0          CLK   [12:0] meter enabled
-0x380  MON_WINDOW[m]      RW     0x7D0        CLK   [15:0] window, ``ref_clk`` cycles;
+0x380  MON_WINDOW[m]      RW     0x7D0        CLK   [15:0] window, ``ref_clk`` cycles, at most
+                                                    4368 (m = 0) or 14562;
                                                     m = 0..12, stride 16 (0x380..0x440)
 0x384  MON_LIMIT[m]       RW     0xFFFF0000   CLK   [15:0] LO, [31:16] HI count limits
-0x388  MON_COUNT[m]       RO     -            -     [15:0] last count, [16] FAIL, [17] LOST
+0x388  MON_COUNT[m]       RO     -            -     [15:0] last count (0xFFFF saturated),
+                                                    [16] FAIL, [17] LOST
 ====== ================== ====== ============ ===== ==========================================
 
 CLK_CFG holds the last accepted write and reads it back. Its reset value
@@ -871,7 +901,7 @@ offset name               access reset        lock  fields
                                                     [9] ACTIVE_PLL (COMPUTE only); stride 4
 0x520  DVFS_ERR           W1C    0x0          -     per rail r at bit 4r: [4r] LOCK_TIMEOUT,
                                                     [4r+1] LOCK_LOST, [4r+2] VREG_TIMEOUT,
-                                                    [4r+3] REFUSED
+                                                    [4r+3] REFUSED; [12+r] SWITCH_TIMEOUT
 0x524  DVFS_DONE          W1C    0x0          -     [2:0] rail finished a transition
 0x528  PLL_LOCK_TIMEOUT   RW     0x64         DVFS  [15:0] microseconds
 0x52C  VREG_TIMEOUT       RW     0xC8         DVFS  [15:0] microseconds
@@ -1061,29 +1091,439 @@ delay covers the return of the acknowledge for ``sys_clk`` down to about
 System mode
 -----------
 
-The mode FSM keeps the mode in effect (SYS_STAT.MODE) and the last mode
-requested (SYS_MODE, also SYS_STAT.REQUESTED). Only ACTIVE is built in this
-release:
+The mode FSM runs on ``ref_clk`` under ``aon_rst_n``. It takes SYS_MODE
+requests and wake events, moves the chip between ACTIVE, IDLE, SLEEP and
+OFF, and brings it back from a hot shutdown. It changes domain targets only
+through ``pd_req_o`` with source REQ_MODE, so every step passes the
+scheduler's checks and the domain controllers' cancel rules.
 
-- A SYS_MODE write of ACTIVE is entered at once and NOT_ENTERED is cleared.
-- A SYS_MODE write of IDLE, SLEEP or OFF is stored and reads back, but the
-  mode is not entered. SYS_STAT.MODE stays ACTIVE and SYS_STAT.NOT_ENTERED
-  is set.
-- Every SYS_MODE write raises the SYS_MODE event (``irq_evt_o``, IRQ_STATUS
-  bit 9) once SYS_STAT shows its outcome.
-- A warm reset (``warm_rst_i``) returns the FSM and the SYS_MODE register to
-  ACTIVE and clears NOT_ENTERED.
+We read the domain side through a snapshot crossing. The FSM asks for a
+snapshot, and the ``sys_clk`` side answers with one coherent copy of the
+target, the domain states, ``idle_ack_i``, ``clk_stopped_i`` and
+``clk_running_i``. Every wait below is a loop of snapshots that ends on the
+first copy meeting its condition. One snapshot takes 2 to 3 ``sys_clk`` plus
+4 to 6 ``ref_clk`` cycles. The per-domain terms used below are:
 
-Not built
-~~~~~~~~~
+- *down*: the domain is OFF or FAULT;
+- *up*: the domain is NORMAL or FAULT, or one of its parents is in FAULT
+  (so it is held off and will not power up);
+- *normal*: the domain is NORMAL.
 
-- IDLE, SLEEP and OFF entry and exit, with ``idle_req_o``, ``pll_park_o``
-  and mode requests through ``pd_req_o`` (REQ_MODE). ``idle_req_o`` and
-  ``pll_park_o`` are held at 0.
-- Wake sources (``wake_pin_i``, ``host_wake_i``, AON timer expiry,
-  ``lpi_wake_i``). WAKE_EN, IDLE_MASK and SLEEP_MASK only hold their values.
-- Exit from a hot shutdown (``hot_shutdown_i``, ``hot_shutdown_done_i``)
-  through a wake event and a cold boot.
+Modes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Domain set
+     - Entry
+     - Exit
+   * - IDLE
+     - IDLE_MASK domains that are NORMAL at entry
+     - Q-Channel stop (``idle_req_o``), then the clocks stop
+       (``idle_clk_stop_o``)
+     - clocks restart, then the Q-Channels leave through Q_EXIT
+   * - SLEEP
+     - SLEEP_MASK domains that are on in the target at entry
+     - retention forced on for the set (``sleep_ret_o``), then the set is
+       powered down
+     - the pre-entry targets are requested directly and the set powers up
+       with its retention restore
+   * - OFF
+     - every domain
+     - every domain powered down through the SYSTEM_OFF row, then the PLLs
+       parked (``pll_park_o``)
+     - PLLs restored, every domain on, the release chain, then the
+       pre-entry targets as a power-down request after MGMT is released
+
+At the start of every entry the FSM takes a snapshot and keeps its target as
+the *pre-entry targets*. IDLE_MASK and SLEEP_MASK are read at that moment
+only, so a later write affects the next entry. Firmware must not write
+PD_REQ_SET or PD_REQ_CLR while the mode is not ACTIVE. An exit restores the
+pre-entry targets and overrides any change made in between.
+
+States
+~~~~~~
+
+SYS_STAT.MODE is the mode last entered. It reads ACTIVE during an entry and
+the mode being left during an exit. REQUESTED is the mode the FSM is heading
+for, and the SYS_MODE register reads the same value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Outputs
+     - Leaves when
+     - MODE, REQUESTED, busy bit
+   * - ACTIVE
+     - all 0
+     - accepted SYS_MODE write of IDLE, SLEEP or OFF: SNAPSHOT
+     - ACTIVE, ACTIVE, none
+   * - SNAPSHOT
+     - all 0
+     - a snapshot: the pre-entry targets and the domain set are taken, and
+       the first entry state of the mode follows
+     - ACTIVE, requested mode, ENTRY
+   * - IDLE_QUIESCE
+     - ``idle_req_o`` = set
+     - ``idle_ack_i`` is 1 for every domain of the set: IDLE_STOP
+     - ACTIVE, IDLE, ENTRY
+   * - IDLE_STOP
+     - ``idle_req_o``, ``idle_clk_stop_o`` = set
+     - ``clk_stopped_i`` is 1 for every domain of the set: IDLE
+     - ACTIVE, IDLE, ENTRY
+   * - IDLE
+     - as IDLE_STOP
+     - wake: IDLE_RUN
+     - IDLE, IDLE, none
+   * - IDLE_RUN
+     - ``idle_req_o`` = set
+     - ``clk_running_i`` is 1 for every domain of the set: IDLE_EXIT
+     - IDLE, ACTIVE, EXIT
+   * - IDLE_EXIT
+     - all 0
+     - ``idle_ack_i`` is 0 for every domain of the set: ACTIVE
+     - IDLE, ACTIVE, EXIT
+   * - SLEEP_REQ
+     - ``sleep_ret_o`` = set, request exact, mask = pre-entry targets
+       without SLEEP_MASK
+     - accepted: SLEEP_DOWN; refused: ACTIVE (abort REFUSED)
+     - ACTIVE, SLEEP, ENTRY
+   * - SLEEP_DOWN
+     - ``sleep_ret_o``
+     - every domain of the set is down: SLEEP
+     - ACTIVE, SLEEP, ENTRY
+   * - SLEEP
+     - ``sleep_ret_o``
+     - wake: SLEEP_RESTORE
+     - SLEEP, SLEEP, none
+   * - SLEEP_RESTORE
+     - ``sleep_ret_o``, request exact, mask = pre-entry targets
+     - accepted: SLEEP_UP; refused: sent again
+     - SLEEP, ACTIVE, EXIT
+   * - SLEEP_UP
+     - ``sleep_ret_o``
+     - every domain of the set is up: ACTIVE
+     - SLEEP, ACTIVE, EXIT
+   * - OFF_REQ
+     - request exact, mask 0 (SYSTEM_OFF)
+     - accepted: OFF_DOWN; refused: ACTIVE (abort REFUSED)
+     - ACTIVE, OFF, ENTRY
+   * - OFF_DOWN
+     - none
+     - every domain is down: OFF_PARK
+     - ACTIVE, OFF, ENTRY
+   * - OFF_PARK
+     - ``pll_park_o`` 1
+     - ``pll_parked_i`` 1: OFF
+     - ACTIVE, OFF, ENTRY
+   * - OFF
+     - ``pll_park_o`` 1
+     - wake: OFF_UNPARK
+     - OFF, OFF, none
+   * - OFF_UNPARK
+     - ``pll_park_o`` 0
+     - ``pll_parked_i`` 0: OFF_ALL_ON
+     - OFF, ACTIVE, EXIT
+   * - OFF_ALL_ON
+     - request exact, mask all ones
+     - accepted: OFF_MGMT; refused: sent again
+     - OFF, ACTIVE, EXIT
+   * - OFF_MGMT
+     - none
+     - MGMT is normal and ``mgmt_released_i`` is 1, or MGMT is up but not
+       normal: OFF_RESTORE
+     - OFF, ACTIVE, EXIT
+   * - OFF_RESTORE
+     - request ``exact`` 0, ``power_off`` 1, mask = domains off in the
+       pre-entry targets (skipped when there are none)
+     - answered: ACTIVE
+     - OFF, ACTIVE, EXIT
+
+Every request is held until ``pd_rsp_i.done``. The SYSTEM_OFF row is valid
+only for REQ_MODE and REQ_HOT, so OFF_REQ needs that rule in shp_pd_sched.
+
+``pll_park_o`` is a four-phase handshake with shp_dvfs. It rises only while
+``pll_parked_i`` is 0 and falls only while ``pll_parked_i`` is 1. While it is
+1, shp_dvfs parks every slice that runs on a PLL on the reference (SYS
+included), disables the PLLs, lowers each rail to the regulator code of its
+OPP 0 and raises ``pll_parked_i``. When it falls, shp_dvfs raises each rail
+to its pre-entry OPP voltage, locks its PLL at that OPP, moves the slices
+back and drops ``pll_parked_i``. sys_clk keeps running on the reference the
+whole time.
+
+``idle_req_o``, ``idle_clk_stop_o``, ``sleep_ret_o`` and ``pll_park_o``
+leave through a register on ``ref_clk`` and a two-flop synchronizer on
+``sys_clk`` (reset by ``core_rst_n``), so they reach the ``sys_clk`` units 2
+to 3 ``sys_clk`` cycles after the FSM moves. The FSM holds the domain set
+steady while these outputs are up, so each bit crosses on its own.
+
+``sleep_ret_o`` is ORed into RET_EN and clears SRAM_OFF for its domains at
+the top, so the set saves its state and its SRAM pins go to retention. It is
+set before the SLEEP request is raised and held until the exit or the abort
+has ended. In the hot path it is held until the cold reset. ``idle_clk_stop_o`` is ORed into ``clk_stop_req_i`` of
+shp_clkgen. It rises only after the Q-Channels of its domains have stopped
+and falls before they are asked to exit, so a device never has to answer a
+Q-Channel request without its clock.
+
+SYS_MODE writes
+~~~~~~~~~~~~~~~
+
+A write is answered in the cycle it arrives, like every window access. A
+refused write ends with PSLVERR and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FSM
+     - Written
+     - Outcome
+   * - boot not done (SYS_STAT.BOOT_DONE 0), or HOT set
+     - any
+     - refused
+   * - entry or exit in progress (ENTRY or EXIT set)
+     - any
+     - refused
+   * - ACTIVE
+     - ACTIVE
+     - accepted, no transition, SYS_MODE event
+   * - ACTIVE
+     - IDLE, SLEEP or OFF
+     - accepted, the entry starts in the next cycle; ABORT is cleared
+   * - IDLE, SLEEP or OFF entered
+     - ACTIVE
+     - accepted, the exit starts in the next cycle (a firmware wake, no
+       WAKE_CAUSE bit)
+   * - IDLE, SLEEP or OFF entered
+     - IDLE, SLEEP or OFF
+     - refused
+
+Wake sources
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - WAKE_EN, WAKE_CAUSE bit
+     - Event
+   * - wake pin (``wake_pin_i``)
+     - 0
+     - rising edge, after a two-flop synchronizer on ``ref_clk``
+   * - host wake (``host_wake_i``)
+     - 1
+     - rising edge, after a two-flop synchronizer on ``ref_clk``
+   * - AON timer
+     - 2
+     - the microsecond tick that takes AON_TIMER from 1 to 0
+   * - device activity (``lpi_wake_i``)
+     - 3
+     - ``lpi_wake_i`` is 1, after a two-flop synchronizer, for a domain of
+       the IDLE or SLEEP set (level)
+
+The wake pin and host wake are sampled, not captured, so each must stay low
+for at least two ``ref_clk`` periods (20 ns) and then high for at least two
+periods to make an edge. Shorter pulses can be missed. The FSM changes state
+at most 4 ``ref_clk`` cycles after such an edge.
+
+shp_lpi reports device activity only for a powered domain whose Q-Channel is
+stopped, so the device source wakes IDLE, and wakes SLEEP only from a domain
+of the set that has not yet powered down. Device activity does not apply to
+OFF.
+
+An event counts when its WAKE_EN bit is 1. A counted event sets its
+WAKE_CAUSE bit in every FSM state but ACTIVE and the cold wait. It is taken as a wake in the
+entry states (abort) and the entered modes (exit), and in HOT_OFF, and is
+ignored during an exit. WAKE_CAUSE bits are sticky until written with 1,
+and a set in the same cycle as the clear wins.
+
+Aborts
+~~~~~~
+
+A wake, a deny of a domain of the set or a warm reset during an entry aborts
+it. The first cause seen is recorded in SYS_STAT.ABORT, together with the
+domain for a deny, and the FSM leaves for the exit path from the nearest
+safe point. The domain controllers then end their own sequences by the
+cancel rules (nearest safe state, never mid-sequence).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Abort in
+     - Path
+   * - SNAPSHOT
+     - ACTIVE, nothing was changed
+   * - IDLE_QUIESCE, IDLE_STOP
+     - IDLE_RUN, IDLE_EXIT, ACTIVE
+   * - SLEEP_REQ
+     - the request is answered first; accepted: SLEEP_RESTORE, SLEEP_UP,
+       ACTIVE; refused: ACTIVE
+   * - SLEEP_DOWN
+     - SLEEP_RESTORE, SLEEP_UP, ACTIVE
+   * - OFF_REQ
+     - the request is answered first; accepted: OFF_ALL_ON and the rest of
+       the OFF exit; refused: ACTIVE
+   * - OFF_DOWN
+     - OFF_ALL_ON and the rest of the OFF exit
+   * - OFF_PARK
+     - waits for ``pll_parked_i``, then OFF_UNPARK and the rest of the OFF
+       exit
+
+An aborted OFF entry returns like an OFF exit, because MGMT may already be
+in reset and must boot from BOOTROM. A refused entry request changes no
+target, so that abort ends in ACTIVE at once.
+
+A deny is a ``pd_deny_evt_i`` or ``lpi_denied_i`` pulse of a domain of the
+set, seen after SNAPSHOT. Both are ``sys_clk`` pulses, collected in
+a ``sys_clk`` register and carried to ``ref_clk`` by a handshake, so none is
+lost. ABORT_DOMAIN is the lowest denying index of the first collected word
+that holds a domain of the set.
+
+Every end of a transition raises the SYS_MODE event (``irq_evt_o``,
+IRQ_STATUS bit 9): an entry reaching its mode, an exit or an abort reaching
+ACTIVE, and an accepted write of ACTIVE in ACTIVE.
+
+Hot shutdown
+~~~~~~~~~~~~
+
+``hot_shutdown_i`` (synchronized) takes the FSM out of any state but the
+cold wait. SYS_STAT.HOT is set and SYS_MODE writes are refused. From ACTIVE
+and from every state that holds no request the FSM goes to HOT_WAIT at once,
+and REQUESTED reads OFF.
+
+#. A request of the FSM still in the crossing is answered first. From the
+   IDLE states the FSM runs IDLE_RUN and IDLE_EXIT, because a domain whose
+   Q-Channel is stopped for IDLE cannot start its power-down.
+#. HOT_WAIT: the scheduler's REQ_HOT request takes every domain down. The
+   FSM waits for ``hot_shutdown_done_i``.
+#. HOT_PARK: the PLLs are parked as in OFF (``pll_park_o`` 1, wait for
+   ``pll_parked_i``). MODE reads OFF from here. A park that was already
+   raised when the hot shutdown came (OFF_PARK, OFF) is kept through
+   HOT_WAIT.
+#. HOT_OFF: the FSM waits until ``therm_cool_i`` reads 1 and an enabled wake
+   event has been counted in HOT_OFF (the two may come in either order).
+#. HOT_BOOT: ``therm_boot_req_o`` pulses for one cycle. shp_rst runs a cold
+   reset with RST_CAUSE thermal, and the cold wait below ends the hot path.
+
+A crit during an OFF entry therefore ends in the hot path and not in OFF,
+and a crit in OFF goes straight through HOT_WAIT to HOT_OFF, because the
+PLLs are already parked.
+
+Resets
+~~~~~~
+
+- A cold reset (``cold_rst_i``) moves the FSM from any state to the cold
+  wait. Every mode output drops at once, SYS_MODE and SYS_STAT return to
+  ACTIVE, and HOT and the busy bits clear. A request still in the crossing
+  is answered and dropped. The FSM returns to ACTIVE once ``cold_rst_i``
+  has fallen, and the boot sequence reruns from step 8. A mode request that
+  was in the crossing when ``core_rst_n`` asserted reaches the scheduler
+  again after the release, ahead of the boot's ALL_ON, so it is overridden.
+- A brownout or POR resets the FSM with the rest of the unit.
+- A warm reset (``warm_rst_i``, synchronized) sets SYS_MODE to ACTIVE. In
+  an IDLE state the FSM goes to IDLE_RUN at once, so the clocks restart and
+  the release chain of shp_rst, which waits for running clocks, can finish.
+  In a SLEEP or OFF entry it aborts the entry (ABORT WARM), and in SLEEP or
+  OFF it starts the exit. It is ignored during an exit and in the hot path,
+  and sets no WAKE_CAUSE bit.
+
+Ports
+~~~~~
+
+Ports of shp_aon_ctl for the system mode. Domain vectors are ``dom_vec_t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Clock
+     - Meaning
+   * - ``wake_pin_i``, ``host_wake_i``
+     - in
+     - async
+     - wake inputs
+   * - ``pd_req_o``, ``pd_src_o``, ``pd_rsp_i``
+     - out, out, in
+     - sys_clk
+     - boot and mode requests to shp_pd_sched (REQ_BOOT, REQ_MODE)
+   * - ``pd_target_i``, ``pd_state_i``
+     - in
+     - sys_clk
+     - scheduler target and domain states
+   * - ``idle_req_o``, ``idle_ack_i``
+     - out, in
+     - sys_clk
+     - IDLE stop request to shp_lpi and its answer
+   * - ``idle_clk_stop_o``
+     - out
+     - sys_clk
+     - ORed into ``clk_stop_req_i`` of shp_clkgen
+   * - ``clk_stopped_i``, ``clk_running_i``
+     - in
+     - sys_clk
+     - shp_clkgen, every clock of the domain gated or running
+   * - ``sleep_ret_o``
+     - out
+     - sys_clk
+     - ORed into RET_EN, clears SRAM_OFF, for the SLEEP set
+   * - ``pd_deny_evt_i``, ``lpi_denied_i``
+     - in
+     - sys_clk
+     - one-cycle denies of the domain controllers and of shp_lpi
+   * - ``lpi_wake_i``
+     - in
+     - sys_clk
+     - device activity of a stopped domain, shp_lpi ``wake_o``
+   * - ``pll_park_o``, ``pll_parked_i``
+     - out, in
+     - sys_clk
+     - park handshake with shp_dvfs (``aon_park_i``, ``aon_parked_o``)
+   * - ``hot_shutdown_i``, ``hot_shutdown_done_i``
+     - in
+     - sys_clk
+     - hot shutdown level and its completion, from shp_pd_sched
+   * - ``therm_cool_i``
+     - in
+     - sys_clk
+     - shp_therm: every sensor below crit minus hysteresis, no crit active
+   * - ``therm_boot_req_o``
+     - out
+     - ref_clk
+     - one-cycle request to shp_rst for a cold reset with cause thermal
+   * - ``warm_rst_i``
+     - in
+     - sys_clk
+     - shp_rst warm reset in progress
+   * - ``cold_rst_i``, ``mgmt_released_i``
+     - in
+     - ref_clk
+     - shp_rst cold reset in progress, MGMT CPU out of reset
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Running
+     - Arrives
+     - Outcome
+   * - boot request in the crossing
+     - mode request
+     - the crossing is shared; the mode request waits until the boot
+       request is answered (and the other way round)
+   * - entry
+     - wake, deny and warm reset in one cycle
+     - wake is recorded in ABORT, then deny, then warm reset
+   * - any
+     - cold reset and anything else
+     - the cold reset wins
+   * - any but the cold wait
+     - hot shutdown and a wake or warm reset
+     - the hot shutdown wins
 
 Power domains (shp_pd_ctl, shp_pd_sched)
 ========================================
@@ -1116,7 +1556,9 @@ The table gives the outputs of each state on the normal paths. Columns:
 trickle and main switch enables, ``iso_en_o``, ``soft_rst_hold_o``,
 ``clk_stop_req_o``, ``clk_stop_arm_o``, ``q_stop_req_o``. ``state_o`` uses
 ``pd_state_e``. Code 7 (PD_QEXIT) is never reported, because the Q-Channel
-exit is requested at the entry to NORMAL.
+exit is requested at the entry to NORMAL. ISO_OFF is entered only when a
+power-down is unwound; a power-up drops isolation and the reset hold
+together at the entry to RESET.
 
 .. list-table::
    :header-rows: 1
@@ -1162,10 +1604,10 @@ exit is requested at the entry to NORMAL.
      - 1
      - 1
      - 1
-     - 0
+     - 0, see below
      - 0
      - 1
-     - count done and ``parents_normal_i``: ISO_OFF
+     - count done, ``parents_normal_i`` and the clocks ready (below): RESET
    * - ISO_OFF (4)
      - 1
      - 1
@@ -1180,7 +1622,7 @@ exit is requested at the entry to NORMAL.
      - 1
      - 0
      - 0
-     - 0
+     - 1 with a valid save, else 0
      - 0
      - 1
      - ``rst_released_i``: RESTORE if a save is valid, else NORMAL
@@ -1189,10 +1631,10 @@ exit is requested at the entry to NORMAL.
      - 1
      - 0
      - 0
-     - see below
+     - 1
      - 0
      - 1
-     - restore steps done: NORMAL
+     - two cycles: NORMAL
    * - NORMAL (8)
      - 1
      - 1
@@ -1201,16 +1643,17 @@ exit is requested at the entry to NORMAL.
      - 0
      - 0
      - 0
-     - target off, ``children_off_i``, ``q_running_i``, no backoff: QUIESCE
+     - target off, ``children_off_i``, ``q_running_i``, ``clk_running_i``,
+       P-Channel at ON, no backoff: QUIESCE
    * - QUIESCE (9)
      - 1
      - 1
      - 0
      - 0
      - 0
-     - 1
-     - 1
-     - ``q_stopped_i``: CLK_STOP
+     - 1 after the P step
+     - 0 in the P step, else 1
+     - P step done (clusters), then ``q_stopped_i``: CLK_STOP
    * - CLK_STOP (10)
      - 1
      - 1
@@ -1266,10 +1709,15 @@ Notes on the table:
   because a stale ack would let the main stage close before the trickle
   stage has ramped again.
 - WTGOOD drops ``clk_stop_req_o`` at its entry, which is after the main
-  chain ack, so the clock restart runs during the power-good count. The
+  chain ack, so the clocks run under reset during the power-good count. The
   domain is still isolated and its resets are held, so a running clock
-  changes no state there. ISO_OFF then usually finds ``clk_running_i``
-  already 1.
+  changes no state there. Without a valid save the state leaves once
+  ``clk_running_i`` is 1. With a valid save ``clk_stop_req_o`` rises again
+  once ``clk_running_i`` has read 1, and the state leaves once
+  ``clk_stopped_i`` is 1, so the reset release and the restore pulse run
+  with the clocks gated and the clocks restart once, at the end of the
+  restore. PWRGOOD_CNT at its reset value of 64 covers both handshakes on
+  the reference.
 - ``clk_stop_arm_o`` is 1 in QUIESCE and stays 1 in CLK_STOP, so that it
   overlaps ``clk_stop_req_o``. The two are synchronized separately in each
   slice, and a gap between them would let a clock pulse through after the
@@ -1286,6 +1734,9 @@ Notes on the table:
 - ``powering_up_o`` is 1 from the entry to TRICKLE until the exit from RESET,
   and drops on any exit to OFF or FAULT. An unwind through ISO_OFF and RESET
   (below) does not raise it.
+- NORMAL does not wait for the clock restart after a restore, nor for the
+  Q-Channel or P-Channel exit. A power-down then starts only once
+  ``clk_running_i`` is 1, so CLK_STOP never acts on a stale gated flag.
 
 Power-up order
 ~~~~~~~~~~~~~~
@@ -1298,19 +1749,24 @@ ack is still 1 the controller stays in OFF (or FAULT) with ``token_hold_o``
 1. TRICKLE: trickle enable 1, ``token_hold_o`` 1. Wait for the trickle
    chain ack.
 2. MAIN: main enable 1. Wait for the main chain ack.
-3. WTGOOD: ``clk_stop_req_o`` 0. The count is loaded with PWRGOOD_CNT at the
-   entry and the state lasts PWRGOOD_CNT cycles (1 if PWRGOOD_CNT is 0) when
-   the parents are already NORMAL. ``token_hold_o`` drops when the count
-   expires. The state then waits for ``parents_normal_i``.
-4. ISO_OFF: isolation off. Wait for ``clk_running_i``.
-5. RESET: soft reset hold 0. Wait for ``rst_released_i``.
-6. RESTORE, only with a valid save: ``clk_stop_req_o`` 1 and wait for
-   ``clk_stopped_i``, then ``ret_restore_o`` 1 for 2 cycles, then
-   ``clk_stop_req_o`` 0 and wait for ``clk_running_i``. The save is then
-   no longer valid.
-7. NORMAL: ``q_stop_req_o`` 0, ``done_evt_o``.
+3. WTGOOD: ``clk_stop_req_o`` 0, and with a valid save 1 again once the
+   clocks have run. The count covers PWRGOOD_CNT cycles from the first
+   cycle in which the synchronized main ack reads 1, the cycle before
+   WTGOOD, so the state lasts PWRGOOD_CNT - 1 cycles (1 if PWRGOOD_CNT is 0
+   or 1) when the parents are already NORMAL and the clocks ready.
+   ``token_hold_o`` drops when the count expires. The state then waits for
+   ``parents_normal_i`` and the clocks.
+4. RESET: isolation off and soft reset hold 0 at the same edge (the reset
+   itself leaves at least one slice edge later). ``p_req_state_o`` is
+   still OFF or RET. Wait for ``rst_released_i``.
+5. RESTORE, only with a valid save: ``ret_restore_o`` 1 for 2 cycles with
+   the clocks gated. The save is then no longer valid.
+6. NORMAL: ``q_stop_req_o`` 0, ``clk_stop_req_o`` 0, ``p_req_state_o``
+   PST_ON, ``done_evt_o``. The P-Channel request returns to PST_ON at the
+   exit from RESET, at the entry to RESTORE or NORMAL.
 
-The SRAM pins return to ``SRAM_NORMAL`` at the entry to ISO_OFF.
+The SRAM pins return to ``SRAM_NORMAL`` at the entry to RESET (or ISO_OFF
+on an unwind).
 
 Power-down order
 ~~~~~~~~~~~~~~~~
@@ -1319,8 +1775,11 @@ From NORMAL with ``target_on_i`` 0, ``children_off_i`` 1, ``q_running_i`` 1
 and no deny backoff running (or ``force_i`` 1). RET_EN and SRAM_OFF of the
 domain are sampled at this point and used for the whole sequence.
 
-1. QUIESCE: ``q_stop_req_o`` 1, ``clk_stop_arm_o`` 1. Wait for
-   ``q_stopped_i``.
+1. QUIESCE. A cluster (``HasPChannel`` 1) first moves its P-Channel:
+   ``p_req_state_o`` goes to PST_RET when the domain saves to retention,
+   else to PST_OFF, and the state waits for ``p_done_i``. Then, or at
+   once for other domains, ``q_stop_req_o`` 1 and ``clk_stop_arm_o`` 1,
+   and the state waits for ``q_stopped_i``.
 2. CLK_STOP: ``clk_stop_req_o`` 1. Wait for ``clk_stopped_i``.
 3. ISO_EN: isolation on, one cycle.
 4. SAVE: with RET_EN (and the ``HasRetention`` parameter 1), ``ret_save_o``
@@ -1363,7 +1822,7 @@ the same cycle.
 Deny
 ~~~~
 
-A ``q_denied_i`` pulse in QUIESCE:
+A ``q_denied_i`` pulse in QUIESCE, or ``p_denied_i`` in its P step:
 
 - without ``force_i``: ``deny_evt_o`` pulses, the controller returns to
   NORMAL (``q_stop_req_o`` 0) without ``done_evt_o`` and starts the deny
@@ -1371,8 +1830,9 @@ A ``q_denied_i`` pulse in QUIESCE:
   NORMAL the power-down starts again if the target is still off. A target
   that turns on cancels the backoff. ``force_i`` ends the backoff at once.
 - with ``force_i``: ``deny_evt_o`` pulses and the controller stays in
-  QUIESCE with ``q_stop_req_o`` 1, because shp_lpi retries a forced deny
-  itself.
+  QUIESCE with its request held, because shp_lpi retries a forced deny
+  itself and forces the channel after LPI_TIMEOUT. For the P-Channel
+  ``deny_evt_o`` pulses at each rise of ``p_denied_i``.
 
 Cancel rules
 ~~~~~~~~~~~~
@@ -1385,7 +1845,8 @@ A request that is overtaken ends in the nearest safe state.
    * - Where the target changes
      - Path
    * - QUIESCE, target on
-     - NORMAL (the Q-Channel is released; shp_lpi finishes the handshake)
+     - NORMAL (the Q-Channel is released, or in the P step the P-Channel
+       request returns to PST_ON; shp_lpi finishes the handshake)
    * - CLK_STOP, ISO_EN or SAVE, target on
      - ISO_OFF, RESET, NORMAL. The soft reset was never asserted, so RESET
        passes as soon as ``rst_released_i`` reads 1. A save made in SAVE is
@@ -1397,7 +1858,7 @@ A request that is overtaken ends in the nearest safe state.
    * - WTGOOD, target off or hold-off
      - CLK_STOP (clocks stopped again), ISO_EN, SAVE without a save,
        POWEROFF, OFF
-   * - ISO_OFF, RESET or RESTORE, target off
+   * - RESET or RESTORE, target off
      - the power-up completes to NORMAL, then the power-down starts
    * - FAULT, target off
      - OFF
@@ -1410,10 +1871,28 @@ Retention and SRAM pins
 
 One save-valid flag per domain is set in SAVE with RET_EN and cleared by
 RESTORE, by a power-down without RET_EN, by FAULT and by an unwind from
-SAVE. RESTORE runs after the reset release, so the restored values are not
-overwritten by the reset. ``ret_save_o`` and ``ret_restore_o`` are each 1
-for exactly 2 cycles. ``sram_pm_o`` changes only at the entries to SAVE,
-ISO_OFF, FAULT and the unwind to ISO_OFF, and holds its value through OFF.
+SAVE. No restore is issued without a valid save. RESTORE runs after the
+reset release with the clocks gated, so the restored values are not
+overwritten by the reset and no clock edge reaches them during the pulse.
+``ret_save_o`` and ``ret_restore_o`` are each 1 for exactly 2 cycles.
+``sram_pm_o`` changes only at the entries to SAVE, RESET, FAULT and the
+unwind to ISO_OFF, and holds its value through OFF.
+
+Cluster P-Channel
+~~~~~~~~~~~~~~~~~
+
+With ``HasPChannel`` 1 (clusters 0 to 7) the controller drives
+``p_req_state_o`` (``pstate_e``) to its P-Channel controller in shp_lpi,
+which reports ``p_done_i`` (the channel accepted and sits in the requested
+state) and ``p_denied_i`` (the last handshake was denied, held until the
+request changes). Both answers are ignored in the first cycle after
+``p_req_state_o`` changes, where they may still describe the previous
+request. The request is PST_OFF after ``core_rst_n``, moves to PST_OFF or
+PST_RET at the entry to QUIESCE, and returns to PST_ON at the exit from
+RESET or on a return to NORMAL from QUIESCE. With ``HasPChannel`` 0 the
+request is PST_ON and the answers are unused. A power-down starts only
+while the channel reports done in PST_ON. The P handshake counts as device
+quiesce time in the power-down budget.
 
 Events
 ~~~~~~
@@ -1427,7 +1906,8 @@ Events
      - the state enters NORMAL or OFF from another state, except the return
        to NORMAL after an unforced deny (PD_DONE)
    * - ``deny_evt_o``
-     - ``q_denied_i`` in QUIESCE (PD_ERR.deny)
+     - ``q_denied_i`` in QUIESCE, or a rise of ``p_denied_i`` in its P step
+       (PD_ERR.deny)
    * - ``timeout_evt_o``
      - entry to FAULT, including a FAULT that fails again while it waits for
        open chains (PD_ERR.timeout)
@@ -1505,10 +1985,14 @@ Pipeline
 
 The parent check fails when some domain is on in the candidate while one of
 its parents is off. The state match fails when the candidate matches no row
-of the valid power state table (``PSTATE_ROWS``). The SYSTEM_OFF row counts
-only for REQ_MODE and REQ_HOT, so firmware and boot can never reach it. A
-request that fails is dropped whole: the target does not change and
-``accepted`` is 0. An empty or unchanged request that passes is accepted.
+of the valid power state table (``PSTATE_ROWS``). A candidate with every
+domain off (the SYSTEM_OFF row) passes only from the hot shutdown port, or
+from the shp_aon_ctl port with ``aon_src_i`` REQ_MODE. The rule reads the
+port as well as the source and the candidate as well as the row, so
+firmware and boot can never reach it, not even with a table that lacks the
+row or with ``aon_src_i`` naming another source. A request that fails is
+dropped whole: the target does not change and ``accepted`` is 0. An empty
+or unchanged request that passes is accepted.
 
 Error events
 ~~~~~~~~~~~~
@@ -1563,8 +2047,10 @@ its target turns off.
 - Grants go in arrival order. A domain arrives in the cycle its need appears
   and leaves the queue on its grant or when the need goes. Domains that
   arrive in the same cycle are ordered by level (NOC first) and then by
-  index. A domain that arrives and wins gets its token in that same cycle's
-  grant, visible in ``token_o`` one cycle after the target changes.
+  index. The need is taken from the target being written in that cycle, so
+  a domain that arrives and wins gets its token in the grant of the cycle
+  that accepts its request, and ``token_o`` rises together with
+  ``target_o``.
 - ``token_o[d]`` stays 1 until ``token_hold_i[d]`` has risen and fallen, or
   until, before it has risen, the target of ``d`` is off or ``d`` is held
   off.
@@ -1603,17 +2089,31 @@ Boot and system mode
 Boot asks for ALL_ON with ``exact`` 1, which always passes. The OTP list
 then arrives as an ordinary power-down request from the boot source
 (``exact`` 0), and an invalid list only raises PD_ERR with REQ_BOOT. System
-mode entry and exit send their targets with ``exact`` 1 from REQ_MODE.
+mode entry sends its target with ``exact`` 1 from REQ_MODE (every domain
+off for OFF). An exit that brings MGMT back sends ALL_ON with ``exact`` 1
+and then the pre-entry targets as a power-down list with ``exact`` 0, both
+from REQ_MODE, as at boot.
+
+Request source per domain
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dom_src_o[d]`` (``req_src_e``) is the source of the accepted request that
+last changed the target bit of ``d``, updated with ``target_o``. It resets
+to REQ_FW. shp_regs uses it to fill PD_ERR.SRC and PD_ERR.DOMAIN for a deny
+or a switch-ack timeout of a domain controller, which carry no source of
+their own.
 
 Budgets
 -------
 
 Power-up is counted from the setup cycle of the PD_REQ_CLR write (cycle 0,
 PSEL 1 and PENABLE 0) to the first cycle PD_STAT reads NORMAL, for one
-domain with nothing else pending, its parents NORMAL and no valid save.
-Figures for shp_regs, shp_rst and shp_clkgen are those of their own
-sections. REF is a domain clock on the 100 MHz reference with ``sys_clk`` at
-450 MHz, PLL is a domain clock on its PLL at about the ``sys_clk`` rate.
+domain with nothing else pending and its parents NORMAL. Figures for
+shp_regs, shp_rst and shp_clkgen are those of their own sections. REF is a
+slice on the 100 MHz reference with ``sys_clk`` at 450 MHz (4.5 cycles a
+period), PLL is a slice on its PLL at about the ``sys_clk`` rate. The slice
+divider does not enter, because the clock handshakes and the reset release
+run on the undivided clock.
 
 .. list-table::
    :header-rows: 1
@@ -1627,40 +2127,78 @@ sections. REF is a domain clock on the 100 MHz reference with ``sys_clk`` at
    * - scheduler pipeline to ``target_o``
      - 3
      - 3
-   * - token grant
-     - 1
-     - 1
+   * - token grant (with the target)
+     - 0
+     - 0
    * - controller to TRICKLE, trickle enable high
      - 1
      - 1
    * - trickle ack synchronizer and step to MAIN
      - 3
      - 3
-   * - main ack synchronizer and step to WTGOOD
-     - 3
-     - 3
-   * - power-good count
+   * - main ack synchronizer, to its first cycle read as 1
+     - 2
+     - 2
+   * - power-good count, then isolation and reset hold off
      - PWRGOOD_CNT
      - PWRGOOD_CNT
-   * - ISO_OFF, clocks already running
-     - 1
-     - 1
-   * - reset release of a single domain
-     - 6
-     - 13
+   * - reset release of a single domain (shp_rst)
+     - 4 to 6
+     - 7 to 17
+   * - a cluster instead: fabric, extender, core (shp_rst)
+     - 13 to 17
+     - 20 to 40
+   * - RESTORE, only with a valid save
+     - 2
+     - 2
    * - step to NORMAL
      - 1
      - 1
-   * - overhead, budget 48
-     - 22
-     - 29
 
 The switch ack times are counted from the enable rise to the ack rise. The
-clock restart (shp_clkgen, about 6 cycles on PLL and 17 on REF) overlaps the
-power-good count. With PWRGOOD_CNT below the restart time the difference is
-added, at most 17 cycles, which still closes at 46. A power-up with a valid
-save adds the RESTORE steps, two clock handshakes and 2 cycles (about 14 on
-PLL and 36 on REF), and is not covered by the budget on REF.
+clock run under reset, and with a valid save the stop that follows it,
+overlap the power-good count (about 6 cycles each on PLL and 17 on REF, so
+PWRGOOD_CNT at its reset value of 64 covers both). A single-reset domain
+therefore closes at about 17 to 19 cycles on PLL and at most 32 on REF,
+restore included. A cluster closes at about 28 to 31 on PLL. On REF it
+closes in the typical case, but its worst case comes to about 56 cycles,
+over the 48-cycle budget, because two releases on a 10 ns clock and the
+extender between them are in series. The cluster overhead bench (unit testbench ``pdbench``)
+measures, with its slice model and one clock phase per case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cluster CL3, overhead in cycles
+     - div 1
+     - div 2
+     - div 3
+     - div 7
+     - div 64
+   * - PLL, no save
+     - 28
+     - 28
+     - 30
+     - 28
+     - 28
+   * - PLL, restore
+     - 30
+     - 31
+     - 31
+     - 30
+     - 30
+   * - REF, no save
+     - 35
+     - 48
+     - 35
+     - 39
+     - 39
+   * - REF, restore
+     - 40
+     - 49 (over)
+     - 40
+     - 40
+     - 40
 
 Power-down is counted from the setup cycle of the PD_REQ_SET write to the
 first cycle PD_STAT reads OFF, children already OFF. The quiesce time is
@@ -1678,6 +2216,9 @@ from the fall of QREQn to the fall of QACCEPTn at the device.
    * - controller to QUIESCE
      - 1
      - 1
+   * - cluster only: P-Channel handshake (device time), then one cycle
+     - P + 1
+     - P + 1
    * - shp_lpi drops QREQn
      - 1
      - 1
@@ -1705,8 +2246,9 @@ Ports
 shp_pd_ctl
 ~~~~~~~~~~
 
-Parameter ``HasRetention`` (default 1): 0 removes the retention save and
-restore of the domain.
+Parameters ``HasRetention`` (default 1): 0 removes the retention save and
+restore of the domain. ``HasPChannel`` (default 0): 1 adds the P-Channel
+step of a cluster. The top sets it for domains 0 to 7.
 
 .. list-table::
    :header-rows: 1
@@ -1737,6 +2279,12 @@ restore of the domain.
    * - ``rst_released_i``
      - in
      - shp_rst, every reset of the domain released
+   * - ``p_done_i``, ``p_denied_i``
+     - in
+     - shp_lpi P-Channel of the cluster, levels
+   * - ``p_req_state_o``
+     - out
+     - ``pstate_e``, requested P-Channel state, to shp_lpi
    * - ``state_o``
      - out
      - ``pd_state_e``, PD_STAT
@@ -1791,6 +2339,9 @@ only the low ``NumDomains`` bits of a request mask are used.
    * - ``err_evt_o``, ``err_o``
      - out
      - PD_ERR event
+   * - ``dom_src_o``
+     - out
+     - per domain, source of the last change of its target bit
 
 Formal checks
 -------------
@@ -2060,10 +2611,16 @@ internal resets of the PRCM and drives the 32 functional resets of the
 chip. The source logic, the cause log and the core reset sequence run on
 ref_clk. The per-domain release control, the staged release chain and the
 warm-reset sequence run on sys_clk under ``core_rst_n``. Each of the 32
-outputs ``rst_no[r]`` leaves through its own ``shp_rst_sync`` (two flops)
-in generated clock ``RST_CLOCK[r]``, so it asserts asynchronously and
-releases on the second edge of its own clock. A reset therefore releases
-only while its clock runs.
+outputs ``rst_no[r]`` leaves through its own ``shp_rst_sync_en`` (two
+flops) on the undivided clock of slice ``RST_CLOCK[r]`` (``slice_clk_i``,
+the mux output ahead of the divider and the gate). It asserts
+asynchronously. It releases at the second edge of that clock at the
+earliest, and only at an edge where ``rst_safe_i`` of the slice is 1, which
+is never an edge that also raises the divided clock. The domain therefore
+sees a clean synchronous release ahead of its next divided edge, the
+release costs a few source periods whatever the divider, and it also
+completes while the slice's gate is closed. A reset releases only while the
+slice's source runs.
 
 We follow the reset sequence of "Power Reset & Clock Management" (section
 Reset Sequencing): a first extender that holds the core until the boot
@@ -2089,13 +2646,14 @@ Sources and classes
      - power-on but keeps the cause
      - asynchronous, resets all but ``aon_por_n`` logic
    * - watchdog
-     - ``wdog_req_i`` rising
+     - ``wdog_req_i`` pulse or rising level
      - warm, cold when RST_CFG sets ``wdog_cold_i``
-     - two-flop synchronizer on ref_clk, rising edge
+     - caught asynchronously (``shp_pulse_catch``), then a two-flop
+       synchronizer on ref_clk, rising edge
    * - debug
-     - ``dbg_req_i`` rising
+     - ``dbg_req_i`` pulse or rising level
      - warm, cold when RST_CFG sets ``dbg_cold_i``
-     - two-flop synchronizer on ref_clk, rising edge
+     - as watchdog
    * - software
      - ``sw_rst_req_valid_i`` rising with ``sw_rst_req_i`` COLD or WARM
      - as written to RST_REQ
@@ -2104,19 +2662,27 @@ Sources and classes
      - ``therm_rst_i`` pulse (sys_clk)
      - cause only
      - pulse synchronizer into ref_clk
+   * - thermal boot
+     - ``therm_boot_req_i`` pulse (ref_clk)
+     - cold
+     - ref_clk, one request per pulse
 
-``wdog_req_i`` and ``dbg_req_i`` must stay high for at least two ref_clk
-cycles to be seen. A level that stays high counts once. The thermal source
-asserts no reset: the hot shutdown itself is run by shp_pd_sched and the
-later cold boot by shp_aon_ctl. A software request with
-``sw_rst_req_i`` = NONE is ignored.
+A pulse on ``wdog_req_i`` or ``dbg_req_i`` of any width sets a catch flop
+asynchronously, so it is taken however short it is. The flop is cleared
+in ref_clk one cycle after its synchronized copy reads 1, and not while the
+pin is still high, so a level that stays high counts once. A second pulse
+that arrives within about four ref_clk cycles of the first is merged into
+it. ``therm_rst_i`` asserts no reset: the hot shutdown itself is run by
+shp_pd_sched. ``therm_boot_req_i`` is the cold boot that shp_aon_ctl asks
+for once a hot shutdown has cooled and a wake has arrived. A software
+request with ``sw_rst_req_i`` = NONE is ignored.
 
 Reset cause
 -----------
 
 ``rst_cause_o`` (RST_CAUSE) sits on ref_clk under ``aon_por_n`` only, so it
 survives every reset but POR. POR sets it to POR. Every accepted request
-writes its source. When several arrive in the same ref_clk cycle the
+writes its source, and a thermal boot request writes thermal. When several arrive in the same ref_clk cycle the
 highest wins, in this order: POR, brownout, thermal, watchdog, debug,
 software. A request that is merged into a reset already running (see
 "Requests that meet") does not change the cause. Brownout is recorded
@@ -2158,9 +2724,12 @@ asynchronous reset input of the output synchronizer. It is cleared by
   seen high, and at the assert step of a warm reset. Clearing asserts
   ``rst_no[r]`` at once, without a clock.
 - It is set by the release chain, or by the domain's own extender, as
-  below. A domain is ready when ``soft_rst_hold_i[d]`` is 0 and
-  ``clk_running_i[d]`` is 1. No path sets the enable of a domain that is not
-  ready.
+  below. A domain is ready when ``soft_rst_hold_i[d]`` is 0 and either
+  ``powering_up_i[d]`` or ``clk_running_i[d]`` is 1. A domain that powers up
+  may be released with its clocks gated (before a retention restore),
+  because the synchronizers run on the undivided clock. A domain in a warm
+  reset waits for its clocks. No path sets the enable of a domain that is
+  not ready.
 
 Every ``rst_no[r]`` comes back into sys_clk through a two-flop
 synchronizer.
@@ -2183,35 +2752,44 @@ Release of a single domain
 --------------------------
 
 A domain that is not part of a running chain releases through its own
-extender. It must be ready at two consecutive sys_clk edges. The enable of
-every reset of the domain is set at the second, and the domain's resets
-leave together. From the edge at which shp_pd_ctl drops
-``soft_rst_hold_o`` (clocks already running) the path is:
+extender. The enable of every reset in the domain's lowest stage is set at
+the first sys_clk edge at which the domain is ready. From the edge at which
+shp_pd_ctl drops ``soft_rst_hold_o`` the path is:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Cycles
-   * - extender, two ready samples
-     - 2 sys_clk
-   * - output synchronizer in the reset's clock
-     - 1 to 2 periods of that clock
+   * - enable set at the first ready sample
+     - 1 sys_clk
+   * - output synchronizer on the undivided slice clock
+     - 1 to 3 periods of that clock (the last edge waits for ``rst_safe_i``)
    * - synchronizer back into sys_clk
      - 1 to 2 sys_clk
    * - ``rst_released_o`` decode
      - 0
 
-That is at most 4 sys_clk cycles plus two periods of the reset's clock:
-6 cycles with the domain clock on a PLL at the sys_clk rate, and 13 cycles
-with the domain clock on the 100 MHz reference and sys_clk at 450 MHz.
+That is at most 3 sys_clk cycles plus three periods of the slice's source,
+whatever its divider: about 6 cycles with the slice on a PLL at the sys_clk
+rate, and at most 17 cycles with the slice on the 100 MHz reference and
+sys_clk at 450 MHz.
 
-Two cycles are enough because the long hold already happened: the domain's
+One sample is enough because the long hold already happened: the domain's
 reset was asserted through POWEROFF, the switch ramp and the whole
-PWRGOOD_CNT count, and its clocks run under reset from ISO_OFF on. The
-extender only makes sure that the clocks run at two common edges before the
-release. The staged extender of the chain, RST_STAGE_CYCLES, spreads many
-domains apart and is not needed for one.
+PWRGOOD_CNT count, and its clocks ran under reset during the count. The
+staged extender of the chain, RST_STAGE_CYCLES, spreads many domains apart
+and is not needed for one.
+
+A cluster has resets in two stages, its fabric (stage 2) and its core, a
+bus master (stage 3). Alone it releases the fabric first. A counter starts
+when the fabric reads released in sys_clk, and the core's enable is set
+when it reaches RST_STAGE_CYCLES - 2 (at once for a value of 2 or less).
+The fabric left its synchronizer more than one cycle before it reads
+released, and the core needs one more cycle and at least one slice edge to
+leave its own, so the core leaves more than RST_STAGE_CYCLES sys_clk cycles
+after the fabric, as it would in the chain. ``rst_released_o`` of the
+cluster rises with the core.
 
 Staged release chain
 --------------------
@@ -2224,7 +2802,10 @@ The chain runs the stages 0 to 4 in order. It starts in two cases:
   expected to come up with it;
 - warm reset, at its release step.
 
-At the start the chain takes RST_STAGE_CYCLES (``stage_cycles_i``) and its
+RST_STAGE_CYCLES lives on ``ref_clk``. shp_rst carries it into ``sys_clk``
+through a two-flop synchronizer and takes a new value once two samples
+agree, so a write reaches the chain 3 to 4 ``sys_clk`` cycles after it lands
+in the always-on window. At the start the chain takes that value and its
 member set: every domain for a group power-up, and for a warm reset the
 domains it asserted plus those powering up at that moment. Members are not
 released by their own extender until the chain has passed their last
@@ -2245,12 +2826,27 @@ stage.
      - RST_STAGE_CYCLES sys_clk cycles (0 allowed)
 
 A member is skipped when it is not powering up and it is in FAULT or one of
-its parents is in FAULT (the domain is held off). For a warm-reset chain a
-member is also skipped when it is not powering up and has left NORMAL
-(a power-down started). A member in OFF that is not skipped is waited for,
-because in a group power-up it is waiting for its rush token. Resets of a
-member that the chain skipped are released later by the domain's own
-extender.
+its parents is in FAULT (the domain is held off). In a group power-up a
+member is also skipped when it is not powering up and its target
+(``target_i``, from shp_pd_sched) is off, so a domain turned off during the
+group power-up does not stall it. For a warm-reset chain a member is also
+skipped when it is not powering up and has left NORMAL (a power-down
+started). A member in OFF that is not skipped is waited for, because in a
+group power-up it is waiting for its rush token. Resets of a member that
+the chain skipped are released later by the domain's own extender.
+
+The wait has a timeout. A counter runs in the wait step while no domain
+holds a rush token (``ramping_i``, the ``token_hold_o`` of the domain
+controllers) and clears in every other cycle. While a token is held some
+domain is ramping, and a member may be waiting for that ramp or for the
+token it frees. When the counter reaches 16,383 (about 36 us at 450 MHz)
+with a member still not ready:
+
+- ``chain_err_evt_o`` pulses for one cycle with ``chain_err_dom_o`` the
+  lowest index among the members still waited for (shp_regs sets
+  PD_ERR.CHAIN with DOMAIN and raises the power error interrupt);
+- those members leave the chain, and the chain goes on with the stage;
+- a member that becomes ready later is released by its own extender.
 
 Stage membership comes from the reset table: stage 0 NOC, stage 1 the
 memories, MEMCTL, L2, BOOTROM and PERIPH, stage 2 the cluster fabrics,
@@ -2258,10 +2854,10 @@ stage 3 HOST, DMA and the cluster cores, stage 4 the MGMT CPU.
 
 A ready member is released only at its stage, and a domain only becomes
 ready in RESET after its parents are NORMAL, so a parent's reset is always
-released first. The chain does not release a stage until the clocks of its
-ready members run, which covers a warm reset that arrives while the system
-is in IDLE: shp_aon_ctl returns the mode to ACTIVE on ``warm_rst_o`` and
-the chain waits for the clocks to come back.
+released first. In a warm-reset chain a member is ready only once its
+clocks run, which covers a warm reset that arrives while the system is in
+IDLE: shp_aon_ctl returns the mode to ACTIVE on ``warm_rst_o`` and the
+chain waits for the clocks to come back.
 
 With the stage count at its reset value of 8 and every clock on a PLL at
 the sys_clk rate, a stage with all members ready takes 1 (wait) + 1
@@ -2270,8 +2866,9 @@ the sys_clk rate, a stage with all members ready takes 1 (wait) + 1
 Cold reset
 ----------
 
-A cold reset other than POR and brownout (software cold, or a watchdog or
-debug request configured cold) runs on ref_clk:
+A cold reset other than POR and brownout (software cold, a watchdog or
+debug request configured cold, or a thermal boot request) runs on
+ref_clk:
 
 1. ``cold_rst_o`` rises at the edge after the request. shp_clkgen returns
    every slice to its boot setting through the glitch-free path and raises
@@ -2347,6 +2944,12 @@ Requests that meet
    * - any
      - thermal
      - cause written, no reset
+   * - nothing
+     - thermal boot
+     - cold reset, cause thermal
+   * - nothing
+     - thermal boot and a watchdog, debug or software request
+     - cold reset, cause thermal
 
 Reset of one domain alone
 -------------------------
@@ -2360,15 +2963,61 @@ Reset of one domain alone
   every output reset asserts. The warm sequence and the chain return to
   idle and sys_clk inputs are ignored until release. Nothing on ref_clk is
   affected.
-- A generated clock that stops: its resets can still assert, and their
-  release waits for the clock.
+- A slice source that stops: its resets can still assert, and their
+  release waits for the source. A closed gate does not hold a release.
 - ``rst_no[r]`` itself resets nothing in the PRCM.
+
+Ports
+-----
+
+The ports below are those the other units see. The reset sources, the
+internal resets and ``rst_no`` are described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Clock
+     - Meaning
+   * - ``slice_clk_i``
+     - in
+     - 
+     - per slice, the undivided clock ahead of the divider and the gate
+       (shp_clkgen)
+   * - ``rst_safe_i``
+     - in
+     - ``slice_clk_i``
+     - per slice, 1 when the next edge of the undivided clock does not raise
+       the divided clock (always 1 at a divider of 1)
+   * - ``therm_boot_req_i``
+     - in
+     - ref_clk
+     - one-cycle pulse, cold reset with cause thermal (shp_aon_ctl)
+   * - ``target_i``
+     - in
+     - sys_clk
+     - target vector of shp_pd_sched
+   * - ``soft_rst_hold_i``, ``powering_up_i``, ``ramping_i``, ``pd_state_i``
+     - in
+     - sys_clk
+     - from the domain controllers (``ramping_i`` is ``token_hold_o``)
+   * - ``clk_running_i``
+     - in
+     - sys_clk
+     - shp_clkgen, every clock of the domain running
+   * - ``chain_err_evt_o``, ``chain_err_dom_o``
+     - out
+     - sys_clk
+     - one-cycle pulse and domain index of a release chain timeout
 
 Assertions
 ----------
 
 - No release enable is 1 in the cycle after its domain held soft reset, and
   an enable rises only when its domain was ready.
+- An output synchronizer releases only at an edge where its ``rst_safe_i``
+  was 1.
 - The warm assert step never changes the enable of a cold-only reset.
 - The chain stage only increases while the chain runs, and MGMT, when it is
   a chain member, is released only at the last stage.
@@ -2391,8 +3040,10 @@ Each generated clock has its own slice, built from three stages in a row:
 
 The mux output is called the slice's undivided clock. The divider, the gate
 and every handshake of the gate run on it. The choice of source and divider
-is made on ``sys_clk`` by a small sequencer per slice, and the source-side
-halves of the mux run on their own source clocks.
+is made by a small sequencer per slice, and the source-side halves of the mux
+run on their own source clocks. The sequencers of 39 slices run on
+``sys_clk``. SYS itself drives ``sys_clk``, so its sequencer runs on a clock
+of its own that does not depend on SYS's source (see `SYS sequencing`_).
 
 Ports
 -----
@@ -2439,6 +3090,13 @@ Ports
    * - ``gen_clk_o``
      - clocks
      - the 40 generated clocks
+   * - ``slice_clk_o``
+     - clocks
+     - per slice, the mux output before the divider and the gate
+   * - ``rst_safe_o``
+     - ``slice_clk_o[c]``
+     - per slice, 1 when the next edge of ``slice_clk_o[c]`` is no rising edge
+       of the divided clock (see Reset-release enable)
 
 Clocks and resets
 -----------------
@@ -2461,18 +3119,26 @@ Clocks and resets
    * - dead-source timers
      - ``ref_clk_i``, and ``ro_div_clk_o`` for the REF leg
      - ``aon_rst_ni`` through ``shp_rst_sync``
-   * - sequencer, per-slice source and divider settings
+   * - sequencer of slices 1 to 39, per-slice source and divider settings,
+       the target of SYS
      - ``sys_clk_i``
      - ``aon_rst_ni`` through ``shp_rst_sync`` in ``sys_clk_i``
+   * - SYS sequencer clock control and its reference watch
+     - ``ro_div_clk_o``
+     - ``aon_rst_ni`` through ``shp_rst_sync`` in ``ro_div_clk_o``
+   * - sequencer of SYS and its stopped-source watches
+     - SYS sequencer clock (``ref_clk_i``, or ``ro_div_clk_o`` while the
+       reference is lost)
+     - ``aon_rst_ni`` through ``shp_rst_sync`` in that clock
    * - ``slice_stat_o``, ``mon_mask_o``, ``clk_stopped_o``,
        ``clk_running_o``
      - ``sys_clk_i``
      - ``core_rst_ni``
 
 The sequencer keeps its state through a cold reset because a live mux must
-never be reset. While the sequencer itself is in reset, the RO leg is
-requested directly from its reset, because the sequencer of SYS runs on the
-clock that this request starts. A reset of ``sys_clk`` alone
+never be reset. While a sequencer itself is in reset, the RO leg is
+requested directly from its reset, because the sequencers of slices 1 to 39
+run on the clock that SYS's request starts. A reset of ``sys_clk`` alone
 (``core_rst_ni``) clears only the
 status outputs, which show the true state again two cycles after release.
 A warm reset does not reach shp_clkgen.
@@ -2550,13 +3216,16 @@ Source switch
 -------------
 
 The mux has one leg per source. A leg has a request synchronizer of two
-flops in the source clock, a clock gate (``shp_clk_gate`` inside
-``shp_clk_mux_gate``) and a copy flop on the falling edge of the source that
-records what the gate's latch holds. Each leg reports two flags, both
-synchronized into ``sys_clk``:
+flops in the source clock, a copy of the synchronizer output on the falling
+edge of the source, and a clock gate (``shp_clk_gate`` inside
+``shp_clk_mux_gate``) whose enable is that copy. The gate's latch therefore
+sees its enable change only just after a falling edge. The source clock into
+the gate is forced low while the leg's source reset is asserted, so that the
+latch takes the reset enable even on a source that never toggles. Each leg
+reports two flags, both synchronized into the sequencer's clock:
 
 - *up*: the synchronizer output is 1.
-- *on*: up, or the latch still holds a 1.
+- *on*: up, or the falling-edge copy still holds a 1.
 
 The synchronizer samples the request ANDed with "no other leg is on", where
 a killed leg (see below) does not count. The mux output is the OR of the
@@ -2606,12 +3275,14 @@ A leg whose request has dropped but which still reads on is a lingering
 leg. While a leg lingers the sequencer runs a timer, which restarts
 whenever another leg starts to linger.
 
-- **Clear.** When the source's ``src_fail_i`` bit is 1, or at the first
-  timeout, the sequencer clears the leg: the leg's synchronizer is reset
-  asynchronously, which forces the enable into its gate to 0. The gate's
-  latch is open only while the source is low, so the clear takes effect at
-  the next low phase and a clock that still toggles is never cut mid-pulse.
-  A source stopped low is cleared at once.
+- **Clear.** When the source's ``src_fail_i`` bit is 1 (for SYS, when the
+  source reads stopped, see `SYS sequencing`_), or at the first timeout, the
+  sequencer clears the leg: the leg's synchronizer is reset asynchronously,
+  so the leg reads down at once. The gate's enable follows at the next
+  falling edge of the source, through the falling-edge copy, so the clear
+  reaches the latch only while the source is low and a clock that still
+  toggles is never cut mid-pulse. On a stopped source the enable stays as
+  it was and the leg reads on until the kill.
 - **Kill.** At the second timeout the sequencer kills the leg: the source
   clock into the gate is forced low. This ends a high phase that has lasted
   at least the difference of the two timeouts, and then the latch takes the
@@ -2639,16 +3310,108 @@ Three of its periods are 192 ns. The timers are:
      - ``ro_div_clk_o``
      - 256 cycles
      - 512 cycles
+   * - REF of SYS, and REF of the SYS sequencer clock
+     - ``ro_div_clk_o``
+     - 64 cycles
+     - 128 cycles
 
 The timer start crosses into the timer clock through two flops and the
-result returns through two ``sys_clk`` flops, so each timeout is longer than
-shown by up to 3 timer cycles and 3 ``sys_clk`` cycles.
+result returns through two flops of the sequencer's clock, so each timeout is
+longer than shown by up to 3 timer cycles and 3 sequencer cycles. The
+shorter REF timeouts of SYS still exceed three reference periods at the
+fastest RO (64 cycles are 43 ns at 1.5 GHz).
 
 The REF leg is timed on the pre-divided RO because a timer on REF stops with
 REF. 256 pre-divided RO cycles are at least 171 ns (RO at 1.5 GHz, divider
 1), more than three REF periods plus the synchronizers, and 8.2 µs with the
 1 GHz RO at the boot divider of 32. When more than one leg lingers, the REF
 timer is used only if REF is the only lingering leg.
+
+SYS sequencing
+--------------
+
+The sequencer of every other slice runs on ``sys_clk``, which is SYS looped
+back. If the source under SYS stopped and SYS's own sequencer ran on
+``sys_clk``, nothing could move SYS again before an ``aon_rst_ni`` reset. We
+therefore run SYS's sequencer, its timer results and its stopped-source
+watches on a separate sequencer clock, so that any single loss of a PLL, the
+reference or the RO leaves SYS on a live source.
+
+**Sequencer clock.** A two-leg glitch-free mux (``shp_clk_seq_clock``, built
+from the same mux, sequencer and timers as a slice) selects ``ref_clk_i`` or
+``ro_div_clk_o``. It starts on the reference, and its control runs on
+``ro_div_clk_o``. A watch in that clock reads the reference lost when it
+does not answer within 64 pre-divided RO cycles. The control then moves the
+sequencer clock to the pre-divided RO and leaves the reference leg as a slice
+leaves a dead source, with the REF timeouts of 64 and 128 RO cycles. When
+the reference answers again, the sequencer clock returns to it through a
+normal switch. A loss of the RO does not touch the sequencer clock.
+
+**Target.** The target of SYS is chosen on ``sys_clk`` by the priority table
+above. It crosses into the sequencer clock as one word (source, divider,
+failover divider and a bit that flips on every CLK_CFG write of SYS) through
+a four-phase handshake. A new word is sent whenever the target differs from
+the last word sent, so a loss seen by the monitors (``src_fail_i``,
+``gen_fail_i``) fails SYS over like any other clock while ``sys_clk`` runs.
+
+**Stopped-source watch.** For each source that SYS may select (RO, REF and
+PLL3) a watch on the sequencer clock sends a probe through two flops of that
+source and back. A source that has not echoed the probe within 32 sequencer
+cycles reads stopped. Unlike a sampled toggle of the source, the probe
+cannot alias with the ratio of the two frequencies. The slowest legal source
+echoes within 3 of its periods and 3 sequencer cycles, 222 ns on the
+reference.
+
+**Local failover.** When the source of the received target reads stopped,
+SYS fails over without ``sys_clk``: to RO, or to REF when the RO reads
+stopped, with the failover divider. The stopped leg is cleared at once and
+killed at the second timeout. The failover holds until the next word
+arrives, that is a CLK_CFG write of SYS (also with the same value), a park
+change, a cold reset or a change of the monitors' flags that moves the
+target. A word whose source still reads stopped fails over again.
+
+**Status.** The status of SYS returns to ``sys_clk`` through two flops and is
+taken only when it reads the same on two cycles. ``busy`` is also 1 while a
+word is in flight or has not yet been applied, ``failover`` is also 1 during
+a local failover, and ``parked`` is 0 then. While ``sys_clk`` is stopped the
+status holds its last value, and it shows the new state within 8 ``sys_clk``
+cycles after ``sys_clk`` runs again.
+
+The bounds below run from the stop of the source to the first rising edge of
+SYS on the live source. T_ref is the reference period and T_ro the period of
+``ro_div_clk_o``. The first pulses come undivided, and the failover divider
+is taken within 4 undivided cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loss
+     - SYS resumes on
+     - bound
+     - bound at RO/32 of a 1 GHz RO
+     - unit testbench
+   * - PLL3 stops while SYS runs on it
+     - RO
+     - 112 T_ref + 4 T_ro
+     - 1.25 us
+     - 1183 ns
+   * - the reference stops while SYS is parked on it
+     - RO
+     - 400 T_ro
+     - 12.8 us
+     - 12187 ns
+   * - the RO stops while SYS runs its boot setting on it
+     - REF
+     - 116 T_ref
+     - 1.16 us
+     - 1107 ns
+
+The first and last rows count 32 + 4 sequencer cycles to read the source
+stopped, 3 cycles to start the switch, 64 + 6 reference cycles to the kill
+and 4 periods of the new source for its leg to open. In the middle row the
+sequencer clock first moves to the RO, which takes 64 + 4 RO cycles to read
+the reference lost and 128 + 12 to kill its leg and open the RO leg, and SYS
+then takes 32 + 4, 3, 128 + 6 and 4 RO cycles in the same steps.
 
 Divider
 -------
@@ -2673,33 +3436,57 @@ own duty cycle.
 While the mux is switching, the undivided clock does not run and the
 divider holds its count.
 
+The value in the divider's synchronizer is read back into ``sys_clk`` as
+well, and the slice is busy until both the synchronized value and the
+running divider read back as the target. This matters when the undivided
+clock pauses on a switch to a source that does not start. A value that
+reached the synchronizer just before the pause is taken when the clock
+resumes, for one divided period, even if the target has moved on by then
+(a switch abandoned for a second target, say PLL3/2 then REF/1). The slice
+stays busy through that period. The unit testbench abandons such a switch
+at 24 phases of the second write. A target that changes and returns to its
+old value within about one undivided period can still be taken for one
+period after busy has fallen, because the first synchronizer flop is not
+read back.
+
 Clock gate and clock-stop handshake
 -----------------------------------
 
-The gate closes and opens only while the divided clock is low, and its
-enable changes only on undivided edges where the divided clock stays or goes
-low. Every domain slice syncs three domain signals into its undivided clock
-through two flops each: ``clk_stop_req_i[d]`` (reset value 1),
-``clk_stop_arm_i[d]`` and ``dev_qacceptn_i[d]`` (reset value 1). The slice
-stops when
+The gate enable is a flop on the falling edge of the undivided clock, so it
+never moves near an edge of the divided clock and the gate latch takes it
+cleanly whether the divided clock is high or low. In the cycle before each
+rising edge of the divided clock the enable is set for that edge, from the
+stop and throttle values synchronized in that cycle. Every domain slice
+syncs three domain signals into its undivided clock through two flops each:
+``clk_stop_req_i[d]`` (reset value 1), ``clk_stop_arm_i[d]`` and
+``dev_qacceptn_i[d]`` (reset value 1). The slice stops when
 
 ``stop = clk_stop_req | (clk_stop_arm & !dev_qacceptn)``
 
 so the gate closes on the device's accept while pd_ctl is in QUIESCE,
 without waiting for ``clk_stop_req``.
 
-- **Stop.** On the first undivided edge after ``stop`` is synchronized, the
-  enable goes low. If the divided clock is high at that edge, the divided
-  period ends early: the output falls on that edge, after a high phase of at
-  least one undivided period. The counter is set to its reload point.
-- **Run.** On the first undivided edge after ``stop`` falls, the enable
-  rises while the divided clock is low. One undivided cycle later the
-  divider starts a new period with a rising edge.
+- **Stop.** On the falling edge after ``stop`` is synchronized the enable
+  goes low, so no rising edge passes from the next undivided edge on. On
+  that next edge the slice reports gated, and if the divided clock is high
+  the divided period ends early: the output falls on that edge, after a
+  high phase of at least one undivided period. The counter is set to its
+  reload point.
+- **Run.** On the first undivided edge after ``stop`` falls the slice
+  reports running, and on the edge after that the divider starts a new
+  period with a rising edge (at divide 1 the first pulse comes one edge
+  later).
 
-Latency, in periods of the undivided clock: the last pulse starts at most 3
-periods after ``stop`` rises, and the slice reports gated one period later.
-After ``stop`` falls the first pulse starts within 4 periods, or 5 for a
-divider of 1, and the slice reports running 3 periods after ``stop`` falls.
+Latency, in periods of the undivided clock, counted from the change of
+``stop``: the last pulse starts at most 2 periods after ``stop`` rises and
+the slice reports gated at most 3 periods after it. After ``stop`` falls
+the slice reports running within 3 periods and the first pulse starts
+within 4 periods, or 5 for a divider of 1.
+
+A run that is stopped again as soon as the domain reads running (a clock
+run under reset during the power-good count, for instance) still delivers
+at least one whole pulse on every slice, because the new stop reaches the
+gate no earlier than two undivided edges after the slice reported running.
 
 ``clk_stopped_o[d]`` is 1 when every slice of domain d reports gated and
 ``clk_running_o[d]`` is 1 when every slice of d reports running. The slice
@@ -2716,20 +3503,124 @@ Thermal throttle
 
 On every COMPUTE slice (1 to 16) ``throttle_i`` is synchronized into the
 undivided clock through two flops. While it is 1 the gate swallows one
-divided pulse of every two: the enable is updated once per divided period,
-at the edge where the divided clock falls (at every edge for N = 1), and
-alternates between closed and open, starting closed. The first swallowed
-pulse is the first divided rising edge after that update, so it comes at
-most 3 undivided periods plus one divided period after ``throttle_i``
-rises. The pattern stops, with the gate open, at the first update after
-``throttle_i`` falls. A stop takes priority over the throttle, and the
-throttle does not change the gated or running flags.
+divided pulse of every two, starting with the first. The decision is taken
+for each rising edge of the divided clock in the undivided cycle before it
+(at every edge for N = 1), so the first pulse removed is the first divided
+rising edge at or after two undivided periods past the first synchronizer
+edge, wherever in the divided period ``throttle_i`` rises. That is at most
+N + 2 undivided periods after ``throttle_i`` rises. The pattern stops, with
+the gate open, at the first decision after ``throttle_i`` falls. A stop
+takes priority over the throttle, and the throttle does not change the
+gated or running flags. After a restart the first pulse passes also under
+the throttle, and the pattern continues from there.
+
+The crit sample reaches ``throttle_i`` two ``sys_clk`` cycles after the
+sampling edge. With ``sys_clk`` at 450 MHz the figure from the sampling
+edge to the first removed pulse is therefore at most N + 4 cycles with the
+COMPUTE PLL at 450 MHz and 4.5 N + 11 cycles at 100 MHz. The 16-cycle
+target is met at divide 1 to 12 at the highest OPP and at divide 1 at the
+lowest. At larger dividers the divided period itself is longer than the
+target, and a throttle that arrives just after a divided rising edge can
+remove no pulse before the next one. Measured worst cases are listed
+under Reset-release enable and throttle figures.
+
+Reset-release enable
+--------------------
+
+``slice_clk_o[c]`` is the mux output of slice c, before the divider and the
+gate. It runs whenever the slice's source runs, also while the gate is
+closed. ``rst_safe_o[c]`` is a flop on it. It is 0 in every undivided cycle
+that may end with a rising edge of the divided clock and 1 in every other
+cycle, so a flop on ``slice_clk_o[c]`` that changes only on an edge where
+``rst_safe_o[c]`` was 1 never changes on a rising edge of the divided
+clock. The reset outputs use it to release on the undivided clock (a
+synchronizer on ``slice_clk_o``, released only when ``rst_safe_o`` is 1).
+
+- At divide 1, and in the last cycle before the divider leaves divide 1,
+  it is 1, because the output is then the undivided clock itself.
+- At divide N from 2 to 64 it is 0 in exactly one cycle per divided
+  period, the cycle before the rising edge.
+- It can also be 0 in a cycle whose rising edge is then cancelled by a stop
+  or a change to divide 1 that is still in the synchronizers.
+- While the gate is closed it is 1, except in the cycle before the first
+  pulse of a restart. A reset can therefore be released with the clocks
+  gated.
+
+A two-flop release on the undivided clock therefore costs at most three
+undivided periods, whatever the divider.
+
+Reset-release enable and throttle figures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The divider's own testbench (``dv/unit/clkdiv``) checks, at every source
+edge, that each divided pulse starts on an edge where ``rst_safe_o`` was 0
+and each divide-1 pulse on an edge where it was 1, in steady state at
+dividers 1, 2, 3, 7 and 64, across divider changes and with the gate
+closed. It also times a two-flop release model gated by ``rst_safe_o``, and
+places the throttle at every undivided cycle of the divided period with
+three ``sys_clk`` phases, checking that exactly the pulses named above are
+removed. The clock generator testbench runs the power-up order with a
+retention restore on the three MEMCTL clocks at mixed sources and dividers:
+a run under reset that is stopped as soon as the domain reads running, a
+release with the clocks gated (within three undivided periods and with no
+pulse), one restart, and releases with the clocks running that never land
+on a divided rising edge. The figures are with ``sys_clk`` at 450 MHz and
+include the two ``sys_clk`` stages from the crit sample. The release figure is the worst of
+both simulators, whose random release times differ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - divider
+     - source at 450 MHz
+     - source at 100 MHz
+     - limit
+   * - crit sample to first removed pulse, worst phase (cycles)
+     - 1
+     - 5
+     - 16
+     - 16
+   * -
+     - 2
+     - 6
+     - 20
+     - 16
+   * -
+     - 3
+     - 7
+     - 25
+     - 16
+   * -
+     - 7
+     - 11
+     - 43
+     - 16
+   * -
+     - 16
+     - 20
+     - 83
+     - 16
+   * -
+     - 64
+     - 68
+     - 299
+     - 16
+   * - reset release, worst (source periods)
+     - 1 to 64
+     - 2.45
+     -
+     - 3
 
 Resets
 ------
 
 - **POR and brownout** (``aon_rst_ni``): every slice starts on RO with
-  divider 1, the RO leg on and the others off. The pre-divider starts at 32.
+  divider 1, the RO leg on and the others off. The SYS sequencer clock
+  starts on the reference. Every leg's clock into its gate is held low while
+  the leg's source reset is asserted, so the POR pulse alone sets every gate
+  and every flop of the clock path, whatever their start state and also on
+  a source that does not toggle. The pre-divider starts at 32.
   The domain slices start gated. The assertion of ``aon_rst_ni`` is
   asynchronous and may cut a pulse, but everything that uses the clocks is
   in reset too.
@@ -2762,8 +3653,8 @@ is 1.
      - the running divider as read back from the undivided clock
    * - ``busy``
      - the target differs from the requested leg or divider, a switch is in
-       flight, a leg lingers, or the divider has not yet read back as
-       requested
+       flight, a leg lingers, or the divider, or the value in its
+       synchronizer, has not yet read back as requested
    * - ``failover``
      - the target comes from row 1 of the priority table
    * - ``parked``
@@ -2784,8 +3675,49 @@ shorter than half the period of the faster source involved, in any switch,
 divider change, stop, run, throttle or failover, and in a cold reset. The
 only exceptions are the assertion of ``aon_rst_ni`` and a kill, which cuts
 only a high phase longer than the difference of the two timeouts (320 ns on
-the reference, 256 pre-divided RO cycles for REF). This assumes that a
+the reference, 256 pre-divided RO cycles for REF, 64 for the REF leg of SYS
+and of its sequencer clock). This assumes that a
 source which toggles holds each level for at least half its own period.
+
+Cell wrappers
+-------------
+
+Every gate on a clock or asynchronous reset net sits in one of these modules
+of rtl/cells, so that synthesis keeps it and the constraints can name it by
+module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+     - used for
+   * - ``shp_clk_gate``
+     - latch clock gate, enable passed while the clock is low
+     - each mux leg, the divider's bypass and output gate, the pre-divider's
+       bypass
+   * - ``shp_clk_mux_gate``
+     - one ``shp_clk_gate`` per leg into one ``shp_clk_or``
+     - output of every mux
+   * - ``shp_clk_and``
+     - clock AND with a level not timed to the clock
+     - kill of a mux leg, and its hold in reset
+   * - ``shp_clk_or``
+     - clock OR of inputs of which at most one is high
+     - mux output, and bypass with divided output in the divider and the
+       pre-divider
+   * - ``shp_rst_comb``
+     - AND of active-low resets
+     - leg clear into the reset of the leg's request synchronizer
+   * - ``shp_rst_sync``
+     - reset synchronizer
+     - every reset release in a source, slice or sequencer clock
+   * - ``shp_sync_2ff``
+     - two-flop synchronizer
+     - every level crossing
+   * - ``shp_cdc_handshake``
+     - four-phase crossing with held data
+     - target of SYS into its sequencer clock
 
 Formal check
 ------------
@@ -2807,26 +3739,45 @@ The assumptions are:
 
 The assertions are that every level of the mux output and of the divided and
 gated output lasts at least 2 steps, the shorter of the two source half
-periods. The bounded check runs to 60 steps. A switch to REF completes by
-step 50, a kill is reached by step 44 and a divided output by step 39
-(cover runs), so the depth covers a full switch and a dead-source exit but
-not every long sequence of them.
+periods.
+
+Both assertions are proved unbounded by PDR. The monitor's level ages
+saturate at 3, which keeps every comparison exact (no threshold exceeds 3)
+and is what lets the proof converge. A bounded check to 60 steps and the
+cover runs remain: a switch to REF completes by step 50, a kill is reached
+by step 44 and a divided output by step 39. Each assertion fails when its
+threshold is raised to 3 steps, so neither holds vacuously. The same
+property runs in the simulator as concurrent assertions on every generated
+clock and every undivided clock of the unit testbench, and on the output of
+the divider testbench.
 
 Known limitations
 -----------------
 
-- The sequencer runs on ``sys_clk``. While SYS itself switches, ``sys_clk``
-  pauses for the mux gap and the switch completes in the source domains
-  without it. If the source under SYS stops, ``sys_clk`` stops with it and
-  no failover of SYS can happen until an ``aon_rst_ni`` reset.
+- While the reference is lost the SYS sequencer runs on the pre-divided RO,
+  which is faster than 450 MHz when RO_DIV is 1 or 2.
+- A second loss while SYS is failed over (the reference and the RO both
+  lost) leaves SYS stopped until ``aon_rst_ni``.
+- The monitors report a loss on ``sys_clk``, so they cannot move SYS off a
+  source that has stopped. Only the stopped-source watch does, and a source
+  that runs out of range but does not stop moves SYS only through the
+  monitors while ``sys_clk`` runs.
+- The pre-divided RO, the undivided clock of every slice, ``sys_clk``, the
+  SYS sequencer clock and the PLLs do not run while ``aon_rst_ni`` is
+  asserted. Their flops are reset by the falling edge of ``aon_rst_ni``. A
+  two-state simulation that starts the always-on reset synchronizer at 0
+  gives no such edge, so those flops start from random values.
 - The kill relies on a source stuck high for the whole second timeout. A
   source that toggles far below the slowest legal frequency can still have
   a long high phase cut, never a short one.
-- A clear reaches the gate's enable asynchronously. On a source that still
-  runs (a loss flag for a live source, a timeout on a source slower than
-  legal, or an abandoned switch) the enable can therefore change close to a
-  rising edge, which the latch must tolerate. This is the accepted cost of
-  leaving a dead source without its own clock.
+- The slice gate enable is a falling-edge flop, so the stop, throttle and
+  period-point logic before it and the gate latch after it each have half
+  an undivided period. At 450 MHz that is 1.1 ns, and the logic is a few
+  gates deep.
+- The crit-to-throttle target of 16 ``sys_clk`` cycles is not met at the
+  worst phase once the divided period approaches it (divide 13 and above at
+  450 MHz, divide 2 and above at 100 MHz), because no pulse can be removed
+  before the next divided rising edge after the throttle arrives.
 
 Clock monitor (shp_clkmon)
 ==========================
@@ -2871,9 +3822,32 @@ first window starts within three reference cycles of the enable rising. At
 the end of each window the meter takes the number of rising edges of its
 clock since the end of the previous window. Because the counter is sampled
 through a two-flop synchronizer, a clock of frequency *f* reads
-``f * window / 100 MHz`` plus or minus one. The count is 16 bits and wraps,
-so ``f * window / 100 MHz`` must stay below 65536 (at most 4369 reference
-cycles for the RO at 1.5 GHz).
+``f * window / 100 MHz`` plus or minus one.
+
+The edge counter and the difference are 20 bits wide, so the difference is
+exact for any clock below 1.6 GHz over any window. The reported count is 16
+bits and saturates: a window with 65535 edges or more reads 0xFFFF. A
+saturated count is out of range whatever the limits (including HI 0xFFFF),
+so a clock that runs too fast for its window fails after two windows instead
+of wrapping to a plausible count. The register block refuses windows that
+can saturate with a legal clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - meters
+     - fastest legal clock
+     - longest window (``ref_clk`` cycles)
+   * - 0 (RO after its pre-divider, RO_DIV may be 1)
+     - 1.5 GHz
+     - 4368
+   * - 1..12 (PLLs and generated clocks)
+     - 450 MHz
+     - 14562
+
+The window is counted against ``f * window / 100 MHz + 1 <= 65534``, so a
+legal clock never reads the saturated value. shp_clkmon itself takes any
+window of 32 cycles or more.
 
 The count reaches sys_clk as a toggle and held data. It is held for a whole
 window, so a window must be longer than three sys_clk periods. The toggle
@@ -2908,9 +3882,10 @@ For each unmasked result of an enabled meter, in this order:
 
 - ``count == 0``: the clock is lost. The meter fails at once and
   ``stat_o.lost[m]`` is set.
-- ``count * div < lo`` or ``count * div > hi`` (``div`` = 1 where no divider
-  applies): the window is out of range. The meter fails when the previous
-  checked window of the same meter was also out of range.
+- ``count * div < lo``, ``count * div > hi`` (``div`` = 1 where no divider
+  applies) or ``count`` saturated at 0xFFFF: the window is out of range.
+  The meter fails when the previous checked window of the same meter was
+  also out of range.
 - otherwise the window is good and the out-of-range history is cleared.
 
 A masked result, a result of a disabled meter and any result after the meter
@@ -3242,9 +4217,10 @@ Status
    * - ``rail[r].target``
      - effective target, min(OPP_REQ, cap)
    * - ``rail[r].busy``
-     - a transition (including the boot transition and an abort) is running,
-       or one is about to start because the effective target differs from
-       ``cur`` and the rail is not waiting after an error
+     - a transition (including the boot transition and an abort) or a
+       system OFF entry, stay or exit is running, or a transition is about to
+       start because the effective target differs from ``cur`` and the rail
+       is not waiting after an error
    * - ``rail[r].active_pll``
      - COMPUTE only: 0 PLL0, 1 PLL1 (equals ``compute_pll_sel_o``); 0 on the
        other rails
@@ -3256,10 +4232,11 @@ Status
      - causes of the last failed transition, valid with ``err_evt`` and held
        until the next transition ends
 
-``err[r]`` has ``lock_timeout``, ``lock_lost``, ``vreg_timeout`` and
-``refused``. More than one of the first three can be set, because an abort
-can itself meet a second failure. ``refused`` is set alone when the
-transition was refused (see NOC and SOC relock) and nothing was changed.
+``err[r]`` has ``switch_timeout``, ``lock_timeout``, ``lock_lost``,
+``vreg_timeout`` and ``refused``. More than one of the first four can be
+set, because an abort can itself meet a second failure. ``refused`` is set
+alone when the transition was refused (see NOC and SOC relock) and nothing
+was changed.
 
 After reset
 -----------
@@ -3335,9 +4312,8 @@ PLL1 run on the active PLL.
    selects the pair onto the new PLL through the glitch-free mux, so a
    cluster clock stops for at most the mux gap.
 #. The controller waits until no COMPUTE slice reports the old PLL in
-   ``slice_stat_i[c].src`` and no COMPUTE slice is busy. This wait has no
-   timeout of its own because clkgen leaves a dead source within its own
-   timeout.
+   ``slice_stat_i[c].src`` and no COMPUTE slice is busy, with the switch
+   timeout (see Timeouts).
 #. ``pll_en_o`` of the old PLL drops. It is now the spare.
 
 The spare is not used while it is disabled, so its configuration is free to
@@ -3356,7 +4332,7 @@ while it relocks.
    SYS is parked like any other SOC slice. It slows to the reference rate
    and never stops beyond the mux gap.
 #. The controller waits until every parked slice reports ``parked`` (or
-   ``failover``) and is not busy.
+   ``failover``) and is not busy, with the switch timeout.
 #. ``pll_en_o`` drops.
 #. The new configuration is written on ``pll_cfg_o`` and the meter limits
    are set from the entry.
@@ -3364,7 +4340,8 @@ while it relocks.
    waits for lock with the lock timeout counted from step 4, and lock must
    stay high for 16 cycles as on COMPUTE.
 #. Return: every ``park_o`` bit drops. The controller waits until every
-   slice it had parked reports neither ``parked`` nor busy.
+   slice it had parked reports neither ``parked`` nor busy, with the switch
+   timeout.
 
 clkgen must hold ``slice_stat_o[c].parked`` until the slice has left the
 reference after ``park_i[c]`` drops (or mark it busy before it clears
@@ -3396,9 +4373,10 @@ Coordinating a relock with DDR self-refresh is later work.
 Aborts
 ------
 
-Three failures abort a transition: a lock timeout, a lock lost before the
-switch (step 4 above), and a regulator timeout. The controller records the
-cause, puts the rail back as described below and raises ``err_evt``.
+Four failures abort a transition: a lock timeout, a lock lost before the
+switch (step 4 above), a regulator timeout and a switch timeout (slices that
+do not report a park, a move or a return in time). The controller records
+the cause, puts the rail back as described below and raises ``err_evt``.
 
 .. list-table::
    :header-rows: 1
@@ -3432,6 +4410,25 @@ cause, puts the rail back as described below and raises ``err_evt``.
      - drops ``vreg_req_o``
      - as above with the voltage between the two codes, never below the old
        one
+   * - switch timeout in the park (NOC, SOC)
+     - drops every ``park_o`` bit and waits for the return, without touching
+       the PLL; in a raise, a regulator step back to the old code
+     - ``cur`` = old OPP on the old configuration, old voltage
+   * - switch timeout in the COMPUTE move
+     - flips ``compute_pll_sel_o`` back to the old PLL, which is still
+       enabled and locked, waits for the slices to leave the new PLL and
+       disables it; in a raise, a regulator step back to the old code
+     - ``cur`` = old OPP on the old active PLL, old voltage
+   * - switch timeout in the return (NOC, SOC)
+     - ends the transition; in a lower the regulator step is skipped
+     - ``cur`` = new OPP, the PLL runs the new configuration, the voltage is
+       the new code in a raise and the old, higher code in a lower
+   * - switch timeout in a wait that puts the rail back (the return after a
+       park timeout, the move back, a return after a failed relock)
+     - ends that wait and goes on with the next step of the abort; a slice
+       still on the new COMPUTE PLL is left to clkgen's dead-source switch
+       when that PLL is disabled
+     - as for the abort in progress
 
 A failure during a boot transition leaves the PLL disabled and is not
 followed by a relock or a regulator step back. A lock lost after the switch
@@ -3457,6 +4454,14 @@ A timeout counts rising ``us_tick_i`` pulses from the start of its step and
 expires on the tick that brings the count to the limit, so it lasts between
 limit - 1 and limit microseconds. A limit of 0 expires on the first cycle of
 the step. The limits are read from ``cfg_i`` while they count.
+
+The switch timeout is fixed at 10 microseconds (``SWITCH_TIMEOUT_US`` of
+``shp_dvfs_pkg``) and restarts at each wait for slice reports: the park, the
+COMPUTE move, the move back and the return. A slice switch costs two
+synchronizer stages in each of the old and new source domains, the divider's
+current period (at most 64 reference periods, 0.64 us) and clkgen's
+dead-source timeout, so 10 microseconds is only reached when clkgen does not
+answer.
 
 PLL port
 --------
@@ -3498,11 +4503,89 @@ on the RO, no slice runs on a PLL when the PLLs are disabled. After the
 release the boot transition runs as described above. A warm reset does not
 reach shp_dvfs.
 
-Not built
----------
+System OFF
+----------
 
-System OFF entry (``aon_park_i``, ``aon_parked_o``) is not built.
-``aon_parked_o`` is held at 0 (nothing parked) and ``aon_park_i`` is ignored.
+In system OFF shp_aon_ctl raises ``aon_park_i`` (its ``pll_park_o``, a
+``ref_clk`` level) once every domain is OFF. shp_dvfs synchronizes it with a
+two-flop synchronizer and answers on ``aon_parked_o``, a sys_clk flop, in a
+four-phase handshake. sys_clk never stops: SYS is parked on the reference
+like every other slice.
+
+Each rail controller takes the request when it is idle. Entry:
+
+#. Park: ``park_o[c]`` rises for every slice of the rail that reports one of
+   the rail's PLLs as its source or is busy, COMPUTE slices on PLL0 or PLL1
+   included. The controller waits until every parked slice reports
+   ``parked`` (or ``failover``) and is not busy, with the switch timeout.
+#. Every PLL of the rail is disabled (``pll_en_o`` low, so every PLL meter
+   is masked).
+#. Regulator step to the code of entry 0 of the rail's table.
+#. The rail is parked.
+
+``aon_parked_o`` rises when all three rails are parked and ``aon_park_i``
+is still high. When ``aon_park_i`` falls, each rail exits:
+
+#. Regulator step back to the code it had when the entry started.
+#. If a PLL ran on the rail at entry, that PLL (the active one of the
+   COMPUTE pair) is enabled with its unchanged configuration and meter
+   limits, and the lock rules of the PLL step apply (lock timeout, 16 stable
+   cycles). Its meter stays masked until the return.
+#. Return: every ``park_o`` bit drops and the controller waits for the
+   slices with the switch timeout.
+
+``aon_parked_o`` falls when every rail has finished its exit and
+``aon_park_i`` is low. Voltage therefore always rises before frequency, and
+the spare of the COMPUTE pair stays disabled throughout.
+``compute_pll_sel_o``, ``cur`` and the PLL configurations do not change, and
+neither DVFS_DONE nor a meter failure is raised: parked slices are masked by
+clkgen and disabled or relocking PLLs by ``src_mask_o``.
+
+.. list-table:: Requests that meet the OFF park
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - ``aon_park_i`` rises during an OPP transition
+     - the transition runs to its end (DVFS_DONE, or DVFS_ERR after an
+       abort), then the rail parks; the exit restores the OPP it reached
+   * - OPP_REQ write or cap change while parked or exiting
+     - held; the rail starts the transition after the exit, as for a request
+       during a transition
+   * - ``aon_park_i`` falls before ``aon_parked_o`` has risen
+     - each rail finishes its entry and exits at once; ``aon_parked_o``
+       stays low
+   * - core reset during OFF
+     - the rail starts from reset with no PLL running; if ``aon_park_i`` is
+       still high it parks from idle (only the regulator step, nothing to
+       park or disable) and its exit sends the code it held (0), after which
+       the boot transition runs
+
+.. list-table:: Failures in OFF
+   :header-rows: 1
+
+   * - failure
+     - outcome
+   * - switch timeout in the entry park
+     - the PLL is disabled anyway and clkgen moves a slice still on it with
+       its dead-source switch
+   * - regulator timeout in the entry
+     - the rail parks with the voltage between the two codes
+   * - regulator timeout in the exit
+     - the exit ends there: the PLL stays disabled, the slices stay parked
+       on the reference and the rail has no running PLL
+   * - lock timeout or lock lost in the exit
+     - no second attempt: the PLL is disabled, the slices stay parked on the
+       reference and the rail has no running PLL
+   * - switch timeout in the exit return
+     - the exit ends
+
+Any failure of an OFF episode is reported once, with all its causes, by
+``err_evt`` at the end of the exit, and the rail then waits as after an
+abort. A rail left without a running PLL relocks on the next OPP_REQ write
+(any OPP) and then returns its parked slices, as after a failed boot
+transition. ``aon_parked_o`` still falls, so the system leaves OFF with that
+rail's clocks on the reference.
 
 Thermal monitor (shp_therm)
 ===========================
@@ -3531,18 +4614,25 @@ with ``tsens_code_i[s]``.
    * - E1
      - range check and filter update
      - range result, new filtered value, raw code against crit and against
-       the crit clear level
+       the crit clear level; ``throttle_o`` for an in-range raw sample at or
+       above crit
    * - E2
      - trip compare
-     - warn, crit and fault state, ``throttle_o``, ``hot_shutdown_o``,
-       ``therm_rst_o``, event pulses
+     - warn, crit and fault state, ``throttle_o`` for a crit of the filtered
+       value, ``hot_shutdown_o``, ``therm_rst_o``, ``cool_o``, event pulses
    * - E3
      - policy
      - ``cap_o``
 
-``throttle_o`` is therefore 1 after E2, two sys_clk cycles after the
-sampling edge. That leaves 14 of the 16 cycles of the crit budget to
-shp_clkgen's synchronizer and gate on the undivided source.
+A crit sample therefore raises ``throttle_o`` at E1, one sys_clk cycle
+after the sampling edge. The raw compare, the range check and the OR over
+the eight sensors fit between the capture flop and the throttle flop at
+450 MHz. The capture flop stays, so the sensor ports see a plain register
+input. That leaves 15 of the 16 cycles of the crit budget to shp_clkgen's
+synchronizer and gate on the undivided source. A crit reached only through
+the filtered value (a slow rise with a filter weight above 0) raises
+``throttle_o`` at E2, and ``throttle_o`` and the crit state always fall
+together.
 
 Range and staleness
 -------------------
@@ -3614,7 +4704,11 @@ Throttle and hot shutdown
    * - output
      - behaviour
    * - ``throttle_o``
-     - level, 1 while any sensor is in crit
+     - level, 1 while any sensor is in crit, and from E1 of an in-range raw
+       sample at or above crit
+   * - ``cool_o``
+     - level, 1 while every sensor is cool and no sample at or above crit is
+       in the filter stage; registered at E2
    * - ``hot_shutdown_o``
      - level, set with the first crit and held until ``core_rst_ni``
    * - ``therm_rst_o``
@@ -3622,5 +4716,8 @@ Throttle and hot shutdown
    * - ``cap_o[r]``
      - level, as above
 
-Leaving hot shutdown needs the OFF mode of shp_aon_ctl, which is not built
-yet. Until then only a cold reset ends it.
+A sensor is cool when it has taken an in-range sample since reset, has no
+fault, is not in crit, and both its last in-range sample and its filtered
+value are below ``crit - hyst`` (the crit clear level, so a sensor with
+``hyst`` above ``crit`` is never cool). shp_aon_ctl uses ``cool_o`` to end a
+hot shutdown. ``hot_shutdown_o`` itself is held until ``core_rst_ni``.

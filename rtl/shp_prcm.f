@@ -5,9 +5,17 @@ ${SHP_ROOT}/rtl/cells/shp_pulse_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_cdc_handshake.sv
 ${SHP_ROOT}/rtl/cells/shp_gray_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_sync.sv
+${SHP_ROOT}/rtl/cells/shp_rst_sync_en.sv
+${SHP_ROOT}/rtl/cells/shp_pulse_catch.sv
+${SHP_ROOT}/rtl/cells/shp_clk_and.sv
+${SHP_ROOT}/rtl/cells/shp_clk_or.sv
+${SHP_ROOT}/rtl/cells/shp_rst_comb.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_gate.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_mux_gate.sv
 ${SHP_ROOT}/rtl/aon/shp_aon_boot.sv
+${SHP_ROOT}/rtl/aon/shp_aon_wake.sv
+${SHP_ROOT}/rtl/aon/shp_aon_mode_cdc.sv
+${SHP_ROOT}/rtl/aon/shp_aon_mode.sv
 ${SHP_ROOT}/rtl/aon/shp_aon_ctl.sv
 ${SHP_ROOT}/rtl/rst/shp_rst_src.sv
 ${SHP_ROOT}/rtl/rst/shp_rst_chain.sv
@@ -20,7 +28,9 @@ ${SHP_ROOT}/rtl/clk/shp_ro_prediv.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_glitchfree_mux.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_div.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_timer.sv
+${SHP_ROOT}/rtl/clk/shp_clk_watch.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_switch_ctl.sv
+${SHP_ROOT}/rtl/clk/shp_clk_seq_clock.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_slice.sv
 ${SHP_ROOT}/rtl/clk/shp_clkgen.sv
 ${SHP_ROOT}/rtl/clk/shp_clkmon_meter.sv

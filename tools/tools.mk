@@ -4,8 +4,13 @@ SIM            ?= poppy
 SIM_CACHE      ?= $(BUILD)/sim-cache
 SIM_FLAGS      ?= --timescale 1ns/1ps --cache $(SIM_CACHE) --threads 1
 
+# Random two-state start: TWO_STATE_SEED=N starts TWO_STATE_MODULE and everything below it from
+# random values instead of unknowns
+TWO_STATE_MODULE ?= shp_prcm_top
+sim_two_state     = $(if $(TWO_STATE_SEED),--two-state=random:$(TWO_STATE_SEED) --two-state-module $(TWO_STATE_MODULE))
+
 # sim_run FILELISTS TOP: argv for one run; {test} and {seed} are filled by the test runner
-sim_run = $(SIM) sim $(SIM_FLAGS) $(foreach f,$(1),-f $(f)) --top $(2) --seed {seed} +TEST={test}
+sim_run = $(SIM) sim $(SIM_FLAGS) $(sim_two_state) $(foreach f,$(1),-f $(f)) --top $(2) --seed {seed} +TEST={test}
 
 # sim_run_random FILELISTS TOP: as sim_run, with the design (shp_prcm_top) starting from random
 # two-state values drawn from the seed
@@ -13,9 +18,17 @@ SIM_RANDOM_START = --two-state=random:{seed} --two-state-module shp_prcm_top
 sim_run_random = $(SIM) sim $(SIM_FLAGS) $(SIM_RANDOM_START) $(foreach f,$(1),-f $(f)) --top $(2) --seed {seed} +TEST={test}
 
 # sim_unit FILELISTS TOP SEED: one self-checking unit testbench
-sim_unit = $(SIM) sim $(SIM_FLAGS) $(foreach f,$(1),-f $(f)) --top $(2) --seed $(3)
+sim_unit = $(SIM) sim $(SIM_FLAGS) $(sim_two_state) $(foreach f,$(1),-f $(f)) --top $(2) --seed $(3)
 
 SYNTH          ?= gatesyn
 ELAB_CMD        = $(SYNTH) lint --top shp_prcm_top --rules chip --no-latches --blackbox shp_clk_gate -f $(RTL_F)
 
 TOOLS_CHECK     = for tool in $(SIM) $(SYNTH); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+# synth_run OUTDIR: synthesis and timing of the whole design (tools/synth.tcl)
+synth_run = SHP_ROOT=$(SHP_ROOT) SYN_OUT=$(1) SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP)" \
+            SYN_THREADS=$(JOBS) $(SYNTH) $(SHP_ROOT)/tools/synth.tcl
+
+# synth_check LOG: fails on a constraint that did not apply. The note on a filter over
+# registers before mapping is expected, because the filter names kept wrapper instances only.
+synth_check = ! grep 'SDC-002' $(1) | grep -v 'the ref_name of a register that has no cell yet'

@@ -26,6 +26,9 @@ module shp_ro_prediv
   logic [    CntW-1:0] cnt_q;
   logic [    CntW-1:0] last_q;
   logic [    CntW-1:0] fall_q;
+  // Synthesis lint reports bypass_q and div_q as registers that clock logic reading registers of
+  // the same edge. The pre-divided clock only clocks logic that reads its own registers or
+  // synchronized values, never a register of ro_clk_i, so no same-edge value is taken.
   logic                bypass_q;
   logic                div_q;
   logic                reload;
@@ -115,7 +118,12 @@ module shp_ro_prediv
     .clk_o    (bypass_clk)
   );
 
-  assign ro_div_clk_o = bypass_clk | div_q;
+  shp_clk_or #(
+    .Width(2)
+  ) u_out (
+    .clk_i({bypass_clk, div_q}),
+    .clk_o(ro_div_clk_o)
+  );
 
   // RUNNING VALUE BACK TO THE REFERENCE
   shp_sync_2ff #(

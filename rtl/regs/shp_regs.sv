@@ -5,36 +5,39 @@ module shp_regs
   import shp_pkg::*;
   import shp_regs_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          psel_i,
-    input  logic                          penable_i,
-    input  logic                          pwrite_i,
-    input  logic         [APB_ADDR_W-1:0] paddr_i,
-    input  logic         [APB_DATA_W-1:0] pwdata_i,
-    input  logic         [           3:0] pstrb_i,
-    input  logic         [           2:0] pprot_i,
-    output logic                          pready_o,
-    output logic         [APB_DATA_W-1:0] prdata_o,
-    output logic                          pslverr_o,
-    output pd_cfg_t                       pd_cfg_o,
-    input  pd_stat_t                      pd_stat_i,
-    input  dom_vec_t                      pd_deny_evt_i,
-    input  dom_vec_t                      pd_timeout_evt_i,
-    output clk_cfg_t                      clk_cfg_o,
-    input  slice_stat_t  [NUM_CLOCKS-1:0] slice_stat_i,
-    output mon_cfg_t                      mon_cfg_o,
-    input  mon_stat_t                     mon_stat_i,
-    output dvfs_cfg_t                     dvfs_cfg_o,
-    input  dvfs_stat_t                    dvfs_stat_i,
-    output therm_cfg_t                    therm_cfg_o,
-    input  therm_stat_t                   therm_stat_i,
-    output logic                          aon_valid_o,
-    output aon_bus_req_t                  aon_req_o,
-    input  logic                          aon_done_i,
-    input  aon_bus_rsp_t                  aon_rsp_i,
-    input  logic                          aon_irq_evt_i,
-    output logic                          irq_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           psel_i,
+    input  logic                           penable_i,
+    input  logic                           pwrite_i,
+    input  logic         [ APB_ADDR_W-1:0] paddr_i,
+    input  logic         [ APB_DATA_W-1:0] pwdata_i,
+    input  logic         [            3:0] pstrb_i,
+    input  logic         [            2:0] pprot_i,
+    output logic                           pready_o,
+    output logic         [ APB_DATA_W-1:0] prdata_o,
+    output logic                           pslverr_o,
+    output pd_cfg_t                        pd_cfg_o,
+    input  pd_stat_t                       pd_stat_i,
+    input  dom_vec_t                       pd_deny_evt_i,
+    input  dom_vec_t                       pd_timeout_evt_i,
+    input  req_src_e     [NUM_DOMAINS-1:0] pd_dom_src_i,
+    input  logic                           chain_err_evt_i,
+    input  logic         [  DOM_IDX_W-1:0] chain_err_dom_i,
+    output clk_cfg_t                       clk_cfg_o,
+    input  slice_stat_t  [ NUM_CLOCKS-1:0] slice_stat_i,
+    output mon_cfg_t                       mon_cfg_o,
+    input  mon_stat_t                      mon_stat_i,
+    output dvfs_cfg_t                      dvfs_cfg_o,
+    input  dvfs_stat_t                     dvfs_stat_i,
+    output therm_cfg_t                     therm_cfg_o,
+    input  therm_stat_t                    therm_stat_i,
+    output logic                           aon_valid_o,
+    output aon_bus_req_t                   aon_req_o,
+    input  logic                           aon_done_i,
+    input  aon_bus_rsp_t                   aon_rsp_i,
+    input  logic                           aon_irq_evt_i,
+    output logic                           irq_o
 );
 
   // FIELD LAYOUTS AND RESET VALUES
@@ -50,6 +53,12 @@ module shp_regs
   localparam logic [DIV_W-1:0] DIV_MAX = 7'd64;
   localparam logic [METER_CNT_W-1:0] MON_WINDOW_RESET = 16'd2000;
   localparam logic [METER_CNT_W-1:0] LIMIT_HI_RESET = 16'hFFFF;
+
+  // Longest windows whose count stays below the saturated value for the fastest legal clock
+  // of the meter: the pre-divided RO at 1.5 GHz, every other clock at 450 MHz
+  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX_RO = 16'd4368;
+  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX = 16'd14562;
+  localparam int unsigned METER_RO = 0;
 
 
   // APB TRANSFER STATE
@@ -118,6 +127,8 @@ module shp_regs
   logic                           div_bad;
   logic                           src_bad;
   logic                           lock_bad;
+  logic                           meter_on;
+  logic                           window_bad;
   logic                           value_bad;
   logic                           err;
   logic                           exec;
@@ -134,13 +145,27 @@ module shp_regs
     src_bad      = !rail_owns_src(slice_rail, wr_src);
     lock_bad     = |(dec_q.lock_group & lock_q);
 
-    value_bad    = 1'b0;
+    meter_on     = 1'b0;
+    window_bad   = 1'b0;
+    for (int m = 0; m < NUM_METERS; m++) begin
+      if (dec_q.index == REG_IDX_W'(m)) begin
+        meter_on = clkmon_en_q[m];
+        if (m == METER_RO) begin
+          window_bad = wdata_q[METER_CNT_W-1:0] > MON_WINDOW_MAX_RO;
+        end else begin
+          window_bad = wdata_q[METER_CNT_W-1:0] > MON_WINDOW_MAX;
+        end
+      end
+    end
+
+    value_bad = 1'b0;
     case (dec_q.kind)
       RK_CLK_CFG: value_bad = div_bad || src_bad;
       RK_FAILOVER_DIV: value_bad = (wdata_q[DIV_W-1:0] == '0) || (wdata_q > APB_DATA_W'(DIV_MAX));
       RK_RUSH_LIMIT: value_bad = wdata_q > APB_DATA_W'(RUSH_LIMIT_MAX);
       RK_OPP_REQ: value_bad = wdata_q > APB_DATA_W'(NUM_OPPS - 1);
-      RK_MON_WINDOW, RK_MON_LIMIT: value_bad = clkmon_en_q[dec_q.index[3:0]];
+      RK_MON_WINDOW: value_bad = meter_on || window_bad;
+      RK_MON_LIMIT: value_bad = meter_on;
       default: value_bad = 1'b0;
     endcase
 
@@ -368,13 +393,13 @@ module shp_regs
   dom_vec_t                  lpi_err;
   dom_vec_t                  lpi_forced;
   // The reference-loss level has no register of its own; its rising edge sets CLK_FAIL bit 13.
-  logic unused_ref_fail;
+  logic                      unused_ref_fail;
   assign unused_ref_fail = mon_stat_i.ref_fail;
 
-  logic     [NUM_FAIL_BITS-1:0] clk_fail;
-  logic     [APB_DATA_W-1:0] dvfs_err_word;
-  logic     [ NUM_RAILS-1:0] dvfs_done;
-  logic     [NUM_FAIL_BITS-1:0] fail_clr;
+  logic [NUM_FAIL_BITS-1:0] clk_fail;
+  logic [   APB_DATA_W-1:0] dvfs_err_word;
+  logic [    NUM_RAILS-1:0] dvfs_done;
+  logic [NUM_FAIL_BITS-1:0] fail_clr;
 
   shp_regs_events u_events (
       .clk_i            (clk_i),
@@ -384,6 +409,9 @@ module shp_regs
       .pd_err_i         (pd_stat_i.err),
       .pd_deny_evt_i    (pd_deny_evt_i),
       .pd_timeout_evt_i (pd_timeout_evt_i),
+      .pd_dom_src_i     (pd_dom_src_i),
+      .chain_err_evt_i  (chain_err_evt_i),
+      .chain_err_dom_i  (chain_err_dom_i),
       .lpi_timeout_evt_i(pd_stat_i.lpi_timeout_evt),
       .lpi_forced_evt_i (pd_stat_i.lpi_forced_evt),
       .mon_fail_evt_i   ({mon_stat_i.ref_fail_evt, mon_stat_i.fail_evt}),

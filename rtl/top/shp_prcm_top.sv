@@ -117,6 +117,12 @@ module shp_prcm_top
   aon_bus_rsp_t aon_bus_rsp;
   logic         aon_irq_evt;
 
+  // PD_ERR sources from the scheduler and the release chain
+  req_src_e [NUM_DOMAINS-1:0] pd_dom_src;
+  logic                       chain_err_evt;
+  logic [DOM_IDX_W-1:0]       chain_err_dom;
+
+
   // POWER PATH
   pd_req_t      aon_pd_req;
   req_src_e     aon_pd_src;
@@ -168,8 +174,11 @@ module shp_prcm_top
   logic [7:0]   rst_stage_cycles;
   rst_cause_e   rst_cause;
   logic         therm_rst;
+  pstate_e [NUM_CLUSTERS-1:0] unused_pd_p_req_state;
 
   // CLOCK PATH
+  clk_vec_t             slice_clk;  // undivided, for the reset synchronizers
+  clk_vec_t             rst_safe;
   logic [RO_DIV_W-1:0]  ro_div;
   logic                 ro_div_clk;
   logic [NUM_SRCS-1:0]  src_fail;
@@ -184,6 +193,12 @@ module shp_prcm_top
   logic [NUM_RAILS-1:0][OPP_W-1:0]      therm_cap;
   logic                 aon_pll_park;
   logic                 aon_pll_parked;
+
+  // SYSTEM MODE
+  dom_vec_t             aon_idle_clk_stop;
+  dom_vec_t             aon_sleep_ret;
+  logic                 therm_cool;
+  logic                 therm_boot_req;
 
   // ALWAYS-ON CONTROL
   shp_aon_ctl u_aon_ctl (
@@ -225,25 +240,35 @@ module shp_prcm_top
     .pd_rsp_i          (aon_pd_rsp),
     .pd_target_i       (pd_target),
     .pd_state_i        (pd_state),
+    .pd_deny_evt_i     (pd_deny_evt),
+    .lpi_denied_i      (lpi_q_denied),
     .lpi_wake_i        (lpi_wake),
     .idle_req_o        (idle_req),
     .idle_ack_i        (idle_ack),
+    .idle_clk_stop_o   (aon_idle_clk_stop),
+    .clk_stopped_i     (clk_stopped),
+    .clk_running_i     (clk_running),
+    .sleep_ret_o       (aon_sleep_ret),
     .pll_park_o        (aon_pll_park),
     .pll_parked_i      (aon_pll_parked),
     .hot_shutdown_i    (hot_shutdown),
-    .hot_shutdown_done_i(hot_shutdown_done)
+    .hot_shutdown_done_i(hot_shutdown_done),
+    .therm_cool_i      (therm_cool),
+    .therm_boot_req_o  (therm_boot_req)
   );
 
   // RESETS
   shp_rst u_rst (
     .ref_clk_i          (ref_clk_i),
     .sys_clk_i          (sys_clk_i),
-    .gen_clk_i          (gen_clk_o),
+    .slice_clk_i        (slice_clk),
+    .rst_safe_i         (rst_safe),
     .por_ni             (por_ni),
     .brownout_i         (brownout_i),
     .wdog_req_i         (wdog_rst_req_i),
     .dbg_req_i          (dbg_rst_req_i),
     .therm_rst_i        (therm_rst),
+    .therm_boot_req_i   (therm_boot_req),
     .sw_rst_req_i       (sw_rst_req),
     .sw_rst_req_valid_i (sw_rst_req_valid),
     .wdog_cold_i        (rst_wdog_cold),
@@ -252,8 +277,10 @@ module shp_prcm_top
     .boot_release_i     (boot_release),
     .ro_div_reloaded_i  (ro_div_reloaded),
     .clk_boot_done_i    (clk_boot_done),
+    .target_i           (pd_target),
     .soft_rst_hold_i    (pd_soft_rst_hold),
     .powering_up_i      (pd_powering_up),
+    .ramping_i          (pd_token_hold),
     .pd_state_i         (pd_state),
     .clk_running_i      (clk_running),
     .warm_quiesce_req_o (warm_quiesce_req),
@@ -267,7 +294,9 @@ module shp_prcm_top
     .rst_cause_o        (rst_cause),
     .cold_rst_o         (cold_rst),
     .warm_rst_o         (warm_rst),
-    .mgmt_released_o    (mgmt_released)
+    .mgmt_released_o    (mgmt_released),
+    .chain_err_evt_o    (chain_err_evt),
+    .chain_err_dom_o    (chain_err_dom)
   );
 
   // POWER SCHEDULER
@@ -291,7 +320,8 @@ module shp_prcm_top
     .hold_off_o         (pd_hold_off),
     .force_o            (pd_force),
     .err_evt_o          (pd_err_evt),
-    .err_o              (pd_err)
+    .err_o              (pd_err),
+    .dom_src_o          (pd_dom_src)
   );
 
   always_comb begin
@@ -309,8 +339,11 @@ module shp_prcm_top
 
   // DOMAIN POWER CONTROLLERS
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_pd
+    pstate_e p_req_state;
+
     shp_pd_ctl #(
-      .HasRetention (1'b1)
+      .HasRetention (1'b1),
+      .HasPChannel  (d < NUM_CLUSTERS)
     ) u_pd_ctl (
       .clk_i             (sys_clk_i),
       .rst_ni            (core_rst_n),
@@ -324,8 +357,8 @@ module shp_prcm_top
       .pwrgood_cnt_i     (pd_cfg.pwrgood_cnt),
       .sw_timeout_us_i   (pd_cfg.sw_timeout_us),
       .deny_backoff_i    (pd_cfg.deny_backoff),
-      .ret_en_i          (pd_cfg.ret_en[d]),
-      .sram_off_i        (pd_cfg.sram_off[d]),
+      .ret_en_i          (pd_cfg.ret_en[d] | aon_sleep_ret[d]),
+      .sram_off_i        (pd_cfg.sram_off[d] & !aon_sleep_ret[d]),
       .sw_trickle_ack_i  (sw_trickle_ack_i[d]),
       .sw_main_ack_i     (sw_main_ack_i[d]),
       .q_stopped_i       (lpi_q_stopped[d]),
@@ -334,6 +367,8 @@ module shp_prcm_top
       .clk_stopped_i     (clk_stopped[d]),
       .clk_running_i     (clk_running[d]),
       .rst_released_i    (rst_released[d]),
+      .p_done_i          (1'b1),
+      .p_denied_i        (1'b0),
       .state_o           (pd_state[d]),
       .token_hold_o      (pd_token_hold[d]),
       .powering_up_o     (pd_powering_up[d]),
@@ -347,10 +382,19 @@ module shp_prcm_top
       .clk_stop_req_o    (pd_clk_stop_req[d]),
       .clk_stop_arm_o    (pd_clk_stop_arm[d]),
       .soft_rst_hold_o   (pd_soft_rst_hold[d]),
+      .p_req_state_o     (p_req_state),
       .done_evt_o        (pd_done_evt[d]),
       .deny_evt_o        (pd_deny_evt[d]),
       .timeout_evt_o     (pd_timeout_evt[d])
     );
+
+    if (d < NUM_CLUSTERS) begin : g_pch
+      assign unused_pd_p_req_state[d] = p_req_state;
+    end else begin : g_no_pch
+      pstate_e unused_p_req_state;
+
+      assign unused_p_req_state = p_req_state;
+    end
   end
 
   // LOW-POWER INTERFACES
@@ -403,12 +447,14 @@ module shp_prcm_top
     .park_i            (dvfs_park),
     .compute_pll_sel_i (compute_pll_sel),
     .throttle_i        (throttle),
-    .clk_stop_req_i    (pd_clk_stop_req),
+    .clk_stop_req_i    (pd_clk_stop_req | aon_idle_clk_stop),
     .clk_stop_arm_i    (pd_clk_stop_arm),
     .dev_qacceptn_i    (qacceptn_i),
     .clk_stopped_o     (clk_stopped),
     .clk_running_o     (clk_running),
     .mon_mask_o        (gen_mon_mask),
+    .slice_clk_o       (slice_clk),
+    .rst_safe_o        (rst_safe),
     .gen_clk_o         (gen_clk_o)
   );
 
@@ -467,6 +513,7 @@ module shp_prcm_top
     .tsens_valid_i  (tsens_valid_i),
     .cap_o          (therm_cap),
     .throttle_o     (throttle),
+    .cool_o         (therm_cool),
     .hot_shutdown_o (hot_shutdown),
     .therm_rst_o    (therm_rst)
   );
@@ -489,6 +536,9 @@ module shp_prcm_top
     .pd_stat_i    (pd_stat),
     .pd_deny_evt_i(pd_deny_evt),
     .pd_timeout_evt_i(pd_timeout_evt),
+    .pd_dom_src_i (pd_dom_src),
+    .chain_err_evt_i(chain_err_evt),
+    .chain_err_dom_i(chain_err_dom),
     .clk_cfg_o    (clk_cfg),
     .slice_stat_i (slice_stat),
     .mon_cfg_o    (mon_cfg),

@@ -68,6 +68,7 @@ module shp_pd_tb;
   dom_vec_t force_on;
   logic err_evt;
   pd_err_evt_t err;
+  req_src_e [N-1:0] dom_src;
 
   logic [CNT_W-1:0] pwrgood_cnt;
   logic [CNT_W-1:0] sw_timeout_us;
@@ -89,6 +90,9 @@ module shp_pd_tb;
   dom_vec_t done_evt;
   dom_vec_t deny_evt;
   dom_vec_t timeout_evt;
+  pstate_e [N-1:0] p_req_state;
+  dom_vec_t p_done;
+  dom_vec_t p_denied;
 
   dom_vec_t trickle_ack;
   dom_vec_t main_ack;
@@ -101,6 +105,10 @@ module shp_pd_tb;
   dom_vec_t device_running;
   dom_vec_t device_accepted;
   int denies_given[N];
+  int p_denies_given[N];
+  int p_moves[N];
+  int p_time[N];
+  int p_deny_limit[N];
 
   // STAND-IN SETTINGS
   int sw_trickle_delay[N];
@@ -133,12 +141,14 @@ module shp_pd_tb;
       .hold_off_o         (hold_off),
       .force_o            (force_on),
       .err_evt_o          (err_evt),
-      .err_o              (err)
+      .err_o              (err),
+      .dom_src_o          (dom_src)
   );
 
   for (genvar d = 0; d < N; d++) begin : g_dom
     shp_pd_ctl #(
-        .HasRetention(1'b1)
+        .HasRetention(1'b1),
+        .HasPChannel (d < NUM_CLUSTERS)
     ) u_ctl (
         .clk_i           (clk),
         .rst_ni          (rst_n),
@@ -162,6 +172,8 @@ module shp_pd_tb;
         .clk_stopped_i   (clk_stopped[d]),
         .clk_running_i   (clk_running[d]),
         .rst_released_i  (rst_released[d]),
+        .p_done_i        (p_done[d]),
+        .p_denied_i      (p_denied[d]),
         .state_o         (state[d]),
         .token_hold_o    (token_hold[d]),
         .powering_up_o   (powering_up[d]),
@@ -175,6 +187,7 @@ module shp_pd_tb;
         .clk_stop_req_o  (clk_stop_req[d]),
         .clk_stop_arm_o  (clk_stop_arm[d]),
         .soft_rst_hold_o (soft_rst_hold[d]),
+        .p_req_state_o   (p_req_state[d]),
         .done_evt_o      (done_evt[d]),
         .deny_evt_o      (deny_evt[d]),
         .timeout_evt_o   (timeout_evt[d])
@@ -198,6 +211,9 @@ module shp_pd_tb;
         .clk_running_o    (clk_running[d]),
         .soft_rst_hold_i  (soft_rst_hold[d]),
         .rst_released_o   (rst_released[d]),
+        .p_req_state_i    (p_req_state[d]),
+        .p_done_o         (p_done[d]),
+        .p_denied_o       (p_denied[d]),
         .trickle_delay    (sw_trickle_delay[d]),
         .main_delay       (sw_main_delay[d]),
         .trickle_dead     (sw_trickle_dead[d]),
@@ -206,7 +222,11 @@ module shp_pd_tb;
         .deny_limit       (deny_limit[d]),
         .clk_delay        (clk_delay),
         .rst_delay        (rst_delay),
+        .p_time           (p_time[d]),
+        .p_deny_limit     (p_deny_limit[d]),
         .denies_given_o   (denies_given[d]),
+        .p_denies_given_o (p_denies_given[d]),
+        .p_moves_o        (p_moves[d]),
         .device_running_o (device_running[d]),
         .device_accepted_o(device_accepted[d])
     );
@@ -241,7 +261,8 @@ module shp_pd_tb;
     if (t[16] && t[19] && t[20]) return 1'b1;
     if (t[16] && t[19] && !t[20] && clusters_off) return 1'b1;
     if (t[16] && t[19] && !t[17] && clusters_off) return 1'b1;
-    if (t == '0 && (src == REQ_MODE || src == REQ_HOT)) return 1'b1;
+    // every domain off only from the mode FSM (the hot port is not a request)
+    if (t == '0 && src == REQ_MODE) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -297,6 +318,9 @@ module shp_pd_tb;
   dom_vec_t q_stopped_q;
   pd_state_e [N-1:0] state_q;
   longint main_ack_rise[N];
+  bit gated_release[N];
+  bit restore_seen[N];
+  int restarts[N];
   int max_ramping;
   int max_tokens;
 
@@ -326,9 +350,35 @@ module shp_pd_tb;
             end
           end
         end
+        // A release with the clocks gated is allowed only ahead of a restore,
+        // which must then come before NORMAL with exactly one restart.
         if (!soft_rst_hold[d] && soft_rst_hold_q[d]) begin
-          check(!iso_en[d] && clk_running[d], $sformatf(
+          check(!iso_en[d] && (clk_running[d] || (clk_stopped[d] && clk_stop_req[d])), $sformatf(
                 "domain %0d: reset released while isolated or clocks stopped", d));
+          gated_release[d] = !clk_running[d];
+          restarts[d]      = 0;
+        end
+        if (gated_release[d] && !clk_stop_req[d] && clk_stop_req_q[d]) restarts[d]++;
+        if (ret_restore[d]) restore_seen[d] = 1'b1;
+        if (state[d] == PD_NORMAL && state_q[d] != PD_NORMAL) begin
+          if (gated_release[d]) begin
+            check(restore_seen[d], $sformatf("domain %0d: gated release without a restore", d));
+            check(restarts[d] == 1, $sformatf(
+                  "domain %0d: %0d clock restarts after the release", d, restarts[d]));
+          end
+          gated_release[d] = 1'b0;
+          restore_seen[d]  = 1'b0;
+        end
+        // A cluster quiesces its Q-Channel only with its P-Channel out of ON
+        if (d < NUM_CLUSTERS && q_stop_req[d] && !q_stop_req_q[d] && state[d] == PD_QUIESCE) begin
+          check(p_req_state[d] != PST_ON && p_done[d], $sformatf(
+                "domain %0d: Q-Channel quiesce before the P-Channel move", d));
+        end
+        if (d < NUM_CLUSTERS && state[d] == PD_NORMAL) begin
+          check(p_req_state[d] == PST_ON, $sformatf("domain %0d: NORMAL with P-Channel off", d));
+        end
+        if (d >= NUM_CLUSTERS) begin
+          check(p_req_state[d] == PST_ON, $sformatf("domain %0d: P-Channel moved", d));
         end
         if (!q_stop_req[d] && q_stop_req_q[d]) begin
           check(rst_released[d] && !iso_en[d], $sformatf(
@@ -588,7 +638,7 @@ module shp_pd_tb;
     int main_time;
     int quiesce;
     set_latency(clk_cycles, rst_cycles);
-    quiesce = quiesce_time[3];
+    quiesce = quiesce_time[3] + p_time[3];
 
     // power-down
     settle(30);
@@ -898,6 +948,7 @@ module shp_pd_tb;
   task automatic test_hot_shutdown();
     $display("TEST hot shutdown");
     add_denies(0, 3);
+    p_deny_limit[1] = p_denies_given[1] + 2;
     hot = 1'b1;
     settle(2);
     check(force_on == '1, "force on every domain");
@@ -910,6 +961,10 @@ module shp_pd_tb;
     end
     check(target == '0, "target all off");
     check(deny_count[0] >= 1, "forced deny seen and retried");
+    check(p_denies_given[1] >= 1 && deny_count[1] >= 1, "forced P-Channel deny on CL1 seen");
+    for (int d = 0; d < N; d++) begin
+      if (dom_src[d] != REQ_HOT) check(1'b0, $sformatf("domain %0d: source after hot shutdown", d));
+    end
     hot = 1'b0;
     settle(4);
     check(!hot_done && force_on == '0, "hot shutdown flags clear");
@@ -935,6 +990,102 @@ module shp_pd_tb;
     rst_n = 1'b1;
     request(1'b1, REQ_BOOT, 1'b0, 1'b1, '1, "boot in the first cycle after reset");
     wait_state('1, PD_NORMAL, 6000, "second boot");
+  endtask
+
+  task automatic test_pchannel();
+    longint q_rise;
+    int denies_before;
+    $display("TEST cluster P-Channel: move before the quiesce, deny, cancel, return to ON");
+    // ordinary power-down: P-Channel to OFF, then the Q-Channel
+    fork
+      fw_set(bit_of(2), "CL2 off");
+      begin
+        @(posedge q_stop_req[2]);
+        q_rise = cycle;
+        check(p_req_state[2] == PST_OFF && p_done[2], "CL2 P-Channel off before QREQ");
+      end
+    join
+    wait_state(bit_of(2), PD_OFF, 500, "CL2 off");
+    check(p_req_state[2] == PST_OFF, "CL2 P-Channel stays OFF while the domain is off");
+    fw_clr(bit_of(2), "CL2 on");
+    wait_state(bit_of(2), PD_RESET, 500, "CL2 in RESET");
+    check(p_req_state[2] == PST_OFF, "P-Channel still off before the reset release");
+    wait_state(bit_of(2), PD_NORMAL, 200, "CL2 on");
+    check(p_req_state[2] == PST_ON, "P-Channel back to ON at the release");
+
+    // retention moves the P-Channel to RET
+    ret_en[2] = 1'b1;
+    settle(20);
+    fork
+      fw_set(bit_of(2), "CL2 off with retention");
+      begin
+        @(posedge q_stop_req[2]);
+        check(p_req_state[2] == PST_RET, "CL2 P-Channel to RET with retention");
+      end
+    join
+    wait_state(bit_of(2), PD_OFF, 500, "CL2 off");
+    ret_en[2] = 1'b0;
+    fw_clr(bit_of(2), "CL2 on with restore");
+    wait_state(bit_of(2), PD_NORMAL, 500, "CL2 restored");
+    settle(20);
+
+    // a P deny is handled as a Q deny: NORMAL, deny event, backoff, retry
+    p_deny_limit[2] = p_denies_given[2] + 1;
+    denies_before   = deny_count[2];
+    fork
+      fw_set(bit_of(2), "CL2 off, P-Channel denies once");
+      begin
+        @(posedge deny_evt[2]);
+        repeat (2) @(negedge clk);
+        check(deny_count[2] == denies_before + 1, "one deny event from the P-Channel");
+      end
+    join
+    wait_state(bit_of(2), PD_NORMAL, 100, "CL2 back in NORMAL after the P deny");
+    check(!q_stop_req[2], "no Q-Channel request after a P deny");
+    check(target[2] == 1'b0, "target kept off after the P deny");
+    settle(2);
+    check(p_req_state[2] == PST_ON, "P-Channel back to ON after the deny");
+    wait_state(bit_of(2), PD_QUIESCE, int'(deny_backoff) + 50, "CL2 retries after the backoff");
+    wait_state(bit_of(2), PD_OFF, 500, "CL2 off after the retry");
+    check(deny_count[2] == denies_before + 1, "no second deny event");
+
+    // a power-down cancelled while the P-Channel moves returns to NORMAL
+    fw_clr(bit_of(2), "CL2 on");
+    wait_state(bit_of(2), PD_NORMAL, 500, "CL2 on");
+    settle(20);
+    p_time[2] = 200;
+    fw_set(bit_of(2), "CL2 off, slow P-Channel");
+    wait_state(bit_of(2), PD_QUIESCE, 50, "CL2 moving its P-Channel");
+    fw_clr(bit_of(2), "CL2 back on during the P-Channel move");
+    wait_state(bit_of(2), PD_NORMAL, 50, "CL2 unwound from the P-Channel move");
+    check(!q_stop_req[2] && p_req_state[2] == PST_ON, "CL2 P-Channel back to ON");
+    p_time[2] = 4;
+    settle(300);
+  endtask
+
+  task automatic test_system_off_sources();
+    dom_vec_t list;
+    $display("TEST SYSTEM_OFF only from the mode FSM and hot shutdown; mode exit requests");
+    request(1'b1, REQ_BOOT, 1'b1, 1'b1, '1, "every domain off from boot");
+    request(1'b1, REQ_HOT, 1'b1, 1'b1, '1, "always-on port naming the hot source");
+    request(1'b1, REQ_FW, 1'b1, 1'b1, '1, "always-on port naming firmware");
+    fw_set('1, "every domain off from firmware");
+    check(target == '1, "target unchanged by the refused requests");
+    request(1'b1, REQ_MODE, 1'b1, 1'b1, '1, "system OFF from the mode FSM");
+    wait_state('1, PD_OFF, 3000, "every domain off");
+    for (int d = 0; d < N; d++) begin
+      check(dom_src[d] == REQ_MODE, $sformatf("domain %0d: source %s", d, dom_src[d].name()));
+    end
+    request(1'b1, REQ_MODE, 1'b0, 1'b1, '1, "mode exit: every domain on");
+    wait_state('1, PD_NORMAL, 5000, "every domain on after the mode exit");
+    list = bit_of(7) | bit_of(15);
+    request(1'b1, REQ_MODE, 1'b1, 1'b0, list, "mode exit: pre-entry targets as a power-down");
+    wait_state(list, PD_OFF, 2000, "CL7 and CL7_MEM off again");
+    check(dom_src[7] == REQ_MODE && dom_src[6] == REQ_MODE, "sources after the mode exit");
+    fw_clr(list, "CL7 and CL7_MEM on");
+    wait_state(list, PD_NORMAL, 2000, "CL7 and CL7_MEM on");
+    check(dom_src[7] == REQ_FW && dom_src[15] == REQ_FW && dom_src[6] == REQ_MODE,
+          "firmware source only on the domains it changed");
   endtask
 
   // SEQUENCE
@@ -965,6 +1116,8 @@ module shp_pd_tb;
       sw_main_delay[d]    = 12 + d % 5;
       quiesce_time[d]     = 5;
       deny_limit[d]       = 0;
+      p_time[d]           = 4;
+      p_deny_limit[d]     = 0;
       done_count[d]       = 0;
       deny_count[d]       = 0;
       timeout_count[d]    = 0;
@@ -983,6 +1136,8 @@ module shp_pd_tb;
     test_parent_fault();
     test_retention();
     test_two_sources();
+    test_pchannel();
+    test_system_off_sources();
     test_lowered_limit();
     test_hot_shutdown();
     test_reset_mid_traffic();
