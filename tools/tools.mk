@@ -12,11 +12,6 @@ sim_two_state     = $(if $(TWO_STATE_SEED),--two-state=random:$(TWO_STATE_SEED) 
 # sim_run FILELISTS TOP: argv for one run; {test} and {seed} are filled by the test runner
 sim_run = $(SIM) sim $(SIM_FLAGS) $(sim_two_state) $(foreach f,$(1),-f $(f)) --top $(2) --seed {seed} +TEST={test}
 
-# sim_run_random FILELISTS TOP: as sim_run, with the design (shp_prcm_top) starting from random
-# two-state values drawn from the seed
-SIM_RANDOM_START = --two-state=random:{seed} --two-state-module shp_prcm_top
-sim_run_random = $(SIM) sim $(SIM_FLAGS) $(SIM_RANDOM_START) $(foreach f,$(1),-f $(f)) --top $(2) --seed {seed} +TEST={test}
-
 # sim_unit FILELISTS TOP SEED: one self-checking unit testbench
 sim_unit = $(SIM) sim $(SIM_FLAGS) $(sim_two_state) $(foreach f,$(1),-f $(f)) --top $(2) --seed $(3)
 
