@@ -33,21 +33,32 @@ module shp_tb_vreg_model #(
   end
 
   // HANDSHAKE
+  // Every request starts a settle timer of its own and carries a number, so a timer of a
+  // withdrawn request cannot answer the request that follows it
+  int unsigned request_seq = 0;
+
   always @(posedge req_i) begin
+    request_seq++;
     if (ack_o) begin
       protocol_errors++;
       $error("VREG%0d: request raised before the previous acknowledge fell", Index);
     end
     if (!no_ack) begin
-      #(settle_ns);
-      if (req_i === 1'b1 && !no_ack) begin
-        applied_code = code_i;
-        ack_o        = 1'b1;
-        ack_time     = $realtime;
-        ack_count++;
-      end
+      fork
+        settle(request_seq);
+      join_none
     end
   end
+
+  task automatic settle(int unsigned seq);
+    #(settle_ns);
+    if (req_i === 1'b1 && !no_ack && seq == request_seq) begin
+      applied_code = code_i;
+      ack_o        = 1'b1;
+      ack_time     = $realtime;
+      ack_count++;
+    end
+  endtask
 
   always @(negedge req_i) begin
     if (ack_o) begin

@@ -511,6 +511,20 @@ task automatic rn_therm_outcome(int unsigned s, opp_idx_t caps_before[NUM_RAILS]
       end
     end
     rn_op_count[8]++;
+
+    // The rails stay parked until the cold boot, so the shutdown is checked here and the next
+    // operation is that boot
+    rn_wait_domains("after a hot shutdown");
+    rn_check_reg(REG_PD_TARGET, 32'h0, 32'hFF_FFFF, "hot shutdown");
+    rn_check_reg(REG_RST_CAUSE, 32'(CAUSE_THERMAL), 32'h7, "hot shutdown");
+    rn_check_reg(REG_SYS_STAT, 32'h200, 32'h200, "hot shutdown");
+    rn_check_reg(REG_THERM_STAT, rn_model.therm_stat(), 32'hFF_FFFF, "hot shutdown");
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (!rn_log_unsure[d]) void'(shp_ref_model::compare_log(d, rn_expected[d], "hot shutdown"));
+      rn_expected[d].delete();
+    end
+    clear_all_logs();
+    rn_log_unsure = '0;
   end
 endtask
 
@@ -562,8 +576,6 @@ endtask
 
 // Sensors back below every clear level, as before a reboot after a hot shutdown
 task automatic rn_cool_sensors();
-  opp_idx_t caps_before[NUM_RAILS];
-  rn_model.caps(caps_before);
   for (int s = 0; s < NUM_SENSORS; s++) begin
     if (rn_code[s] >= rn_model.therm.trip[s].warn - rn_model.therm.trip[s].hyst - 16) begin
       rn_code[s] = 12'h200;
@@ -571,8 +583,7 @@ task automatic rn_cool_sensors();
     end
   end
   wait_sys(64 * 48);
-  for (int s = 0; s < NUM_SENSORS; s++) void'(rn_model.sensor_settled(s, rn_code[s]));
-  rn_model.caps_changed(caps_before);
+  rn_trace("sensors cooled");
 endtask
 
 // Resets in mid-traffic, with an APB access in the first cycle the reset allows
@@ -584,10 +595,12 @@ task automatic rn_op_reset();
   rst_cause_e  cause;
   kind = rn_pick(0, 4);
   cold = kind >= 3 || rn_model.hot;
+
+  // A hot shutdown ends in a cold boot: the thermal one once the sensors are cool and the wake
+  // pin has risen, or a software cold reset or a brownout
   if (rn_model.hot) begin
-    rn_wait_rails("before the reboot after a hot shutdown");
     rn_cool_sensors();
-    kind = rn_chance(50) ? 3 : 4;
+    kind = rn_pick(3, 5);
   end
   for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
 
@@ -603,7 +616,8 @@ task automatic rn_op_reset();
     end
   end
 
-  rn_trace($sformatf("reset kind %0d (0 warm, 1 watchdog, 2 debug, 3 cold, 4 brownout)", kind));
+  rn_trace($sformatf("reset kind %0d (0 warm, 1 watchdog, 2 debug, 3 cold, 4 brownout, 5 wake after a hot shutdown)",
+                     kind));
   case (kind)
     0: begin
       cause = CAUSE_SW;
@@ -627,11 +641,17 @@ task automatic rn_op_reset();
       u_apb.write(REG_RST_REQ, 32'(RST_REQ_COLD), err);
       check(!err, "random: RST_REQ cold refused");
     end
-    default: begin
+    4: begin
       cause = CAUSE_BROWNOUT;
       brownout = 1'b1;
       wait_ref(rn_pick(3, 20));
       brownout = 1'b0;
+    end
+    default: begin
+      cause = CAUSE_THERMAL;
+      wake_pin = 1'b1;
+      wait_ref(rn_pick(2, 6));
+      wake_pin = 1'b0;
     end
   endcase
 
@@ -863,7 +883,8 @@ task automatic test_random_mix(bit crit, bit slow);
   for (int unsigned op = 0; op < rn_ops; op++) begin
     set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
     pick = rn_pick(0, 99);
-    if (pick < 28) rn_op_power();
+    if (rn_model.hot) rn_op_reset();
+    else if (pick < 28) rn_op_power();
     else if (pick < 45) rn_op_opp();
     else if (pick < 75) rn_op_clock();
     else if (pick < 83) rn_op_therm();
@@ -872,12 +893,13 @@ task automatic test_random_mix(bit crit, bit slow);
     else if (pick < 91) rn_op_failover();
     else if (pick < 95) rn_op_rush();
     else rn_op_reset();
-    if (op % rn_check_every == rn_check_every - 1) begin
+    if (op % rn_check_every == rn_check_every - 1 && !rn_model.hot) begin
       set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
       rn_settle($sformatf("after op %0d", op));
     end
   end
   set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
+  if (rn_model.hot) rn_op_reset();
   rn_settle("at the end");
   info($sformatf("random: %0d divider changes checked for a truncated period, %0d metered source stops",
                  rn_op_count[9], rn_op_count[10]));
