@@ -17,6 +17,7 @@ module shp_dvfs_rail
     input  logic        [     CNT_W-1:0]                  lock_timeout_us_i,
     input  logic        [     CNT_W-1:0]                  vreg_timeout_us_i,
     input  slice_stat_t [NUM_CLOCKS-1:0]                  slice_stat_i,
+    input  dom_vec_t                                      powered_i,
     input  logic        [   NumPlls-1:0]                  pll_lock_i,
     input  logic                                          vreg_ack_i,
     input  logic                                          off_i,
@@ -49,7 +50,7 @@ module shp_dvfs_rail
     return m;
   endfunction
 
-  // Clocks whose rate must not change under traffic
+  // Clocks whose rate must not change while their domain holds state
   function automatic clk_vec_t fixed_rate_mask();
     clk_vec_t m;
     m = '0;
@@ -148,13 +149,41 @@ module shp_dvfs_rail
           if (slice_stat_i[c].src == SRC_PLL1) on_pll1_q <= 1'b1;
           if (slice_stat_i[c].busy) rail_busy_q <= 1'b1;
         end
-        if (FixedMask[c] && slice_stat_i[c].src == RailSrc && !slice_stat_i[c].gated) begin
+        // A gated slice still counts, because IDLE gates it with the domain's state kept
+        if (FixedMask[c] && slice_stat_i[c].src == RailSrc && powered_i[CLK_DOMAIN[c]]) begin
           fixed_on_pll_q <= 1'b1;
         end
         candidate_q[c] <= RailMask[c] & (on_rail_pll(slice_stat_i[c].src) | slice_stat_i[c].busy);
         settled_q[c] <= (slice_stat_i[c].parked | slice_stat_i[c].failover) & ~slice_stat_i[c].busy;
         returned_q[c] <= ~slice_stat_i[c].parked & ~slice_stat_i[c].busy;
       end
+    end
+  end
+
+  // OFF PARK CODE
+  // The parked slices run on the reference, so the rail parks at the code of the lowest entry
+  // that runs at the reference rate or faster, or of the top entry if none does.
+  logic [NUM_OPPS-1:0] ref_rate_q;
+  logic [ VCODE_W-1:0] park_code_q;
+
+  function automatic logic [VCODE_W-1:0] lowest_ref_code(logic [NUM_OPPS-1:0] ok);
+    logic [VCODE_W-1:0] code;
+    code = table_i[NUM_OPPS-1].vcode;
+    for (int e = NUM_OPPS - 1; e >= 0; e--) begin
+      if (ok[e]) code = table_i[e].vcode;
+    end
+    return code;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_rate_q  <= '0;
+      park_code_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NUM_OPPS; e++) begin
+        ref_rate_q[e] <= table_i[e].pll.fbdiv >= 12'(table_i[e].pll.refdiv * table_i[e].pll.postdiv);
+      end
+      park_code_q <= lowest_ref_code(ref_rate_q);
     end
   end
 
@@ -195,6 +224,7 @@ module shp_dvfs_rail
   clk_vec_t park_set_q;
   off_mode_e off_mode_q;
   logic off_pll_q;  // a PLL ran on the rail when the OFF entry started
+  clk_vec_t off_keep_q;  // parked before the OFF entry, left parked by the exit
 
   // STEP DECISIONS
   logic active_pll;
@@ -255,8 +285,10 @@ module shp_dvfs_rail
   // Step after the regulator in an OFF entry or exit
   function automatic rail_state_e off_after_vreg(logic settled);
     if (off_mode_q == OFF_ENTRY) return ST_OFF;
-    if (!settled || !off_pll_q) return ST_DONE;
-    return ST_PLL_CFG;
+    if (!settled) return ST_DONE;
+    if (off_pll_q) return ST_PLL_CFG;
+    if ((park_set_q & ~off_keep_q) != '0) return ST_RETURN;
+    return ST_DONE;
   endfunction
 
   // Next step from the pending flags, voltage first on a raise
@@ -399,6 +431,7 @@ module shp_dvfs_rail
       park_set_q   <= '0;
       off_mode_q   <= OFF_NONE;
       off_pll_q    <= 1'b0;
+      off_keep_q   <= '0;
       lock_good_q  <= 1'b0;
       lock_seen_q  <= 1'b0;
     end else begin
@@ -430,6 +463,7 @@ module shp_dvfs_rail
             old_entry_q.mon_hi <= hi_q[active_pll];
             raise_q            <= 1'b0;
             off_pll_q          <= ~active_down;
+            off_keep_q         <= park_q;
             in_place_q         <= 1'b1;
             restoring_q        <= 1'b0;
             moved_q            <= 1'b0;
@@ -474,6 +508,11 @@ module shp_dvfs_rail
         end
 
         ST_VREG_REQ: begin
+          // An OFF exit without a PLL returns only the slices that the entry itself parked
+          if (off_exit && state_d == ST_RETURN) begin
+            park_set_q <= park_set_q & ~off_keep_q;
+            park_q     <= park_q & off_keep_q;
+          end
           vreq_q <= 1'b1;
           if (vreg_ack_i) begin
             vreq_q   <= 1'b0;
@@ -581,7 +620,9 @@ module shp_dvfs_rail
         end
 
         ST_RETURN: begin
-          if (returned_all || slices_late) park_set_q <= '0;
+          if (returned_all || slices_late) begin
+            park_set_q <= (off_exit && !off_pll_q) ? off_keep_q : '0;
+          end
           if (!returned_all && slices_late) begin
             err_evt_q.switch_timeout <= 1'b1;
             aborting_q               <= 1'b1;
@@ -600,7 +641,7 @@ module shp_dvfs_rail
         ST_OFF_PLL: begin
           en_q          <= '0;
           relocking_q   <= '0;
-          entry_q.vcode <= table_i[0].vcode;
+          entry_q.vcode <= park_code_q;
         end
 
         ST_OFF: begin

@@ -57,6 +57,7 @@ module shp_pd_tb;
   pd_rsp_t aon_rsp;
   logic hot;
   logic hot_done;
+  logic mode_busy;
   logic [2:0] rush_limit;
   pd_state_e [N-1:0] state;
   dom_vec_t token_hold;
@@ -115,6 +116,7 @@ module shp_pd_tb;
   int sw_main_delay[N];
   logic [N-1:0] sw_trickle_dead;
   logic [N-1:0] sw_main_dead;
+  logic [N-1:0] q_held;
   int quiesce_time[N];
   int deny_limit[N];
   int clk_delay;
@@ -131,6 +133,7 @@ module shp_pd_tb;
       .aon_rsp_o          (aon_rsp),
       .hot_shutdown_i     (hot),
       .hot_shutdown_done_o(hot_done),
+      .mode_busy_i        (mode_busy),
       .rush_limit_i       (rush_limit),
       .state_i            (state),
       .token_hold_i       (token_hold),
@@ -224,6 +227,7 @@ module shp_pd_tb;
         .rst_delay        (rst_delay),
         .p_time           (p_time[d]),
         .p_deny_limit     (p_deny_limit[d]),
+        .q_held           (q_held[d]),
         .denies_given_o   (denies_given[d]),
         .p_denies_given_o (p_denies_given[d]),
         .p_moves_o        (p_moves[d]),
@@ -472,7 +476,7 @@ module shp_pd_tb;
     bit got_accept;
     int waited;
     int errs_before;
-    want          = ref_request(target, power_off, exact, mask, src, hot);
+    want          = ref_request(target, power_off, exact, mask, src, hot || (!from_aon && mode_busy));
     req.valid     = 1'b1;
     req.power_off = power_off;
     req.exact     = exact;
@@ -945,6 +949,59 @@ module shp_pd_tb;
     rush_limit = 3'd4;
   endtask
 
+  // While the mode FSM is outside ACTIVE a firmware request is refused and the mode port is not
+  task automatic test_mode_busy();
+    $display("TEST firmware requests refused while the mode FSM is busy");
+    mode_busy = 1'b1;
+    settle(4);
+    fw_set(bit_of(7), "firmware CL7 off during a mode entry");
+    check(target[7] && err_log.size() > 0 && err_log[$].state && err_log[$].src == REQ_FW,
+          "firmware request refused with PD_ERR state, source firmware");
+    request(1'b1, REQ_MODE, 1'b1, 1'b0, bit_of(7), "mode CL7 off while busy");
+    wait_state(bit_of(7), PD_OFF, 1000, "CL7 off by the mode port");
+    fw_clr(bit_of(7), "firmware CL7 on during a mode exit");
+    settle(200);
+    check(state[7] == PD_OFF, "CL7 stays off");
+    request(1'b1, REQ_MODE, 1'b0, 1'b0, bit_of(7), "mode CL7 on while busy");
+    wait_state(bit_of(7), PD_NORMAL, 1000, "CL7 on by the mode port");
+    mode_busy = 1'b0;
+    settle(4);
+    fw_set(bit_of(7), "firmware CL7 off in ACTIVE");
+    wait_state(bit_of(7), PD_OFF, 1000, "CL7 off by firmware");
+    fw_clr(bit_of(7), "firmware CL7 on in ACTIVE");
+    wait_state(bit_of(7), PD_NORMAL, 1000, "CL7 on by firmware");
+  endtask
+
+  // RUSH_LIMIT 0 holds firmware power-ups, but a mode exit still powers up one domain at a time.
+  task automatic test_zero_limit();
+    int most;
+    $display("TEST rush limit 0 during a mode exit");
+    request(1'b1, REQ_MODE, 1'b1, 1'b1, '1, "system OFF from the mode FSM");
+    wait_state('1, PD_OFF, 3000, "every domain off");
+    rush_limit = 3'd0;
+    most = 0;
+    fork
+      request(1'b1, REQ_MODE, 1'b0, 1'b1, '1, "mode exit at limit 0");
+      begin
+        repeat (8000) begin
+          @(negedge clk);
+          if ($countones(token) > most) most = $countones(token);
+          if (normal_mask() == '1) break;
+        end
+      end
+    join
+    wait_state('1, PD_NORMAL, 100, "every domain on after the mode exit at limit 0");
+    check(most == 1, $sformatf("%0d tokens out at limit 0", most));
+
+    fw_set(bit_of(7), "CL7 off");
+    wait_state(bit_of(7), PD_OFF, 1000, "CL7 off");
+    fw_clr(bit_of(7), "CL7 on at limit 0");
+    settle(500);
+    check(state[7] == PD_OFF && token == '0, "firmware power-up held at limit 0");
+    rush_limit = 3'd4;
+    wait_state(bit_of(7), PD_NORMAL, 1000, "CL7 on once the limit is raised");
+  endtask
+
   task automatic test_hot_shutdown();
     $display("TEST hot shutdown");
     add_denies(0, 3);
@@ -969,6 +1026,31 @@ module shp_pd_tb;
     settle(4);
     check(!hot_done && force_on == '0, "hot shutdown flags clear");
     deny_limit[0] = denies_given[0];
+  endtask
+
+  // A channel that shp_lpi stopped by force after a withdrawn request: the forced power-down
+  // starts from it instead of waiting for Q_RUN.
+  task automatic test_hot_from_forced_stop();
+    int waited;
+    $display("TEST hot shutdown with a channel already stopped by force");
+    request(1'b1, REQ_BOOT, 1'b0, 1'b1, '1, "every domain on");
+    wait_state('1, PD_NORMAL, 6000, "every domain on");
+    settle(20);
+    q_held[D_PERIPH] = 1'b1;
+    settle(4);
+    check(state[D_PERIPH] == PD_NORMAL && q_stopped[D_PERIPH] && !q_running[D_PERIPH],
+          "PERIPH NORMAL with its channel stopped");
+    hot = 1'b1;
+    waited = 0;
+    while (!hot_done && waited < 6000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(hot_done, "hot shutdown done with PERIPH's channel stopped by force");
+    check(state[D_PERIPH] == PD_OFF, $sformatf("PERIPH in %s", state[D_PERIPH].name()));
+    hot = 1'b0;
+    q_held = '0;
+    settle(4);
   endtask
 
   task automatic test_reset_mid_traffic();
@@ -1100,6 +1182,7 @@ module shp_pd_tb;
     aon_req         = '0;
     aon_src         = REQ_BOOT;
     hot             = 1'b0;
+    mode_busy       = 1'b0;
     rush_limit      = 3'd4;
     pwrgood_cnt     = CNT_W'(PwrgoodCount);
     sw_timeout_us   = CNT_W'(4);
@@ -1111,6 +1194,7 @@ module shp_pd_tb;
     rst_delay       = 6;
     sw_trickle_dead = '0;
     sw_main_dead    = '0;
+    q_held          = '0;
     for (int d = 0; d < N; d++) begin
       sw_trickle_delay[d] = 8 + d % 3;
       sw_main_delay[d]    = 12 + d % 5;
@@ -1138,8 +1222,11 @@ module shp_pd_tb;
     test_two_sources();
     test_pchannel();
     test_system_off_sources();
+    test_mode_busy();
     test_lowered_limit();
+    test_zero_limit();
     test_hot_shutdown();
+    test_hot_from_forced_stop();
     test_reset_mid_traffic();
 
     if (errors == 0 && checks > 0) begin
