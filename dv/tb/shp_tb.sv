@@ -142,6 +142,7 @@ module shp_tb;
   // MONITOR ENABLES
   bit      mon_en = 1'b0;  // pin event log and invariants
   bit      apb_mon_en = 1'b0;
+  bit      por_applied = 1'b0;           // clock checkers start with the first POR
   bit      clk_check_en[NUM_CLOCKS];
   realtime clk_min_pulse[NUM_CLOCKS];
 
@@ -205,7 +206,7 @@ module shp_tb;
       .Index (c)
     ) u_check (
       .clk_i       (gen_clk[c]),
-      .enable_i    (clk_check_en[c] && por_n === 1'b1 && brownout === 1'b0),
+      .enable_i    (clk_check_en[c] && por_applied && por_n === 1'b1 && brownout === 1'b0),
       .min_pulse_i (clk_min_pulse[c])
     );
   end
@@ -510,10 +511,13 @@ module shp_tb;
     ramp_check_en = 1'b0;
     models_armed  = 1'b0;
 
-    // A falling edge is needed: a two-state start at 0 would never fire the asynchronous resets
+    // A falling edge is needed: a two-state start at 0 would never fire the asynchronous resets.
+    // The high phase is one step of the time grid, so that a design started from random values
+    // is hardly ever sampled out of reset before its first POR.
     por_n = 1'b1;
-    #1ns;
+    #1ps;
     por_n = 1'b0;
+    por_applied = 1'b1;
     wait_ref(ref_cycles);
     mon_en        = 1'b1;
     ramp_check_en = count_ramps;
