@@ -140,8 +140,9 @@ module shp_tb;
   );
 
   // MONITOR ENABLES
-  bit      mon_en;                       // pin event log and invariants
-  bit      apb_mon_en;
+  bit      mon_en = 1'b0;  // pin event log and invariants
+  bit      apb_mon_en = 1'b0;
+  bit      por_applied = 1'b0;           // clock checkers start with the first POR
   bit      clk_check_en[NUM_CLOCKS];
   realtime clk_min_pulse[NUM_CLOCKS];
 
@@ -155,7 +156,7 @@ module shp_tb;
   end
 
   // Errors that the clock-side models report with $error are added to the report
-  int unsigned source_model_errors[NUM_PLLS + NUM_RAILS];
+  int unsigned source_model_errors[NUM_PLLS + NUM_RAILS] = '{default: 0};
 
   // SOURCE MODELS
   shp_tb_ro_model u_ro (
@@ -205,7 +206,7 @@ module shp_tb;
       .Index (c)
     ) u_check (
       .clk_i       (gen_clk[c]),
-      .enable_i    (clk_check_en[c] && por_n === 1'b1 && brownout === 1'b0),
+      .enable_i    (clk_check_en[c] && por_applied && por_n === 1'b1 && brownout === 1'b0),
       .min_pulse_i (clk_min_pulse[c])
     );
   end
@@ -271,8 +272,8 @@ module shp_tb;
   always @(posedge sys_clk) sys_cycles++;
 
   // PIN EVENT MONITORS
-  bit       clk_live[NUM_DOMAINS];
-  int       clk_isolated_errors;
+  bit       clk_live[NUM_DOMAINS] = '{default: 1'b0};
+  int       clk_isolated_errors = 0;
   dom_vec_t dom_rst_released;
 
   always_comb begin
@@ -324,13 +325,13 @@ module shp_tb;
   // A domain ramps from its trickle enable until PWRGOOD_CNT sys cycles after its main ack.
   // The count starts at the ack pin, ahead of the controller's synchronized copy, so the
   // window here closes a few cycles before the rush token is returned.
-  bit          ramp_check_en;
+  bit          ramp_check_en = 1'b0;
   int unsigned pwrgood_cnt_tb = PWRGOOD_CNT_RESET;
   int unsigned rush_limit_tb = RUSH_LIMIT_MAX;
-  dom_vec_t    ramping;
-  int unsigned ramp_count[NUM_DOMAINS];
-  int unsigned ramp_wave[NUM_DOMAINS];
-  int unsigned completed_wave;
+  dom_vec_t    ramping = '0;
+  int unsigned ramp_count[NUM_DOMAINS] = '{default: 0};
+  int unsigned ramp_wave[NUM_DOMAINS] = '{default: 0};
+  int unsigned completed_wave = 0;
   int unsigned ramping_now;
 
   always_comb ramping_now = $countones(ramping);
@@ -374,26 +375,31 @@ module shp_tb;
   endfunction
 
   // WATCHDOG
-  // The sys limit is the test's budget; the ref limit catches a dead sys_clk.
+  // The sys limit is the test's budget; the ref limit catches a dead sys_clk. Both count from
+  // the last set_watchdog, so a test can also budget each of its steps.
   longint unsigned watchdog_sys_limit = 400_000;
-  longint unsigned watchdog_start;
+  longint unsigned watchdog_ref_limit = (400_000 + 20_000) * REF_PER_SYS_WORST;
+  longint unsigned watchdog_start = 0;
+  longint unsigned watchdog_ref_start = 0;
+  longint unsigned ref_cycles = 0;
   string           test_name;
 
-  task automatic set_watchdog(longint unsigned sys_limit);
+  task automatic set_watchdog(longint unsigned sys_limit, longint unsigned ref_limit = 0);
     watchdog_sys_limit = sys_limit;
+    watchdog_ref_limit = ref_limit != 0 ? ref_limit : (sys_limit + 20_000) * REF_PER_SYS_WORST;
     watchdog_start     = sys_cycles;
+    watchdog_ref_start = ref_cycles;
   endtask
 
   initial begin
-    longint unsigned ref_count;
-    ref_count = 0;
     forever begin
       @(posedge ref_clk);
-      ref_count++;
+      ref_cycles++;
       if (sys_cycles - watchdog_start > watchdog_sys_limit
-          || ref_count > (watchdog_sys_limit + 20_000) * REF_PER_SYS_WORST) begin
-        fail($sformatf("watchdog: test ran past %0d sys cycles (%0d ref cycles)",
-                       watchdog_sys_limit, ref_count));
+          || ref_cycles - watchdog_ref_start > watchdog_ref_limit) begin
+        fail($sformatf("watchdog: test ran past %0d sys cycles or %0d ref cycles (%0d sys, %0d ref)",
+                       watchdog_sys_limit, watchdog_ref_limit, sys_cycles - watchdog_start,
+                       ref_cycles - watchdog_ref_start));
         report();
       end
     end
@@ -420,7 +426,7 @@ module shp_tb;
   endfunction
 
   // Every clock checker must end a test without a violation
-  int unsigned clk_violations[NUM_CLOCKS];
+  int unsigned clk_violations[NUM_CLOCKS] = '{default: 0};
 
   for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_clk_result
     always @(g_clk_check[c].u_check.violations) clk_violations[c] = g_clk_check[c].u_check.violations;
@@ -505,10 +511,13 @@ module shp_tb;
     ramp_check_en = 1'b0;
     models_armed  = 1'b0;
 
-    // A falling edge is needed: a two-state start at 0 would never fire the asynchronous resets
+    // A falling edge is needed: a two-state start at 0 would never fire the asynchronous resets.
+    // The high phase is one step of the time grid, so that a design started from random values
+    // is hardly ever sampled out of reset before its first POR.
     por_n = 1'b1;
-    #1ns;
+    #1ps;
     por_n = 1'b0;
+    por_applied = 1'b1;
     wait_ref(ref_cycles);
     mon_en        = 1'b1;
     ramp_check_en = count_ramps;
@@ -540,6 +549,9 @@ module shp_tb;
   `include "shp_tests_power.svh"
   `include "shp_tests_clock.svh"
 
+  // RANDOM TESTS
+  `include "shp_tests_random.svh"
+
   // DISPATCH
   initial begin
     bit known;
@@ -562,6 +574,7 @@ module shp_tb;
     watchdog_start = 0;
     run_power_test(test_name, known);
     if (!known) run_clock_test(test_name, known);
+    if (!known) run_random_test(test_name, known);
     if (!known) fail($sformatf("unknown test %s", test_name));
     report();
   end
