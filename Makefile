@@ -10,7 +10,8 @@ SEED     ?= 1
 
 include tools/tools.mk
 
-TEST_LISTS := dv/tests/power.list dv/tests/clock.list
+TEST_LISTS := $(wildcard dv/tests/power.list dv/tests/clock.list dv/tests/modes.list \
+                          dv/tests/targets.list dv/tests/robust.list dv/tests/random.list)
 KNOWN      := dv/tests/known_issues.list
 
 VERILATOR       ?= verilator
@@ -35,10 +36,12 @@ lint:
 TEST_SLOTS ?= 4
 
 test:
+	@mkdir -p $(BUILD); find $(BUILD) \( -name '*.verdict' -o -name summary.txt \) -delete
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target test-unit test-top-sim verilator-top \
 	  || status=1; \
 	$(MAKE) --no-print-directory test-top-verilator || status=1; \
+	python3 dv/run_tests.py --total $(BUILD) || status=1; \
 	exit $$status
 
 VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2
@@ -62,7 +65,8 @@ verilator-top: $(BUILD)/top-verilator/Vshp_tb
 test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 	python3 dv/run_tests.py --label verilator --lists $(TEST_LISTS) --known $(KNOWN) \
 	  --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
-	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test}
+	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test} \
+	  +RN_OPS=16
 
 # SYNTHESIS LINT
 elab:

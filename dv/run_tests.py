@@ -78,6 +78,8 @@ def run_one(command, name, seed, log_dir, timeout, seeded):
 
 
 def main():
+    if sys.argv[1:2] == ["--total"]:
+        return total(sys.argv[2])
     parser = argparse.ArgumentParser()
     parser.add_argument("--lists", nargs="+", default=[])
     parser.add_argument("--tests", nargs="+", default=[], help="list lines given directly")
@@ -125,7 +127,28 @@ def main():
     passed = [n for n, ok in results if ok]
     print(f"{args.label}: {len(known_failed)} known issues failed as listed: {', '.join(sorted(known_failed))}")
     print(f"{args.label}: {len(passed)} passed, {len(failed)} failed")
+    with open(os.path.join(args.logs, "summary.txt"), "w") as handle:
+        handle.write(f"{len(passed)} {len(failed)} {len(known_failed)}\n")
     return 1 if failed else 0
+
+
+def total(build):
+    """Adds up the unit verdicts and the top-level summaries found below the build folder."""
+    passed = failed = known = 0
+    for dirpath, _, files in os.walk(build):
+        for fname in files:
+            path = os.path.join(dirpath, fname)
+            if fname.endswith(".verdict"):
+                word = open(path).read().strip()
+                passed += word == "PASS"
+                failed += word == "FAIL"
+                known += word == "KNOWN"
+            elif fname == "summary.txt" and "mutants" not in path:
+                p, f, k = (int(x) for x in open(path).read().split())
+                passed, failed, known = passed + p, failed + f, known + k
+    print(f"test: {known} known issues failed as listed")
+    print(f"test: {passed} passed, {failed} failed")
+    return 1 if failed or not passed else 0
 
 
 if __name__ == "__main__":
