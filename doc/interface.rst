@@ -3218,8 +3218,10 @@ Source switch
 The mux has one leg per source. A leg has a request synchronizer of two
 flops in the source clock, a copy of the synchronizer output on the falling
 edge of the source, and a clock gate (``shp_clk_gate`` inside
-``shp_clk_mux_gate``) whose enable is that copy. The gate's latch therefore
-sees its enable change only just after a falling edge. The source clock into
+``shp_clk_mux_gate``) whose enable is the AND of the two. The enable
+therefore rises only just after a falling edge, and in a normal drop it
+falls just after a rising edge, while the latch is closed. A clear (see
+`Leaving a dead source`_) drops it at once. The source clock into
 the gate is forced low while the leg's source reset is asserted, so that the
 latch takes the reset enable even on a source that never toggles. Each leg
 reports two flags, both synchronized into the sequencer's clock:
@@ -3278,19 +3280,26 @@ whenever another leg starts to linger.
 - **Clear.** When the source's ``src_fail_i`` bit is 1 (for SYS, when the
   source reads stopped, see `SYS sequencing`_), or at the first timeout, the
   sequencer clears the leg: the leg's synchronizer is reset asynchronously,
-  so the leg reads down at once. The gate's enable follows at the next
-  falling edge of the source, through the falling-edge copy, so the clear
-  reaches the latch only while the source is low and a clock that still
-  toggles is never cut mid-pulse. On a stopped source the enable stays as
-  it was and the leg reads on until the kill.
+  so the leg reads down at once. The gate's enable falls with it. The latch
+  takes the cleared enable only while the source is low, so a pulse that
+  has started is never cut, and a source that has stopped low has its gate
+  closed at once and passes no pulse if it resumes. The falling-edge copy
+  keeps the leg on until the next falling edge, or until the kill.
 - **Kill.** At the second timeout the sequencer kills the leg: the source
   clock into the gate is forced low. This ends a high phase that has lasted
   at least the difference of the two timeouts, and then the latch takes the
-  cleared enable. A killed leg no longer blocks the other legs.
+  cleared enable. On a source stopped low the gate is already closed, so a
+  source that resumes just before the kill has no pulse to cut. A killed leg
+  no longer blocks the other legs.
 - **Release.** Clear and kill drop when the leg reads down and either it is
   not requested and reads off (the source came back and its latch has
   dropped), or it is requested again while every other leg is off or
   killed.
+
+The clock generator testbench stops PLL3 low under HOST, switches HOST to
+REF and resumes PLL3 at nine phases that put its first rising edge up to
+2.25 ns before the kill. It checks that no high phase shorter than half the
+PLL3 period appears on the undivided or the generated clock.
 
 The slowest legal source is RO/64 of a 1 GHz RO, 15.6 MHz (64 ns period).
 Three of its periods are 192 ns. The timers are:
@@ -3758,6 +3767,13 @@ Known limitations
   which is faster than 450 MHz when RO_DIV is 1 or 2.
 - A second loss while SYS is failed over (the reference and the RO both
   lost) leaves SYS stopped until ``aon_rst_ni``.
+- A clear reaches a mux leg's gate latch asynchronously. If it lands within
+  the latch's setup window before a rising edge of a source that still
+  toggles (a leg dropped before it is seen up, or a loss flag on a live
+  source), the latch can resolve late. The falling-edge copy alone would
+  avoid that, but it leaves the gate of a source stopped low open until the
+  kill, and the kill then cuts the first pulse of a source that resumes
+  just before it.
 - The monitors report a loss on ``sys_clk``, so they cannot move SYS off a
   source that has stopped. Only the stopped-source watch does, and a source
   that runs out of range but does not stop moves SYS only through the

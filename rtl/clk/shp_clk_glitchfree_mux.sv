@@ -18,6 +18,7 @@ module shp_clk_glitchfree_mux #(
   logic [NumSrc-1:0] sync_d;
   logic [NumSrc-1:0] en;
   logic [NumSrc-1:0] held;
+  logic [NumSrc-1:0] gate_en;
   logic [NumSrc-1:0] active;
   logic [NumSrc-1:0] leg_live;
   logic [NumSrc-1:0] gate_clk;
@@ -67,8 +68,10 @@ module shp_clk_glitchfree_mux #(
     );
 
     // GATE ENABLE
-    // The gate takes its enable from this falling-edge copy, so an asynchronous clear of the
-    // synchronizer reaches the latch just after a falling edge, never near a rising one.
+    // The enable rises from the falling-edge copy, just after a falling edge. It falls with the
+    // synchronizer output, so a clear reaches the latch at once. A source that stopped low then
+    // has its gate closed before it can resume, and a leg that is released and requested again
+    // opens only through its synchronizer, never from a copy left over from before the stop.
     always_ff @(negedge src_clk_i[s] or negedge src_rst_ni[s]) begin
       if (!src_rst_ni[s]) begin
         held_q <= 1'b0;
@@ -77,7 +80,8 @@ module shp_clk_glitchfree_mux #(
       end
     end
 
-    assign held[s] = held_q;
+    assign held[s]    = held_q;
+    assign gate_en[s] = held_q & en[s];
 
 `ifndef SYNTHESIS
     always @(held_q) begin
@@ -106,7 +110,7 @@ module shp_clk_glitchfree_mux #(
     .NumSrc(NumSrc)
   ) u_gate (
     .clk_i    (gate_clk),
-    .en_i     (held),
+    .en_i     (gate_en),
     .test_en_i(1'b0),
     .clk_o    (clk_o)
   );

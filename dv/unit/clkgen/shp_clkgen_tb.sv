@@ -959,6 +959,63 @@ module shp_clkgen_tb;
     #100;
   endtask
 
+  // STOPPED SOURCE RESUMING AT THE KILL
+  // PLL3 stops low under HOST, which then switches to REF, so the PLL3 leg lingers, is cleared at
+  // the first timeout and killed at the second. PLL3 resumes at phases that put its first rising
+  // edge up to 2.25 ns before the kill. That pulse must pass whole or not at all, on the
+  // undivided and on the generated clock. The kill is timed from the timer flag that starts it,
+  // which reaches the sequencer on the third sys_clk edge.
+  localparam int unsigned ResumeClock = C_HOST;
+
+  bit      resume_watch_en;
+  int      resume_narrow;
+  realtime resume_gen_rise;
+  realtime resume_mux_rise;
+
+  always @(posedge gen_clk[ResumeClock]) resume_gen_rise = $realtime;
+  always @(posedge slice_clk[ResumeClock]) resume_mux_rise = $realtime;
+
+  always @(negedge gen_clk[ResumeClock]) begin
+    if (resume_watch_en && $realtime - resume_gen_rise < 2.0 - 0.02) begin
+      resume_narrow++;
+      $error("resume at the kill: clock %0d high for %0.3f ns", ResumeClock,
+             $realtime - resume_gen_rise);
+    end
+  end
+
+  always @(negedge slice_clk[ResumeClock]) begin
+    if (resume_watch_en && $realtime - resume_mux_rise < 2.0 - 0.02) begin
+      resume_narrow++;
+      $error("resume at the kill: undivided clock %0d high for %0.3f ns", ResumeClock,
+             $realtime - resume_mux_rise);
+    end
+  end
+
+  task automatic test_kill_resume();
+    realtime sys_period;
+    write_cfg(C_SYS, SRC_RO, 1);
+    wait_idle(C_SYS, 1000.0, "kill resume setup");
+    sys_period    = src_period(SRC_RO);
+    resume_narrow = 0;
+    for (int step = 0; step < 9; step++) begin
+      write_cfg(ResumeClock, SRC_PLL3, 1);
+      wait_idle(ResumeClock, 2000.0, "kill resume setup");
+      pll_stop_level[3] = 1'b0;
+      pll_stop[3]       = 1'b1;
+      #20;
+      resume_watch_en = 1'b1;
+      write_cfg(ResumeClock, SRC_REF, 1);
+      @(posedge u_dut.g_slice[ResumeClock].u_slice.u_ref_timer.second_q);
+      repeat (2) @(posedge sys_clk);
+      #(sys_period - 0.25 - 0.25 * real'(step));
+      pll_stop[3] = 1'b0;
+      wait_idle(ResumeClock, 2000.0, $sformatf("kill resume step %0d", step));
+      check_slice(ResumeClock, $sformatf("kill resume step %0d", step));
+      resume_watch_en = 1'b0;
+    end
+    check(resume_narrow == 0, $sformatf("resume at the kill: %0d narrow pulses", resume_narrow));
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -973,6 +1030,7 @@ module shp_clkgen_tb;
     ref_stop_level   = 1'b0;
     pll_stop         = '0;
     pll_stop_level   = '0;
+    resume_watch_en  = 1'b0;
     // The resets fall just after time 0, before the first clock edge, so every asynchronous
     // reset sees an edge also when the design starts from random two-state values.
     aon_rst_n        = 1'b1;
@@ -1058,6 +1116,8 @@ module shp_clkgen_tb;
     test_retention_order();
     announce("abandon_phases");
     test_abandon_phases();
+    announce("kill_resume");
+    test_kill_resume();
 
     check(pulse_violations == 0, $sformatf("%0d pulse-width violations", pulse_violations));
     if (errors == 0 && checks > 0) begin
