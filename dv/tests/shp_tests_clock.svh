@@ -773,6 +773,9 @@ task automatic test_clock_ref_loss_dma();
   ck_switch(C_DMA, SRC_REF, 1, "DMA to REF");
   ck_irq_only(IRQ_CLK_FAIL);
 
+  // The reference stops after a falling edge, so its last high phase is whole. Forced low at any
+  // other time it would end a high phase early in the source itself, which DMA passes at divide 1.
+  @(negedge ref_clk);
   force ref_clk = 1'b0;
   ck_env.src_failed[SRC_REF] = 1'b1;
   ck_wait_irq(20us, "REF lost");
