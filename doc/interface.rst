@@ -3733,7 +3733,7 @@ Formal check
 
 The harness in ``formal/clk`` builds one slice at two sources (RO leg and
 REF leg) from the unit's own modules: the sequencer, both timers, the mux
-and the divider with its gate. The two source clocks and the sequencer
+and the divider with its gate, with the clock cell wrappers they use. The two source clocks and the sequencer
 clock are free inputs. A step is one tick of the global formal clock, and a
 monitor on that clock counts how many steps each signal has held its level.
 The assumptions are:

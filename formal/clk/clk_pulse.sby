@@ -18,7 +18,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -I . --top shp_clk_pulse_fv shp_pkg.sv shp_sync_2ff.sv shp_rst_sync.sv shp_clk_gate.sv shp_clk_mux_gate.sv shp_clk_glitchfree_mux.sv shp_clk_div.sv shp_clk_timer.sv shp_clk_switch_ctl.sv shp_clk_fv_monitor.sv shp_clk_pulse_fv.sv
+read_slang -DSYNTHESIS -I . --top shp_clk_pulse_fv shp_pkg.sv shp_sync_2ff.sv shp_rst_sync.sv shp_rst_comb.sv shp_clk_and.sv shp_clk_or.sv shp_clk_gate.sv shp_clk_mux_gate.sv shp_clk_glitchfree_mux.sv shp_clk_div.sv shp_clk_timer.sv shp_clk_switch_ctl.sv shp_clk_fv_monitor.sv shp_clk_pulse_fv.sv
 prep -top shp_clk_pulse_fv
 formalff -clk2ff c:*u_monitor.*
 
@@ -27,6 +27,9 @@ formalff -clk2ff c:*u_monitor.*
 ../../rtl/pkg/shp_assert.svh
 ../../rtl/cells/shp_sync_2ff.sv
 ../../rtl/cells/shp_rst_sync.sv
+../../rtl/cells/shp_rst_comb.sv
+../../rtl/cells/shp_clk_and.sv
+../../rtl/cells/shp_clk_or.sv
 ../../rtl/cells/shp_clk_gate.sv
 ../../rtl/cells/shp_clk_mux_gate.sv
 ../../rtl/clk/shp_clk_glitchfree_mux.sv
