@@ -3398,17 +3398,17 @@ is taken within 4 undivided cycles.
      - SYS resumes on
      - bound
      - bound at RO/32 of a 1 GHz RO
-     - unit testbench
+     - unit testbench, worst of both simulators
    * - PLL3 stops while SYS runs on it
      - RO
      - 112 T_ref + 4 T_ro
      - 1.25 us
-     - 1183 ns
+     - 1195 ns
    * - the reference stops while SYS is parked on it
      - RO
      - 400 T_ro
      - 12.8 us
-     - 12187 ns
+     - 12283 ns
    * - the RO stops while SYS runs its boot setting on it
      - REF
      - 116 T_ref
