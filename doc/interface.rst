@@ -3155,7 +3155,10 @@ slice and of the RO meter.
 - ``ro_div_i`` (``ref_clk``, 1 to 64) is synchronized into ``ro_clk_i``. A new
   value is taken only at the reload point, the last RO cycle of an output
   period, and only when the synchronized value has been the same for two RO
-  cycles. Values 0 and above 64 are ignored.
+  cycles. Values 0 and above 64 are ignored. The check and the values the
+  reload derives (last count, fall point, bypass) are registered, one stage
+  each, so a value is ready for a reload two RO cycles after it passed the
+  check, and the reload itself only selects between registers.
 - ``ro_div_reloaded_o`` (``ref_clk`` level) is 1 while the running divider,
   synchronized back into ``ref_clk``, equals ``ro_div_i``. It is 0 while
   ``aon_rst_ni`` is asserted and until the running divider has been read

@@ -19,19 +19,26 @@ module shp_ro_prediv
 
   logic [RO_DIV_W-1:0] div_sync;
   logic [RO_DIV_W-1:0] div_prev_q;
-  logic                div_take;
+  logic [RO_DIV_W-1:0] cand_div_q;
+  logic                cand_ok_q;
   logic [RO_DIV_W-1:0] next_div;
+  logic [RO_DIV_W-1:0] take_div_q;
+  logic [    CntW-1:0] take_last_q;
+  logic [    CntW-1:0] take_before_q;  // one count before the last
+  logic [    CntW-1:0] take_fall_q;
+  logic                take_one_q;
 
   logic [RO_DIV_W-1:0] cur_div_q;
   logic [    CntW-1:0] cnt_q;
   logic [    CntW-1:0] last_q;
+  logic [    CntW-1:0] before_q;
   logic [    CntW-1:0] fall_q;
   // Synthesis lint reports bypass_q and div_q as registers that clock logic reading registers of
   // the same edge. The pre-divided clock only clocks logic that reads its own registers or
   // synchronized values, never a register of ro_clk_i, so no same-edge value is taken.
   logic                bypass_q;
   logic                div_q;
-  logic                reload;
+  logic                reload_q;
   logic                bypass_clk;
 
   logic [RO_DIV_W-1:0] run_sync;
@@ -70,26 +77,70 @@ module shp_ro_prediv
     end
   end
 
-  // A value that differs from the last cycle may be half synchronized.
-  assign div_take = (div_sync == div_prev_q) && (div_sync != '0) && (div_sync <= RO_DIV_W'(64));
+  // NEXT VALUE
+  // The check of a new value and what the reload derives from it take one register stage each,
+  // so the reload only selects between registers at the full RO rate. A value that differs from
+  // the last cycle may be half synchronized.
+  always_ff @(posedge ro_clk_i or negedge ro_rst_n) begin
+    if (!ro_rst_n) begin
+      cand_div_q <= RO_DIV_BOOT;
+      cand_ok_q  <= 1'b0;
+    end else begin
+      cand_div_q <= div_sync;
+      cand_ok_q  <= (div_sync == div_prev_q) && (div_sync != '0) && (div_sync <= RO_DIV_W'(64));
+    end
+  end
+
+  assign next_div = cand_ok_q ? cand_div_q : take_div_q;
+
+  always_ff @(posedge ro_clk_i or negedge ro_rst_n) begin
+    if (!ro_rst_n) begin
+      take_div_q    <= RO_DIV_BOOT;
+      take_last_q   <= CntW'(RO_DIV_BOOT - 1);
+      take_before_q <= CntW'(RO_DIV_BOOT - 2);
+      take_fall_q   <= CntW'(RO_DIV_BOOT[RO_DIV_W-1:1] - 1'b1);
+      take_one_q    <= RO_DIV_BOOT == RO_DIV_W'(1);
+    end else begin
+      take_div_q    <= next_div;
+      take_last_q   <= CntW'(next_div - 1);
+      take_before_q <= CntW'(next_div - 2);
+      take_fall_q   <= CntW'(next_div[RO_DIV_W-1:1] - 1'b1);
+      if (next_div == RO_DIV_W'(1)) begin
+        take_one_q <= 1'b1;
+      end else begin
+        take_one_q <= 1'b0;
+      end
+    end
+  end
 
   // COUNTER
-  assign reload   = bypass_q || (cnt_q == last_q);
-  assign next_div = div_take ? div_sync : cur_div_q;
+  // The reload point is registered a cycle ahead, from the count before the last, so the count
+  // compare and the reload's selects are in different cycles.
+  always_ff @(posedge ro_clk_i or negedge ro_rst_n) begin
+    if (!ro_rst_n) begin
+      reload_q <= RO_DIV_BOOT == RO_DIV_W'(1);
+    end else if (reload_q) begin
+      reload_q <= take_one_q || bypass_q;
+    end else begin
+      reload_q <= cnt_q == before_q;
+    end
+  end
 
   always_ff @(posedge ro_clk_i or negedge ro_rst_n) begin
     if (!ro_rst_n) begin
       cur_div_q <= RO_DIV_BOOT;
       cnt_q     <= '0;
       last_q    <= CntW'(RO_DIV_BOOT - 1);
+      before_q  <= CntW'(RO_DIV_BOOT - 2);
       fall_q    <= CntW'(RO_DIV_BOOT[RO_DIV_W-1:1] - 1'b1);
       bypass_q  <= 1'b0;
       div_q     <= 1'b0;
-    end else if (reload) begin
-      cur_div_q <= next_div;
-      last_q    <= CntW'(next_div - 1);
-      fall_q    <= CntW'(next_div[RO_DIV_W-1:1] - 1'b1);
-      if (next_div == RO_DIV_W'(1)) begin
+    end else if (reload_q) begin
+      cur_div_q <= take_div_q;
+      last_q    <= take_last_q;
+      before_q  <= take_before_q;
+      fall_q    <= take_fall_q;
+      if (take_one_q) begin
         bypass_q <= 1'b1;
         div_q    <= 1'b0;
         cnt_q    <= '0;
@@ -97,7 +148,7 @@ module shp_ro_prediv
         // Leave the bypass with one idle cycle so that its last pulse is whole.
         bypass_q <= 1'b0;
         div_q    <= 1'b0;
-        cnt_q    <= CntW'(next_div - 1);
+        cnt_q    <= take_last_q;
       end else begin
         div_q <= 1'b1;
         cnt_q <= '0;
@@ -151,6 +202,7 @@ module shp_ro_prediv
   // ASSERTIONS
   `SHP_ASSERT(BypassNotWithDivided_A, !(bypass_q && div_q), ro_clk_i, ro_rst_n)
   `SHP_ASSERT(CountInPeriod_A, bypass_q || (cnt_q <= last_q), ro_clk_i, ro_rst_n)
+  `SHP_ASSERT(ReloadAtLast_A, reload_q == (bypass_q || (cnt_q == last_q)), ro_clk_i, ro_rst_n)
   `SHP_ASSERT(RunningInRange_A, (cur_div_q != '0) && (cur_div_q <= RO_DIV_W'(64)), ro_clk_i,
               ro_rst_n)
 
