@@ -3416,7 +3416,7 @@ is taken within 4 undivided cycles.
      - REF
      - 116 T_ref
      - 1.16 us
-     - 1107 ns
+     - 1101 ns
 
 The first and last rows count 32 + 4 sequencer cycles to read the source
 stopped, 3 cycles to start the switch, 64 + 6 reference cycles to the kill
