@@ -3573,7 +3573,10 @@ slice and of the RO meter.
 - ``ro_div_i`` (``ref_clk``, 1 to 64) is synchronized into ``ro_clk_i``. A new
   value is taken only at the reload point, the last RO cycle of an output
   period, and only when the synchronized value has been the same for two RO
-  cycles. Values 0 and above 64 are ignored.
+  cycles. Values 0 and above 64 are ignored. The check and the values the
+  reload derives (last count, fall point, bypass) are registered, one stage
+  each, so a value is ready for a reload two RO cycles after it passed the
+  check, and the reload itself only selects between registers.
 - ``ro_div_reloaded_o`` (``ref_clk`` level) is 1 while the running divider,
   synchronized back into ``ref_clk``, equals ``ro_div_i``. It is 0 while
   ``aon_rst_ni`` is asserted and until the running divider has been read
@@ -3636,8 +3639,10 @@ Source switch
 The mux has one leg per source. A leg has a request synchronizer of two
 flops in the source clock, a copy of the synchronizer output on the falling
 edge of the source, and a clock gate (``shp_clk_gate`` inside
-``shp_clk_mux_gate``) whose enable is that copy. The gate's latch therefore
-sees its enable change only just after a falling edge. The source clock into
+``shp_clk_mux_gate``) whose enable is the AND of the two. The enable
+therefore rises only just after a falling edge, and in a normal drop it
+falls just after a rising edge, while the latch is closed. A clear (see
+`Leaving a dead source`_) drops it at once. The source clock into
 the gate is forced low while the leg's source reset is asserted, so that the
 latch takes the reset enable even on a source that never toggles. Each leg
 reports two flags, both synchronized into the sequencer's clock:
@@ -3696,19 +3701,26 @@ whenever another leg starts to linger.
 - **Clear.** When the source's ``src_fail_i`` bit is 1 (for SYS, when the
   source reads stopped, see `SYS sequencing`_), or at the first timeout, the
   sequencer clears the leg: the leg's synchronizer is reset asynchronously,
-  so the leg reads down at once. The gate's enable follows at the next
-  falling edge of the source, through the falling-edge copy, so the clear
-  reaches the latch only while the source is low and a clock that still
-  toggles is never cut mid-pulse. On a stopped source the enable stays as
-  it was and the leg reads on until the kill.
+  so the leg reads down at once. The gate's enable falls with it. The latch
+  takes the cleared enable only while the source is low, so a pulse that
+  has started is never cut, and a source that has stopped low has its gate
+  closed at once and passes no pulse if it resumes. The falling-edge copy
+  keeps the leg on until the next falling edge, or until the kill.
 - **Kill.** At the second timeout the sequencer kills the leg: the source
   clock into the gate is forced low. This ends a high phase that has lasted
   at least the difference of the two timeouts, and then the latch takes the
-  cleared enable. A killed leg no longer blocks the other legs.
+  cleared enable. On a source stopped low the gate is already closed, so a
+  source that resumes just before the kill has no pulse to cut. A killed leg
+  no longer blocks the other legs.
 - **Release.** Clear and kill drop when the leg reads down and either it is
   not requested and reads off (the source came back and its latch has
   dropped), or it is requested again while every other leg is off or
   killed.
+
+The clock generator testbench stops PLL3 low under HOST, switches HOST to
+REF and resumes PLL3 at nine phases that put its first rising edge up to
+2.25 ns before the kill. It checks that no high phase shorter than half the
+PLL3 period appears on the undivided or the generated clock.
 
 The slowest legal source is RO/64 of a 1 GHz RO, 15.6 MHz (64 ns period).
 Three of its periods are 192 ns. The timers are:
@@ -3807,22 +3819,22 @@ is taken within 4 undivided cycles.
      - SYS resumes on
      - bound
      - bound at RO/32 of a 1 GHz RO
-     - unit testbench
+     - unit testbench, worst of both simulators
    * - PLL3 stops while SYS runs on it
      - RO
      - 112 T_ref + 4 T_ro
      - 1.25 us
-     - 1183 ns
+     - 1195 ns
    * - the reference stops while SYS is parked on it
      - RO
      - 400 T_ro
      - 12.8 us
-     - 12187 ns
+     - 12283 ns
    * - the RO stops while SYS runs its boot setting on it
      - REF
      - 116 T_ref
      - 1.16 us
-     - 1107 ns
+     - 1101 ns
 
 The first and last rows count 32 + 4 sequencer cycles to read the source
 stopped, 3 cycles to start the switch, 64 + 6 reference cycles to the kill
@@ -4142,7 +4154,7 @@ Formal check
 
 The harness in ``formal/clk`` builds one slice at two sources (RO leg and
 REF leg) from the unit's own modules: the sequencer, both timers, the mux
-and the divider with its gate. The two source clocks and the sequencer
+and the divider with its gate, with the clock cell wrappers they use. The two source clocks and the sequencer
 clock are free inputs. A step is one tick of the global formal clock, and a
 monitor on that clock counts how many steps each signal has held its level.
 The assumptions are:
@@ -4176,6 +4188,13 @@ Known limitations
   which is faster than 450 MHz when RO_DIV is 1 or 2.
 - A second loss while SYS is failed over (the reference and the RO both
   lost) leaves SYS stopped until ``aon_rst_ni``.
+- A clear reaches a mux leg's gate latch asynchronously. If it lands within
+  the latch's setup window before a rising edge of a source that still
+  toggles (a leg dropped before it is seen up, or a loss flag on a live
+  source), the latch can resolve late. The falling-edge copy alone would
+  avoid that, but it leaves the gate of a source stopped low open until the
+  kill, and the kill then cuts the first pulse of a source that resumes
+  just before it.
 - The monitors report a loss on ``sys_clk``, so they cannot move SYS off a
   source that has stopped. Only the stopped-source watch does, and a source
   that runs out of range but does not stop moves SYS only through the
