@@ -3,20 +3,40 @@
 `define SHP_ASSERT_SVH
 
 `ifndef SYNTHESIS
-// A reset that is still unknown before power-on counts as asserted.
+// A check starts once its reset has been asserted, because the state before the first reset is
+// a random power-up value that nothing specifies. A reset that falls to 0 clears the flops at
+// once. A reset that starts at 0 clears them only at the first clock edge that finds it at 0, so
+// the check then waits two more edges, after which its $past values also come from the reset
+// state. An unknown reset clears nothing, so it does not count here, but it disables the check.
+`define SHP_RESET_SEEN(NAME, EDGE, RST_N) \
+  bit NAME``_reset_seen = 1'b0; \
+  initial begin \
+    do @(negedge (RST_N)); while ((RST_N) !== 1'b0); \
+    NAME``_reset_seen = 1'b1; \
+  end \
+  initial begin \
+    do @(EDGE); while ((RST_N) !== 1'b0 && !NAME``_reset_seen); \
+    repeat (2) @(EDGE); \
+    NAME``_reset_seen = 1'b1; \
+  end
+
 `define SHP_ASSERT(NAME, PROP, CLK, RST_N) \
-  NAME: assert property (@(posedge CLK) disable iff ((RST_N) !== 1'b1) (PROP)) \
-    else $error("%m: assertion %s failed", `"NAME`");
+  `SHP_RESET_SEEN(NAME, posedge CLK, RST_N) \
+  NAME: assert property (@(posedge CLK) disable iff (!NAME``_reset_seen || (RST_N) !== 1'b1) \
+    (PROP)) else $error("%m: assertion %s failed", `"NAME`");
 
 `define SHP_ASSERT_NEG(NAME, PROP, CLK, RST_N) \
-  NAME: assert property (@(negedge CLK) disable iff ((RST_N) !== 1'b1) (PROP)) \
-    else $error("%m: assertion %s failed", `"NAME`");
+  `SHP_RESET_SEEN(NAME, negedge CLK, RST_N) \
+  NAME: assert property (@(negedge CLK) disable iff (!NAME``_reset_seen || (RST_N) !== 1'b1) \
+    (PROP)) else $error("%m: assertion %s failed", `"NAME`");
 
 `define SHP_ASSERT_KNOWN(NAME, SIG, CLK, RST_N) \
   `SHP_ASSERT(NAME, !$isunknown(SIG), CLK, RST_N)
 
 `define SHP_COVER(NAME, PROP, CLK, RST_N) \
-  NAME: cover property (@(posedge CLK) disable iff ((RST_N) !== 1'b1) (PROP));
+  `SHP_RESET_SEEN(NAME, posedge CLK, RST_N) \
+  NAME: cover property (@(posedge CLK) disable iff (!NAME``_reset_seen || (RST_N) !== 1'b1) \
+    (PROP));
 `else
 `define SHP_ASSERT(NAME, PROP, CLK, RST_N)
 `define SHP_ASSERT_NEG(NAME, PROP, CLK, RST_N)
