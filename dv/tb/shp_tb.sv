@@ -139,6 +139,14 @@ module shp_tb;
     .irq_o            (irq)
   );
 
+  // POWER-ON RESET
+  // The dispatcher starts with POR released, as power_on_reset expects. Until POR first falls the
+  // design holds its random power-up state, which the clock checkers ignore.
+  localparam int unsigned POR_RELEASED_REF_CYCLES = 4;
+  bit por_applied = 1'b0;
+
+  always @(negedge por_n) por_applied = 1'b1;
+
   // MONITOR ENABLES
   bit      mon_en;                       // pin event log and invariants
   bit      apb_mon_en;
@@ -205,7 +213,7 @@ module shp_tb;
       .Index (c)
     ) u_check (
       .clk_i       (gen_clk[c]),
-      .enable_i    (clk_check_en[c] && por_n === 1'b1 && brownout === 1'b0),
+      .enable_i    (clk_check_en[c] && por_applied && por_n === 1'b1 && brownout === 1'b0),
       .min_pulse_i (clk_min_pulse[c])
     );
   end
@@ -505,9 +513,11 @@ module shp_tb;
     ramp_check_en = 1'b0;
     models_armed  = 1'b0;
 
-    // A falling edge is needed: a two-state start at 0 would never fire the asynchronous resets
+    // An asynchronous reset fires in simulation only on an edge, and a random start can hold
+    // any reset net at 0 already. POR is therefore released first until the reference
+    // synchronizers have released, so that its assertion is a falling edge on every reset net.
     por_n = 1'b1;
-    #1ns;
+    wait_ref(POR_RELEASED_REF_CYCLES);
     por_n = 1'b0;
     wait_ref(ref_cycles);
     mon_en        = 1'b1;
@@ -543,7 +553,7 @@ module shp_tb;
   // DISPATCH
   initial begin
     bit known;
-    por_n     = 1'b0;
+    por_n     = 1'b1;
     brownout  = 1'b0;
     wdog_req  = 1'b0;
     dbg_req   = 1'b0;
