@@ -30,6 +30,19 @@ module shp_rst_sync_en #(
 
   assign rst_no = out_q;
 
+`ifndef SYNTHESIS
+  // Silicon holds these flops at 0 while rst_ni is low. A simulation that starts with rst_ni
+  // already at 0 has no edge to clear them, so they are cleared once at the start instead.
+  initial begin
+    if (rst_ni === 1'b0) begin
+      force sync_q = '0;
+      force out_q = 1'b0;
+      release sync_q;
+      release out_q;
+    end
+  end
+`endif
+
   `SHP_ASSERT_KNOWN(SyncStagesKnown_A, sync_q, clk_i, rst_ni)
   `SHP_ASSERT(ReleaseOnEnable_A, $rose(out_q) |-> $past(en_i), clk_i, rst_ni)
 
