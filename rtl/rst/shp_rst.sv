@@ -202,10 +202,23 @@ module shp_rst
   // runs on its slice's undivided clock, which keeps running behind a closed
   // gate, and releases only on an edge that is not also a rising edge of the
   // divided clock.
+  //
+  // core_rst_n is also combined into each output reset. A release enable that
+  // starts at 1 while core_rst_n starts low, with no edge on it, would
+  // otherwise hold its value in simulation until the first sys_clk edge.
   for (genvar r = 0; r < NUM_RESETS; r++) begin : g_out
+    logic out_rst_n;
+
+    shp_rst_comb #(
+        .Width(2)
+    ) u_out_rst (
+        .rst_ni({release_en[r], core_rst_no}),
+        .rst_no(out_rst_n)
+    );
+
     shp_rst_sync_en u_sync_out (
         .clk_i (slice_clk_i[RST_CLOCK[r]]),
-        .rst_ni(release_en[r]),
+        .rst_ni(out_rst_n),
         .en_i  (rst_safe_i[RST_CLOCK[r]]),
         .rst_no(rst_no[r])
     );
