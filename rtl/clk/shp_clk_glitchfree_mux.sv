@@ -32,9 +32,13 @@ module shp_clk_glitchfree_mux #(
   always @(negedge (&src_rst_ni)) reset_seen <= 1'b1;
 `endif
 
-  // A leg counts as on from the cycle its enable rises until its latch has taken the drop.
-  assign up_o   = en;
-  assign on_o   = en | held;
+  // A leg counts as on from the cycle its enable rises until its latch has taken the drop. Both
+  // flags also read 0 while the leg's source reset is asserted. That changes nothing in silicon,
+  // where the reset clears both flops, but a simulation that starts that reset at 0 has no edge
+  // to clear them until the source toggles, and a source that never toggles would then block
+  // every other leg.
+  assign up_o   = en & src_rst_ni;
+  assign on_o   = (en | held) & src_rst_ni;
   assign active = on_o & ~kill_i;
 
   for (genvar s = 0; s < NumSrc; s++) begin : g_leg
