@@ -79,10 +79,17 @@ module shp_cdc_handshake #(
   assign src_rsp_o  = dst_rsp_q;
 
   // DESTINATION
+  // The request also reads 0 while the source reset is asserted. In silicon that reset already
+  // holds src_req_q at 0, but a simulation that starts the reset at 0 keeps the flop's start value
+  // until the source clock runs, and that clock can itself wait for this crossing (SYS's target).
+  logic src_req_out;
+
+  assign src_req_out = src_req_q & src_rst_ni;
+
   shp_sync_2ff u_sync_req (
     .clk_i  (dst_clk_i),
     .rst_ni (dst_rst_ni),
-    .d_i    (src_req_q),
+    .d_i    (src_req_out),
     .q_o    (dst_req)
   );
 
