@@ -30,19 +30,36 @@ module shp_rst_sync #(
     end
   end
 
+`ifdef SYNTHESIS
   assign rst_no = out_q;
+`else
+  // Silicon holds every flop behind rst_no at its reset value while rst_no is low. A simulation
+  // resets those flops only on a falling edge, so rst_no falls again, after a pulse high that
+  // ends in the same time step, whenever rst_ni falls or starts at 0. Otherwise flops on a clock
+  // that has not yet run would keep their start values behind an output that was already 0. The
+  // synchronizer flops themselves are cleared at the start for the same reason.
+  bit restart;
 
-`ifndef SYNTHESIS
-  // Silicon holds these flops at 0 while rst_ni is low. A simulation that starts with rst_ni
-  // already at 0 has no edge to clear them, so they are cleared once at the start instead.
   initial begin
+    restart = 1'b0;
     if (rst_ni === 1'b0) begin
       force sync_q = '0;
       force out_q = 1'b0;
       release sync_q;
       release out_q;
+      restart = 1'b1;
+      restart <= 1'b0;
     end
   end
+
+  always @(negedge rst_ni) begin
+    if (rst_ni === 1'b0) begin
+      restart = 1'b1;
+      restart <= 1'b0;
+    end
+  end
+
+  assign rst_no = out_q | restart;
 `endif
 
   `SHP_ASSERT_KNOWN(SyncStagesKnown_A, sync_q, clk_i, rst_ni)
