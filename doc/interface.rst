@@ -3626,9 +3626,16 @@ Known limitations
   monitors while ``sys_clk`` runs.
 - The pre-divided RO, the undivided clock of every slice, ``sys_clk``, the
   SYS sequencer clock and the PLLs do not run while ``aon_rst_ni`` is
-  asserted. Their flops are reset by the falling edge of ``aon_rst_ni``. A
-  two-state simulation that starts the always-on reset synchronizer at 0
-  gives no such edge, so those flops start from random values.
+  asserted, so a simulation resets their flops only on an edge of their reset
+  net, where silicon holds them by the level. To give that edge from a random
+  start, every ``shp_rst_sync`` clears its own flops at time 0 when its input
+  starts at 0, and pulses its output high for one time step whenever its
+  input falls or starts at 0. The mux legs' up and on flags and the
+  handshake request of ``shp_cdc_handshake`` also read 0 while their source
+  reset is asserted, and every functional reset output is asserted by
+  ``core_rst_n`` directly. None of these changes what the silicon does. The
+  testbench releases POR for four reference cycles before it asserts it, and
+  nothing is specified or checked before POR has fallen once.
 - The kill relies on a source stuck high for the whole second timeout. A
   source that toggles far below the slowest legal frequency can still have
   a long high phase cut, never a short one.
