@@ -4,18 +4,14 @@
 
 `ifndef SYNTHESIS
 // A check starts once its reset has been asserted, because the state before the first reset is
-// a random power-up value that nothing specifies. A reset that falls to 0 clears the flops at
-// once. A reset that starts at 0 clears them only at the first clock edge that finds it at 0, so
-// the check then waits two more edges, after which its $past values also come from the reset
-// state. An unknown reset clears nothing, so it does not count here, but it disables the check.
+// a random power-up value that nothing specifies. The check waits for the reset to fall to 0 or
+// for a clock edge that finds it at 0, and then for two more edges, so that neither its sampled
+// values nor its $past values can come from before the reset. An unknown reset clears nothing,
+// so it does not count here, but it disables the check.
 `define SHP_RESET_SEEN(NAME, EDGE, RST_N) \
   bit NAME``_reset_seen = 1'b0; \
   initial begin \
-    do @(negedge (RST_N)); while ((RST_N) !== 1'b0); \
-    NAME``_reset_seen = 1'b1; \
-  end \
-  initial begin \
-    do @(EDGE); while ((RST_N) !== 1'b0 && !NAME``_reset_seen); \
+    do @(EDGE or negedge (RST_N)); while ((RST_N) !== 1'b0); \
     repeat (2) @(EDGE); \
     NAME``_reset_seen = 1'b1; \
   end
