@@ -23,13 +23,24 @@ module shp_clk_glitchfree_mux #(
   logic [NumSrc-1:0] gate_clk;
 
 `ifndef SYNTHESIS
-  // Nothing is checked before the legs have seen a reset, because a random start state can hold
-  // any mix of kill and clear.
-  bit reset_seen;
+  // Nothing is checked before every leg has seen its reset fall to 0, because a random start
+  // state can hold any mix of kill, clear and leg flops.
+  bit                reset_seen;
+  logic [NumSrc-1:0] leg_reset_seen;
 
-  initial reset_seen = 1'b0;
+  for (genvar s = 0; s < NumSrc; s++) begin : g_leg_reset_seen
+    bit seen;
 
-  always @(negedge (&src_rst_ni)) reset_seen <= 1'b1;
+    initial seen = 1'b0;
+
+    always @(negedge src_rst_ni[s]) begin
+      if (src_rst_ni[s] === 1'b0) seen <= 1'b1;
+    end
+
+    assign leg_reset_seen[s] = seen;
+  end
+
+  assign reset_seen = &leg_reset_seen;
 `endif
 
   // A leg counts as on from the cycle its enable rises until its latch has taken the drop. Both
