@@ -139,10 +139,17 @@ module shp_tb;
     .irq_o            (irq)
   );
 
+  // POWER-ON RESET
+  // The dispatcher starts with POR released, as power_on_reset expects. Until POR first falls the
+  // design holds its random power-up state, which the clock checkers ignore.
+  localparam int unsigned POR_RELEASED_REF_CYCLES = 4;
+  bit por_applied = 1'b0;
+
+  always @(negedge por_n) por_applied = 1'b1;
+
   // MONITOR ENABLES
   bit      mon_en = 1'b0;  // pin event log and invariants
   bit      apb_mon_en = 1'b0;
-  bit      por_applied = 1'b0;           // clock checkers start with the first POR
   bit      clk_check_en[NUM_CLOCKS];
   realtime clk_min_pulse[NUM_CLOCKS];
 
@@ -511,13 +518,12 @@ module shp_tb;
     ramp_check_en = 1'b0;
     models_armed  = 1'b0;
 
-    // A falling edge is needed: a two-state start at 0 would never fire the asynchronous resets.
-    // The high phase is one step of the time grid, so that a design started from random values
-    // is hardly ever sampled out of reset before its first POR.
+    // An asynchronous reset fires in simulation only on an edge, and a random start can hold
+    // any reset net at 0 already. POR is therefore released first until the reference
+    // synchronizers have released, so that its assertion is a falling edge on every reset net.
     por_n = 1'b1;
-    #1ps;
+    wait_ref(POR_RELEASED_REF_CYCLES);
     por_n = 1'b0;
-    por_applied = 1'b1;
     wait_ref(ref_cycles);
     mon_en        = 1'b1;
     ramp_check_en = count_ramps;
@@ -555,7 +561,7 @@ module shp_tb;
   // DISPATCH
   initial begin
     bit known;
-    por_n     = 1'b0;
+    por_n     = 1'b1;
     brownout  = 1'b0;
     wdog_req  = 1'b0;
     dbg_req   = 1'b0;
