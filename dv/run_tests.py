@@ -73,7 +73,9 @@ def run_one(command, name, seed, log_dir, timeout, seeded):
         handle.write(output)
     verdicts = [m.group(1) for m in map(RESULT.match, output.splitlines()) if m and m.group(2) == name]
     figures = [m.groups() for m in map(FIGURE.match, output.splitlines()) if m]
-    passed = code == 0 and verdicts == ["PASSED"]
+    # Verilator reports a failed assertion and goes on, so its error lines fail the run too
+    errors = [line for line in output.splitlines() if line.startswith("%Error")]
+    passed = code == 0 and verdicts == ["PASSED"] and not errors
     return label_of(name, seed if seeded else None), passed, time.time() - start, figures, log_path
 
 

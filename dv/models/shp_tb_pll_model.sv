@@ -78,6 +78,8 @@ module shp_tb_pll_model #(
     last_en  = en_i;
     forever begin
       @(en_i or cfg_i);
+      // A reset sets enable and configuration in one time step, in either order
+      #1ps;
       stable_since = $realtime;
       if (en_i !== 1'b1) lost = 1'b0;
       if (cfg_i !== last_cfg && last_en === 1'b1 && en_i === 1'b1) begin

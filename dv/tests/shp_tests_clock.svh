@@ -439,6 +439,7 @@ task automatic test_clock_boot_ro32();
   real         seen;
   real         mhz[NUM_CLOCKS];
   int unsigned early_rises[NUM_CLOCKS];
+  int unsigned por_rises[NUM_CLOCKS];
   ck_stat_t    stat;
   realtime     deadline;
   logic [7:0]  trim;
@@ -460,13 +461,15 @@ task automatic test_clock_boot_ro32();
     power_on_reset();
   join_none
   @(posedge por_n);
+  // Pulses from a random start before POR are not the design's
+  for (int c = 0; c < NUM_CLOCKS; c++) por_rises[c] = ck_rises[c];
   #(200ns);
   ck_arm[C_SYS] = 1'b1;
   ck_arm[C_OBS] = 1'b1;
   deadline      = $realtime + 5us;
   while (ro_trim === RO_TRIM_DEFAULT && $realtime < deadline) @(ro_trim or posedge ref_clk);
   check(ro_trim === trim, $sformatf("OTP trim 'h%02h never reached the RO", trim));
-  for (int c = 0; c < NUM_CLOCKS; c++) early_rises[c] = ck_rises[c];
+  for (int c = 0; c < NUM_CLOCKS; c++) early_rises[c] = ck_rises[c] - por_rises[c];
   seen = ck_result_mhz(C_SYS);
   check(shp_ref_clock::close(seen, ro32_mhz, CK_TOLERANCE),
         $sformatf("SYS at boot runs at %0.3f MHz, expected RO/32 %0.3f MHz", seen, ro32_mhz));
