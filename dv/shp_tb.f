@@ -13,4 +13,5 @@ ${SHP_ROOT}/dv/models/shp_tb_switch_chain.sv
 ${SHP_ROOT}/dv/models/shp_tb_otp_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_qdev_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_pdev_model.sv
+${SHP_ROOT}/dv/models/shp_tb_ret_model.sv
 ${SHP_ROOT}/dv/tb/shp_tb.sv

@@ -258,7 +258,10 @@ module shp_tb;
   end
 
   shp_tb_pdev_model u_pdev (
-    .clk_i      (sys_clk),
+    .clk_i      (gen_clk[C_CL0_CORE +: NUM_CLUSTERS]),
+    .rst_ni     (rst_n[R_CL0_FABRIC +: NUM_CLUSTERS] & rst_n[R_CL0_CORE +: NUM_CLUSTERS]),
+    .iso_en_i   (iso_en[D_CL0 +: NUM_CLUSTERS]),
+    .powered_i  (sw_main_ack[D_CL0 +: NUM_CLUSTERS]),
     .check_en_i (mon_en),
     .preq_i     (preq),
     .pstate_i   (pstate),
@@ -281,6 +284,16 @@ module shp_tb;
       if (rst_n[r] !== 1'b1) dom_rst_released[rst_domain(r)] = 1'b0;
     end
   end
+
+  // RETENTION MODEL
+  shp_tb_ret_model u_ret (
+    .ret_save_i     (ret_save),
+    .ret_restore_i  (ret_restore),
+    .sram_pm_i      (sram_pm),
+    .powered_i      (sw_main_ack),
+    .iso_en_i       (iso_en),
+    .rst_released_i (dom_rst_released)
+  );
 
   // Clocks may run under a held reset while isolated (power-up), never with the resets released
   function automatic void clock_edge(int d);
@@ -539,6 +552,9 @@ module shp_tb;
   // TESTS
   `include "shp_tests_power.svh"
   `include "shp_tests_clock.svh"
+  `include "shp_tests_targets.svh"
+  `include "shp_tests_robust.svh"
+  `include "shp_tests_modes.svh"
 
   // DISPATCH
   initial begin
@@ -562,6 +578,9 @@ module shp_tb;
     watchdog_start = 0;
     run_power_test(test_name, known);
     if (!known) run_clock_test(test_name, known);
+    if (!known) run_targets_test(test_name, known);
+    if (!known) run_robust_test(test_name, known);
+    if (!known) run_modes_test(test_name, known);
     if (!known) fail($sformatf("unknown test %s", test_name));
     report();
   end
