@@ -91,7 +91,7 @@ module shp_tb_pdev_model
   function automatic string log_string(int c);
     string text;
     text = "";
-    foreach (log_q[c][i]) text = {text, $sformatf(" %s(%0h)", log_q[c][i].kind.name(), log_q[c][i].pstate)};
+    for (int i = 0; i < log_q[c].size(); i++) text = {text, $sformatf(" %s(%0h)", log_q[c][i].kind.name(), log_q[c][i].pstate)};
     return text;
   endfunction
 
@@ -99,7 +99,7 @@ module shp_tb_pdev_model
   function automatic realtime event_time(int c, pdev_event_e kind, int pstate = -1);
     realtime found;
     found = -1.0;
-    foreach (log_q[c][i]) begin
+    for (int i = 0; i < log_q[c].size(); i++) begin
       if (log_q[c][i].kind == kind && (pstate < 0 || int'(log_q[c][i].pstate) == pstate)) begin
         found = log_q[c][i].time_ns;
       end
@@ -108,7 +108,7 @@ module shp_tb_pdev_model
   endfunction
 
   function automatic realtime first_time(int c, pdev_event_e kind, int pstate = -1);
-    foreach (log_q[c][i]) begin
+    for (int i = 0; i < log_q[c].size(); i++) begin
       if (log_q[c][i].kind == kind && (pstate < 0 || int'(log_q[c][i].pstate) == pstate)) begin
         return log_q[c][i].time_ns;
       end

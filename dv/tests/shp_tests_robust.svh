@@ -1,3 +1,429 @@
+// Clock-loss, reset-pulse, release-chain and error-report cases of the PRCM top level.
+
+localparam logic [31:0] PD_ERR_CHAIN  = 32'h10;
+localparam int unsigned RB_DVFS_SWITCH_TIMEOUT_BIT = 12;
+
+// BACKGROUND APB TRAFFIC
+// Reads of ID and write-read pairs on DENY_BACKOFF, each checked, until stopped
+bit          rb_traffic_run;
+int unsigned rb_traffic_done;
+
+task automatic rb_traffic();
+  logic [31:0] data;
+  bit          err;
+  logic [31:0] value;
+  int unsigned n;
+  n = 0;
+  while (rb_traffic_run) begin
+    u_apb.read(REG_ID, data, err);
+    check(!err && data == PRCM_ID, $sformatf("background read of ID: err %0b data 'h%08h", err, data));
+    value = 32'h100 + 32'(n % 256);
+    u_apb.write(REG_DENY_BACKOFF, value, err);
+    check(!err, "background write answered PSLVERR");
+    u_apb.read(REG_DENY_BACKOFF, data, err);
+    check(!err && data == value, $sformatf("background read-back 'h%08h, expected 'h%08h", data, value));
+    n++;
+    rb_traffic_done++;
+  end
+endtask
+
+// Wait in simulated time, not on sys_clk, for a few sys_clk edges
+task automatic rb_wait_sys_alive(realtime limit, output bit alive);
+  int unsigned prior;
+  realtime     deadline;
+  prior    = ck_rises[C_SYS];
+  deadline = $realtime + limit;
+  while ($realtime < deadline && ck_rises[C_SYS] < prior + 4) #(5ns);
+  alive = ck_rises[C_SYS] >= prior + 4;
+endtask
+
+// Stop a source under sys_clk: sys_clk must resume within the bound, the traffic that was in
+// flight must complete and the next transfers must complete too
+task automatic rb_sys_source_loss(string what, realtime bound, bit traffic);
+  bit          alive;
+  int unsigned started;
+  alive = 1'b0;
+  rb_wait_sys_alive(bound + 20us, alive);
+  check(alive, $sformatf("%s: sys_clk did not resume within %0t", what, bound + 20us));
+  ck_gap_en[C_SYS] = 1'b0;
+  if (alive) begin
+    info($sformatf("%s: longest sys_clk gap %0t", what, ck_max_gap[C_SYS]));
+    figure({what, "_sys_gap_ns"}, longint'(ck_max_gap[C_SYS] / 1ns + 0.999), longint'(bound / 1ns));
+  end
+  if (!alive) begin
+    // nothing more can run on a dead sys_clk
+    report();
+  end
+  if (traffic) begin
+    started = rb_traffic_done;
+    wait_sys(400);
+    check(rb_traffic_done >= started + 4,
+          $sformatf("%s: %0d transfers completed after the resume", what, rb_traffic_done - started));
+    rb_traffic_run = 1'b0;
+    wait_sys(40);
+  end
+endtask
+
+// Start the gap figure on sys_clk
+task automatic rb_arm_sys_gap();
+  ck_max_gap[C_SYS] = 0;
+  ck_gap_en[C_SYS]  = 1'b1;
+endtask
+
+// SYS SOURCE LOSS
+// Bound for a lost PLL under SYS: two meter windows to see the loss, the dead-source clear
+// with its synchronizers, and the mux gap on the failover source
+function automatic realtime rb_pll_loss_bound(int window);
+  realtime failover_period;
+  failover_period = 1000.0 / ck_expect(C_SYS, SRC_RO, int'(ck_env.failover_div)) * 1ns;
+  return (2 * window + 38) * 10ns + 3 * tg_sys_period() + 5 * failover_period;
+endfunction
+
+task automatic test_rob_pll3_stop_sys();
+  localparam int Window = 2000;
+  logic [31:0] word;
+  realtime     bound;
+  set_watchdog(2_000_000);
+  tg_boot_450();
+  ck_irq_only(IRQ_CLK_FAIL);
+  reg_write(REG_CLK_FAIL, 32'h3FFF);
+  ck_meter_setup(5, Window, 32'hFFFF_0000);
+  reg_write(REG_CLKMON_EN, 32'h30);
+  #(3 * Window * 10ns);
+  check(irq === 1'b0, "CLK_FAIL raised while PLL3 runs");
+
+  bound           = rb_pll_loss_bound(Window);
+  rb_traffic_run  = 1'b1;
+  rb_traffic_done = 0;
+  fork
+    rb_traffic();
+  join_none
+  wait_sys(37);
+  rb_arm_sys_gap();
+  ck_pll_stop(3, 1'b0);
+  ck_env.src_failed[SRC_PLL3] = 1'b1;
+  rb_sys_source_loss("pll3_stop", bound, 1'b1);
+  ck_wait_irq(2us, "PLL3 lost under SYS");
+  reg_read(REG_CLK_FAIL, word);
+  check(word[4], $sformatf("CLK_FAIL 'h%08h without the PLL3 meter bit", word));
+  reg_read_check(REG_IRQ_STATUS, 32'(1) << IRQ_CLK_FAIL, 32'(1) << IRQ_CLK_FAIL);
+  ck_check_mhz(C_SYS, ck_expect(C_SYS, SRC_PLL3, 1), "SYS on the failover source", 400ns);
+  reg_read_check(REG_ID, PRCM_ID);
+  ck_pll_resume(3);
+endtask
+
+// SYS on REF and the reference stops. Every wait here is in simulated time, because the
+// testbench watchdog itself counts reference edges.
+task automatic test_rob_ref_stop_sys();
+  logic [31:0] word;
+  realtime     bound;
+  bit          alive;
+  set_watchdog(2_000_000);
+  ck_boot();
+  model.reset_cold();
+  void'(model.boot('0));
+  ck_switch(C_SYS, SRC_REF, 1, "SYS parked on REF");
+  ck_irq_only(IRQ_CLK_FAIL);
+  reg_write(REG_CLK_FAIL, 32'h3FFF);
+
+  // REF-loss detection on the RO, the clear of the REF leg and the RO failover gap
+  bound = 1024.0 * 1000.0 / shp_ref_clock::src_mhz(SRC_RO, ck_env) * 1ns + 640ns
+          + 5 * 1000.0 / ck_expect(C_SYS, SRC_RO, 1) * 1ns * ck_env.failover_div + 200ns;
+  rb_traffic_run  = 1'b1;
+  rb_traffic_done = 0;
+  fork
+    rb_traffic();
+  join_none
+  wait_sys(23);
+  rb_arm_sys_gap();
+  force ref_clk = 1'b0;
+  ck_env.src_failed[SRC_REF] = 1'b1;
+  rb_wait_sys_alive(bound + 20us, alive);
+  check(alive, $sformatf("ref_stop: sys_clk did not resume within %0t", bound + 20us));
+  ck_gap_en[C_SYS] = 1'b0;
+  if (!alive) begin
+    release ref_clk;
+    report();
+  end
+  figure("ref_stop_sys_gap_ns", longint'(ck_max_gap[C_SYS] / 1ns + 0.999), longint'(bound / 1ns));
+  wait_sys(400);
+  check(rb_traffic_done >= 4, $sformatf("ref_stop: %0d transfers after the resume", rb_traffic_done));
+  rb_traffic_run = 1'b0;
+  wait_sys(40);
+  check(irq === 1'b1, "ref_stop: no CLK_FAIL interrupt");
+  reg_read(REG_CLK_FAIL, word);
+  check(word[13], $sformatf("CLK_FAIL 'h%08h without the REF-loss bit", word));
+  ck_check_mhz(C_SYS, ck_expect(C_SYS, SRC_REF, 1), "SYS failed over to the RO", 400ns);
+  release ref_clk;
+endtask
+
+// The RO stops while SYS still runs the boot clock
+task automatic test_rob_ro_stop_boot();
+  realtime bound;
+  bit      alive;
+  logic [31:0] word;
+  bit      err;
+  set_watchdog(2_000_000);
+  model.reset_cold();
+  power_on_reset();
+  wait_ref(40);
+
+  // Loss seen by the dead-source timer on the reference and the REF failover gap
+  bound = (32 + 3 + 64) * 10ns + 5 * 10ns * FAILOVER_DIV_RESET + 500ns;
+  rb_arm_sys_gap();
+  u_ro.stop(1'b0);
+  rb_wait_sys_alive(bound + 20us, alive);
+  check(alive, $sformatf("ro_stop_boot: sys_clk did not resume within %0t", bound + 20us));
+  ck_gap_en[C_SYS] = 1'b0;
+  if (!alive) begin
+    u_ro.resume();
+    report();
+  end
+  figure("ro_stop_boot_sys_gap_ns", longint'(ck_max_gap[C_SYS] / 1ns + 0.999), longint'(bound / 1ns));
+  wait_mgmt_released();
+  u_apb.read(REG_CLK_FAIL, word, err);
+  check(!err && word[0], $sformatf("ro_stop_boot: CLK_FAIL 'h%08h without the RO bit", word));
+  reg_read_check(REG_IRQ_STATUS, 32'(1) << IRQ_CLK_FAIL, 32'(1) << IRQ_CLK_FAIL);
+  reg_read_check(REG_ID, PRCM_ID);
+  u_ro.resume();
+endtask
+
+// SHORT RESET REQUESTS
+// A watchdog or debug request narrower than two reference cycles, at two widths and phases
+task automatic rb_short_request(bit debug, realtime width, realtime phase);
+  realtime deadline;
+  string   what;
+  what = $sformatf("%s pulse of %0t", debug ? "debug" : "watchdog", width);
+  @(posedge ref_clk);
+  #(phase);
+  if (debug) dbg_req = 1'b1;
+  else wdog_req = 1'b1;
+  #(width);
+  dbg_req  = 1'b0;
+  wdog_req = 1'b0;
+  deadline = $realtime + 5us;
+  while (rst_n[R_MGMT] === 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  check(rst_n[R_MGMT] === 1'b0, $sformatf("%s: no reset", what));
+  if (rst_n[R_MGMT] === 1'b0) begin
+    wait_mgmt_released();
+    reg_read_check(REG_RST_CAUSE, 32'(debug ? CAUSE_DEBUG : CAUSE_WDOG));
+    wait_targets(DOM_ALL, model.target);
+  end
+endtask
+
+task automatic test_rob_short_reset_request(bit debug);
+  set_watchdog(1_000_000);
+  boot();
+  rb_short_request(debug, 15ns, 2ns);
+  rb_short_request(debug, 4ns, 3ns);
+  rb_short_request(debug, 12ns, 7ns);
+endtask
+
+// RELEASE CHAIN
+// CL7 is taken off while the boot's group power-up still waits for its rush token
+task automatic test_rob_chain_target_off();
+  logic [31:0] data;
+  bit          err;
+  set_watchdog(1_000_000);
+  for (int d = 0; d < NUM_DOMAINS; d++) sw_trickle_delay_ns[d] = 600;
+  model.reset_cold();
+  power_on_reset();
+  do begin
+    u_apb.read(REG_PD_TARGET, data, err);
+  end while (data[NUM_DOMAINS-1:0] != DOM_ALL);
+  void'(model.boot('0));
+  check(sw_trickle_en[7] === 1'b0, "CL7 already ramping when the request was made");
+  pd_set(dom_vec_t'(1) << 7);
+  wait_mgmt_released();
+  wait_targets(DOM_ALL, model.target);
+  check(rst_n[R_CL0_FABRIC + 7] === 1'b0 && rst_n[R_CL0_CORE + 7] === 1'b0, "CL7 resets released");
+  reg_read(REG_PD_ERR, data);
+  check((data & PD_ERR_CHAIN) == 0, $sformatf("PD_ERR 'h%08h reports a chain error", data));
+  pd_clr(dom_vec_t'(1) << 7);
+  wait_pd_state(7, PD_NORMAL);
+endtask
+
+// A warm reset whose chain waits on L2, whose clock source has stopped: the wait times out,
+// PD_ERR reports CHAIN with L2, and the rest of the chip comes out of reset
+task automatic test_rob_chain_stall_timeout();
+  logic [31:0] data;
+  realtime     deadline;
+  set_watchdog(2_000_000);
+  ck_boot();
+  model.reset_cold();
+  void'(model.boot('0));
+  ck_pulse_limit_for(ck_env.pll[2]);
+  ck_switch(C_L2, SRC_PLL2, 1, "L2 onto PLL2");
+  reg_write(REG_LPI_TIMEOUT, 32'd5);
+  reg_write(REG_PD_ERR, 32'hFF);
+  ck_irq_only(IRQ_PD_ERR);
+  qdev_allow_forced[D_L2] = 1'b1;
+  ck_pll_stop(2, 1'b0);
+  wait_sys(50);
+
+  wdog_req = 1'b1;
+  wait_ref(4);
+  wdog_req = 1'b0;
+  deadline = $realtime + 400us;
+  while (rst_n[R_MGMT] === 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  check(rst_n[R_MGMT] === 1'b0, "warm reset never asserted MGMT");
+  while (rst_n[R_MGMT] !== 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  check(rst_n[R_MGMT] === 1'b1, "MGMT not released: the chain stalled on L2");
+  reg_read(REG_PD_ERR, data);
+  check((data & PD_ERR_CHAIN) != 0 && data[20:16] == 5'(D_L2),
+        $sformatf("PD_ERR 'h%08h, expected CHAIN with DOMAIN L2", data));
+  check(irq === 1'b1, "no power error interrupt for the chain timeout");
+  reg_read_check(REG_LPI_FORCED, 32'(1) << D_L2, 32'(1) << D_L2);
+  ck_pll_resume(2);
+  qdev_allow_forced[D_L2] = 1'b0;
+endtask
+
+// DVFS SLICE-REPORT TIMEOUT
+// The spare PLL locks but its output dies, so the COMPUTE slices can never finish their move
+task automatic test_rob_dvfs_switch_timeout();
+  ck_opp_stat_t stat;
+  logic [31:0]  word;
+  realtime      deadline;
+  int           spare;
+  set_watchdog(2_000_000);
+  ck_boot();
+  model.reset_cold();
+  void'(model.boot('0));
+  ck_write_ladder(RAIL_COMPUTE);
+  ck_pulse_limit_for(ck_rail_mhz(RAIL_COMPUTE, 7));
+  ck_compute_on_pair(1);
+  ck_move_rail(RAIL_COMPUTE, 2, "COMPUTE to OPP 2");
+  ck_set_rail_pll(RAIL_COMPUTE, 2);
+  ck_opp_stat(RAIL_COMPUTE, stat);
+  ck_env.compute_pll_sel = stat.active_pll;
+  spare = stat.active_pll ? 0 : 1;
+  reg_write(REG_DVFS_ERR, 32'hFFFF_FFFF);
+  ck_irq_only(IRQ_DVFS_ERR);
+
+  ck_opp_request(RAIL_COMPUTE, 5);
+  deadline = $realtime + 50us;
+  while (pll_lock[spare] !== 1'b1 && $realtime < deadline) @(posedge ref_clk);
+  check(pll_lock[spare] === 1'b1, "spare PLL never locked");
+  ck_pll_stop(spare, 1'b0);
+  ck_wait_irq(400us, "slice-report timeout");
+  reg_read(REG_DVFS_ERR, word);
+  check(word[RB_DVFS_SWITCH_TIMEOUT_BIT], $sformatf("DVFS_ERR 'h%08h without SWITCH_TIMEOUT of COMPUTE", word));
+  ck_wait_rail(RAIL_COMPUTE, "after the abort", stat, 400000);
+  check(stat.cur == 2 && stat.active_pll == ck_env.compute_pll_sel,
+        $sformatf("after the abort COMPUTE at OPP %0d on PLL%0d, expected OPP 2 on PLL%0d",
+                  stat.cur, stat.active_pll, ck_env.compute_pll_sel));
+  ck_check_compute(1, "COMPUTE back on the old PLL after the abort");
+  ck_pll_resume(spare);
+endtask
+
+// METER WINDOW
+// A window of 65535 reference cycles on the RO at 250 MHz counts past 16 bits. Limits are set
+// round the wrapped count, so a meter that wraps silently passes them.
+task automatic test_rob_meter_window_too_long();
+  logic [31:0] word;
+  bit          err;
+  real         ro_mhz;
+  longint      wrapped;
+  set_watchdog(4_000_000);
+  ck_boot();
+  model.reset_cold();
+  void'(model.boot('0));
+  ro_mhz  = shp_ref_clock::src_mhz(SRC_RO, ck_env);
+  wrapped = longint'(ro_mhz * 65535.0 / 100.0) % 65536;
+  ck_irq_only(IRQ_CLK_FAIL);
+  reg_write(REG_CLK_FAIL, 32'h3FFF);
+  reg_write(ck_meter_addr(0, 4), {16'(wrapped + 2000), 16'(wrapped - 2000)});
+  u_apb.write(ck_meter_addr(0, 0), 32'hFFFF, err);
+  if (err) begin
+    info("a window too long for the RO was refused");
+    reg_read_check(ck_meter_addr(0, 0), 32'h7D0);
+  end else begin
+    reg_write(REG_CLKMON_EN, 32'h1);
+    #(2.2 * 65535 * 10ns);
+    reg_read(REG_CLK_FAIL, word);
+    check(word[0], $sformatf("window too long for the RO: CLK_FAIL 'h%08h, the wrapped count passed", word));
+    reg_write(REG_CLKMON_EN, 32'h0);
+  end
+endtask
+
+// PD_ERR SOURCE OF DOMAIN CONTROLLER EVENTS
+// A switch timeout in the boot's power-up reports SRC boot; a deny of a firmware request then
+// reports SRC firmware with its domain
+task automatic test_rob_pd_err_src();
+  logic [31:0] data;
+  set_watchdog(1_000_000);
+  sw_main_no_ack[D_PERIPH] = 1'b1;
+  model.reset_cold();
+  power_on_reset();
+  wait_boot_done();
+  void'(model.boot('0));
+  reg_write(REG_SW_TIMEOUT, 32'd5);
+  wait_pd_state(D_PERIPH, PD_FAULT);
+  reg_read(REG_PD_ERR, data);
+  check((data & PD_ERR_TIMEOUT) != 0 && data[9:8] == 2'(REQ_BOOT) && data[20:16] == 5'(D_PERIPH),
+        $sformatf("PD_ERR 'h%08h after the boot switch timeout, expected TIMEOUT SRC boot DOMAIN PERIPH", data));
+  reg_write(REG_PD_ERR, PD_ERR_FLAGS);
+
+  reg_write(REG_DENY_BACKOFF, 32'd200);
+  qdev_mode[3] = QDEV_DENY;
+  pd_set(dom_vec_t'(1) << 3);
+  while (!(qdev_denies[3] >= 1)) @(posedge sys_clk);
+  wait_sys(20);
+  reg_read(REG_PD_ERR, data);
+  check((data & PD_ERR_DENY) != 0 && data[9:8] == 2'(REQ_FW) && data[20:16] == 5'd3,
+        $sformatf("PD_ERR 'h%08h after a deny of a firmware request, expected DENY SRC firmware DOMAIN CL3", data));
+  qdev_mode[3] = QDEV_ACCEPT;
+  wait_pd_state(3, PD_OFF);
+  model.power_down_done(3);
+  sw_main_no_ack[D_PERIPH] = 1'b0;
+endtask
+
+// A cluster powered up alone: its core reset leaves at least the stage extender after the fabric
+task automatic test_rob_cluster_core_after_fabric();
+  realtime fabric_time;
+  realtime core_time;
+  realtime period;
+  set_watchdog(1_000_000);
+  ck_boot();
+  model.reset_cold();
+  void'(model.boot('0));
+  pd_set(dom_vec_t'(1) << 3);
+  wait_pd_state(3, PD_OFF);
+  model.power_down_done(3);
+  fork
+    begin
+      @(posedge rst_n[R_CL0_FABRIC + 3]);
+      fabric_time = $realtime;
+    end
+    begin
+      @(posedge rst_n[R_CL0_CORE + 3]);
+      core_time = $realtime;
+    end
+    pd_clr(dom_vec_t'(1) << 3);
+  join
+  wait_pd_state(3, PD_NORMAL);
+  period = 1000.0 / ck_expect(C_CL0_CORE + 3, SRC_RO, 1) * 1ns;
+  info($sformatf("CL3 fabric reset released at %0t, core reset at %0t", fabric_time, core_time));
+  check(core_time - fabric_time >= RST_STAGE_CYCLES_RESET * period * 0.99,
+        $sformatf("CL3 core reset released %0t after the fabric, less than %0d clock periods",
+                  core_time - fabric_time, RST_STAGE_CYCLES_RESET));
+endtask
+
+// DISPATCH
 task automatic run_robust_test(input string name, output bit known);
-  known = 1'b0;
+  known = 1'b1;
+  case (name)
+    "rob_pll3_stop_sys":             fork test_rob_pll3_stop_sys(); join
+    "rob_ref_stop_sys":              fork test_rob_ref_stop_sys(); join
+    "rob_ro_stop_boot":              fork test_rob_ro_stop_boot(); join
+    "rob_wdog_short_pulse":          fork test_rob_short_reset_request(1'b0); join
+    "rob_dbg_short_pulse":           fork test_rob_short_reset_request(1'b1); join
+    "rob_chain_target_off":          fork test_rob_chain_target_off(); join
+    "rob_chain_stall_timeout":       fork test_rob_chain_stall_timeout(); join
+    "rob_dvfs_switch_timeout":       fork test_rob_dvfs_switch_timeout(); join
+    "rob_meter_window_too_long":     fork test_rob_meter_window_too_long(); join
+    "rob_pd_err_src":                fork test_rob_pd_err_src(); join
+    "rob_cluster_core_after_fabric": fork test_rob_cluster_core_after_fabric(); join
+    default: known = 1'b0;
+  endcase
 endtask

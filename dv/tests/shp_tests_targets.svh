@@ -36,7 +36,7 @@ function automatic longint tg_p_device_cycles(int d, realtime since);
   total = 0;
   start = -1;
   if (d >= NUM_CLUSTERS) return 0;
-  foreach (u_pdev.log_q[d][i]) begin
+  for (int i = 0; i < u_pdev.log_q[d].size(); i++) begin
     if (u_pdev.log_q[d][i].time_ns < since) continue;
     case (u_pdev.log_q[d][i].kind)
       u_pdev.PEV_REQ: start = u_pdev.log_q[d][i].sys_cycle;
