@@ -135,6 +135,9 @@ task automatic test_rob_ref_stop_sys();
     rb_traffic();
   join_none
   wait_sys(23);
+  // stop REF in its low phase, so the force itself cuts no pulse
+  @(negedge ref_clk);
+  #(1ns);
   rb_arm_sys_gap();
   force ref_clk = 1'b0;
   ck_env.src_failed[SRC_REF] = 1'b1;
@@ -234,7 +237,8 @@ task automatic test_rob_chain_target_off();
   void'(model.boot('0));
   check(sw_trickle_en[7] === 1'b0, "CL7 already ramping when the request was made");
   pd_set(dom_vec_t'(1) << 7);
-  wait_mgmt_released();
+  wait_mgmt_released(20_000);
+  if (rst_n[R_MGMT] !== 1'b1) report();
   wait_targets(DOM_ALL, model.target);
   check(rst_n[R_CL0_FABRIC + 7] === 1'b0 && rst_n[R_CL0_CORE + 7] === 1'b0, "CL7 resets released");
   reg_read(REG_PD_ERR, data);
@@ -317,7 +321,7 @@ task automatic test_rob_dvfs_switch_timeout();
 endtask
 
 // METER WINDOW
-// A window of 65535 reference cycles on the RO at 250 MHz counts past 16 bits. Limits are set
+// A window of 30000 reference cycles on the RO at 250 MHz counts past 16 bits. Limits are set
 // round the wrapped count, so a meter that wraps silently passes them.
 task automatic test_rob_meter_window_too_long();
   logic [31:0] word;
@@ -329,17 +333,17 @@ task automatic test_rob_meter_window_too_long();
   model.reset_cold();
   void'(model.boot('0));
   ro_mhz  = shp_ref_clock::src_mhz(SRC_RO, ck_env);
-  wrapped = longint'(ro_mhz * 65535.0 / 100.0) % 65536;
+  wrapped = longint'(ro_mhz * 30000.0 / 100.0) % 65536;
   ck_irq_only(IRQ_CLK_FAIL);
   reg_write(REG_CLK_FAIL, 32'h3FFF);
   reg_write(ck_meter_addr(0, 4), {16'(wrapped + 2000), 16'(wrapped - 2000)});
-  u_apb.write(ck_meter_addr(0, 0), 32'hFFFF, err);
+  u_apb.write(ck_meter_addr(0, 0), 32'd30000, err);
   if (err) begin
     info("a window too long for the RO was refused");
     reg_read_check(ck_meter_addr(0, 0), 32'h7D0);
   end else begin
     reg_write(REG_CLKMON_EN, 32'h1);
-    #(2.2 * 65535 * 10ns);
+    #(2.2 * 30000 * 10ns);
     reg_read(REG_CLK_FAIL, word);
     check(word[0], $sformatf("window too long for the RO: CLK_FAIL 'h%08h, the wrapped count passed", word));
     reg_write(REG_CLKMON_EN, 32'h0);

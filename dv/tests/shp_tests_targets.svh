@@ -132,15 +132,21 @@ task automatic tg_overhead(int d, string dname, clk_src_e kind, bit retention);
   string    label;
   set_watchdog(3_000_000);
   tg_boot_450();
+  ck_write_ladder(RAIL_COMPUTE);
+  ck_write_ladder(RAIL_NOC);
   ck_move_rail(RAIL_COMPUTE, 7, "COMPUTE to OPP 7");
   ck_set_rail_pll(RAIL_COMPUTE, 7);
   ck_move_rail(RAIL_NOC, 7, "NOC to OPP 7");
   ck_set_rail_pll(RAIL_NOC, 7);
   src = kind == SRC_PLL0 ? tg_own_pll(d) : kind;
 
-  // MEMCTL goes down only under clusters that are off
+  // MEMCTL goes down only under clusters that are off, a cluster memory under its cluster
   if (d == D_MEMCTL) begin
     pd_set(DOM_CLUSTERS);
+    wait_targets(DOM_CLUSTERS, model.target);
+  end
+  if (d >= D_CL0_MEM && d < D_NOC) begin
+    pd_set(dom_vec_t'(1) << (d - D_CL0_MEM));
     wait_targets(DOM_CLUSTERS, model.target);
   end
 
