@@ -49,14 +49,14 @@ task automatic md_stat(output md_stat_t stat);
 endtask
 
 // Poll SYS_STAT until the mode is in effect with no entry or exit running
-task automatic md_wait_mode(sys_mode_e mode, string what, realtime limit = 400us);
+task automatic md_wait_mode(sys_mode_e mode, string what, realtime limit = 100us);
   md_stat_t stat;
   realtime  deadline;
   deadline = $realtime + limit;
   do begin
     md_stat(stat);
     if (stat.mode == mode && !stat.entry && !stat.exit_busy) break;
-    wait_sys(20);
+    wait_sys(100);
   end while ($realtime < deadline);
   check(stat.mode == mode && !stat.entry && !stat.exit_busy,
         $sformatf("%s: SYS_STAT mode %s entry %0d exit %0d, expected %s settled", what,
@@ -147,9 +147,23 @@ task automatic md_check_wake_cause(int source, string what);
 endtask
 
 task automatic md_check_targets(string what);
+  pd_state_e state[NUM_DOMAINS];
+  bit        settled;
+  realtime   deadline;
   reg_read_check(REG_PD_TARGET, 32'(md_pre_target), 32'hFF_FFFF);
+  deadline = $realtime + 100us;
+  do begin
+    settled = 1'b1;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      read_pd_state(d, state[d]);
+      if (state[d] != (md_pre_target[d] ? PD_NORMAL : PD_OFF)) settled = 1'b0;
+    end
+    if (!settled) wait_sys(200);
+  end while (!settled && $realtime < deadline);
   for (int d = 0; d < NUM_DOMAINS; d++) begin
-    wait_pd_state(d, md_pre_target[d] ? PD_NORMAL : PD_OFF);
+    check(state[d] == (md_pre_target[d] ? PD_NORMAL : PD_OFF),
+          $sformatf("%s: %s reads %s, pre-entry target %0d", what, dom_name(d), state[d].name(),
+                    md_pre_target[d]));
   end
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
     if (md_pre_target[c]) begin
@@ -515,7 +529,7 @@ endtask
 task automatic md_wait_hot_off(string what);
   md_stat_t stat;
   realtime  deadline;
-  deadline = $realtime + 400us;
+  deadline = $realtime + 150us;
   do begin
     md_stat(stat);
     if (stat.hot && stat.mode == MODE_OFF && pll_en === '0) break;
