@@ -202,6 +202,54 @@ function automatic void md_append(ref event_list_t list, input event_list_t more
   foreach (more[i]) list.push_back(more[i]);
 endfunction
 
+// Event log of a domain through an aborted entry. How far its power-down got decides the
+// rest by the cancel rules: before isolation it returns through the Q-Channel exit, after
+// isolation and before POWEROFF it unwinds through ISO_OFF, after POWEROFF it powers up in
+// full. A domain off before the entry powers up and down again when the OFF exit path runs.
+function automatic void md_check_abort_log(int d, bit pre_on, bit off_path, string what,
+                                          bit retention = 1'b0);
+  event_list_t down;
+  bit          prior;
+  event_list_t expected;
+  event_list_t seen;
+  int          reached;
+  for (int i = 0; i < event_log[d].size(); i++) begin
+    if (ordered_kind(event_log[d][i].kind)) seen.push_back(event_log[d][i].kind);
+  end
+  if (!pre_on) begin
+    if (off_path) begin
+      md_append(expected, model.power_up(d));
+      md_append(expected, model.power_down(d));
+    end
+    void'(compare_log(d, expected, what));
+    return;
+  end
+  prior           = model.ret_en[d];
+  model.ret_en[d] = prior | retention;
+  down            = model.power_down(d);
+  model.ret_en[d] = prior;
+  reached         = 0;
+  while (reached < down.size() && reached < seen.size() && seen[reached] == down[reached]) reached++;
+  for (int i = 0; i < reached; i++) expected.push_back(down[i]);
+  if (reached == 0) begin
+    // never left NORMAL
+  end else if (reached <= 2) begin
+    expected.push_back(EV_QREQ_HI);
+  end else if (reached < down.size() - 1) begin
+    expected.push_back(EV_ISO_OFF);
+    expected.push_back(EV_QREQ_HI);
+  end else begin
+    model.saved[d] = model.ret_en[d] | retention;
+    md_append(expected, model.power_up(d));
+    model.power_up_done(d);
+  end
+  void'(compare_log(d, expected, what));
+  if (d < NUM_CLUSTERS && u_pdev.first_time(d, u_pdev.PEV_ACCEPT) >= 0) begin
+    check(u_pdev.state[d] == PST_ON, $sformatf("%s: CL%0d device left in state 'h%0h:%s", what, d,
+                                               u_pdev.state[d], u_pdev.log_string(d)));
+  end
+endfunction
+
 // ONE MODE ENTERED AND LEFT
 task automatic md_cycle(sys_mode_e mode, int source);
   string       what;
@@ -367,6 +415,8 @@ task automatic md_sleep_device_abort();
   md_stat_t    stat;
   set_watchdog(3_000_000);
   md_setup();
+  clear_all_logs();
+  for (int c = 0; c < NUM_CLUSTERS; c++) u_pdev.clear_log(c);
   qdev_qactive[D_L2] = 1'b1;
   reg_write(REG_SYS_MODE, 32'(MODE_SLEEP));
   md_wait_mode(MODE_ACTIVE, "SLEEP entry with device activity");
@@ -375,12 +425,17 @@ task automatic md_sleep_device_abort();
   check(stat.abort_cause == MD_ABORT_WAKE, $sformatf("SLEEP entry with device activity: ABORT %0d", stat.abort_cause));
   md_check_wake_cause(MD_WAKE_DEVICE, "SLEEP entry with device activity");
   md_check_targets("SLEEP entry with device activity");
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    md_check_abort_log(d, md_pre_target[d] && MD_SLEEP_SET[d], 1'b0, "SLEEP entry with device activity",
+                       1'b1);
+  end
   ck_check_compute(1, "COMPUTE after the aborted SLEEP");
 endtask
 
 // OFF WITH APB TRAFFIC THROUGHOUT
 task automatic md_cycle_traffic();
   int unsigned before_exit;
+  set_watchdog(3_000_000);
   md_setup();
   rb_traffic_run  = 1'b1;
   rb_traffic_done = 0;
@@ -412,6 +467,8 @@ task automatic md_off_entry_wake(int point);
   what = $sformatf("wake during the OFF entry at point %0d", point);
   set_watchdog(3_000_000);
   md_setup();
+  clear_all_logs();
+  for (int c = 0; c < NUM_CLUSTERS; c++) u_pdev.clear_log(c);
   reg_write(REG_SYS_MODE, 32'(MODE_OFF));
   deadline = $realtime + 100us;
   case (point)
@@ -429,6 +486,7 @@ task automatic md_off_entry_wake(int point);
   check(stat.abort_cause == MD_ABORT_WAKE, $sformatf("%s: ABORT %0d, expected wake", what, stat.abort_cause));
   md_check_wake_cause(MD_WAKE_PIN, what);
   md_check_targets(what);
+  for (int d = 0; d < NUM_DOMAINS; d++) md_check_abort_log(d, md_pre_target[d], 1'b1, what);
   ck_check_mhz(C_SYS, TG_SYS_MHZ, {what, ": SYS"}, 200ns);
 endtask
 
@@ -439,6 +497,8 @@ task automatic test_md_sleep_deny();
   set_watchdog(3_000_000);
   md_setup();
   reg_write(REG_PD_ERR, 32'hFF);
+  clear_all_logs();
+  for (int c = 0; c < NUM_CLUSTERS; c++) u_pdev.clear_log(c);
   qdev_mode[D_L2] = QDEV_DENY;
   reg_write(REG_SYS_MODE, 32'(MODE_SLEEP));
   md_wait_mode(MODE_ACTIVE, "SLEEP entry with a deny");
@@ -452,6 +512,9 @@ task automatic test_md_sleep_deny();
   qdev_mode[D_L2] = QDEV_ACCEPT;
   md_check_targets("SLEEP entry with a deny");
   check(u_ret.live[D_L2] === md_value[D_L2], "L2 state lost by the aborted SLEEP entry");
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    md_check_abort_log(d, md_pre_target[d] && MD_SLEEP_SET[d], 1'b0, "SLEEP entry with a deny", 1'b1);
+  end
 endtask
 
 // P-CHANNEL CASES
@@ -558,7 +621,8 @@ task automatic md_hot_exit(string what, bit wake_first);
     md_wake(MD_WAKE_PIN, '0);
   end
   model.reset_cold();
-  wait (rst_n[R_MGMT] === 1'b1);
+  wait_mgmt_released(30_000);
+  if (rst_n[R_MGMT] !== 1'b1) report();
   wait_boot_done();
   void'(model.boot('0));
   wait_targets(DOM_ALL, model.target);
@@ -614,7 +678,7 @@ endtask
 
 // WARM RESET IN IDLE, BROWNOUT IN THE SLEEP ENTRY
 task automatic test_md_wdog_in_idle();
-  md_stat_t stat;
+  realtime deadline;
   set_watchdog(2_000_000);
   md_setup();
   reg_write(REG_IDLE_MASK, 32'((1 << D_MGMT) | (1 << D_DMA)));
@@ -625,8 +689,12 @@ task automatic test_md_wdog_in_idle();
   wdog_req = 1'b1;
   wait_ref(4);
   wdog_req = 1'b0;
-  wait (rst_n[R_MGMT] === 1'b0);
-  wait (rst_n[R_MGMT] === 1'b1);
+  deadline = $realtime + 200us;
+  while (rst_n[R_MGMT] === 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  while (rst_n[R_MGMT] !== 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  check(rst_n[R_MGMT] === 1'b1 && event_time(D_MGMT, EV_RST_ON) >= 0,
+        "warm reset in IDLE: MGMT not reset and released within 200 us");
+  if (rst_n[R_MGMT] !== 1'b1) report();
   reg_read_check(REG_RST_CAUSE, 32'(CAUSE_WDOG));
   md_wait_mode(MODE_ACTIVE, "warm reset in IDLE");
   reg_read_check(REG_SYS_MODE, 32'(MODE_ACTIVE), 32'h3);
