@@ -174,30 +174,6 @@ task automatic md_check_targets(string what);
   end
 endtask
 
-// P-Channel order of a cluster: the move off (or to retention) is accepted before the
-// Q-Channel request, and the move on is accepted after the reset release and before NORMAL
-function automatic void md_check_p_down(int c, bit retention, string what);
-  realtime accepted;
-  realtime quiesce;
-  accepted = u_pdev.first_time(c, u_pdev.PEV_ACCEPT, retention ? PST_RET : PST_OFF);
-  quiesce  = event_time(c, EV_QREQ_LO);
-  check(accepted >= 0 && quiesce >= 0 && accepted < quiesce,
-        $sformatf("%s: CL%0d P-Channel to %s accepted at %0t, Q-Channel request at %0t:%s", what,
-                  c, retention ? "RET" : "OFF", accepted, quiesce, u_pdev.log_string(c)));
-endfunction
-
-function automatic void md_check_p_up(int c, string what);
-  realtime accepted;
-  realtime released;
-  realtime normal;
-  accepted = u_pdev.event_time(c, u_pdev.PEV_ACCEPT, PST_ON);
-  released = event_time(c, EV_RST_OFF);
-  normal   = event_time(c, EV_QREQ_HI);
-  check(accepted > released && released >= 0 && accepted < normal,
-        $sformatf("%s: CL%0d P-Channel to ON accepted at %0t, reset released at %0t, NORMAL at %0t:%s",
-                  what, c, accepted, released, normal, u_pdev.log_string(c)));
-endfunction
-
 function automatic void md_append(ref event_list_t list, input event_list_t more);
   foreach (more[i]) list.push_back(more[i]);
 endfunction
@@ -372,8 +348,8 @@ task automatic md_cycle(sys_mode_e mode, int source);
   // P-CHANNELS AND RETENTION
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
     if (mode != MODE_IDLE && set[c] && md_pre_target[c]) begin
-      md_check_p_down(c, mode == MODE_SLEEP, what);
-      md_check_p_up(c, what);
+      tg_check_p_down(c, mode == MODE_SLEEP, what);
+      tg_check_p_up(c, what);
     end
   end
   for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -538,13 +514,13 @@ task automatic test_lpi_p_deny();
   u_pdev.mode[3] = u_pdev.PDEV_ACCEPT;
   wait_pd_state(3, PD_OFF);
   model.power_down_done(3);
-  md_check_p_down(3, 1'b0, "CL3 down after the denies");
+  tg_check_p_down(3, 1'b0, "CL3 down after the denies");
   clear_log(3);
   u_pdev.clear_log(3);
   pd_clr(dom_vec_t'(1) << 3);
   wait_pd_state(3, PD_NORMAL);
   wait_sys(8);
-  md_check_p_up(3, "CL3 up after the denies");
+  tg_check_p_up(3, "CL3 up after the denies");
 endtask
 
 // PACTIVE of a cluster stopped for IDLE wakes the chip

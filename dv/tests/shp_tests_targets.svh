@@ -50,6 +50,30 @@ function automatic longint tg_p_device_cycles(int d, realtime since);
   return total;
 endfunction
 
+// P-Channel order of a cluster: the move off (or to retention) is accepted before the
+// Q-Channel request, and the move on is accepted after the reset release and before NORMAL
+function automatic void tg_check_p_down(int c, bit retention, string what);
+  realtime accepted;
+  realtime quiesce;
+  accepted = u_pdev.first_time(c, u_pdev.PEV_ACCEPT, retention ? PST_RET : PST_OFF);
+  quiesce  = event_time(c, EV_QREQ_LO);
+  check(accepted >= 0 && quiesce >= 0 && accepted < quiesce,
+        $sformatf("%s: CL%0d P-Channel to %s accepted at %0t, Q-Channel request at %0t:%s", what,
+                  c, retention ? "RET" : "OFF", accepted, quiesce, u_pdev.log_string(c)));
+endfunction
+
+function automatic void tg_check_p_up(int c, string what);
+  realtime accepted;
+  realtime released;
+  realtime normal;
+  accepted = u_pdev.event_time(c, u_pdev.PEV_ACCEPT, PST_ON);
+  released = event_time(c, EV_RST_OFF);
+  normal   = event_time(c, EV_QREQ_HI);
+  check(accepted > released && released >= 0 && accepted < normal,
+        $sformatf("%s: CL%0d P-Channel to ON accepted at %0t, reset released at %0t, NORMAL at %0t:%s",
+                  what, c, accepted, released, normal, u_pdev.log_string(c)));
+endfunction
+
 // POWER OVERHEAD
 // Power-down from the setup cycle of PD_REQ_SET to the trickle enable fall, less the device
 // time of the Q-Channel and of any P-Channel handshake
@@ -165,6 +189,7 @@ task automatic tg_overhead(int d, string dname, clk_src_e kind, bit retention);
     u_ret.clear_counts(d);
 
     tg_power_down(d, label);
+    if (d < NUM_CLUSTERS) tg_check_p_down(d, retention, label);
     check(u_ret.saves[d] == (retention ? 1 : 0),
           $sformatf("%s: %0d save pulses", label, u_ret.saves[d]));
     if (retention) begin
@@ -180,6 +205,7 @@ task automatic tg_overhead(int d, string dname, clk_src_e kind, bit retention);
             $sformatf("%s: SRAM contents lost across the retention cycle", label));
     end
     if (d < NUM_CLUSTERS) begin
+      tg_check_p_up(d, label);
       check(pstate[d] == PST_ON && u_pdev.state[d] == PST_ON,
             $sformatf("%s: PSTATE 'h%0h, device state 'h%0h after power-up, expected ON", label,
                       pstate[d], u_pdev.state[d]));
