@@ -16,9 +16,10 @@ KNOWN      := dv/tests/known_issues.list
 VERILATOR       ?= verilator
 VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/shp_prcm.vlt -f $(RTL_F)
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   --output-split 20000 -j $(JOBS) --top-module shp_tb
+                   --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb
 
-.PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator elab mutants clean
+.PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
+        verilator-top elab synth mutants clean
 
 all: lint test elab
 
@@ -28,9 +29,19 @@ lint:
 	slang -Werror --top $(TOP) -f $(RTL_F)
 
 # TESTS
-test: test-unit test-top
+# The unit testbenches, the top-level runs in the simulator and the Verilator
+# build of the top-level testbench run side by side; the Verilator runs follow
+# their build. Every part runs even if another fails.
+TEST_SLOTS ?= 4
 
-VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS)
+test:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target test-unit test-top-sim verilator-top \
+	  || status=1; \
+	$(MAKE) --no-print-directory test-top-verilator || status=1; \
+	exit $$status
+
+VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2
 
 include dv/unit/units.mk
 $(foreach u,$(UNIT_TBS),$(eval $(call unit_rules,$(u))))
@@ -46,6 +57,8 @@ $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -
 	$(VERILATOR_TB) -f $(RTL_F) -f $(TB_F) -Mdir $(BUILD)/top-verilator > $(BUILD)/top-verilator.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/top-verilator.log; exit 1; }
 
+verilator-top: $(BUILD)/top-verilator/Vshp_tb
+
 test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 	python3 dv/run_tests.py --label verilator --lists $(TEST_LISTS) --known $(KNOWN) \
 	  --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
@@ -54,6 +67,23 @@ test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 # SYNTHESIS LINT
 elab:
 	$(ELAB_CMD)
+
+# SYNTHESIS AND TIMING (ASAP7, slow corner, syn/shp_prcm.sdc)
+SYN_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS    := $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+               $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+               $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+               $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+               $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+SYN_KEEP    := shp_clk_gate shp_clk_mux_gate shp_sync_2ff shp_rst_sync shp_pulse_sync \
+               shp_cdc_handshake shp_gray_sync shp_ro_prediv
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	@for lib in $(SYN_LIBS); do [ -f $$lib ] || { echo "missing library: $$lib"; exit 1; }; done
+	$(call synth_run,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
+	@$(call synth_check,$(BUILD)/synth/synth.log)
+	@cat $(BUILD)/synth/results.txt $(BUILD)/synth/clock_slack.txt
 
 # FORMAL (outside CI until every unit runs at the top level)
 FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
@@ -72,7 +102,7 @@ formal:
 
 # MUTANTS
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	python3 scripts/mutants.py run --jobs 1 --parallel $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

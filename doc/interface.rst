@@ -131,13 +131,15 @@ synchronized inside the PRCM. Reset values are those seen while
      - 1
      - async
      - 
-     - wake pin; a rising edge is a wake event
+     - wake pin; a rising edge is a wake event, with low and high
+       phases of at least two ref_clk cycles each
    * - ``host_wake_i``
      - in
      - 1
      - async
      - 
-     - host wake request; a rising edge is a wake event
+     - host wake request; a rising edge is a wake event, with low and high
+       phases of at least two ref_clk cycles each
    * - ``irq_o``
      - out
      - 1
@@ -634,6 +636,8 @@ request, no window crossing). The cases are:
   * RUSH_LIMIT above 4 (the whole 32-bit word compared);
   * OPP_REQ above 7 (the whole 32-bit word compared);
   * MON_WINDOW or MON_LIMIT of a meter whose CLKMON_EN bit is 1;
+  * MON_WINDOW whose WINDOW field is above the meter's longest window, 4368
+    for meter 0 and 14562 for meters 1 to 12 (see the clock monitor);
   * RST_REQ with the value 3.
 
 A read of an unmapped address returns PRDATA 0 with PSLVERR. A read of a WO
@@ -719,15 +723,17 @@ after the write that clears the last enabled cause.
 bit   cause        set by
 ===== ============ ===============================================================
 0     PD_DONE      any domain controller finishing a power-up or power-down
-1     PD_ERR       a scheduler error event, a quiesce deny or a switch-ack timeout
+1     PD_ERR       a scheduler error event, a quiesce deny, a switch-ack timeout or a
+                   release chain timeout
 2     LPI_ERR      an LPI handshake timeout
 3     CLK_FAIL     a clock meter failure
 4     DVFS_DONE    a rail finishing an OPP transition
-5     DVFS_ERR     a rail aborting or refusing an OPP transition
+5     DVFS_ERR     a rail aborting or refusing an OPP transition, or a failure in its
+                   system OFF entry or exit
 6     THERM_WARN   a sensor entering warn
 7     THERM_CRIT   a sensor entering crit
 8     THERM_FAULT  a sensor fault (range or stale)
-9     SYS_MODE     shp_aon_ctl resolving a SYS_MODE write (see the always-on notes)
+9     SYS_MODE     shp_aon_ctl ending a mode transition (see the always-on notes)
 ===== ============ ===============================================================
 
 Clearing a unit flag (for example a bit of PD_DONE) does not clear
@@ -763,7 +769,8 @@ offset name           access reset     fields
 0x044  PD_REQ_CLR     WO     -         [23:0] domains to power up
 0x048  PD_TARGET      RO     0x0       [23:0] accepted target, 1 is on (scheduler)
 0x04C  PD_ERR         mixed  0x0       [0] DEP W1C, [1] STATE W1C, [2] DENY W1C,
-                                       [3] TIMEOUT W1C, [9:8] SRC RO, [20:16] DOMAIN RO
+                                       [3] TIMEOUT W1C, [4] CHAIN W1C, [9:8] SRC RO,
+                                       [20:16] DOMAIN RO
 0x050  PD_DONE        W1C    0x0       [23:0] domain finished a power-up or power-down
 0x054  PD_FAULT       RO     0x0       [23:0] domain is in FAULT
 0x058  RUSH_LIMIT     RW     0x4       [2:0] domains ramping at once, 0 to 4 (above 4 refused)
@@ -779,14 +786,26 @@ offset name           access reset     fields
                                        d = 0..23, stride 4 (0x080..0x0DC)
 ====== ============== ====== ========= =====================================================
 
-PD_ERR keeps the last event. DOMAIN is written by every error event and SRC
-only by scheduler events (DEP, STATE and any DENY or TIMEOUT the scheduler
-reports), because a deny or switch timeout raised by a domain controller has
-no request source. When several domain controllers raise events in the same
-cycle, DOMAIN takes the lowest domain index, and a scheduler event in that
-cycle takes priority. SRC uses req_src_e (0 firmware, 1 boot, 2 system mode,
-3 hot shutdown). A rejected PD_REQ_SET or PD_REQ_CLR shows as DEP or STATE
-with SRC 0.
+PD_ERR keeps the last event, and every event writes both DOMAIN and SRC.
+There are three kinds:
+
+- A scheduler event (DEP, STATE, and any DENY or TIMEOUT the scheduler
+  reports) brings its own domain and source.
+- A quiesce deny or a switch-ack timeout of a domain controller sets DENY or
+  TIMEOUT. DOMAIN is that domain and SRC is the source of the accepted
+  request that last changed its target bit (``pd_dom_src_i`` of the
+  scheduler).
+- A release chain timeout of shp_rst (``chain_err_evt_i``) sets CHAIN.
+  DOMAIN is the domain the chain stopped waiting for
+  (``chain_err_dom_i``) and SRC is that domain's ``pd_dom_src_i``.
+
+Every flag of the events in one cycle is set. DOMAIN and SRC come from one
+of them, in this priority: the scheduler event, then the domain controller
+event of the lowest domain index, then the chain. SRC uses req_src_e
+(0 firmware, 1 boot, 2 system mode, 3 hot shutdown). A rejected PD_REQ_SET
+or PD_REQ_CLR shows as DEP or STATE with SRC 0. The inputs are registered
+together, so the source read for a domain is the one presented in the cycle
+of its event.
 
 Power registers have no lock group.
 
@@ -806,12 +825,18 @@ offset name              access reset     lock  fields
 0x10C  RST_STAGE_CYCLES  RW     0x8       RST   [7:0] release extender length, cycles of
                                                 each reset's own clock
 0x140  SYS_MODE          RW     0x0       -     [1:0] sys_mode_e: 0 ACTIVE, 1 IDLE, 2 SLEEP,
-                                                3 OFF
+                                                3 OFF; reads REQUESTED (refused cases in
+                                                the system mode notes)
 0x144  SYS_STAT          RO     0x0       -     [1:0] MODE in effect, [3:2] REQUESTED,
-                                                [4] NOT_ENTERED, [8] BOOT_DONE
+                                                [4] ENTRY, [5] EXIT, [8] BOOT_DONE, [9] HOT,
+                                                [14:12] ABORT: 0 none, 1 wake, 2 deny,
+                                                3 refused, 4 warm reset; [20:16]
+                                                ABORT_DOMAIN (valid with ABORT deny)
 0x148  IDLE_MASK         RW     0x0       -     [23:0] domains quiesced in IDLE
 0x14C  SLEEP_MASK        RW     0x0       -     [23:0] domains powered down in SLEEP
-0x150  WAKE_EN           RW     0x1       -     [0] PIN, [1] HOST, [2] TIMER, [3] DEVICE
+0x150  WAKE_EN           mixed  0x1       -     [0] PIN, [1] HOST, [2] TIMER, [3] DEVICE
+                                                enables RW; [11:8] WAKE_CAUSE W1C, same
+                                                order
 0x154  AON_TIMER         RW     0x0       -     [31:0] wake timer, counts down once per
                                                 microsecond to 0
 0x158  OTP_STAT          RO     0x0       -     [0] DONE, [1] CLOCK_ERR, [2] CLOCK_TIMEOUT,
@@ -823,7 +848,10 @@ offset name              access reset     lock  fields
 ====== ================= ====== ========= ===== ================================================
 
 RO_TRIM and RO_DIV show their reset value only until the boot sequence has
-applied the OTP values. RST_CAUSE has no reset value of its own, it reads the
+applied the OTP values. ABORT and ABORT_DOMAIN keep the last abort until an
+accepted SYS_MODE write starts the next entry. A cold reset returns SYS_MODE
+and the MODE, REQUESTED, ENTRY, EXIT and HOT fields to 0 but keeps ABORT and
+WAKE_CAUSE. RST_CAUSE has no reset value of its own, it reads the
 cause log of shp_rst.
 
 Clocks
@@ -840,10 +868,12 @@ offset name               access reset        lock  fields
 0x340  FAILOVER_DIV       RW     0x4          CLK   [6:0] failover divider, 1 to 64
 0x344  CLK_FAIL           W1C    0x0          -     [12:0] meter failed, [13] reference lost
 0x348  CLKMON_EN          RW     0x0          CLK   [12:0] meter enabled
-0x380  MON_WINDOW[m]      RW     0x7D0        CLK   [15:0] window, ``ref_clk`` cycles;
+0x380  MON_WINDOW[m]      RW     0x7D0        CLK   [15:0] window, ``ref_clk`` cycles, at most
+                                                    4368 (m = 0) or 14562;
                                                     m = 0..12, stride 16 (0x380..0x440)
 0x384  MON_LIMIT[m]       RW     0xFFFF0000   CLK   [15:0] LO, [31:16] HI count limits
-0x388  MON_COUNT[m]       RO     -            -     [15:0] last count, [16] FAIL, [17] LOST
+0x388  MON_COUNT[m]       RO     -            -     [15:0] last count (0xFFFF saturated),
+                                                    [16] FAIL, [17] LOST
 ====== ================== ====== ============ ===== ==========================================
 
 CLK_CFG holds the last accepted write and reads it back. Its reset value
@@ -871,7 +901,7 @@ offset name               access reset        lock  fields
                                                     [9] ACTIVE_PLL (COMPUTE only); stride 4
 0x520  DVFS_ERR           W1C    0x0          -     per rail r at bit 4r: [4r] LOCK_TIMEOUT,
                                                     [4r+1] LOCK_LOST, [4r+2] VREG_TIMEOUT,
-                                                    [4r+3] REFUSED
+                                                    [4r+3] REFUSED; [12+r] SWITCH_TIMEOUT
 0x524  DVFS_DONE          W1C    0x0          -     [2:0] rail finished a transition
 0x528  PLL_LOCK_TIMEOUT   RW     0x64         DVFS  [15:0] microseconds
 0x52C  VREG_TIMEOUT       RW     0xC8         DVFS  [15:0] microseconds
@@ -1061,29 +1091,439 @@ delay covers the return of the acknowledge for ``sys_clk`` down to about
 System mode
 -----------
 
-The mode FSM keeps the mode in effect (SYS_STAT.MODE) and the last mode
-requested (SYS_MODE, also SYS_STAT.REQUESTED). Only ACTIVE is built in this
-release:
+The mode FSM runs on ``ref_clk`` under ``aon_rst_n``. It takes SYS_MODE
+requests and wake events, moves the chip between ACTIVE, IDLE, SLEEP and
+OFF, and brings it back from a hot shutdown. It changes domain targets only
+through ``pd_req_o`` with source REQ_MODE, so every step passes the
+scheduler's checks and the domain controllers' cancel rules.
 
-- A SYS_MODE write of ACTIVE is entered at once and NOT_ENTERED is cleared.
-- A SYS_MODE write of IDLE, SLEEP or OFF is stored and reads back, but the
-  mode is not entered. SYS_STAT.MODE stays ACTIVE and SYS_STAT.NOT_ENTERED
-  is set.
-- Every SYS_MODE write raises the SYS_MODE event (``irq_evt_o``, IRQ_STATUS
-  bit 9) once SYS_STAT shows its outcome.
-- A warm reset (``warm_rst_i``) returns the FSM and the SYS_MODE register to
-  ACTIVE and clears NOT_ENTERED.
+We read the domain side through a snapshot crossing. The FSM asks for a
+snapshot, and the ``sys_clk`` side answers with one coherent copy of the
+target, the domain states, ``idle_ack_i``, ``clk_stopped_i`` and
+``clk_running_i``. Every wait below is a loop of snapshots that ends on the
+first copy meeting its condition. One snapshot takes 2 to 3 ``sys_clk`` plus
+4 to 6 ``ref_clk`` cycles. The per-domain terms used below are:
 
-Not built
-~~~~~~~~~
+- *down*: the domain is OFF or FAULT;
+- *up*: the domain is NORMAL or FAULT, or one of its parents is in FAULT
+  (so it is held off and will not power up);
+- *normal*: the domain is NORMAL.
 
-- IDLE, SLEEP and OFF entry and exit, with ``idle_req_o``, ``pll_park_o``
-  and mode requests through ``pd_req_o`` (REQ_MODE). ``idle_req_o`` and
-  ``pll_park_o`` are held at 0.
-- Wake sources (``wake_pin_i``, ``host_wake_i``, AON timer expiry,
-  ``lpi_wake_i``). WAKE_EN, IDLE_MASK and SLEEP_MASK only hold their values.
-- Exit from a hot shutdown (``hot_shutdown_i``, ``hot_shutdown_done_i``)
-  through a wake event and a cold boot.
+Modes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Domain set
+     - Entry
+     - Exit
+   * - IDLE
+     - IDLE_MASK domains that are NORMAL at entry
+     - Q-Channel stop (``idle_req_o``), then the clocks stop
+       (``idle_clk_stop_o``)
+     - clocks restart, then the Q-Channels leave through Q_EXIT
+   * - SLEEP
+     - SLEEP_MASK domains that are on in the target at entry
+     - retention forced on for the set (``sleep_ret_o``), then the set is
+       powered down
+     - the pre-entry targets are requested directly and the set powers up
+       with its retention restore
+   * - OFF
+     - every domain
+     - every domain powered down through the SYSTEM_OFF row, then the PLLs
+       parked (``pll_park_o``)
+     - PLLs restored, every domain on, the release chain, then the
+       pre-entry targets as a power-down request after MGMT is released
+
+At the start of every entry the FSM takes a snapshot and keeps its target as
+the *pre-entry targets*. IDLE_MASK and SLEEP_MASK are read at that moment
+only, so a later write affects the next entry. Firmware must not write
+PD_REQ_SET or PD_REQ_CLR while the mode is not ACTIVE. An exit restores the
+pre-entry targets and overrides any change made in between.
+
+States
+~~~~~~
+
+SYS_STAT.MODE is the mode last entered. It reads ACTIVE during an entry and
+the mode being left during an exit. REQUESTED is the mode the FSM is heading
+for, and the SYS_MODE register reads the same value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Outputs
+     - Leaves when
+     - MODE, REQUESTED, busy bit
+   * - ACTIVE
+     - all 0
+     - accepted SYS_MODE write of IDLE, SLEEP or OFF: SNAPSHOT
+     - ACTIVE, ACTIVE, none
+   * - SNAPSHOT
+     - all 0
+     - a snapshot: the pre-entry targets and the domain set are taken, and
+       the first entry state of the mode follows
+     - ACTIVE, requested mode, ENTRY
+   * - IDLE_QUIESCE
+     - ``idle_req_o`` = set
+     - ``idle_ack_i`` is 1 for every domain of the set: IDLE_STOP
+     - ACTIVE, IDLE, ENTRY
+   * - IDLE_STOP
+     - ``idle_req_o``, ``idle_clk_stop_o`` = set
+     - ``clk_stopped_i`` is 1 for every domain of the set: IDLE
+     - ACTIVE, IDLE, ENTRY
+   * - IDLE
+     - as IDLE_STOP
+     - wake: IDLE_RUN
+     - IDLE, IDLE, none
+   * - IDLE_RUN
+     - ``idle_req_o`` = set
+     - ``clk_running_i`` is 1 for every domain of the set: IDLE_EXIT
+     - IDLE, ACTIVE, EXIT
+   * - IDLE_EXIT
+     - all 0
+     - ``idle_ack_i`` is 0 for every domain of the set: ACTIVE
+     - IDLE, ACTIVE, EXIT
+   * - SLEEP_REQ
+     - ``sleep_ret_o`` = set, request exact, mask = pre-entry targets
+       without SLEEP_MASK
+     - accepted: SLEEP_DOWN; refused: ACTIVE (abort REFUSED)
+     - ACTIVE, SLEEP, ENTRY
+   * - SLEEP_DOWN
+     - ``sleep_ret_o``
+     - every domain of the set is down: SLEEP
+     - ACTIVE, SLEEP, ENTRY
+   * - SLEEP
+     - ``sleep_ret_o``
+     - wake: SLEEP_RESTORE
+     - SLEEP, SLEEP, none
+   * - SLEEP_RESTORE
+     - ``sleep_ret_o``, request exact, mask = pre-entry targets
+     - accepted: SLEEP_UP; refused: sent again
+     - SLEEP, ACTIVE, EXIT
+   * - SLEEP_UP
+     - ``sleep_ret_o``
+     - every domain of the set is up: ACTIVE
+     - SLEEP, ACTIVE, EXIT
+   * - OFF_REQ
+     - request exact, mask 0 (SYSTEM_OFF)
+     - accepted: OFF_DOWN; refused: ACTIVE (abort REFUSED)
+     - ACTIVE, OFF, ENTRY
+   * - OFF_DOWN
+     - none
+     - every domain is down: OFF_PARK
+     - ACTIVE, OFF, ENTRY
+   * - OFF_PARK
+     - ``pll_park_o`` 1
+     - ``pll_parked_i`` 1: OFF
+     - ACTIVE, OFF, ENTRY
+   * - OFF
+     - ``pll_park_o`` 1
+     - wake: OFF_UNPARK
+     - OFF, OFF, none
+   * - OFF_UNPARK
+     - ``pll_park_o`` 0
+     - ``pll_parked_i`` 0: OFF_ALL_ON
+     - OFF, ACTIVE, EXIT
+   * - OFF_ALL_ON
+     - request exact, mask all ones
+     - accepted: OFF_MGMT; refused: sent again
+     - OFF, ACTIVE, EXIT
+   * - OFF_MGMT
+     - none
+     - MGMT is normal and ``mgmt_released_i`` is 1, or MGMT is up but not
+       normal: OFF_RESTORE
+     - OFF, ACTIVE, EXIT
+   * - OFF_RESTORE
+     - request ``exact`` 0, ``power_off`` 1, mask = domains off in the
+       pre-entry targets (skipped when there are none)
+     - answered: ACTIVE
+     - OFF, ACTIVE, EXIT
+
+Every request is held until ``pd_rsp_i.done``. The SYSTEM_OFF row is valid
+only for REQ_MODE and REQ_HOT, so OFF_REQ needs that rule in shp_pd_sched.
+
+``pll_park_o`` is a four-phase handshake with shp_dvfs. It rises only while
+``pll_parked_i`` is 0 and falls only while ``pll_parked_i`` is 1. While it is
+1, shp_dvfs parks every slice that runs on a PLL on the reference (SYS
+included), disables the PLLs, lowers each rail to the regulator code of its
+OPP 0 and raises ``pll_parked_i``. When it falls, shp_dvfs raises each rail
+to its pre-entry OPP voltage, locks its PLL at that OPP, moves the slices
+back and drops ``pll_parked_i``. sys_clk keeps running on the reference the
+whole time.
+
+``idle_req_o``, ``idle_clk_stop_o``, ``sleep_ret_o`` and ``pll_park_o``
+leave through a register on ``ref_clk`` and a two-flop synchronizer on
+``sys_clk`` (reset by ``core_rst_n``), so they reach the ``sys_clk`` units 2
+to 3 ``sys_clk`` cycles after the FSM moves. The FSM holds the domain set
+steady while these outputs are up, so each bit crosses on its own.
+
+``sleep_ret_o`` is ORed into RET_EN and clears SRAM_OFF for its domains at
+the top, so the set saves its state and its SRAM pins go to retention. It is
+set before the SLEEP request is raised and held until the exit or the abort
+has ended. In the hot path it is held until the cold reset. ``idle_clk_stop_o`` is ORed into ``clk_stop_req_i`` of
+shp_clkgen. It rises only after the Q-Channels of its domains have stopped
+and falls before they are asked to exit, so a device never has to answer a
+Q-Channel request without its clock.
+
+SYS_MODE writes
+~~~~~~~~~~~~~~~
+
+A write is answered in the cycle it arrives, like every window access. A
+refused write ends with PSLVERR and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FSM
+     - Written
+     - Outcome
+   * - boot not done (SYS_STAT.BOOT_DONE 0), or HOT set
+     - any
+     - refused
+   * - entry or exit in progress (ENTRY or EXIT set)
+     - any
+     - refused
+   * - ACTIVE
+     - ACTIVE
+     - accepted, no transition, SYS_MODE event
+   * - ACTIVE
+     - IDLE, SLEEP or OFF
+     - accepted, the entry starts in the next cycle; ABORT is cleared
+   * - IDLE, SLEEP or OFF entered
+     - ACTIVE
+     - accepted, the exit starts in the next cycle (a firmware wake, no
+       WAKE_CAUSE bit)
+   * - IDLE, SLEEP or OFF entered
+     - IDLE, SLEEP or OFF
+     - refused
+
+Wake sources
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - WAKE_EN, WAKE_CAUSE bit
+     - Event
+   * - wake pin (``wake_pin_i``)
+     - 0
+     - rising edge, after a two-flop synchronizer on ``ref_clk``
+   * - host wake (``host_wake_i``)
+     - 1
+     - rising edge, after a two-flop synchronizer on ``ref_clk``
+   * - AON timer
+     - 2
+     - the microsecond tick that takes AON_TIMER from 1 to 0
+   * - device activity (``lpi_wake_i``)
+     - 3
+     - ``lpi_wake_i`` is 1, after a two-flop synchronizer, for a domain of
+       the IDLE or SLEEP set (level)
+
+The wake pin and host wake are sampled, not captured, so each must stay low
+for at least two ``ref_clk`` periods (20 ns) and then high for at least two
+periods to make an edge. Shorter pulses can be missed. The FSM changes state
+at most 4 ``ref_clk`` cycles after such an edge.
+
+shp_lpi reports device activity only for a powered domain whose Q-Channel is
+stopped, so the device source wakes IDLE, and wakes SLEEP only from a domain
+of the set that has not yet powered down. Device activity does not apply to
+OFF.
+
+An event counts when its WAKE_EN bit is 1. A counted event sets its
+WAKE_CAUSE bit in every FSM state but ACTIVE and the cold wait. It is taken as a wake in the
+entry states (abort) and the entered modes (exit), and in HOT_OFF, and is
+ignored during an exit. WAKE_CAUSE bits are sticky until written with 1,
+and a set in the same cycle as the clear wins.
+
+Aborts
+~~~~~~
+
+A wake, a deny of a domain of the set or a warm reset during an entry aborts
+it. The first cause seen is recorded in SYS_STAT.ABORT, together with the
+domain for a deny, and the FSM leaves for the exit path from the nearest
+safe point. The domain controllers then end their own sequences by the
+cancel rules (nearest safe state, never mid-sequence).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Abort in
+     - Path
+   * - SNAPSHOT
+     - ACTIVE, nothing was changed
+   * - IDLE_QUIESCE, IDLE_STOP
+     - IDLE_RUN, IDLE_EXIT, ACTIVE
+   * - SLEEP_REQ
+     - the request is answered first; accepted: SLEEP_RESTORE, SLEEP_UP,
+       ACTIVE; refused: ACTIVE
+   * - SLEEP_DOWN
+     - SLEEP_RESTORE, SLEEP_UP, ACTIVE
+   * - OFF_REQ
+     - the request is answered first; accepted: OFF_ALL_ON and the rest of
+       the OFF exit; refused: ACTIVE
+   * - OFF_DOWN
+     - OFF_ALL_ON and the rest of the OFF exit
+   * - OFF_PARK
+     - waits for ``pll_parked_i``, then OFF_UNPARK and the rest of the OFF
+       exit
+
+An aborted OFF entry returns like an OFF exit, because MGMT may already be
+in reset and must boot from BOOTROM. A refused entry request changes no
+target, so that abort ends in ACTIVE at once.
+
+A deny is a ``pd_deny_evt_i`` or ``lpi_denied_i`` pulse of a domain of the
+set, seen after SNAPSHOT. Both are ``sys_clk`` pulses, collected in
+a ``sys_clk`` register and carried to ``ref_clk`` by a handshake, so none is
+lost. ABORT_DOMAIN is the lowest denying index of the first collected word
+that holds a domain of the set.
+
+Every end of a transition raises the SYS_MODE event (``irq_evt_o``,
+IRQ_STATUS bit 9): an entry reaching its mode, an exit or an abort reaching
+ACTIVE, and an accepted write of ACTIVE in ACTIVE.
+
+Hot shutdown
+~~~~~~~~~~~~
+
+``hot_shutdown_i`` (synchronized) takes the FSM out of any state but the
+cold wait. SYS_STAT.HOT is set and SYS_MODE writes are refused. From ACTIVE
+and from every state that holds no request the FSM goes to HOT_WAIT at once,
+and REQUESTED reads OFF.
+
+#. A request of the FSM still in the crossing is answered first. From the
+   IDLE states the FSM runs IDLE_RUN and IDLE_EXIT, because a domain whose
+   Q-Channel is stopped for IDLE cannot start its power-down.
+#. HOT_WAIT: the scheduler's REQ_HOT request takes every domain down. The
+   FSM waits for ``hot_shutdown_done_i``.
+#. HOT_PARK: the PLLs are parked as in OFF (``pll_park_o`` 1, wait for
+   ``pll_parked_i``). MODE reads OFF from here. A park that was already
+   raised when the hot shutdown came (OFF_PARK, OFF) is kept through
+   HOT_WAIT.
+#. HOT_OFF: the FSM waits until ``therm_cool_i`` reads 1 and an enabled wake
+   event has been counted in HOT_OFF (the two may come in either order).
+#. HOT_BOOT: ``therm_boot_req_o`` pulses for one cycle. shp_rst runs a cold
+   reset with RST_CAUSE thermal, and the cold wait below ends the hot path.
+
+A crit during an OFF entry therefore ends in the hot path and not in OFF,
+and a crit in OFF goes straight through HOT_WAIT to HOT_OFF, because the
+PLLs are already parked.
+
+Resets
+~~~~~~
+
+- A cold reset (``cold_rst_i``) moves the FSM from any state to the cold
+  wait. Every mode output drops at once, SYS_MODE and SYS_STAT return to
+  ACTIVE, and HOT and the busy bits clear. A request still in the crossing
+  is answered and dropped. The FSM returns to ACTIVE once ``cold_rst_i``
+  has fallen, and the boot sequence reruns from step 8. A mode request that
+  was in the crossing when ``core_rst_n`` asserted reaches the scheduler
+  again after the release, ahead of the boot's ALL_ON, so it is overridden.
+- A brownout or POR resets the FSM with the rest of the unit.
+- A warm reset (``warm_rst_i``, synchronized) sets SYS_MODE to ACTIVE. In
+  an IDLE state the FSM goes to IDLE_RUN at once, so the clocks restart and
+  the release chain of shp_rst, which waits for running clocks, can finish.
+  In a SLEEP or OFF entry it aborts the entry (ABORT WARM), and in SLEEP or
+  OFF it starts the exit. It is ignored during an exit and in the hot path,
+  and sets no WAKE_CAUSE bit.
+
+Ports
+~~~~~
+
+Ports of shp_aon_ctl for the system mode. Domain vectors are ``dom_vec_t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Clock
+     - Meaning
+   * - ``wake_pin_i``, ``host_wake_i``
+     - in
+     - async
+     - wake inputs
+   * - ``pd_req_o``, ``pd_src_o``, ``pd_rsp_i``
+     - out, out, in
+     - sys_clk
+     - boot and mode requests to shp_pd_sched (REQ_BOOT, REQ_MODE)
+   * - ``pd_target_i``, ``pd_state_i``
+     - in
+     - sys_clk
+     - scheduler target and domain states
+   * - ``idle_req_o``, ``idle_ack_i``
+     - out, in
+     - sys_clk
+     - IDLE stop request to shp_lpi and its answer
+   * - ``idle_clk_stop_o``
+     - out
+     - sys_clk
+     - ORed into ``clk_stop_req_i`` of shp_clkgen
+   * - ``clk_stopped_i``, ``clk_running_i``
+     - in
+     - sys_clk
+     - shp_clkgen, every clock of the domain gated or running
+   * - ``sleep_ret_o``
+     - out
+     - sys_clk
+     - ORed into RET_EN, clears SRAM_OFF, for the SLEEP set
+   * - ``pd_deny_evt_i``, ``lpi_denied_i``
+     - in
+     - sys_clk
+     - one-cycle denies of the domain controllers and of shp_lpi
+   * - ``lpi_wake_i``
+     - in
+     - sys_clk
+     - device activity of a stopped domain, shp_lpi ``wake_o``
+   * - ``pll_park_o``, ``pll_parked_i``
+     - out, in
+     - sys_clk
+     - park handshake with shp_dvfs (``aon_park_i``, ``aon_parked_o``)
+   * - ``hot_shutdown_i``, ``hot_shutdown_done_i``
+     - in
+     - sys_clk
+     - hot shutdown level and its completion, from shp_pd_sched
+   * - ``therm_cool_i``
+     - in
+     - sys_clk
+     - shp_therm: every sensor below crit minus hysteresis, no crit active
+   * - ``therm_boot_req_o``
+     - out
+     - ref_clk
+     - one-cycle request to shp_rst for a cold reset with cause thermal
+   * - ``warm_rst_i``
+     - in
+     - sys_clk
+     - shp_rst warm reset in progress
+   * - ``cold_rst_i``, ``mgmt_released_i``
+     - in
+     - ref_clk
+     - shp_rst cold reset in progress, MGMT CPU out of reset
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Running
+     - Arrives
+     - Outcome
+   * - boot request in the crossing
+     - mode request
+     - the crossing is shared; the mode request waits until the boot
+       request is answered (and the other way round)
+   * - entry
+     - wake, deny and warm reset in one cycle
+     - wake is recorded in ABORT, then deny, then warm reset
+   * - any
+     - cold reset and anything else
+     - the cold reset wins
+   * - any but the cold wait
+     - hot shutdown and a wake or warm reset
+     - the hot shutdown wins
 
 Power domains (shp_pd_ctl, shp_pd_sched)
 ========================================
@@ -2871,9 +3311,32 @@ first window starts within three reference cycles of the enable rising. At
 the end of each window the meter takes the number of rising edges of its
 clock since the end of the previous window. Because the counter is sampled
 through a two-flop synchronizer, a clock of frequency *f* reads
-``f * window / 100 MHz`` plus or minus one. The count is 16 bits and wraps,
-so ``f * window / 100 MHz`` must stay below 65536 (at most 4369 reference
-cycles for the RO at 1.5 GHz).
+``f * window / 100 MHz`` plus or minus one.
+
+The edge counter and the difference are 20 bits wide, so the difference is
+exact for any clock below 1.6 GHz over any window. The reported count is 16
+bits and saturates: a window with 65535 edges or more reads 0xFFFF. A
+saturated count is out of range whatever the limits (including HI 0xFFFF),
+so a clock that runs too fast for its window fails after two windows instead
+of wrapping to a plausible count. The register block refuses windows that
+can saturate with a legal clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - meters
+     - fastest legal clock
+     - longest window (``ref_clk`` cycles)
+   * - 0 (RO after its pre-divider, RO_DIV may be 1)
+     - 1.5 GHz
+     - 4368
+   * - 1..12 (PLLs and generated clocks)
+     - 450 MHz
+     - 14562
+
+The window is counted against ``f * window / 100 MHz + 1 <= 65534``, so a
+legal clock never reads the saturated value. shp_clkmon itself takes any
+window of 32 cycles or more.
 
 The count reaches sys_clk as a toggle and held data. It is held for a whole
 window, so a window must be longer than three sys_clk periods. The toggle
@@ -2908,9 +3371,10 @@ For each unmasked result of an enabled meter, in this order:
 
 - ``count == 0``: the clock is lost. The meter fails at once and
   ``stat_o.lost[m]`` is set.
-- ``count * div < lo`` or ``count * div > hi`` (``div`` = 1 where no divider
-  applies): the window is out of range. The meter fails when the previous
-  checked window of the same meter was also out of range.
+- ``count * div < lo``, ``count * div > hi`` (``div`` = 1 where no divider
+  applies) or ``count`` saturated at 0xFFFF: the window is out of range.
+  The meter fails when the previous checked window of the same meter was
+  also out of range.
 - otherwise the window is good and the out-of-range history is cleared.
 
 A masked result, a result of a disabled meter and any result after the meter
@@ -3242,9 +3706,10 @@ Status
    * - ``rail[r].target``
      - effective target, min(OPP_REQ, cap)
    * - ``rail[r].busy``
-     - a transition (including the boot transition and an abort) is running,
-       or one is about to start because the effective target differs from
-       ``cur`` and the rail is not waiting after an error
+     - a transition (including the boot transition and an abort) or a
+       system OFF entry, stay or exit is running, or a transition is about to
+       start because the effective target differs from ``cur`` and the rail
+       is not waiting after an error
    * - ``rail[r].active_pll``
      - COMPUTE only: 0 PLL0, 1 PLL1 (equals ``compute_pll_sel_o``); 0 on the
        other rails
@@ -3256,10 +3721,11 @@ Status
      - causes of the last failed transition, valid with ``err_evt`` and held
        until the next transition ends
 
-``err[r]`` has ``lock_timeout``, ``lock_lost``, ``vreg_timeout`` and
-``refused``. More than one of the first three can be set, because an abort
-can itself meet a second failure. ``refused`` is set alone when the
-transition was refused (see NOC and SOC relock) and nothing was changed.
+``err[r]`` has ``switch_timeout``, ``lock_timeout``, ``lock_lost``,
+``vreg_timeout`` and ``refused``. More than one of the first four can be
+set, because an abort can itself meet a second failure. ``refused`` is set
+alone when the transition was refused (see NOC and SOC relock) and nothing
+was changed.
 
 After reset
 -----------
@@ -3335,9 +3801,8 @@ PLL1 run on the active PLL.
    selects the pair onto the new PLL through the glitch-free mux, so a
    cluster clock stops for at most the mux gap.
 #. The controller waits until no COMPUTE slice reports the old PLL in
-   ``slice_stat_i[c].src`` and no COMPUTE slice is busy. This wait has no
-   timeout of its own because clkgen leaves a dead source within its own
-   timeout.
+   ``slice_stat_i[c].src`` and no COMPUTE slice is busy, with the switch
+   timeout (see Timeouts).
 #. ``pll_en_o`` of the old PLL drops. It is now the spare.
 
 The spare is not used while it is disabled, so its configuration is free to
@@ -3356,7 +3821,7 @@ while it relocks.
    SYS is parked like any other SOC slice. It slows to the reference rate
    and never stops beyond the mux gap.
 #. The controller waits until every parked slice reports ``parked`` (or
-   ``failover``) and is not busy.
+   ``failover``) and is not busy, with the switch timeout.
 #. ``pll_en_o`` drops.
 #. The new configuration is written on ``pll_cfg_o`` and the meter limits
    are set from the entry.
@@ -3364,7 +3829,8 @@ while it relocks.
    waits for lock with the lock timeout counted from step 4, and lock must
    stay high for 16 cycles as on COMPUTE.
 #. Return: every ``park_o`` bit drops. The controller waits until every
-   slice it had parked reports neither ``parked`` nor busy.
+   slice it had parked reports neither ``parked`` nor busy, with the switch
+   timeout.
 
 clkgen must hold ``slice_stat_o[c].parked`` until the slice has left the
 reference after ``park_i[c]`` drops (or mark it busy before it clears
@@ -3396,9 +3862,10 @@ Coordinating a relock with DDR self-refresh is later work.
 Aborts
 ------
 
-Three failures abort a transition: a lock timeout, a lock lost before the
-switch (step 4 above), and a regulator timeout. The controller records the
-cause, puts the rail back as described below and raises ``err_evt``.
+Four failures abort a transition: a lock timeout, a lock lost before the
+switch (step 4 above), a regulator timeout and a switch timeout (slices that
+do not report a park, a move or a return in time). The controller records
+the cause, puts the rail back as described below and raises ``err_evt``.
 
 .. list-table::
    :header-rows: 1
@@ -3432,6 +3899,25 @@ cause, puts the rail back as described below and raises ``err_evt``.
      - drops ``vreg_req_o``
      - as above with the voltage between the two codes, never below the old
        one
+   * - switch timeout in the park (NOC, SOC)
+     - drops every ``park_o`` bit and waits for the return, without touching
+       the PLL; in a raise, a regulator step back to the old code
+     - ``cur`` = old OPP on the old configuration, old voltage
+   * - switch timeout in the COMPUTE move
+     - flips ``compute_pll_sel_o`` back to the old PLL, which is still
+       enabled and locked, waits for the slices to leave the new PLL and
+       disables it; in a raise, a regulator step back to the old code
+     - ``cur`` = old OPP on the old active PLL, old voltage
+   * - switch timeout in the return (NOC, SOC)
+     - ends the transition; in a lower the regulator step is skipped
+     - ``cur`` = new OPP, the PLL runs the new configuration, the voltage is
+       the new code in a raise and the old, higher code in a lower
+   * - switch timeout in a wait that puts the rail back (the return after a
+       park timeout, the move back, a return after a failed relock)
+     - ends that wait and goes on with the next step of the abort; a slice
+       still on the new COMPUTE PLL is left to clkgen's dead-source switch
+       when that PLL is disabled
+     - as for the abort in progress
 
 A failure during a boot transition leaves the PLL disabled and is not
 followed by a relock or a regulator step back. A lock lost after the switch
@@ -3457,6 +3943,14 @@ A timeout counts rising ``us_tick_i`` pulses from the start of its step and
 expires on the tick that brings the count to the limit, so it lasts between
 limit - 1 and limit microseconds. A limit of 0 expires on the first cycle of
 the step. The limits are read from ``cfg_i`` while they count.
+
+The switch timeout is fixed at 10 microseconds (``SWITCH_TIMEOUT_US`` of
+``shp_dvfs_pkg``) and restarts at each wait for slice reports: the park, the
+COMPUTE move, the move back and the return. A slice switch costs two
+synchronizer stages in each of the old and new source domains, the divider's
+current period (at most 64 reference periods, 0.64 us) and clkgen's
+dead-source timeout, so 10 microseconds is only reached when clkgen does not
+answer.
 
 PLL port
 --------
@@ -3498,11 +3992,89 @@ on the RO, no slice runs on a PLL when the PLLs are disabled. After the
 release the boot transition runs as described above. A warm reset does not
 reach shp_dvfs.
 
-Not built
----------
+System OFF
+----------
 
-System OFF entry (``aon_park_i``, ``aon_parked_o``) is not built.
-``aon_parked_o`` is held at 0 (nothing parked) and ``aon_park_i`` is ignored.
+In system OFF shp_aon_ctl raises ``aon_park_i`` (its ``pll_park_o``, a
+``ref_clk`` level) once every domain is OFF. shp_dvfs synchronizes it with a
+two-flop synchronizer and answers on ``aon_parked_o``, a sys_clk flop, in a
+four-phase handshake. sys_clk never stops: SYS is parked on the reference
+like every other slice.
+
+Each rail controller takes the request when it is idle. Entry:
+
+#. Park: ``park_o[c]`` rises for every slice of the rail that reports one of
+   the rail's PLLs as its source or is busy, COMPUTE slices on PLL0 or PLL1
+   included. The controller waits until every parked slice reports
+   ``parked`` (or ``failover``) and is not busy, with the switch timeout.
+#. Every PLL of the rail is disabled (``pll_en_o`` low, so every PLL meter
+   is masked).
+#. Regulator step to the code of entry 0 of the rail's table.
+#. The rail is parked.
+
+``aon_parked_o`` rises when all three rails are parked and ``aon_park_i``
+is still high. When ``aon_park_i`` falls, each rail exits:
+
+#. Regulator step back to the code it had when the entry started.
+#. If a PLL ran on the rail at entry, that PLL (the active one of the
+   COMPUTE pair) is enabled with its unchanged configuration and meter
+   limits, and the lock rules of the PLL step apply (lock timeout, 16 stable
+   cycles). Its meter stays masked until the return.
+#. Return: every ``park_o`` bit drops and the controller waits for the
+   slices with the switch timeout.
+
+``aon_parked_o`` falls when every rail has finished its exit and
+``aon_park_i`` is low. Voltage therefore always rises before frequency, and
+the spare of the COMPUTE pair stays disabled throughout.
+``compute_pll_sel_o``, ``cur`` and the PLL configurations do not change, and
+neither DVFS_DONE nor a meter failure is raised: parked slices are masked by
+clkgen and disabled or relocking PLLs by ``src_mask_o``.
+
+.. list-table:: Requests that meet the OFF park
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - ``aon_park_i`` rises during an OPP transition
+     - the transition runs to its end (DVFS_DONE, or DVFS_ERR after an
+       abort), then the rail parks; the exit restores the OPP it reached
+   * - OPP_REQ write or cap change while parked or exiting
+     - held; the rail starts the transition after the exit, as for a request
+       during a transition
+   * - ``aon_park_i`` falls before ``aon_parked_o`` has risen
+     - each rail finishes its entry and exits at once; ``aon_parked_o``
+       stays low
+   * - core reset during OFF
+     - the rail starts from reset with no PLL running; if ``aon_park_i`` is
+       still high it parks from idle (only the regulator step, nothing to
+       park or disable) and its exit sends the code it held (0), after which
+       the boot transition runs
+
+.. list-table:: Failures in OFF
+   :header-rows: 1
+
+   * - failure
+     - outcome
+   * - switch timeout in the entry park
+     - the PLL is disabled anyway and clkgen moves a slice still on it with
+       its dead-source switch
+   * - regulator timeout in the entry
+     - the rail parks with the voltage between the two codes
+   * - regulator timeout in the exit
+     - the exit ends there: the PLL stays disabled, the slices stay parked
+       on the reference and the rail has no running PLL
+   * - lock timeout or lock lost in the exit
+     - no second attempt: the PLL is disabled, the slices stay parked on the
+       reference and the rail has no running PLL
+   * - switch timeout in the exit return
+     - the exit ends
+
+Any failure of an OFF episode is reported once, with all its causes, by
+``err_evt`` at the end of the exit, and the rail then waits as after an
+abort. A rail left without a running PLL relocks on the next OPP_REQ write
+(any OPP) and then returns its parked slices, as after a failed boot
+transition. ``aon_parked_o`` still falls, so the system leaves OFF with that
+rail's clocks on the reference.
 
 Thermal monitor (shp_therm)
 ===========================
@@ -3531,18 +4103,25 @@ with ``tsens_code_i[s]``.
    * - E1
      - range check and filter update
      - range result, new filtered value, raw code against crit and against
-       the crit clear level
+       the crit clear level; ``throttle_o`` for an in-range raw sample at or
+       above crit
    * - E2
      - trip compare
-     - warn, crit and fault state, ``throttle_o``, ``hot_shutdown_o``,
-       ``therm_rst_o``, event pulses
+     - warn, crit and fault state, ``throttle_o`` for a crit of the filtered
+       value, ``hot_shutdown_o``, ``therm_rst_o``, ``cool_o``, event pulses
    * - E3
      - policy
      - ``cap_o``
 
-``throttle_o`` is therefore 1 after E2, two sys_clk cycles after the
-sampling edge. That leaves 14 of the 16 cycles of the crit budget to
-shp_clkgen's synchronizer and gate on the undivided source.
+A crit sample therefore raises ``throttle_o`` at E1, one sys_clk cycle
+after the sampling edge. The raw compare, the range check and the OR over
+the eight sensors fit between the capture flop and the throttle flop at
+450 MHz. The capture flop stays, so the sensor ports see a plain register
+input. That leaves 15 of the 16 cycles of the crit budget to shp_clkgen's
+synchronizer and gate on the undivided source. A crit reached only through
+the filtered value (a slow rise with a filter weight above 0) raises
+``throttle_o`` at E2, and ``throttle_o`` and the crit state always fall
+together.
 
 Range and staleness
 -------------------
@@ -3614,7 +4193,11 @@ Throttle and hot shutdown
    * - output
      - behaviour
    * - ``throttle_o``
-     - level, 1 while any sensor is in crit
+     - level, 1 while any sensor is in crit, and from E1 of an in-range raw
+       sample at or above crit
+   * - ``cool_o``
+     - level, 1 while every sensor is cool and no sample at or above crit is
+       in the filter stage; registered at E2
    * - ``hot_shutdown_o``
      - level, set with the first crit and held until ``core_rst_ni``
    * - ``therm_rst_o``
@@ -3622,5 +4205,8 @@ Throttle and hot shutdown
    * - ``cap_o[r]``
      - level, as above
 
-Leaving hot shutdown needs the OFF mode of shp_aon_ctl, which is not built
-yet. Until then only a cold reset ends it.
+A sensor is cool when it has taken an in-range sample since reset, has no
+fault, is not in crit, and both its last in-range sample and its filtered
+value are below ``crit - hyst`` (the crit clear level, so a sensor with
+``hyst`` above ``crit`` is never cool). shp_aon_ctl uses ``cool_o`` to end a
+hot shutdown. ``hot_shutdown_o`` itself is held until ``core_rst_ni``.
