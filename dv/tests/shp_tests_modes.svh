@@ -100,6 +100,19 @@ task automatic md_setup();
   md_pre_pll_en = pll_en;
 endtask
 
+// COMPUTE clocks of the domains that are on run at the rail's rate
+task automatic md_check_compute(string what);
+  real mhz[NUM_CLOCKS];
+  real expected;
+  ck_measure_all(CK_WINDOW, mhz);
+  for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+    if (!md_pre_target[clk_domain(c)]) continue;
+    expected = ck_expect(c, SRC_PLL0, 1);
+    check(shp_ref_clock::close(mhz[c], expected, CK_TOLERANCE),
+          $sformatf("%s: clock %0d at %0.3f MHz, expected %0.3f MHz", what, c, mhz[c], expected));
+  end
+endtask
+
 // WAKE EVENTS
 task automatic md_wake(int source, dom_vec_t set);
   case (source)
@@ -382,7 +395,7 @@ task automatic md_cycle(sys_mode_e mode, int source);
     end
   end
   ck_check_mhz(C_SYS, TG_SYS_MHZ, {what, ": SYS after the exit"}, 200ns);
-  ck_check_compute(1, {what, ": COMPUTE after the exit"});
+  md_check_compute({what, ": COMPUTE after the exit"});
 endtask
 
 // DEVICE ACTIVITY DURING A SLEEP ENTRY
@@ -405,7 +418,7 @@ task automatic md_sleep_device_abort();
     md_check_abort_log(d, md_pre_target[d] && MD_SLEEP_SET[d], 1'b0, "SLEEP entry with device activity",
                        1'b1);
   end
-  ck_check_compute(1, "COMPUTE after the aborted SLEEP");
+  md_check_compute("COMPUTE after the aborted SLEEP");
 endtask
 
 // OFF WITH APB TRAFFIC THROUGHOUT

@@ -309,45 +309,59 @@ task automatic test_rob_dvfs_switch_timeout();
   while (pll_lock[spare] !== 1'b1 && $realtime < deadline) @(posedge ref_clk);
   check(pll_lock[spare] === 1'b1, "spare PLL never locked");
   ck_pll_stop(spare, 1'b0);
-  ck_wait_irq(400us, "slice-report timeout");
+  ck_wait_irq(40us, "slice-report timeout");
   reg_read(REG_DVFS_ERR, word);
   check(word[RB_DVFS_SWITCH_TIMEOUT_BIT], $sformatf("DVFS_ERR 'h%08h without SWITCH_TIMEOUT of COMPUTE", word));
   ck_wait_rail(RAIL_COMPUTE, "after the abort", stat, 400000);
   check(stat.cur == 2 && stat.active_pll == ck_env.compute_pll_sel,
         $sformatf("after the abort COMPUTE at OPP %0d on PLL%0d, expected OPP 2 on PLL%0d",
                   stat.cur, stat.active_pll, ck_env.compute_pll_sel));
+  check(g_vreg[0].u_vreg.applied_code == ck_table[RAIL_COMPUTE][2].vcode,
+        $sformatf("regulator at code %0d after the abort, expected the OPP 2 code %0d",
+                  g_vreg[0].u_vreg.applied_code, ck_table[RAIL_COMPUTE][2].vcode));
   ck_check_compute(1, "COMPUTE back on the old PLL after the abort");
   ck_pll_resume(spare);
 endtask
 
 // METER WINDOW
-// A window of 30000 reference cycles on the RO at 250 MHz counts past 16 bits. Limits are set
-// round the wrapped count, so a meter that wraps silently passes them.
+// Windows that could saturate the 16-bit count with a legal clock are refused at the
+// register; the longest accepted window still measures a 250 MHz SYS without saturating
 task automatic test_rob_meter_window_too_long();
   logic [31:0] word;
-  bit          err;
-  real         ro_mhz;
-  longint      wrapped;
-  set_watchdog(4_000_000);
+  real         expected;
+  set_watchdog(1_000_000);
   ck_boot();
   model.reset_cold();
   void'(model.boot('0));
-  ro_mhz  = shp_ref_clock::src_mhz(SRC_RO, ck_env);
-  wrapped = longint'(ro_mhz * 30000.0 / 100.0) % 65536;
+  reg_write(ck_meter_addr(0, 0), 32'd4368);
+  reg_write_err(ck_meter_addr(0, 0), 32'd4369);
+  reg_read_check(ck_meter_addr(0, 0), 32'd4368);
+  reg_write(ck_meter_addr(5, 0), 32'd14562);
+  reg_write_err(ck_meter_addr(5, 0), 32'd14563);
+  reg_write_err(ck_meter_addr(5, 0), 32'hFFFF);
+  reg_read_check(ck_meter_addr(5, 0), 32'd14562);
+  reg_write_err(ck_meter_addr(12, 0), 32'd14563);
+
+  // MGMT_CPU runs on the RO, so its meter takes its own limits
+  expected = ck_expect(C_MGMT_CPU, SRC_RO, 1) * 14562.0 / 100.0;
+  ck_meter_setup(12, 14562, {16'(int'(expected * 1.02)), 16'(int'(expected * 0.98))});
   ck_irq_only(IRQ_CLK_FAIL);
   reg_write(REG_CLK_FAIL, 32'h3FFF);
-  reg_write(ck_meter_addr(0, 4), {16'(wrapped + 2000), 16'(wrapped - 2000)});
-  u_apb.write(ck_meter_addr(0, 0), 32'd30000, err);
-  if (err) begin
-    info("a window too long for the RO was refused");
-    reg_read_check(ck_meter_addr(0, 0), 32'h7D0);
-  end else begin
-    reg_write(REG_CLKMON_EN, 32'h1);
-    #(2.2 * 30000 * 10ns);
-    reg_read(REG_CLK_FAIL, word);
-    check(word[0], $sformatf("window too long for the RO: CLK_FAIL 'h%08h, the wrapped count passed", word));
-    reg_write(REG_CLKMON_EN, 32'h0);
-  end
+  reg_write(REG_CLKMON_EN, 32'h1000);
+  #(2.5 * 14562 * 10ns);
+  reg_read(REG_MON_COUNT0 + 16 * 12, word);
+  check(word[15:0] != 16'hFFFF && shp_ref_clock::close(real'(word[15:0]), expected, 0.01),
+        $sformatf("MGMT_CPU meter over the longest window reads %0d, expected about %0.0f", word[15:0],
+                  expected));
+  reg_read_check(REG_CLK_FAIL, 32'h0, 32'h3FFF);
+  reg_write(REG_CLKMON_EN, 32'h0);
+
+  // A legal window ten times longer than its limits expect is out of range
+  reg_write(ck_meter_addr(12, 4), {16'(int'(expected / 10.0 * 1.02)), 16'(int'(expected / 10.0 * 0.98))});
+  reg_write(REG_CLKMON_EN, 32'h1000);
+  ck_wait_irq(4 * 14562 * 10ns, "meter window ten times longer than its limits");
+  reg_read_check(REG_CLK_FAIL, 32'h1000, 32'h3FFF);
+  reg_write(REG_CLKMON_EN, 32'h0);
 endtask
 
 // PD_ERR SOURCE OF DOMAIN CONTROLLER EVENTS
