@@ -206,7 +206,8 @@ function automatic void md_check_abort_log(int d, bit pre_on, bit off_path, stri
     if (ordered_kind(event_log[d][i].kind)) seen.push_back(event_log[d][i].kind);
   end
   if (!pre_on) begin
-    if (off_path) begin
+    // a domain still waiting for its token when the pre-entry targets return never starts
+    if (off_path && seen.size() != 0) begin
       md_append(expected, model.power_up(d));
       md_append(expected, model.power_down(d));
     end
@@ -424,7 +425,7 @@ endtask
 // OFF WITH APB TRAFFIC THROUGHOUT
 task automatic md_cycle_traffic();
   int unsigned before_exit;
-  set_watchdog(3_000_000);
+  set_watchdog(1_000_000);
   md_setup();
   rb_traffic_run  = 1'b1;
   rb_traffic_done = 0;
@@ -588,6 +589,8 @@ task automatic md_wait_hot_off(string what);
     wait_sys(50);
   end while ($realtime < deadline);
   check(stat.hot && stat.mode == MODE_OFF, $sformatf("%s: SYS_STAT hot %0d mode %s", what, stat.hot, stat.mode.name()));
+  // MODE reads OFF from HOT_PARK on, and a wake counts only once the park has ended
+  #(2us);
   check(pll_en === '0, $sformatf("%s: PLL enables %b in the hot shutdown", what, pll_en));
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     logic [31:0] word;
@@ -611,7 +614,20 @@ task automatic md_hot_exit(string what, bit wake_first);
   end
   model.reset_cold();
   wait_mgmt_released(30_000);
-  if (rst_n[R_MGMT] !== 1'b1) report();
+  if (rst_n[R_MGMT] !== 1'b1) begin
+    logic [31:0] word;
+    md_stat_t    stat;
+    md_stat(stat);
+    reg_read(REG_WAKE_EN, word);
+    info($sformatf("%s: no boot, SYS_STAT mode %s hot %0d, WAKE_EN 'h%03h", what, stat.mode.name(),
+                   stat.hot, word[11:0]));
+    reg_read(REG_THERM_STAT, word);
+    info($sformatf("%s: THERM_STAT 'h%06h", what, word[23:0]));
+    reg_read(REG_DVFS_ERR, word);
+    info($sformatf("%s: DVFS_ERR 'h%04h, PLL enables %b, regulator codes %0d %0d %0d", what, word[15:0],
+                   pll_en, vreg_code[0], vreg_code[1], vreg_code[2]));
+    report();
+  end
   wait_boot_done();
   void'(model.boot('0));
   wait_targets(DOM_ALL, model.target);

@@ -24,6 +24,8 @@ task automatic rb_traffic();
     check(!err && data == value, $sformatf("background read-back 'h%08h, expected 'h%08h", data, value));
     n++;
     rb_traffic_done++;
+    // leave the bus free for a few cycles, or the test's own accesses would starve
+    wait_sys(3);
   end
 endtask
 
