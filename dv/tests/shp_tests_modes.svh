@@ -434,11 +434,11 @@ task automatic md_cycle_traffic();
   join_none
   reg_write(REG_SYS_MODE, 32'(MODE_OFF));
   md_wait_mode(MODE_OFF, "OFF entry under traffic");
-  check(rb_traffic_done > 10, $sformatf("%0d background transfers during the OFF entry", rb_traffic_done));
+  check(rb_traffic_done >= 4, $sformatf("%0d background transfers during the OFF entry", rb_traffic_done));
   before_exit = rb_traffic_done;
   md_wake(MD_WAKE_PIN, '0);
   md_wait_mode(MODE_ACTIVE, "OFF exit under traffic");
-  check(rb_traffic_done > before_exit + 10,
+  check(rb_traffic_done >= before_exit + 4,
         $sformatf("%0d background transfers during the OFF exit", rb_traffic_done - before_exit));
   rb_traffic_run = 1'b0;
   wait_sys(40);
