@@ -398,7 +398,7 @@ task automatic test_rob_pd_err_src();
   sw_main_no_ack[D_PERIPH] = 1'b0;
 endtask
 
-// A cluster powered up alone: its core reset leaves at least the stage extender after the fabric
+// A cluster powered up alone: its core reset leaves more than RST_STAGE_CYCLES after the fabric
 task automatic test_rob_cluster_core_after_fabric();
   realtime fabric_time;
   realtime core_time;
@@ -422,10 +422,10 @@ task automatic test_rob_cluster_core_after_fabric();
     pd_clr(dom_vec_t'(1) << 3);
   join
   wait_pd_state(3, PD_NORMAL);
-  period = 1000.0 / ck_expect(C_CL0_CORE + 3, SRC_RO, 1) * 1ns;
+  period = 1000.0 / ck_expect(C_SYS, SRC_RO, 1) * 1ns;
   info($sformatf("CL3 fabric reset released at %0t, core reset at %0t", fabric_time, core_time));
   check(core_time - fabric_time >= RST_STAGE_CYCLES_RESET * period * 0.99,
-        $sformatf("CL3 core reset released %0t after the fabric, less than %0d clock periods",
+        $sformatf("CL3 core reset released %0t after the fabric, less than %0d sys_clk cycles",
                   core_time - fabric_time, RST_STAGE_CYCLES_RESET));
 endtask
 
