@@ -537,18 +537,26 @@ task automatic test_lpi_p_deny();
   tg_check_p_up(3, "CL3 up after the denies");
 endtask
 
-// PACTIVE of a cluster stopped for IDLE wakes the chip
+// PACTIVE of a cluster that has moved to retention in the SLEEP entry aborts the entry
 task automatic test_lpi_p_pactive_wake();
+  md_stat_t stat;
   set_watchdog(2_000_000);
   md_setup();
-  reg_write(REG_IDLE_MASK, 32'(1) << 3);
-  reg_write(REG_SYS_MODE, 32'(MODE_IDLE));
-  md_wait_mode(MODE_IDLE, "IDLE with CL3");
-  u_pdev.pactive_value[3] = '1;
-  md_wait_mode(MODE_ACTIVE, "IDLE left on PACTIVE");
-  u_pdev.pactive_value[3] = '0;
-  md_check_wake_cause(MD_WAKE_DEVICE, "IDLE left on PACTIVE");
-  check(qreqn[3] === 1'b1, "CL3 Q-Channel not running after the PACTIVE wake");
+  clear_all_logs();
+  for (int c = 0; c < NUM_CLUSTERS; c++) u_pdev.clear_log(c);
+  u_pdev.pactive_value[4] = 4'b1000;
+  reg_write(REG_SYS_MODE, 32'(MODE_SLEEP));
+  md_wait_mode(MODE_ACTIVE, "SLEEP entry with PACTIVE on CL4");
+  md_device_idle();
+  md_stat(stat);
+  check(stat.abort_cause == MD_ABORT_WAKE, $sformatf("SLEEP entry with PACTIVE: ABORT %0d", stat.abort_cause));
+  check(u_pdev.first_time(4, u_pdev.PEV_ACCEPT, PST_RET) >= 0,
+        $sformatf("CL4 never moved to RET:%s", u_pdev.log_string(4)));
+  md_check_wake_cause(MD_WAKE_DEVICE, "SLEEP entry with PACTIVE");
+  md_check_targets("SLEEP entry with PACTIVE");
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    md_check_abort_log(d, md_pre_target[d] && MD_SLEEP_SET[d], 1'b0, "SLEEP entry with PACTIVE", 1'b1);
+  end
 endtask
 
 // A P-Channel that never answers: LPI_ERR and the interrupt, PREQ held, then the late answer

@@ -284,6 +284,38 @@ task automatic test_rob_chain_stall_timeout();
   qdev_allow_forced[D_L2] = 1'b0;
 endtask
 
+// An OFF exit whose group power-up waits for L2, whose slice cannot return to a dead PLL2:
+// the chain wait times out, PD_ERR reports CHAIN with L2, and MGMT is still released
+task automatic test_rob_chain_wait_timeout();
+  logic [31:0] data;
+  realtime     deadline;
+  set_watchdog(2_000_000);
+  ck_boot();
+  model.reset_cold();
+  void'(model.boot('0));
+  ck_pulse_limit_for(ck_env.pll[2]);
+  ck_switch(C_L2, SRC_PLL2, 1, "L2 onto PLL2");
+  reg_write(REG_WAKE_EN, 32'hF0F);
+  reg_write(REG_SYS_MODE, 32'(MODE_OFF));
+  md_wait_mode(MODE_OFF, "OFF before the chain timeout");
+  reg_write(REG_PD_ERR, 32'hFF);
+  ck_irq_only(IRQ_PD_ERR);
+  ck_pll_stop(2, 1'b0);
+  for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
+
+  md_wake(MD_WAKE_PIN, '0);
+  deadline = $realtime + 400us;
+  while (rst_n[R_MGMT] !== 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  check(rst_n[R_MGMT] === 1'b1, "OFF exit: MGMT not released, the chain stalled on L2");
+  wait_sys(20);
+  reg_read(REG_PD_ERR, data);
+  check((data & PD_ERR_CHAIN) != 0 && data[20:16] == 5'(D_L2),
+        $sformatf("PD_ERR 'h%08h, expected CHAIN with DOMAIN L2", data));
+  check(irq === 1'b1, "no power error interrupt for the chain timeout");
+  ck_pll_resume(2);
+  for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
+endtask
+
 // DVFS SLICE-REPORT TIMEOUT
 // The spare PLL locks but its output dies, so the COMPUTE slices can never finish their move
 task automatic test_rob_dvfs_switch_timeout();
@@ -440,6 +472,7 @@ task automatic run_robust_test(input string name, output bit known);
     "rob_dbg_short_pulse":           fork test_rob_short_reset_request(1'b1); join
     "rob_chain_target_off":          fork test_rob_chain_target_off(); join
     "rob_chain_stall_timeout":       fork test_rob_chain_stall_timeout(); join
+    "rob_chain_wait_timeout":        fork test_rob_chain_wait_timeout(); join
     "rob_dvfs_switch_timeout":       fork test_rob_dvfs_switch_timeout(); join
     "rob_meter_window_too_long":     fork test_rob_meter_window_too_long(); join
     "rob_pd_err_src":                fork test_rob_pd_err_src(); join
