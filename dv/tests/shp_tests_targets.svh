@@ -200,6 +200,8 @@ task automatic tg_overhead(int d, string dname, clk_src_e kind, bit retention);
     wait_sys(600);
     tg_power_up(d, label);
     tg_check_contents(d, retention, value, label);
+    // a domain left short of NORMAL would only repeat the failure at the next points
+    if (event_cycle(d, EV_QREQ_HI) < 0) report();
     if (retention) begin
       check(u_ret.sram_valid[d] && u_ret.sram[d] === ~value,
             $sformatf("%s: SRAM contents lost across the retention cycle", label));
