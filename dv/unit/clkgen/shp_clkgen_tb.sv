@@ -89,6 +89,8 @@ module shp_clkgen_tb;
   dom_vec_t                     clk_running;
   clk_vec_t                     mon_mask;
   clk_vec_t                     gen_clk;
+  clk_vec_t                     slice_clk;
+  clk_vec_t                     rst_safe;
   logic                         sys_clk;
 
   assign sys_clk = gen_clk[C_SYS];
@@ -118,6 +120,8 @@ module shp_clkgen_tb;
     .clk_stopped_o    (clk_stopped),
     .clk_running_o    (clk_running),
     .mon_mask_o       (mon_mask),
+    .slice_clk_o      (slice_clk),
+    .rst_safe_o       (rst_safe),
     .gen_clk_o        (gen_clk)
   );
 
@@ -162,6 +166,49 @@ module shp_clkgen_tb;
         last_fall[c] = $realtime;
       end
     end
+  end
+
+  // CONCURRENT PULSE-WIDTH ASSERTIONS
+  // The property of the formal pulse-width harness on every generated clock and every slice's
+  // undivided clock. The edge times are nonblocking, so each assertion sees the time of the
+  // previous opposite edge.
+  for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_pulse_sva
+    realtime gen_rise_q;
+    realtime gen_fall_q;
+    realtime mux_rise_q;
+    realtime mux_fall_q;
+
+    initial begin
+      gen_rise_q = 0.0;
+      gen_fall_q = 0.0;
+      mux_rise_q = 0.0;
+      mux_fall_q = 0.0;
+    end
+
+    always @(posedge gen_clk[c]) gen_rise_q <= $realtime;
+    always @(negedge gen_clk[c]) gen_fall_q <= $realtime;
+    always @(posedge slice_clk[c]) mux_rise_q <= $realtime;
+    always @(negedge slice_clk[c]) mux_fall_q <= $realtime;
+
+    GenHigh_A :
+    assert property (@(negedge gen_clk[c]) disable iff (!pulse_check_en)
+                     $realtime - gen_rise_q >= min_pulse)
+    else $error("clock %0d high for %0.3f ns", c, $realtime - gen_rise_q);
+
+    GenLow_A :
+    assert property (@(posedge gen_clk[c]) disable iff (!pulse_check_en)
+                     $realtime - gen_fall_q >= min_pulse)
+    else $error("clock %0d low for %0.3f ns", c, $realtime - gen_fall_q);
+
+    MuxHigh_A :
+    assert property (@(negedge slice_clk[c]) disable iff (!pulse_check_en)
+                     $realtime - mux_rise_q >= min_pulse)
+    else $error("undivided clock %0d high for %0.3f ns", c, $realtime - mux_rise_q);
+
+    MuxLow_A :
+    assert property (@(posedge slice_clk[c]) disable iff (!pulse_check_en)
+                     $realtime - mux_fall_q >= min_pulse)
+    else $error("undivided clock %0d low for %0.3f ns", c, $realtime - mux_fall_q);
   end
 
   // REFERENCE MODEL OF THE SLICE SETTINGS
@@ -460,6 +507,9 @@ module shp_clkgen_tb;
     sys_cycles(2);
     wait_idle(C_HOST, 2000.0, "dead low");
     check_slice(C_HOST, "failover from a source stuck low");
+    // MGMT_CPU ran divided by 64 and finishes that period on the RO before it takes the
+    // failover divider, so it settles later than HOST.
+    wait_idle(C_MGMT_CPU, 2000.0, "dead low");
     check_slice(C_MGMT_CPU, "failover of another slice on the same source");
     pll_stop[3] = 1'b0;
     #200;
@@ -664,10 +714,250 @@ module shp_clkgen_tb;
     for (int c = 0; c < NUM_CLOCKS; c++) check_slice(c, "random");
   endtask
 
+  // SYS LEAVES A STOPPED SOURCE
+  // Time of the first SYS rise, or -1 when none comes within the limit
+  realtime sys_rise_time;
+
+  task automatic sys_first_rise(input realtime limit);
+    sys_rise_time = -1.0;
+    fork : wait_rise
+      begin
+        @(posedge gen_clk[C_SYS]);
+        sys_rise_time = $realtime;
+      end
+      #(limit);
+    join_any
+    disable wait_rise;
+  endtask
+
+  task automatic check_sys_resumed(input realtime t0, input realtime bound, input clk_src_e s,
+                                   input string what);
+    realtime t_rise;
+    realtime period;
+    sys_first_rise(bound + 5000.0);
+    t_rise = sys_rise_time;
+    $display("%s: SYS resumes %0.1f ns after the stop", what, t_rise - t0);
+    check(t_rise >= 0.0 && t_rise - t0 <= bound, $sformatf(
+          "%s: SYS resumes after %0.1f ns, bound %0.1f ns", what, t_rise - t0, bound));
+    if (t_rise < 0.0) return;
+    // The status was frozen with sys_clk and needs a few cycles to catch up
+    sys_cycles(8);
+    wait_idle(C_SYS, 20000.0, what);
+    check(slice_stat[C_SYS].src == s && slice_stat[C_SYS].failover
+          && slice_stat[C_SYS].div == failover_div, $sformatf(
+          "%s: SYS status %s/%0d failover %0b, expected %s/%0d failover 1", what,
+          slice_stat[C_SYS].src.name(), slice_stat[C_SYS].div, slice_stat[C_SYS].failover,
+          s.name(), failover_div));
+    period = src_period(s) * real'(failover_div);
+    rises[C_SYS] = 0;
+    wait (rises[C_SYS] >= 3);
+    check(last_period[C_SYS] > period * 0.99 && last_period[C_SYS] < period * 1.01, $sformatf(
+          "%s: SYS period %0.3f ns, expected %0.3f", what, last_period[C_SYS], period));
+  endtask
+
+  task automatic test_sys_loss();
+    realtime t0;
+    realtime ro_div_period;
+
+    // At the boot divider, as at power-on
+    @(posedge ref_clk);
+    ro_div <= RO_DIV_BOOT;
+    wait (ro_div_reloaded === 1'b1);
+    repeat (4) @(posedge ref_clk);
+    ro_div_period = src_period(SRC_RO);
+    failover_div  = cfg.failover_div;
+
+    // PLL3 stops high under SYS with no loss flag
+    write_cfg(C_SYS, SRC_PLL3, 1);
+    wait_idle(C_SYS, 2000.0, "SYS on PLL3");
+    check_slice(C_SYS, "SYS on PLL3");
+    pll_stop_level[3] = 1'b1;
+    pll_stop[3]       = 1'b1;
+    t0                = $realtime;
+    check_sys_resumed(t0, 112.0 * 10.0 + 4.0 * ro_div_period, SRC_RO, "PLL3 lost under SYS");
+    pll_stop[3] = 1'b0;
+    #200;
+    write_cfg(C_SYS, SRC_PLL3, 1);
+    wait_idle(C_SYS, 2000.0, "SYS back on PLL3");
+    check_slice(C_SYS, "SYS back on PLL3 after a new write");
+
+    // REF stops low while SYS is parked on it: the sequencer clock itself moves to the RO
+    @(posedge sys_clk);
+    park[C_SYS] <= 1'b1;
+    sys_cycles(4);
+    wait_idle(C_SYS, 2000.0, "SYS parked");
+    check_slice(C_SYS, "SYS parked on REF");
+    ref_stop_level = 1'b0;
+    ref_stop       = 1'b1;
+    t0             = $realtime;
+    check_sys_resumed(t0, 400.0 * ro_div_period, SRC_RO, "REF lost under parked SYS");
+    ref_stop = 1'b0;
+    #2000;
+    @(posedge sys_clk);
+    park[C_SYS] <= 1'b0;
+    sys_cycles(4);
+    wait_idle(C_SYS, 5000.0, "SYS unparked");
+    check_slice(C_SYS, "SYS unparked after the reference returns");
+
+    // The RO stops low while SYS runs its boot setting on it
+    write_cfg(C_SYS, SRC_RO, 1);
+    wait_idle(C_SYS, 2000.0, "SYS on RO");
+    check_slice(C_SYS, "SYS at its boot setting");
+    ro_stop = 1'b1;
+    t0      = $realtime;
+    check_sys_resumed(t0, 112.0 * 10.0 + 4.0 * 10.0, SRC_REF, "RO lost under SYS");
+    ro_stop = 1'b0;
+    #500;
+    write_cfg(C_SYS, SRC_RO, 1);
+    wait_idle(C_SYS, 5000.0, "SYS back on RO");
+    check_slice(C_SYS, "SYS back on the RO after a new write");
+  endtask
+
   function automatic void announce(input string name);
     $display("%0.1f ns: %s", $realtime, name);
     $fflush();
   endfunction
+
+  // RESET RELEASE ON THE UNDIVIDED CLOCK
+  // A model of a domain reset output: two flops on the slice's undivided clock, released only on an
+  // edge where rst_safe was 1. The release time is checked against the generated clock's rises.
+  clk_vec_t model_rst_n;
+  clk_vec_t model_meta_q;
+  clk_vec_t model_out_q;
+  realtime  model_release [NUM_CLOCKS];
+  realtime  model_gen_rise[NUM_CLOCKS];
+  bit       model_on_rise [NUM_CLOCKS];
+  int       model_rises   [NUM_CLOCKS];
+
+  for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_release_model
+    always_ff @(posedge slice_clk[c] or negedge model_rst_n[c]) begin
+      if (!model_rst_n[c]) begin
+        model_meta_q[c] <= 1'b0;
+        model_out_q[c]  <= 1'b0;
+      end else begin
+        model_meta_q[c] <= 1'b1;
+        if (rst_safe[c]) model_out_q[c] <= model_meta_q[c];
+      end
+    end
+
+    always @(posedge gen_clk[c]) begin
+      model_rises[c]++;
+      model_gen_rise[c] = $realtime;
+    end
+
+    // The generated clock's rise of the same time step is seen 1 ps later.
+    always @(posedge model_out_q[c]) begin
+      model_release[c] = $realtime;
+      #0.001;
+      model_on_rise[c] = model_gen_rise[c] == model_release[c];
+    end
+  end
+
+  // The order of a power-up that restores retention: the clocks run under reset during the
+  // power-good count and stop again, the reset is released and the restore runs with the clocks
+  // gated, then the clocks restart once.
+  task automatic test_retention_order();
+    int      clocks[3] = '{C_MEMCTL, C_MEMCTL_PHY, C_MEMCTL_CFG};
+    clk_src_e sources[3] = '{SRC_PLL2, SRC_PLL2, SRC_REF};
+    int      dividers[3][3] = '{'{1, 7, 64}, '{2, 3, 1}, '{64, 1, 3}};
+    int      count_before[3];
+    realtime t0;
+    realtime limit;
+
+    foreach (dividers[round]) begin
+      foreach (clocks[i]) write_cfg(clocks[i], sources[i], dividers[round][i]);
+      foreach (clocks[i]) wait_idle(clocks[i], 2000.0, "retention order setup");
+
+      // Domain off: clocks gated, resets held
+      @(posedge sys_clk);
+      stop_req[D_MEMCTL] <= 1'b1;
+      wait (clk_stopped[D_MEMCTL] === 1'b1);
+      foreach (clocks[i]) model_rst_n[clocks[i]] = 1'b0;
+
+      // Clock run under reset, stopped again as soon as it reads running
+      foreach (clocks[i]) count_before[i] = model_rises[clocks[i]];
+      @(posedge sys_clk);
+      stop_req[D_MEMCTL] <= 1'b0;
+      wait (clk_running[D_MEMCTL] === 1'b1);
+      @(posedge sys_clk);
+      stop_req[D_MEMCTL] <= 1'b1;
+      wait (clk_stopped[D_MEMCTL] === 1'b1);
+      foreach (clocks[i]) begin
+        check(model_rises[clocks[i]] > count_before[i], $sformatf(
+              "retention order: clock %0d/%0d gave no pulse under reset", clocks[i],
+              dividers[round][i]));
+      end
+
+      // Release with the clocks gated: a few undivided periods, no pulse
+      #100;
+      foreach (clocks[i]) count_before[i] = model_rises[clocks[i]];
+      t0 = $realtime;
+      foreach (clocks[i]) model_rst_n[clocks[i]] = 1'b1;
+      foreach (clocks[i]) begin
+        limit = 3.0 * src_period(sources[i]) + 0.1;
+        for (int wait_ns = 0; wait_ns < 1000 && model_out_q[clocks[i]] !== 1'b1; wait_ns++) #1;
+        #0.01;
+        check(model_out_q[clocks[i]] === 1'b1 && model_release[clocks[i]] - t0 <= limit, $sformatf(
+              "retention order: clock %0d/%0d released %0.3f ns after the request, limit %0.3f",
+              clocks[i], dividers[round][i], model_release[clocks[i]] - t0, limit));
+      end
+      #200;
+      foreach (clocks[i]) begin
+        check(model_rises[clocks[i]] == count_before[i], $sformatf(
+              "retention order: clock %0d pulsed while gated", clocks[i]));
+      end
+
+      // One restart
+      @(posedge sys_clk);
+      stop_req[D_MEMCTL] <= 1'b0;
+      wait (clk_running[D_MEMCTL] === 1'b1);
+      foreach (clocks[i]) check_slice(clocks[i], "retention order restart");
+    end
+
+    // Release with the clocks running never lands on a divided rising edge
+    foreach (dividers[round]) begin
+      foreach (clocks[i]) write_cfg(clocks[i], sources[i], dividers[round][i]);
+      foreach (clocks[i]) wait_idle(clocks[i], 2000.0, "running release setup");
+      repeat (6) begin
+        foreach (clocks[i]) model_rst_n[clocks[i]] = 1'b0;
+        #($urandom_range(50) + 0.37);
+        foreach (clocks[i]) model_rst_n[clocks[i]] = 1'b1;
+        #(5.0 * 10.0);
+        foreach (clocks[i]) begin
+          if (dividers[round][i] > 1) begin
+            check(model_out_q[clocks[i]] === 1'b1 && !model_on_rise[clocks[i]],
+                  $sformatf("running release of clock %0d/%0d at %0.3f ns", clocks[i],
+                            dividers[round][i], model_release[clocks[i]]));
+          end
+        end
+      end
+    end
+  endtask
+
+  // ABANDONED SWITCH AT EVERY PHASE
+  // A switch to a stopped PLL3 with a new divider, abandoned for REF/1 after a varying delay. The
+  // divider value can reach the divider's synchronizer just before the undivided clock pauses,
+  // and the slice must stay busy until that value has run and been replaced.
+  task automatic test_abandon_phases();
+    // sys_clk must not run on the PLL that is stopped here
+    write_cfg(C_SYS, SRC_RO, 1);
+    wait_idle(C_SYS, 1000.0, "abandon phases setup");
+    write_cfg(C_HOST, SRC_REF, 1);
+    wait_idle(C_HOST, 1000.0, "abandon phases setup");
+    pll_stop_level[3] = 1'b0;
+    pll_stop[3]       = 1'b1;
+    #50;
+    for (int step = 0; step < 24; step++) begin
+      #(0.7 * real'(step % 7));
+      write_cfg(C_HOST, SRC_PLL3, 2 + step % 3);
+      sys_cycles(step);
+      write_cfg(C_HOST, SRC_REF, 1);
+      wait_idle(C_HOST, 2000.0, $sformatf("abandon phase %0d", step));
+      check_slice(C_HOST, $sformatf("abandon phase %0d", step));
+    end
+    pll_stop[3] = 1'b0;
+    #100;
+  endtask
 
   // SEQUENCE
   initial begin
@@ -683,16 +973,10 @@ module shp_clkgen_tb;
     ref_stop_level   = 1'b0;
     pll_stop         = '0;
     pll_stop_level   = '0;
-    // The resets fall after time 0, so every asynchronous reset sees an edge.
-    // Four-state simulation starts them unknown so that no check runs on the
-    // unknown state before power-on; two-state simulation needs a 1 there.
-`ifdef VERILATOR
+    // The resets fall just after time 0, before the first clock edge, so every asynchronous
+    // reset sees an edge also when the design starts from random two-state values.
     aon_rst_n        = 1'b1;
     core_rst_n       = 1'b1;
-`else
-    aon_rst_n        = 1'bx;
-    core_rst_n       = 1'bx;
-`endif
     ro_div           = RO_DIV_BOOT;
     cold_rst         = 1'b0;
     cfg              = '0;
@@ -714,10 +998,18 @@ module shp_clkgen_tb;
       last_rise[c] = 0.0;
       last_fall[c] = 0.0;
     end
+    model_rst_n = '1;
+    for (int c = 0; c < NUM_CLOCKS; c++) begin
+      model_release[c]  = 0.0;
+      model_gen_rise[c] = 0.0;
+      model_on_rise[c]  = 1'b0;
+      model_rises[c]    = 0;
+    end
     clear_figures();
-    #1;
+    #0.01;
     aon_rst_n  = 1'b0;
     core_rst_n = 1'b0;
+    #0.99;
 
     // Outputs while both resets are asserted
     #49;
@@ -760,6 +1052,12 @@ module shp_clkgen_tb;
     test_core_reset();
     announce("random");
     test_random(400);
+    announce("sys_loss");
+    test_sys_loss();
+    announce("retention_order");
+    test_retention_order();
+    announce("abandon_phases");
+    test_abandon_phases();
 
     check(pulse_violations == 0, $sformatf("%0d pulse-width violations", pulse_violations));
     if (errors == 0 && checks > 0) begin
