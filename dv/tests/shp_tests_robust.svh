@@ -73,12 +73,10 @@ task automatic rb_arm_sys_gap();
 endtask
 
 // SYS SOURCE LOSS
-// Bound for a lost PLL under SYS: two meter windows to see the loss, the dead-source clear
-// with its synchronizers, and the mux gap on the failover source
-function automatic realtime rb_pll_loss_bound(int window);
-  realtime failover_period;
-  failover_period = 1000.0 / ck_expect(C_SYS, SRC_RO, int'(ck_env.failover_div)) * 1ns;
-  return (2 * window + 38) * 10ns + 3 * tg_sys_period() + 5 * failover_period;
+// Bounds of the clock generator section, from the source stop to the first SYS edge on the
+// live source, with T_ro the period of the pre-divided RO
+function automatic realtime rb_ro_period();
+  return 1000.0 / shp_ref_clock::src_mhz(SRC_RO, ck_env) * 1ns;
 endfunction
 
 task automatic test_rob_pll3_stop_sys();
@@ -94,7 +92,7 @@ task automatic test_rob_pll3_stop_sys();
   #(3 * Window * 10ns);
   check(irq === 1'b0, "CLK_FAIL raised while PLL3 runs");
 
-  bound           = rb_pll_loss_bound(Window);
+  bound           = 112 * 10ns + 4 * rb_ro_period();
   rb_traffic_run  = 1'b1;
   rb_traffic_done = 0;
   fork
@@ -105,7 +103,7 @@ task automatic test_rob_pll3_stop_sys();
   ck_pll_stop(3, 1'b0);
   ck_env.src_failed[SRC_PLL3] = 1'b1;
   rb_sys_source_loss("pll3_stop", bound, 1'b1);
-  ck_wait_irq(2us, "PLL3 lost under SYS");
+  ck_wait_irq(3 * Window * 10ns, "PLL3 lost under SYS");
   reg_read(REG_CLK_FAIL, word);
   check(word[4], $sformatf("CLK_FAIL 'h%08h without the PLL3 meter bit", word));
   reg_read_check(REG_IRQ_STATUS, 32'(1) << IRQ_CLK_FAIL, 32'(1) << IRQ_CLK_FAIL);
@@ -128,9 +126,7 @@ task automatic test_rob_ref_stop_sys();
   ck_irq_only(IRQ_CLK_FAIL);
   reg_write(REG_CLK_FAIL, 32'h3FFF);
 
-  // REF-loss detection on the RO, the clear of the REF leg and the RO failover gap
-  bound = 1024.0 * 1000.0 / shp_ref_clock::src_mhz(SRC_RO, ck_env) * 1ns + 640ns
-          + 5 * 1000.0 / ck_expect(C_SYS, SRC_RO, 1) * 1ns * ck_env.failover_div + 200ns;
+  bound = 400 * rb_ro_period();
   rb_traffic_run  = 1'b1;
   rb_traffic_done = 0;
   fork
@@ -155,40 +151,44 @@ task automatic test_rob_ref_stop_sys();
   check(rb_traffic_done >= 4, $sformatf("ref_stop: %0d transfers after the resume", rb_traffic_done));
   rb_traffic_run = 1'b0;
   wait_sys(40);
-  check(irq === 1'b1, "ref_stop: no CLK_FAIL interrupt");
+  ck_wait_irq(1100 * rb_ro_period() + 1us, "ref_stop: REF lost");
   reg_read(REG_CLK_FAIL, word);
   check(word[13], $sformatf("CLK_FAIL 'h%08h without the REF-loss bit", word));
   ck_check_mhz(C_SYS, ck_expect(C_SYS, SRC_REF, 1), "SYS failed over to the RO", 400ns);
   release ref_clk;
 endtask
 
-// The RO stops while SYS still runs the boot clock
+// The RO stops while SYS still runs its boot setting on it, in mid APB traffic
 task automatic test_rob_ro_stop_boot();
-  realtime bound;
-  bit      alive;
+  localparam int Window = 200;
   logic [31:0] word;
-  bit      err;
+  realtime     bound;
   set_watchdog(2_000_000);
+  ck_boot();
   model.reset_cold();
-  power_on_reset();
-  wait_ref(40);
+  void'(model.boot('0));
+  ck_irq_only(IRQ_CLK_FAIL);
+  reg_write(REG_CLK_FAIL, 32'h3FFF);
+  ck_meter_setup(0, Window, ck_limits(shp_ref_clock::src_mhz(SRC_RO, ck_env), Window));
+  reg_write(REG_CLKMON_EN, 32'h1);
+  #(3 * Window * 10ns);
+  check(irq === 1'b0, "CLK_FAIL raised while the RO runs");
 
-  // Loss seen by the dead-source timer on the reference and the REF failover gap
-  bound = (32 + 3 + 64) * 10ns + 5 * 10ns * FAILOVER_DIV_RESET + 500ns;
+  bound           = 116 * 10ns;
+  rb_traffic_run  = 1'b1;
+  rb_traffic_done = 0;
+  fork
+    rb_traffic();
+  join_none
+  wait_sys(29);
   rb_arm_sys_gap();
   u_ro.stop(1'b0);
-  rb_wait_sys_alive(bound + 20us, alive);
-  check(alive, $sformatf("ro_stop_boot: sys_clk did not resume within %0t", bound + 20us));
-  ck_gap_en[C_SYS] = 1'b0;
-  if (!alive) begin
-    u_ro.resume();
-    report();
-  end
-  figure("ro_stop_boot_sys_gap_ns", longint'(ck_max_gap[C_SYS] / 1ns + 0.999), longint'(bound / 1ns));
-  wait_mgmt_released();
-  u_apb.read(REG_CLK_FAIL, word, err);
-  check(!err && word[0], $sformatf("ro_stop_boot: CLK_FAIL 'h%08h without the RO bit", word));
-  reg_read_check(REG_IRQ_STATUS, 32'(1) << IRQ_CLK_FAIL, 32'(1) << IRQ_CLK_FAIL);
+  ck_env.src_failed[SRC_RO] = 1'b1;
+  rb_sys_source_loss("ro_stop", bound, 1'b1);
+  ck_wait_irq(3 * Window * 10ns, "RO lost under SYS");
+  reg_read(REG_CLK_FAIL, word);
+  check(word[0], $sformatf("CLK_FAIL 'h%08h without the RO meter bit", word));
+  ck_check_mhz(C_SYS, ck_expect(C_SYS, SRC_RO, 1), "SYS failed over to REF", 400ns);
   reg_read_check(REG_ID, PRCM_ID);
   u_ro.resume();
 endtask
