@@ -391,9 +391,10 @@ task automatic test_rob_meter_window_too_long();
   reg_write(REG_CLKMON_EN, 32'h0);
 
   // A legal window ten times longer than its limits expect is out of range
-  reg_write(ck_meter_addr(12, 4), {16'(int'(expected / 10.0 * 1.02)), 16'(int'(expected / 10.0 * 0.98))});
+  reg_write(ck_meter_addr(12, 0), 32'd1456);
+  reg_write(ck_meter_addr(12, 4), {16'(int'(expected / 100.0 * 1.02)), 16'(int'(expected / 100.0 * 0.98))});
   reg_write(REG_CLKMON_EN, 32'h1000);
-  ck_wait_irq(4 * 14562 * 10ns, "meter window ten times longer than its limits");
+  ck_wait_irq(4 * 1456 * 10ns, "meter window ten times longer than its limits");
   reg_read_check(REG_CLK_FAIL, 32'h1000, 32'h3FFF);
   reg_write(REG_CLKMON_EN, 32'h0);
 endtask
