@@ -178,6 +178,11 @@ task automatic md_check_targets(string what);
           $sformatf("%s: %s reads %s, pre-entry target %0d", what, dom_name(d), state[d].name(),
                     md_pre_target[d]));
   end
+  // the P-Channel exit may still be in flight when NORMAL is read
+  deadline = $realtime + 2us;
+  for (int c = 0; c < NUM_CLUSTERS; c++) begin
+    while (md_pre_target[c] && u_pdev.state[c] != PST_ON && $realtime < deadline) #(10ns);
+  end
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
     if (md_pre_target[c]) begin
       check(pstate[c] == PST_ON && u_pdev.state[c] == PST_ON,

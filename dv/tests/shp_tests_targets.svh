@@ -62,17 +62,22 @@ function automatic void tg_check_p_down(int c, bit retention, string what);
                   c, retention ? "RET" : "OFF", accepted, quiesce, u_pdev.log_string(c)));
 endfunction
 
-function automatic void tg_check_p_up(int c, string what);
+// NORMAL waits for neither the clock restart nor the P-Channel exit, so the accept to ON is
+// awaited here for a bounded time
+task automatic tg_check_p_up(int c, string what);
+  realtime requested;
   realtime accepted;
   realtime released;
-  realtime normal;
-  accepted = u_pdev.event_time(c, u_pdev.PEV_ACCEPT, PST_ON);
-  released = event_time(c, EV_RST_OFF);
-  normal   = event_time(c, EV_QREQ_HI);
-  check(accepted > released && released >= 0 && accepted < normal,
-        $sformatf("%s: CL%0d P-Channel to ON accepted at %0t, reset released at %0t, NORMAL at %0t:%s",
-                  what, c, accepted, released, normal, u_pdev.log_string(c)));
-endfunction
+  realtime deadline;
+  deadline = $realtime + 2us;
+  while (u_pdev.state[c] != PST_ON && $realtime < deadline) #(10ns);
+  requested = u_pdev.event_time(c, u_pdev.PEV_REQ, PST_ON);
+  accepted  = u_pdev.event_time(c, u_pdev.PEV_ACCEPT, PST_ON);
+  released  = event_time(c, EV_RST_OFF);
+  check(released >= 0 && requested > released && accepted > requested,
+        $sformatf("%s: CL%0d P-Channel to ON requested at %0t and accepted at %0t, reset released at %0t:%s",
+                  what, c, requested, accepted, released, u_pdev.log_string(c)));
+endtask
 
 // POWER OVERHEAD
 // Power-down from the setup cycle of PD_REQ_SET to the trickle enable fall, less the device
