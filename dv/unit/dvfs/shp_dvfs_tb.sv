@@ -84,6 +84,7 @@ module shp_dvfs_tb;
   dvfs_stat_t                                   stat;
   logic        [NUM_RAILS-1:0][      OPP_W-1:0] cap;
   slice_stat_t [     NumC-1:0]                  slice_stat;
+  pd_state_e   [NUM_DOMAINS-1:0]                 pd_state;
   clk_vec_t                                     park;
   logic                                         pll_sel;
   logic        [ NUM_SRCS-1:0]                  src_mask;
@@ -106,6 +107,7 @@ module shp_dvfs_tb;
       .stat_o           (stat),
       .therm_cap_i      (cap),
       .slice_stat_i     (slice_stat),
+      .pd_state_i       (pd_state),
       .park_o           (park),
       .compute_pll_sel_o(pll_sel),
       .src_mask_o       (src_mask),
@@ -517,9 +519,11 @@ module shp_dvfs_tb;
     check(pll_lo[2] == spec_entry(Noc, 3).mon_lo, "noc: PLL2 limits from OPP 3");
   endtask
 
+  // MEMCTL_PHY on PLL2 refuses a NOC relock while MEMCTL is powered, gated (IDLE) or not
   task automatic test_noc_refused();
     int req_before;
     clear_counts();
+    pd_state[D_MEMCTL]  = PD_NORMAL;
     gated[C_MEMCTL_PHY] = 1'b0;
     wait_cycles(20);
     req_before = requests[Noc];
@@ -529,12 +533,21 @@ module shp_dvfs_tb;
     check(err_count[Noc] == 1 && last_err[Noc] == 4'b0001, "refuse: DVFS_ERR with only the refused bit");
     check(requests[Noc] == req_before, "refuse: no regulator request");
     check(stat.rail[Noc].cur == 3 && !stat.rail[Noc].busy, "refuse: rail stays and waits");
+
     gated[C_MEMCTL_PHY] = 1'b1;
     wait_cycles(20);
     write_opp(Noc, 5);
+    wait_idle(Noc, 5000);
+    wait_cycles(200);
+    check(err_count[Noc] == 2 && last_err[Noc] == 4'b0001 && requests[Noc] == req_before,
+          "refuse: refused with MEMCTL_PHY gated and MEMCTL powered");
+    check(stat.rail[Noc].cur == 3, "refuse: rail stays with MEMCTL_PHY gated");
+
+    pd_state[D_MEMCTL] = PD_OFF;
+    wait_cycles(20);
+    write_opp(Noc, 5);
     wait_idle(Noc, 50000);
-    check(done_count[Noc] == 1 && stat.rail[Noc].cur == 5,
-          "refuse: accepted with MEMCTL_PHY gated");
+    check(done_count[Noc] == 1 && stat.rail[Noc].cur == 5, "refuse: accepted with MEMCTL off");
   endtask
 
   task automatic test_soc_voltage_only();
@@ -925,6 +938,69 @@ module shp_dvfs_tb;
     off_test = 1'b0;
   endtask
 
+  // The OFF park code is that of the lowest entry that runs at the reference rate or faster
+  task automatic test_off_park_code();
+    opp_entry_t slow;
+    off_test = 1'b1;
+    clear_counts();
+    for (int e = 0; e < 2; e++) begin
+      slow = spec_entry(Soc, e);
+      slow.pll.fbdiv = 12'd1;  // 50 MHz, below the reference
+      cfg.table_entry[Soc][e] = slow;
+    end
+    wait_cycles(10);
+    set_park(1'b1);
+    wait_parked(1'b1, 40000);
+    check(requests[Soc] == 1 && last_code[Soc] == spec_vcode(Soc, 2), $sformatf(
+          "park code: SOC parks at entry 2's code (%0d)", last_code[Soc]));
+    check(last_code[Noc] == spec_vcode(Noc, 0), "park code: NOC entry 0 runs at 100 MHz");
+    set_park(1'b0);
+    wait_parked(1'b0, 40000);
+    for (int e = 0; e < 2; e++) cfg.table_entry[Soc][e] = spec_entry(Soc, e);
+    check(event_total(err_count) == 0, "park code: no DVFS_ERR");
+    off_test = 1'b0;
+  endtask
+
+  // An OFF exit on a rail whose PLL was down returns the slices that the entry parked, and leaves
+  // those parked before it on the reference
+  task automatic test_off_exit_without_pll();
+    off_test = 1'b1;
+    clear_counts();
+    sel_src[C_DMA_CFG] = SRC_RO;
+    wait_cycles(40);
+    cfg.lock_timeout_us = 16'd10;
+    set_park(1'b1);
+    wait_parked(1'b1, 40000);
+    never_lock[2] = 1'b1;
+    set_park(1'b0);
+    wait_parked(1'b0, 40000);
+    never_lock[2] = 1'b0;
+    cfg.lock_timeout_us = PLL_LOCK_TIMEOUT_US_RESET;
+    check(!pll_en[2] && park[C_NOC] && !park[C_DMA_CFG] && cur_src[C_DMA_CFG] == SRC_RO,
+          "no PLL: NOC left parked on a dead PLL2, DMA_CFG on RO");
+    clear_counts();
+
+    // DMA_CFG is mid-switch when the second entry parks the rail
+    stuck[C_DMA_CFG] = 1'b1;
+    set_park(1'b1);
+    wait_cycles(60);
+    stuck[C_DMA_CFG] = 1'b0;
+    wait_parked(1'b1, 40000);
+    check(park[C_DMA_CFG] && cur_src[C_DMA_CFG] == SRC_REF, "no PLL: DMA_CFG parked by the entry");
+    set_park(1'b0);
+    wait_parked(1'b0, 40000);
+    wait_cycles(50);
+    check(!park[C_DMA_CFG] && cur_src[C_DMA_CFG] == SRC_RO, "no PLL: DMA_CFG returned by the exit");
+    check(park[C_NOC] && cur_src[C_NOC] == SRC_REF && !pll_en[2],
+          "no PLL: NOC stays parked while PLL2 is down");
+    check(event_total(err_count) == 0, "no PLL: no DVFS_ERR");
+
+    write_opp(Noc, stat.rail[Noc].cur);
+    wait_idle(Noc, 80000);
+    check(pll_en[2] && park == '0 && cur_src[C_NOC] == SRC_PLL2, "no PLL: a request relocks PLL2");
+    off_test = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     errors = 0;
@@ -953,6 +1029,9 @@ module shp_dvfs_tb;
     end
     allow_dead_pll = 1'b0;
     off_test = 1'b0;
+    // MEMCTL starts off so that NOC relocks are allowed; HOST and PERIPH are powered
+    for (int d = 0; d < NUM_DOMAINS; d++) pd_state[d] = PD_NORMAL;
+    pd_state[D_MEMCTL] = PD_OFF;
     aon_park = 1'b0;
     for (int c = 0; c < NumC; c++) stuck[c] = 1'b0;
 
@@ -976,6 +1055,8 @@ module shp_dvfs_tb;
     test_off_park();
     test_off_meets_transition();
     test_off_exit_lock_timeout();
+    test_off_park_code();
+    test_off_exit_without_pll();
 
     if (checks == 0) errors++;
     if (errors == 0) $display("TEST PASSED shp_dvfs_tb (%0d checks)", checks);
