@@ -287,6 +287,13 @@ task automatic md_cycle(sys_mode_e mode, int source);
       ck_check_stopped(C_CL0_CORE + 2, 400ns, {what, ": CL2 clock in IDLE"});
       ck_check_stopped(C_DMA, 400ns, {what, ": DMA clock in IDLE"});
       ck_check_mhz(C_CL0_CORE, ck_expect(C_CL0_CORE, SRC_PLL0, 1), {what, ": CL0 clock in IDLE"}, 400ns);
+
+      // firmware power requests are refused while the mode is not ACTIVE
+      reg_write(REG_PD_ERR, 32'hFF);
+      reg_write(REG_PD_REQ_SET, 32'(1) << D_BOOTROM);
+      reg_read_check(REG_PD_TARGET, 32'(md_pre_target), 32'hFF_FFFF);
+      reg_read_check(REG_PD_ERR, PD_ERR_STATE | (32'(REQ_FW) << 8), PD_ERR_FLAGS | PD_ERR_SRC);
+      reg_write(REG_PD_ERR, 32'hFF);
     end
     MODE_SLEEP: begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
