@@ -29,6 +29,7 @@ module shp_tb_pdev_model
     PEV_ACCEPT,
     PEV_DENY,
     PEV_RELEASE,   // PREQ fall
+    PEV_END,       // PACCEPT or PDENY fall, the end of the handshake
     PEV_RESET      // device reset, state taken from PSTATE
   } pdev_event_e;
 
@@ -203,6 +204,7 @@ module shp_tb_pdev_model
               dev_state <= DEV_IDLE;
               paccept_q <= 1'b0;
               pdeny_q   <= 1'b0;
+              add(c, PEV_END, req_pstate);
             end
           end
         endcase

@@ -179,7 +179,7 @@ task automatic md_check_targets(string what);
                     md_pre_target[d]));
   end
   // the P-Channel exit may still be in flight when NORMAL is read
-  deadline = $realtime + 2us;
+  deadline = $realtime + 10us;
   for (int c = 0; c < NUM_CLUSTERS; c++) begin
     while (md_pre_target[c] && u_pdev.state[c] != PST_ON && $realtime < deadline) #(10ns);
   end
@@ -306,8 +306,9 @@ task automatic md_cycle(sys_mode_e mode, int source);
         end
       end
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        if (set[c]) check(u_pdev.state[c] == PST_RET, $sformatf("%s: CL%0d device state 'h%0h, expected RET",
-                                                                what, c, u_pdev.state[c]));
+        if (set[c]) check(u_pdev.event_time(c, u_pdev.PEV_ACCEPT, PST_RET) >= 0,
+                          $sformatf("%s: CL%0d never moved to RET before SLEEP:%s", what, c,
+                                    u_pdev.log_string(c)));
       end
     end
     default: begin

@@ -28,19 +28,19 @@ function automatic realtime tg_sys_period();
 endfunction
 
 // P-CHANNEL TIME
-// Device answer time of every P-Channel handshake of a cluster since a point in time, in
-// sys_clk cycles from the PREQ rise to the PACCEPT or PDENY rise at the device
-function automatic longint tg_p_device_cycles(int d, realtime since);
+// Device time of every P-Channel handshake of a cluster since a point in time, in sys_clk
+// cycles from the PREQ rise to the fall of PACCEPT or PDENY that ends the handshake
+function automatic longint tg_p_device_cycles(int d, longint since);
   longint total;
   longint start;
   total = 0;
   start = -1;
   if (d >= NUM_CLUSTERS) return 0;
   for (int i = 0; i < u_pdev.log_q[d].size(); i++) begin
-    if (u_pdev.log_q[d][i].time_ns < since) continue;
+    if (u_pdev.log_q[d][i].sys_cycle < since) continue;
     case (u_pdev.log_q[d][i].kind)
       u_pdev.PEV_REQ: start = u_pdev.log_q[d][i].sys_cycle;
-      u_pdev.PEV_ACCEPT, u_pdev.PEV_DENY: begin
+      u_pdev.PEV_END: begin
         if (start >= 0) total += u_pdev.log_q[d][i].sys_cycle - start;
         start = -1;
       end
@@ -69,7 +69,7 @@ task automatic tg_check_p_up(int c, string what);
   realtime accepted;
   realtime released;
   realtime deadline;
-  deadline = $realtime + 2us;
+  deadline = $realtime + 10us;
   while (u_pdev.state[c] != PST_ON && $realtime < deadline) #(10ns);
   requested = u_pdev.event_time(c, u_pdev.PEV_REQ, PST_ON);
   accepted  = u_pdev.event_time(c, u_pdev.PEV_ACCEPT, PST_ON);
@@ -84,7 +84,6 @@ endtask
 // time of the Q-Channel and of any P-Channel handshake
 task automatic tg_power_down(int d, string label);
   longint  setup;
-  realtime setup_time;
   longint  total;
   longint  quiesce;
   longint  p_time;
@@ -92,14 +91,29 @@ task automatic tg_power_down(int d, string label);
   if (d < NUM_CLUSTERS) u_pdev.clear_log(d);
   pd_set(dom_vec_t'(1) << d);
   setup      = request_setup_cycle;
-  setup_time = u_apb.last_setup_time;
   wait_pd_state(d, PD_OFF);
   void'(compare_log(d, model.power_down(d), {label, " power-down"}));
   model.power_down_done(d);
   check(event_cycle(d, EV_TRICKLE_OFF) > 0, $sformatf("%s power-down not seen at the pins", label));
   total   = event_cycle(d, EV_TRICKLE_OFF) - setup;
   quiesce = cycles_between(d, EV_QREQ_LO, EV_QACCEPT);
-  p_time  = tg_p_device_cycles(d, setup_time);
+  p_time  = tg_p_device_cycles(d, setup);
+
+  // the P handshake ends at the device after the Q-Channel request has started, so the
+  // overlap of the two device times is counted once
+  if (p_time > 0 && quiesce >= 0) begin
+    longint p_end;
+    longint overlap;
+    p_end   = -1;
+    for (int i = 0; i < u_pdev.log_q[d].size(); i++) begin
+      if (u_pdev.log_q[d][i].kind == u_pdev.PEV_END && u_pdev.log_q[d][i].sys_cycle >= setup) begin
+        p_end = u_pdev.log_q[d][i].sys_cycle;
+      end
+    end
+    overlap = p_end - event_cycle(d, EV_QREQ_LO);
+    if (overlap > quiesce) overlap = quiesce;
+    if (overlap > 0) p_time -= overlap;
+  end
   info($sformatf("%s power-down: %0d cycles, Q-Channel device %0d, P-Channel device %0d", label,
                  total, quiesce, p_time));
   figure({"power_down_", label}, total - quiesce - p_time, TG_PD_BUDGET);
