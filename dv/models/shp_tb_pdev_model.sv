@@ -75,6 +75,10 @@ module shp_tb_pdev_model
     fail($sformatf("P-Channel device CL%0d: %s", c, message));
   endfunction
 
+  function automatic bit forced(int c);
+    return allow_forced[c] || qdev_allow_forced[D_CL0 + c];
+  endfunction
+
   function automatic void add(int c, pdev_event_e kind, logic [PSTATE_W-1:0] pstate);
     pdev_entry_t entry;
     entry.kind      = kind;
@@ -214,7 +218,7 @@ module shp_tb_pdev_model
           traffic_count <= traffic_count + 1;
           if (traffic_count % TRAFFIC_PERIOD == 0) begin
             traffic[c]++;
-            if (!allow_forced[c] && iso_en_i[c] !== 1'b0) flag(c, "bus traffic while isolated");
+            if (!forced(c) && iso_en_i[c] !== 1'b0) flag(c, "bus traffic while isolated");
           end
         end
       end
@@ -237,7 +241,7 @@ module shp_tb_pdev_model
           flag(c, "PREQ raised before PACCEPT and PDENY returned low");
         end
         if (prev_preq === 1'b1 && preq_i[c] === 1'b0 && !paccept_q && !pdeny_q
-            && !allow_forced[c]) begin
+            && !forced(c)) begin
           flag(c, "PREQ withdrawn before an accept or a deny");
         end
         if (prev_preq === 1'b0 && preq_i[c] === 1'b0 && (paccept_q || pdeny_q)
@@ -262,8 +266,13 @@ module shp_tb_pdev_model
     always @(negedge preq_i[c]) if (check_en_i) add(c, PEV_RELEASE, pstate_i[c]);
 
     // Isolation of a device that was never moved off
+    // A cold reset raises isolation and asserts the resets in the same time step, so the
+    // check looks once the step has settled. A test that expects the cluster's Q-Channel to
+    // be forced expects the same of its P-Channel.
     always @(posedge iso_en_i[c]) begin
-      if (powered_i[c] === 1'b1 && state[c] == PST_ON && rst_ni[c] === 1'b1 && !allow_forced[c]) begin
+      #1ps;
+      if (powered_i[c] === 1'b1 && state[c] == PST_ON && rst_ni[c] === 1'b1 && iso_en_i[c] === 1'b1
+          && !forced(c)) begin
         flag(c, "isolation raised while the device was on");
       end
     end
