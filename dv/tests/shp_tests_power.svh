@@ -218,13 +218,16 @@ task automatic measure_power_down(int d, string label, bit timed);
   longint total;
   longint quiesce;
   clear_log(d);
+  if (d < NUM_CLUSTERS) u_pdev.clear_log(d);
   pd_set(dom_vec_t'(1) << d);
   setup = request_setup_cycle;
   wait_pd_state(d, PD_OFF);
   void'(compare_log(d, model.power_down(d), "power-down"));
   model.power_down_done(d);
   total   = event_cycle(d, EV_TRICKLE_OFF) - setup;
+  // the cluster's P-Channel handshake is device time too
   quiesce = cycles_between(d, EV_QREQ_LO, EV_QACCEPT);
+  quiesce += tg_p_only_cycles(d, setup, quiesce);
   check(event_cycle(d, EV_TRICKLE_OFF) > 0, $sformatf("%s power-down not seen at the pins", dom_name(d)));
   if (timed) begin
     print_timeline(d, setup);

@@ -50,6 +50,26 @@ function automatic longint tg_p_device_cycles(int d, longint since);
   return total;
 endfunction
 
+// P-Channel device time of a power-down that the Q-Channel device time does not already hold:
+// the P handshake ends at the device after the Q-Channel request has started, so the overlap of
+// the two is counted once
+function automatic longint tg_p_only_cycles(int d, longint setup, longint quiesce);
+  longint p_time;
+  longint p_end;
+  longint overlap;
+  p_time = tg_p_device_cycles(d, setup);
+  if (p_time == 0 || quiesce < 0) return p_time;
+  p_end = -1;
+  for (int i = 0; i < u_pdev.log_q[d].size(); i++) begin
+    if (u_pdev.log_q[d][i].kind == u_pdev.PEV_END && u_pdev.log_q[d][i].sys_cycle >= setup) begin
+      p_end = u_pdev.log_q[d][i].sys_cycle;
+    end
+  end
+  overlap = p_end - event_cycle(d, EV_QREQ_LO);
+  if (overlap > quiesce) overlap = quiesce;
+  return overlap > 0 ? p_time - overlap : p_time;
+endfunction
+
 // P-Channel order of a cluster: the move off (or to retention) is accepted before the
 // Q-Channel request, and the move on is accepted after the reset release and before NORMAL
 function automatic void tg_check_p_down(int c, bit retention, string what);
@@ -97,23 +117,7 @@ task automatic tg_power_down(int d, string label);
   check(event_cycle(d, EV_TRICKLE_OFF) > 0, $sformatf("%s power-down not seen at the pins", label));
   total   = event_cycle(d, EV_TRICKLE_OFF) - setup;
   quiesce = cycles_between(d, EV_QREQ_LO, EV_QACCEPT);
-  p_time  = tg_p_device_cycles(d, setup);
-
-  // the P handshake ends at the device after the Q-Channel request has started, so the
-  // overlap of the two device times is counted once
-  if (p_time > 0 && quiesce >= 0) begin
-    longint p_end;
-    longint overlap;
-    p_end   = -1;
-    for (int i = 0; i < u_pdev.log_q[d].size(); i++) begin
-      if (u_pdev.log_q[d][i].kind == u_pdev.PEV_END && u_pdev.log_q[d][i].sys_cycle >= setup) begin
-        p_end = u_pdev.log_q[d][i].sys_cycle;
-      end
-    end
-    overlap = p_end - event_cycle(d, EV_QREQ_LO);
-    if (overlap > quiesce) overlap = quiesce;
-    if (overlap > 0) p_time -= overlap;
-  end
+  p_time  = tg_p_only_cycles(d, setup, quiesce);
   info($sformatf("%s power-down: %0d cycles, Q-Channel device %0d, P-Channel device %0d", label,
                  total, quiesce, p_time));
   figure({"power_down_", label}, total - quiesce - p_time, TG_PD_BUDGET);
