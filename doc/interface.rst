@@ -3266,6 +3266,13 @@ with a member still not ready:
 - those members leave the chain, and the chain goes on with the stage;
 - a member that becomes ready later is released by its own extender.
 
+The settle step, which waits for the released resets of the stage to read
+released, has the same timeout with the same counter. A reset whose slice
+clock has stopped never reports its release. When the counter expires in
+the settle step, ``chain_err_evt_o`` pulses with the domain of the lowest
+reset still unsettled, the chain goes on to the extender, and that reset
+leaves its synchronizer once its clock runs again.
+
 Stage membership comes from the reset table: stage 0 NOC, stage 1 the
 memories, MEMCTL, L2, BOOTROM and PERIPH, stage 2 the cluster fabrics,
 stage 3 HOST, DMA and the cluster cores, stage 4 the MGMT CPU.

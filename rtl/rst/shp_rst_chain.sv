@@ -195,16 +195,18 @@ module shp_rst_chain
   assign skip  = ~powering_up_i & (fault | parent_fault | (chain_warm_q ? ~normal : ~target_i));
 
   // CHAIN STAGE DECODE
-  dom_vec_t stage_dom;
-  rst_vec_t stage_rst;
-  dom_vec_t stage_wait;
-  dom_vec_t stage_go;
-  rst_vec_t chain_set;
-  logic     stage_blocked;
-  logic     stage_settled;
-  logic     group_start;
-  logic     warm_start;
-  logic     warm_owns;
+  dom_vec_t                 stage_dom;
+  rst_vec_t                 stage_rst;
+  dom_vec_t                 stage_wait;
+  dom_vec_t                 stage_go;
+  rst_vec_t                 chain_set;
+  logic                     stage_blocked;
+  logic                     stage_settled;
+  rst_vec_t                 unsettled;
+  logic     [DOM_IDX_W-1:0] settle_first;
+  logic                     group_start;
+  logic                     warm_start;
+  logic                     warm_owns;
 
   assign stage_dom     = STAGE_DOM[stage_q];
   assign stage_rst     = STAGE_RST[stage_q];
@@ -223,7 +225,15 @@ module shp_rst_chain
       if (stage_wait[d]) stage_wait_first = DOM_IDX_W'(d);
     end
   end
-  assign stage_settled = (stage_set_q & release_q & ~released_i) == '0;
+  assign unsettled     = stage_set_q & release_q & ~released_i;
+  assign stage_settled = unsettled == '0;
+
+  always_comb begin
+    settle_first = '1;
+    for (int r = NUM_RESETS - 1; r >= 0; r--) begin
+      if (unsettled[r]) settle_first = RST_DOMAIN[r];
+    end
+  end
 
   always_comb begin
     chain_set = '0;
@@ -290,10 +300,14 @@ module shp_rst_chain
           wait_count_d = wait_count_q + WaitCntW'(1);
         end
       end
+      // A reset whose clock has stopped never reports its release, so the
+      // settle step times out like the wait and leaves it to its synchronizer.
       ChainSettle: begin
         stage_count_d = '0;
-        if (stage_settled) begin
+        if (stage_settled || wait_expired) begin
           chain_state_d = ChainExtend;
+        end else begin
+          wait_count_d = wait_count_q + WaitCntW'(1);
         end
       end
       ChainExtend: begin
@@ -437,14 +451,22 @@ module shp_rst_chain
   end
 
   // CHAIN TIMEOUT EVENT
+  logic wait_timed_out;
+  logic settle_timed_out;
+
+  assign wait_timed_out   = (chain_state_q == ChainWait) && stage_blocked && wait_expired;
+  assign settle_timed_out = (chain_state_q == ChainSettle) && !stage_settled && wait_expired;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chain_err_evt_q <= 1'b0;
       chain_err_dom_q <= '0;
     end else begin
-      chain_err_evt_q <= (chain_state_q == ChainWait) && stage_blocked && wait_expired;
-      if ((chain_state_q == ChainWait) && stage_blocked && wait_expired) begin
+      chain_err_evt_q <= wait_timed_out || settle_timed_out;
+      if (wait_timed_out) begin
         chain_err_dom_q <= stage_wait_first;
+      end else if (settle_timed_out) begin
+        chain_err_dom_q <= settle_first;
       end
     end
   end
