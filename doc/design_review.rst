@@ -115,7 +115,7 @@ last column says "not covered" has no passing test yet.
      - The domain leaves isolation with its clocks running under reset, the
        reset is released, and only then is the restore pulsed with the clocks
        gated. No restore is issued without a valid save.
-     - top-level test ``review2_1_retention`` and the power unit test; the restore on the reference adds about 36 cycles and misses the 48-cycle budget, listed
+     - top-level test ``review2_1_retention``, the ``tgt_ovh_*_ret`` target tests and the power unit test; the clock run under reset now happens during WTGOOD, so the gated restore needs one restart only
    * - R2
      - A NOC or SOC operating-point change parks the DDR PHY and PCIe PIPE
        clocks on the reference and returns them at a new PLL frequency under
@@ -137,7 +137,7 @@ last column says "not covered" has no passing test yet.
      - high
      - A warm reset returns the system mode to ACTIVE, and the release chain
        waits for the clocks of each powered domain to run.
-     - top-level test ``review2_4_wdog_in_idle`` fails because the IDLE mode is not built; the warm-reset return to ACTIVE is built; listed
+     - top-level tests ``review2_4_wdog_in_idle`` and ``mode_wdog_in_idle``
    * - R5
      - The reference stops while a slice runs on it. The meters and the mux
        timeout both count on the reference, so nothing moves the slice.
@@ -154,4 +154,300 @@ last column says "not covered" has no passing test yet.
      - NORMAL is reported when the Q-Channel exit is requested, the reset
        release of a single domain uses a short extender, and a clock stop
        ends the divided period early on a source edge.
-     - top-level test ``review2_6_overhead_div64``: power-down passes (21 cycles), power-up fails at 85 cycles against 48 because a reset released in a clock divided by 64 needs two divided edges; listed
+     - top-level test ``review2_6_overhead_div64`` (power-up 28, power-down 21 at a PLL divided by 64) and the ``tgt_ovh_*`` matrix; the reset release now runs on the undivided clock (row C4). Power-down at slow divided clocks still misses, listed in the README
+
+Code review of the clock and reset path
+---------------------------------------
+
+A code review of the clock and reset path, and of the DVFS, monitor and
+register changes that followed it, found the faults below. Each was fixed
+at its cause and has the test named in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - PLL3 stops under SYS, the reference stops with SYS parked on it, or
+       the RO stops during boot. SYS's sequencer runs on sys_clk and stops
+       with it, so the whole PRCM is dead until an always-on reset.
+     - high
+     - SYS is sequenced on the reference, or on the pre-divided RO while the
+       reference is lost. Its target crosses by handshake, and a
+       stopped-source watch fails SYS over. The resume bounds are stated in
+       the specification.
+     - clock generator unit test ``sys_loss`` (three cases, pulse checker on)
+   * - C2
+     - Random start: the mux-leg gate latches and SYS's sequencer are not
+       reset while their clocks do not run, so sys_clk never starts.
+     - high
+     - A leg's clock is held low in reset, and SYS no longer needs its own
+       output to leave reset.
+     - clock generator unit test on two-state seeds 1 to 8
+   * - C3
+     - The mux leg kill, the clock ORs and the leg clear are bare gates on
+       clock and reset nets, and a clear of a live source reaches the gate
+       latch near a rising edge.
+     - medium
+     - ``shp_clk_and``, ``shp_clk_or`` and ``shp_rst_comb`` wrappers, and the
+       gate enable taken from the falling-edge copy of the leg.
+     - cells unit test; ``GateEnableWhileLow_A`` in the clock generator unit
+       test; ``review_10_pll_pause_no_narrow_pulse``, ``clock_mux_stopped_source``
+   * - C4
+     - A PLL divided by 64: the reset release waits for two divided edges,
+       85 cycles of power-up overhead against 48.
+     - high
+     - The 32 reset synchronizers run on each slice's undivided clock and
+       release only on an edge that is not a divided rising edge
+       (``slice_clk_o``, ``rst_safe_o``).
+     - divider unit test; clock generator ``test_retention_order``;
+       ``review2_6_overhead_div64``
+   * - C5
+     - Power-down with the domain clocks on the reference: 35 cycles
+       against 32, because the gate closes one source period after the stop
+       is synchronized and is reported one period later.
+     - high
+     - Gate enable on the falling edge of the undivided clock, gated flag on
+       the next edge.
+     - ``review_8_powerdown_overhead``
+   * - C6
+     - A switch with a new divider to a stopped PLL is abandoned, and the
+       stale divider runs one period after the slice reads idle.
+     - medium
+     - The slice reads back the synchronized divider value and stays busy
+       until both values equal the target.
+     - clock generator "abandoned twice" and ``test_abandon_phases`` (24 phases)
+   * - C7
+     - The throttle is decided at the divided falling edge, up to 1.5 divided
+       periods late.
+     - high
+     - The swallow decision is taken in the source cycle before each divided
+       rising edge, and the first thermal stage raises the throttle from an
+       in-range raw sample.
+     - divider unit test throttle sweep; ``review_9_throttle_div16``;
+       thermal unit test
+   * - C8
+     - A retention restore after a gated reset release: a clock run under
+       reset that is stopped at once, or a restart under the throttle, gives
+       no pulse, and the restore needed a second stop and restart.
+     - medium
+     - The clock run under reset is done during WTGOOD, the release and the
+       restore pulse run gated, and a stop leaves the throttle pattern on a
+       passed pulse, so there is one restart.
+     - divider ``test_short_run``; clock generator ``test_retention_order``;
+       power unit test; ``review2_1_retention``
+   * - C9
+     - CL3 powered up alone: fabric and core resets leave in the same cycle,
+       so the core, a bus master, runs before the fabric is out of reset.
+     - high
+     - A domain powered up alone releases in stage order, the core more than
+       RST_STAGE_CYCLES after the fabric.
+     - reset unit test (lone cluster at dividers 1, 2, 3, 7, 64); overhead
+       bench ``pdbench``
+   * - C10
+     - A watchdog or debug pulse shorter than two ref_clk cycles falls
+       between samples of the synchronizer and is lost.
+     - high
+     - The pin sets a catch flop asynchronously (``shp_pulse_catch``), which
+       is cleared in ref_clk once it has been seen with the pin low.
+     - reset unit test (0.3, 0.6, 1.5 and 4 ns pulses, a held level counts once)
+   * - C11
+     - A domain's target turns off during a group power-up, or a member never
+       gets a token: the release chain waits for ever and MGMT is never
+       released.
+     - high
+     - Members whose target is off are skipped. The wait times out after
+       16,383 cycles with no rush token held, reports PD_ERR.CHAIN with the
+       domain, and the chain goes on.
+     - reset unit test (PERIPH off mid-ramp skipped; a stuck DMA gives one
+       error, MGMT released)
+   * - C12
+     - A domain controller's deny or switch-ack timeout is logged with the
+       SRC of an unrelated scheduler event, and a chain stall is not logged.
+     - medium
+     - The scheduler gives the source per domain, and the register block
+       writes PD_ERR.SRC and DOMAIN from it, with PD_ERR.CHAIN for the chain.
+     - power unit test (sources per domain); register unit test ``test_events``
+   * - C13
+     - A NOC or SOC slice never reports parked or returned, or a COMPUTE slice
+       never leaves the old PLL: DVFS waits for ever and every later OPP
+       request is lost.
+     - high
+     - A 10 microsecond timeout on each slice wait, with DVFS_ERR
+       SWITCH_TIMEOUT and the rail left at a voltage never below what its
+       clocks need.
+     - DVFS unit tests ``test_park_timeout``, ``test_move_timeout``,
+       ``test_return_timeout``
+   * - C14
+     - The RO at 1.5 GHz with MON_WINDOW 5000 counts 75,000 edges, which
+       wraps to 9,464 inside wide limits, so a far too fast clock passes.
+     - medium
+     - The count saturates at 0xFFFF and a saturated count is out of range.
+       A MON_WINDOW above the limit of its meter is refused with PSLVERR.
+     - clock monitor unit test ``test_saturation``; register unit test
+       ``test_mon_window_limit``
+   * - C15
+     - RST_STAGE_CYCLES is written on ref_clk and read by the release chain
+       on sys_clk without a synchronizer (found by timing the design).
+     - medium
+     - The value crosses through a synchronizer and is taken once two
+       samples agree.
+     - reset unit test; ``make synth`` no longer reports the path
+
+System modes
+------------
+
+The system modes, their wake sources and the DVFS park for system OFF are
+later work that changes the architecture, so they had the same kind of
+review against the requirements and the specification. The rows below
+are the faults found while designing them and in that review, each fixed
+and covered by the test named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - A crit while the system is in IDLE. A domain controller starts a
+       power-down only with its Q-Channel running, so the hot shutdown
+       never completes.
+     - high
+     - The mode FSM runs the IDLE exit, or holds the idle request until
+       every set domain has been taken, before the hot path.
+     - always-on unit tests "crit in IDLE" and ``test_crit_in_idle_mute``;
+       power unit test ``test_hot_from_forced_stop``
+   * - M2
+     - The IDLE exit drops QREQn while the device clock is still gated, so
+       the device cannot answer the Q-Channel exit.
+     - high
+     - The clocks stop only after the idle acknowledge, and the Q-Channel
+       exit starts only after the clocks report running.
+     - always-on unit idle tests with slow gates and the protocol monitor
+   * - M3
+     - A wake during OFF entry after MGMT's POWEROFF. A direct restore of the
+       targets reboots MGMT without BOOTROM when BOOTROM was off.
+     - high
+     - An aborted OFF entry returns like an OFF exit: every domain on, then
+       the pre-entry targets as a power-down request after MGMT is released.
+     - always-on unit tests "off wake phase 1" and "phase 2"
+   * - M4
+     - A crit in OFF: leaving the park in the hot path restarts the PLLs.
+     - low
+     - The hot path keeps a park that is already raised.
+     - always-on unit test "crit in OFF"
+   * - M5
+     - A domain that is NORMAL with its target off joins the IDLE set and
+       powers down in IDLE. The wake then waits for ever for its clocks, and
+       a crit has no way out of that state.
+     - high
+     - The set is IDLE_MASK and NORMAL and target on, a set domain that has
+       left NORMAL counts as done, and the wait has a hot exit.
+     - always-on unit test ``test_idle_set_leaves``
+   * - M6
+     - A wake in the first cycle of a SLEEP or OFF entry is recorded in
+       WAKE_CAUSE but never aborts, so the chip sleeps.
+     - high
+     - That cycle checks the abort cause too.
+     - always-on unit test ``test_entry_wake_sweep`` (wake at 31 offsets)
+   * - M7
+     - IDLE gates MEMCTL_PHY, so OPP_REQ[NOC] relocks PLL2 under a retained
+       DDR controller.
+     - high
+     - A NOC or SOC relock is refused while a fixed-rate clock on the PLL
+       belongs to a powered domain, gated or not.
+     - DVFS unit test ``test_noc_refused``
+   * - M8
+     - RUSH_LIMIT 0 (a legal value) stops every grant, so an OFF or SLEEP
+       exit never ends and only a cold reset recovers.
+     - high
+     - Boot and mode power-ups are granted one at a time at RUSH_LIMIT 0.
+     - power unit test ``test_zero_limit``; formal ``pd_budget``
+   * - M9
+     - PD_REQ_CLR of a SLEEP_MASK domain during the SLEEP entry unwinds it,
+       and the entry then waits for ever.
+     - medium
+     - Firmware power requests are refused with PD_ERR.STATE while a mode
+       change runs.
+     - power unit test ``test_mode_busy``; always-on unit test ``test_sleep``
+   * - M10
+     - The OFF park drops SOC to its OPP 0 code while SYS runs on the
+       reference, which that code need not support.
+     - medium
+     - Each rail parks at the code of the lowest entry that runs at the
+       reference rate or faster.
+     - DVFS unit test ``test_off_park_code``
+   * - M11
+     - An OFF exit on a rail whose PLL was off at entry skips the return
+       step, so a slice the entry parked stays on the reference.
+     - low
+     - The exit returns every slice that entry parked.
+     - DVFS unit test ``test_off_exit_without_pll``
+
+Integration
+-----------
+
+Merging the units and running them together found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - A mux leg cleared while its source is stopped low keeps its gate open
+       through the falling-edge copy of its enable. The source resumes just
+       before the kill, and the kill cuts its first pulse.
+     - high
+     - The gate enable is the synchronizer output and its falling-edge copy
+       together, so a clear closes the gate at once.
+     - unbounded pulse-width proof of the mux (``make formal``); clock
+       generator unit test ``test_kill_resume``
+   * - I2
+     - A forced stop from Q_CONTINUE drops QREQn while QDENY is high. If the
+       force is withdrawn without a reset, the stale QDENY reads as a second
+       deny and QREQn rises in the device's Q_REQUEST.
+     - medium
+     - QREQn keeps its value on a forced stop, and a withdrawn force returns
+       to the wait it left.
+     - Q-Channel and P-Channel order proof (``make formal``); LPI unit test
+   * - I3
+     - A warm reset while a domain's slice clock has stopped. Its reset never
+       reports its release, so the release chain waits in its settle step for
+       ever and MGMT is never released.
+     - high
+     - The settle step times out like the wait step, reports PD_ERR.CHAIN
+       with the domain, and the chain goes on.
+     - top-level test ``rob_chain_stall_timeout``
+   * - I4
+     - A random start with a reset net that starts at 0. Flops on clocks that
+       have not yet run keep their start values (a released functional reset
+       while isolated, PREADY high in reset, SYS booting on the reference, a
+       stopped PLL leg blocking the RO leg).
+     - high in simulation
+     - The testbench releases POR before asserting it, the assertions wait
+       for their reset, the reset synchronizers give every flop behind them
+       an edge in simulation, and leg flags and handshake requests read 0 in
+       reset. Silicon resets on the level and is not changed by these.
+     - random-start runs of ``make test`` (named set, four seeds, both
+       simulators); failures listed in the README
+   * - I5
+     - The thermal-throttle figure of one seed changed from run to run,
+       because the test and the models passed APB requests and sensor codes
+       with blocking writes at the same clock edge.
+     - medium (testbench)
+     - Hand-offs by nonblocking assignment and a completion count.
+     - ``review_9_throttle_div16``, repeated runs of one seed
