@@ -1,4 +1,4 @@
-// Self-checking testbench of the slice divider's reset-release enable and thermal throttle.
+// Self-checking testbench of the slice divider's reset-release enable, clock stop and thermal throttle.
 `timescale 1ns / 1ps
 
 module shp_clkdiv_tb;
@@ -297,6 +297,49 @@ module shp_clkdiv_tb;
     $display("FIGURE reset_release_source_periods %0.2f 3", worst);
   endtask
 
+  // STOP AT EVERY PHASE
+  // A stop raised in every undivided cycle of the divided period must read gated within three
+  // source periods of the stop_req edge. No pulse may start later than two source periods after
+  // it, and the output must be low once gated reads 1.
+  task automatic test_stop_phase();
+    int      dividers[2] = '{7, 64};
+    realtime start;
+    realtime cost;
+    realtime worst;
+    realtime last_rise;
+    set_source(SlowSrc);
+    worst = 0.0;
+    foreach (dividers[i]) begin
+      set_div(dividers[i]);
+      for (int phase = 0; phase < dividers[i]; phase++) begin
+        @(posedge clk_out);
+        src_cycles(phase);
+        @(posedge sys_clk);
+        stop_req <= 1'b1;
+        start = $realtime;
+        wait (gated === 1'b1);
+        cost      = ($realtime - start) / src_period;
+        last_rise = out_rise_q;
+        if (cost > worst) worst = cost;
+        check(cost <= 3.0, $sformatf("stop at divider %0d, phase %0d: gated after %0.2f periods",
+                                     dividers[i], phase, cost));
+        #(0.01);
+        check(clk_out === 1'b0, $sformatf("stop at divider %0d, phase %0d: output high when gated",
+                                          dividers[i], phase));
+        src_cycles(2 * dividers[i] + 4);
+        check(out_rise_q == last_rise && last_rise <= start + 2.0 * src_period + 0.002,
+              $sformatf("stop at divider %0d, phase %0d: rise at %0.3f ns, stop_req at %0.3f ns",
+                        dividers[i], phase, out_rise_q, start));
+        @(posedge sys_clk);
+        stop_req <= 1'b0;
+        wait (gated === 1'b0);
+        src_cycles(4);
+      end
+    end
+    $display("FIGURE stop_source_periods %0.2f 3", worst);
+    set_source(FastSrc);
+  endtask
+
   // SHORT RUN
   // A run that is stopped again as soon as the slice reads running, as in a clock run under reset
   // during the power-good count, still delivers at least one whole pulse.
@@ -456,6 +499,8 @@ module shp_clkdiv_tb;
 
     $display("%0.1f ns: rst_safe", $realtime);
     test_rst_safe();
+    $display("%0.1f ns: stop at every phase", $realtime);
+    test_stop_phase();
     $display("%0.1f ns: short run", $realtime);
     test_short_run(1'b0);
     test_short_run(1'b1);
