@@ -4302,8 +4302,9 @@ window of 32 cycles or more.
 
 The count reaches sys_clk as a toggle and held data. It is held for a whole
 window, so a window must be longer than three sys_clk periods. The toggle
-passes a two-flop synchronizer, and the failure state is updated on the third
-sys_clk edge after the synchronized toggle changes (capture, scaling, check).
+passes a two-flop synchronizer, and the failure state is updated on the
+fourth sys_clk edge after the synchronized toggle changes (capture, two
+stages of scaling, check).
 ``stat_o.count[m]`` shows the raw count of the last window whether or not the
 meter is masked.
 

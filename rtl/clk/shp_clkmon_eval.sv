@@ -21,6 +21,7 @@ module shp_clkmon_eval
 );
 
   localparam int unsigned ProductW = METER_CNT_W + DIV_W;
+  localparam int unsigned LowScaleW = 4;
 
   logic                   toggle_sync;
   logic                   toggle_q;
@@ -37,9 +38,18 @@ module shp_clkmon_eval
   logic                   masked2_q;
   logic                   zero2_q;
   logic                   full2_q;
-  logic [   ProductW-1:0] product2_q;
+  logic [   ProductW-1:0] part_low2_q;
+  logic [   ProductW-1:0] part_high2_q;
   logic [METER_CNT_W-1:0] lo2_q;
   logic [METER_CNT_W-1:0] hi2_q;
+
+  logic                   valid3_q;
+  logic                   masked3_q;
+  logic                   zero3_q;
+  logic                   full3_q;
+  logic [   ProductW-1:0] product3_q;
+  logic [METER_CNT_W-1:0] lo3_q;
+  logic [METER_CNT_W-1:0] hi3_q;
 
   logic                   checked;
   logic                   out_of_range;
@@ -91,44 +101,70 @@ module shp_clkmon_eval
     end
   end
 
-  // STAGE 2: SCALE BY THE DIVIDER
+  // STAGE 2: PARTIAL PRODUCTS
+  // The scale by the divider is split over two stages to meet 450 MHz.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid2_q   <= 1'b0;
-      masked2_q  <= 1'b0;
-      zero2_q    <= 1'b0;
-      full2_q    <= 1'b0;
-      product2_q <= '0;
-      lo2_q      <= '0;
-      hi2_q      <= '0;
+      valid2_q     <= 1'b0;
+      masked2_q    <= 1'b0;
+      zero2_q      <= 1'b0;
+      full2_q      <= 1'b0;
+      part_low2_q  <= '0;
+      part_high2_q <= '0;
+      lo2_q        <= '0;
+      hi2_q        <= '0;
     end else begin
       valid2_q <= valid1_q;
       if (valid1_q) begin
-        masked2_q  <= masked1_q;
-        zero2_q    <= (count1_q == '0);
-        full2_q    <= (count1_q == '1);
-        product2_q <= ProductW'(count1_q) * ProductW'(scale1_q);
-        lo2_q      <= lo1_q;
-        hi2_q      <= hi1_q;
+        masked2_q    <= masked1_q;
+        zero2_q      <= (count1_q == '0);
+        full2_q      <= (count1_q == '1);
+        part_low2_q  <= ProductW'(count1_q) * ProductW'(scale1_q[LowScaleW-1:0]);
+        part_high2_q <= ProductW'(count1_q) * ProductW'(scale1_q[DIV_W-1:LowScaleW]);
+        lo2_q        <= lo1_q;
+        hi2_q        <= hi1_q;
       end
     end
   end
 
-  // STAGE 3: CHECK AND FAILURE STATE
-  assign checked = valid2_q && enable_i && !masked2_q;
+  // STAGE 3: SCALED COUNT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid3_q   <= 1'b0;
+      masked3_q  <= 1'b0;
+      zero3_q    <= 1'b0;
+      full3_q    <= 1'b0;
+      product3_q <= '0;
+      lo3_q      <= '0;
+      hi3_q      <= '0;
+    end else begin
+      valid3_q <= valid2_q;
+      if (valid2_q) begin
+        masked3_q  <= masked2_q;
+        zero3_q    <= zero2_q;
+        full3_q    <= full2_q;
+        product3_q <= part_low2_q + (part_high2_q << LowScaleW);
+        lo3_q      <= lo2_q;
+        hi3_q      <= hi2_q;
+      end
+    end
+  end
+
+  // STAGE 4: CHECK AND FAILURE STATE
+  assign checked = valid3_q && enable_i && !masked3_q;
   // A saturated count is above every limit, whatever HI says
-  assign out_of_range = (product2_q < ProductW'(lo2_q)) || (product2_q > ProductW'(hi2_q)) || full2_q;
-  assign set_lost = checked && zero2_q;
-  assign set_range = checked && !zero2_q && out_of_range && range_prev_q;
+  assign out_of_range = (product3_q < ProductW'(lo3_q)) || (product3_q > ProductW'(hi3_q)) || full3_q;
+  assign set_lost = checked && zero3_q;
+  assign set_range = checked && !zero3_q && out_of_range && range_prev_q;
   assign set_fail = set_lost || set_range;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       range_prev_q <= 1'b0;
-    end else if (!enable_i || (valid2_q && masked2_q)) begin
+    end else if (!enable_i || (valid3_q && masked3_q)) begin
       range_prev_q <= 1'b0;
     end else if (checked) begin
-      range_prev_q <= !zero2_q && out_of_range;
+      range_prev_q <= !zero3_q && out_of_range;
     end
   end
 
@@ -154,7 +190,8 @@ module shp_clkmon_eval
   `SHP_ASSERT(EventSetsFail_A, fail_evt_q |-> fail_q, clk_i, rst_ni)
   `SHP_ASSERT(NoFailWhenDisabled_A, !enable_i |-> !set_fail, clk_i, rst_ni)
   `SHP_ASSERT(FailHeldUntilClear_A, (fail_q && !fail_clr_i) |=> fail_q, clk_i, rst_ni)
-  `SHP_ASSERT(OneResultInFlight_A, new_result |-> !valid1_q && !valid2_q, clk_i, rst_ni)
+  `SHP_ASSERT(OneResultInFlight_A, new_result |-> !valid1_q && !valid2_q && !valid3_q, clk_i,
+              rst_ni)
   `SHP_ASSERT_KNOWN(OutputsKnown_A, {fail_q, fail_evt_q, lost_q}, clk_i, rst_ni)
 
 endmodule
