@@ -20,7 +20,7 @@ VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint 
                    --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
-        verilator-top elab synth mutants clean
+        verilator-top test-top-random-start test-top-sim-start elab synth mutants clean
 
 all: lint test elab
 
@@ -40,7 +40,8 @@ test:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target test-unit test-top-sim verilator-top \
 	  || status=1; \
-	$(MAKE) --no-print-directory test-top-verilator || status=1; \
+	$(MAKE) --no-print-directory -k -j2 --output-sync=target test-top-verilator test-top-random-start \
+	  || status=1; \
 	python3 dv/run_tests.py --total $(BUILD) || status=1; \
 	exit $$status
 
@@ -68,6 +69,28 @@ test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test} \
 	  +RN_OPS=16
 
+# RANDOM START
+# A named set of tests, each from a random start state on four seeds in both
+# simulators: the boot, reset and register tests, one test per unit path and
+# the random mix.
+RANDOM_START       := boot_blank clock_boot_ro32 reg_reset_values rst_por rst_sw_warm \
+                      pd_cl3_down_up dvfs_compute_raise clock_noc_pll2_div3 random_mix
+RANDOM_START_SEEDS := 1 2 3 4
+
+test-top-random-start: $(BUILD)/top-verilator/Vshp_tb
+	@status=0; for seed in $(RANDOM_START_SEEDS); do \
+	  $(MAKE) --no-print-directory test-top-sim-start TWO_STATE_SEED=$$seed || status=1; \
+	  python3 dv/run_tests.py --label verilator-random-start --tests $(RANDOM_START) --known $(KNOWN) \
+	    --logs $(BUILD)/top-verilator/random-start-$$seed --jobs $(JOBS) --seed $$seed -- \
+	    $(BUILD)/top-verilator/Vshp_tb +verilator+rand+reset+2 +verilator+seed+{seed} \
+	    +verilator+error+limit+1000 +TEST={test} +RN_OPS=16 || status=1; \
+	done; exit $$status
+
+test-top-sim-start:
+	python3 dv/run_tests.py --label sim-random-start --tests $(RANDOM_START) --known $(KNOWN) \
+	  --logs $(BUILD)/top-sim-random-start-$(TWO_STATE_SEED) --jobs $(JOBS) --seed $(TWO_STATE_SEED) -- \
+	  $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
+
 # SYNTHESIS LINT
 elab:
 	$(ELAB_CMD)
@@ -79,8 +102,9 @@ SYN_LIBS    := $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
                $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-SYN_KEEP    := shp_clk_gate shp_clk_mux_gate shp_sync_2ff shp_rst_sync shp_pulse_sync \
-               shp_cdc_handshake shp_gray_sync shp_ro_prediv
+SYN_KEEP    := shp_clk_gate shp_clk_mux_gate shp_clk_and shp_clk_or shp_rst_comb shp_sync_2ff \
+               shp_rst_sync shp_rst_sync_en shp_pulse_sync shp_pulse_catch shp_cdc_handshake \
+               shp_gray_sync shp_ro_prediv
 
 synth:
 	@mkdir -p $(BUILD)/synth

@@ -41,6 +41,14 @@ proc slice_pll {c} {
 }
 
 set source_clocks [get_clocks {ref_clk ro_div pll0 pll1 pll2 pll3}]
+
+# SYS's sequencer runs on the reference, or on the pre-divided RO while the
+# reference is lost, through a glitch-free mux of its own. It is timed at the
+# faster of the two.
+set seq_pin [get_pins {u_clkgen.u_seq_clock.u_mux.u_gate/clk_o}]
+create_generated_clock -name seq_clk -source [get_pins $prediv_pin] -master_clock ro_div \
+  -divide_by 1 $seq_pin
+set_sense -type clock -stop_propagation -clocks [get_clocks {ref_clk ro_div}] $seq_pin
 for {set c 0} {$c < 40} {incr c} {
   set mux_pin [get_pins [format $mux_pin_fmt $c]]
   set out_pin [get_pins [format $out_pin_fmt $c]]
@@ -79,6 +87,59 @@ set_max_delay $ref_period -ignore_clock_latency \
 foreach sync [get_cells -hier -filter {ref_name == shp_rst_sync} *] {
   set_false_path -through [get_pins "[get_full_name $sync]/rst_ni"]
 }
+
+# The meters hold each window's count and mask steady, then toggle a flag that
+# reaches sys_clk through a synchronizer; the evaluation takes the held values
+# once it sees the toggle, at least two sys_clk cycles later.
+set_max_delay $sys_period -ignore_clock_latency \
+  -from [get_cells {u_clkmon.g_meter*.u_meter.count_q* u_clkmon.g_meter*.u_meter.masked_q*}] \
+  -to [get_cells {u_clkmon.g_meter*.u_eval.*}]
+
+# A leg's kill forces its clock low only on a source that has stopped, or that
+# has stayed high past the second timeout, so it meets no clock edge that a
+# register uses. The pulse-width proof of the mux covers it.
+set kill_pins {}
+for {set c 0} {$c < 40} {incr c} {
+  for {set s 0} {$s < 6} {incr s} {
+    lappend kill_pins "u_clkgen.g_slice\[$c\].u_slice.u_mux.g_leg\[$s\].u_kill/en_i"
+  }
+}
+for {set s 0} {$s < 2} {incr s} {
+  lappend kill_pins "u_clkgen.u_seq_clock.u_mux.g_leg\[$s\].u_kill/en_i"
+}
+set_false_path -through [get_pins $kill_pins]
+
+# A leg's clear resets its synchronizer asynchronously, on a source that has
+# stopped or been given up. The clear lifts only while the leg's request is
+# low, so the synchronizer's input equals its reset value at the release.
+set leg_clear_pins {}
+for {set c 0} {$c < 40} {incr c} {
+  for {set s 0} {$s < 6} {incr s} {
+    lappend leg_clear_pins "u_clkgen.g_slice\[$c\].u_slice.u_mux.g_leg\[$s\].u_leg_rst/rst_no"
+  }
+}
+for {set s 0} {$s < 2} {incr s} {
+  lappend leg_clear_pins "u_clkgen.u_seq_clock.u_mux.g_leg\[$s\].u_leg_rst/rst_no"
+}
+set_false_path -through [get_pins $leg_clear_pins]
+
+# The thermal request's pulse synchronizer keeps its sys_clk side on the
+# always-on reset, so that a core reset cannot drop a request. That reset is
+# released while the thermal unit is still held by the core reset, so no
+# request meets the release.
+set_false_path -through [get_pins u_rst.u_sync_therm/src_rst_ni]
+
+# SEQUENCER RESETS INTO THE MUX LEGS
+# The switch sequencers hold their leg request, clear and kill outputs at their
+# reset values while their reset is asserted, and the flops behind them hold the
+# same values when it is released. A release of the sys_clk reset or of the SYS
+# sequencer reset therefore makes no transition at a leg synchronizer or at a
+# kill gate in a source clock. The assertion is asynchronous and comes with
+# aon_rst_ni, which also resets each leg through its own source reset.
+set_false_path -from [get_cells u_clkgen.u_sys_rst/out_q*] \
+  -to [get_clocks {ref_clk ro_div pll0 pll1 pll2 pll3}]
+set_false_path -from [get_cells u_clkgen.u_seq_clock.u_seq_rst/out_q*] \
+  -to [get_clocks {pll0 pll1 pll2 pll3}]
 
 # PORTS
 set sys_in  [get_ports {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i* tsens_code_i* tsens_valid_i*}]
