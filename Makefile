@@ -12,12 +12,16 @@ include tools/tools.mk
 
 TEST_LISTS := $(wildcard dv/tests/power.list dv/tests/clock.list dv/tests/modes.list \
                           dv/tests/targets.list dv/tests/robust.list dv/tests/random.list)
+VERILATOR_LISTS := dv/tests/power.list dv/tests/clock.list dv/tests/random.list
 KNOWN      := dv/tests/known_issues.list
 
 VERILATOR       ?= verilator
 VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/shp_prcm.vlt -f $(RTL_F)
+# The Verilator build takes the base testbench (power, clock and random lists),
+# because its conversion of the whole testbench takes over a quarter of an hour.
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb
+                   --x-initial unique --output-split 20000 -j $(JOBS) +define+SHP_TB_BASE \
+                   --top-module shp_tb
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start elab synth mutants clean
@@ -64,7 +68,7 @@ $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -
 verilator-top: $(BUILD)/top-verilator/Vshp_tb
 
 test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
-	python3 dv/run_tests.py --label verilator --lists $(TEST_LISTS) --known $(KNOWN) \
+	python3 dv/run_tests.py --label verilator --lists $(VERILATOR_LISTS) --known $(KNOWN) \
 	  --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test} \
 	  +RN_OPS=16

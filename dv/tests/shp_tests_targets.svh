@@ -27,49 +27,6 @@ function automatic realtime tg_sys_period();
   return 1000.0 / TG_SYS_MHZ * 1ns;
 endfunction
 
-// P-CHANNEL TIME
-// Device time of every P-Channel handshake of a cluster since a point in time, in sys_clk
-// cycles from the PREQ rise to the fall of PACCEPT or PDENY that ends the handshake
-function automatic longint tg_p_device_cycles(int d, longint since);
-  longint total;
-  longint start;
-  total = 0;
-  start = -1;
-  if (d >= NUM_CLUSTERS) return 0;
-  for (int i = 0; i < u_pdev.log_q[d].size(); i++) begin
-    if (u_pdev.log_q[d][i].sys_cycle < since) continue;
-    case (u_pdev.log_q[d][i].kind)
-      u_pdev.PEV_REQ: start = u_pdev.log_q[d][i].sys_cycle;
-      u_pdev.PEV_END: begin
-        if (start >= 0) total += u_pdev.log_q[d][i].sys_cycle - start;
-        start = -1;
-      end
-      default: ;
-    endcase
-  end
-  return total;
-endfunction
-
-// P-Channel device time of a power-down that the Q-Channel device time does not already hold:
-// the P handshake ends at the device after the Q-Channel request has started, so the overlap of
-// the two is counted once
-function automatic longint tg_p_only_cycles(int d, longint setup, longint quiesce);
-  longint p_time;
-  longint p_end;
-  longint overlap;
-  p_time = tg_p_device_cycles(d, setup);
-  if (p_time == 0 || quiesce < 0) return p_time;
-  p_end = -1;
-  for (int i = 0; i < u_pdev.log_q[d].size(); i++) begin
-    if (u_pdev.log_q[d][i].kind == u_pdev.PEV_END && u_pdev.log_q[d][i].sys_cycle >= setup) begin
-      p_end = u_pdev.log_q[d][i].sys_cycle;
-    end
-  end
-  overlap = p_end - event_cycle(d, EV_QREQ_LO);
-  if (overlap > quiesce) overlap = quiesce;
-  return overlap > 0 ? p_time - overlap : p_time;
-endfunction
-
 // P-Channel order of a cluster: the move off (or to retention) is accepted before the
 // Q-Channel request, and the move on is accepted after the reset release and before NORMAL
 function automatic void tg_check_p_down(int c, bit retention, string what);
