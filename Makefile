@@ -42,7 +42,7 @@ TEST_SLOTS ?= 4
 test:
 	@mkdir -p $(BUILD); find $(BUILD) \( -name '*.verdict' -o -name summary.txt \) -delete
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target test-unit test-top-sim verilator-top \
+	$(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target verilator-top test-top-sim test-unit \
 	  || status=1; \
 	$(MAKE) --no-print-directory -k -j2 --output-sync=target test-top-verilator test-top-random-start \
 	  || status=1; \

@@ -451,3 +451,15 @@ Merging the units and running them together found the faults below.
      - medium (testbench)
      - Hand-offs by nonblocking assignment and a completion count.
      - ``review_9_throttle_div16``, repeated runs of one seed
+   * - I6
+     - A power-down requested soon after a power-up, with the device on a
+       slow divided clock. NORMAL does not wait for the device to finish its
+       Q-Channel and P-Channel exits, so the power-down waits one or two
+       device periods for them (593 cycles at the reference divided by 64),
+       and the target matrix counted that wait as overhead. The clock stop
+       itself costs about 17 cycles at every divider and phase.
+     - medium (measurement)
+     - The matrix times a power-down with nothing else pending, once the
+       devices have finished the exits of the power-up before it.
+     - ``tgt_ovh_*``; divider unit test ``test_stop_phase`` (stop cost at
+       every phase of dividers 7 and 64)
