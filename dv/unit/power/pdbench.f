@@ -5,6 +5,7 @@ ${SHP_ROOT}/rtl/cells/shp_pulse_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_sync_en.sv
 ${SHP_ROOT}/rtl/cells/shp_pulse_catch.sv
+${SHP_ROOT}/rtl/cells/shp_rst_comb.sv
 ${SHP_ROOT}/rtl/rst/shp_rst_src.sv
 ${SHP_ROOT}/rtl/rst/shp_rst_chain.sv
 ${SHP_ROOT}/rtl/rst/shp_rst.sv
