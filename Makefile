@@ -131,7 +131,8 @@ formal:
 	  file=$${job%%:*}; task=$$( [ "$$job" = "$$file" ] || echo $${job#*:} ); \
 	  log=$(BUILD)/formal-$$(echo $$job | tr '/:' '__').log; \
 	  ( cd formal/$$(dirname $$file) && sby -f $$(basename $$file) $$task ) > $$log 2>&1 || failed=1; \
-	  echo "formal: $$job: $$(grep -E 'DONE \((PASS|FAIL|UNKNOWN|ERROR|TIMEOUT)' $$log | tail -n 1 | sed 's/.*DONE/DONE/' || echo 'no result')"; \
+	  result=$$(grep -E 'DONE \((PASS|FAIL|UNKNOWN|ERROR|TIMEOUT)' $$log | tail -n 1 | sed 's/.*DONE/DONE/'); \
+	  echo "formal: $$job: $${result:-no result}"; \
 	  grep -q 'DONE (PASS' $$log || failed=1; \
 	done; exit $$failed
 
