@@ -9,9 +9,11 @@ lint_off -rule SYNCASYNCNET
 // constants whole, including entries no unit refers to by name.
 lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/shp_pkg.sv"
 
-// A reset synchronizer clears its flops at time 0 through a simulation-only force when its reset
-// input starts at 0, and pulses its output high for one time step when that input falls, because
-// a simulation resets the flops behind it only on an edge. This rule reports the force as a second
-// writer of the flops, and the next one the blocking half of the pulse.
+// A reset synchronizer or release stage clears its flops at time 0 through a simulation-only
+// force when its reset input starts at 0, and pulses its output high for one time step when that
+// input falls, because a simulation resets the flops behind it only on an edge. This rule reports
+// the force as a second writer of the flops, and the next one the blocking half of the pulse.
 lint_off -rule MULTIDRIVEN -file "*/rtl/cells/shp_rst_sync*.sv"
+lint_off -rule MULTIDRIVEN -file "*/rtl/cells/shp_rst_release.sv"
 lint_off -rule BLKSEQ -file "*/rtl/cells/shp_rst_sync.sv"
+lint_off -rule BLKSEQ -file "*/rtl/cells/shp_rst_release.sv"

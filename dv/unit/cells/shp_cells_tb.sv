@@ -151,6 +151,17 @@ module shp_cells_tb;
     .rst_no (rst_sync_out_n)
   );
 
+  // RESET RELEASE STAGES
+  logic [1:0] release_n;
+
+  for (genvar i = 0; i < 2; i++) begin : g_release
+    shp_rst_release u_release (
+      .clk_i (slow_clk),
+      .rst_ni(rst_sync_out_n),
+      .rst_no(release_n[i])
+    );
+  end
+
   // CLOCK GATE AND MUX OUTPUT GATING
   logic gate_en;
   logic gated_clk;
@@ -331,9 +342,11 @@ module shp_cells_tb;
     // Reset synchronizer asserts at once and releases on the second edge
     @(posedge slow_clk);
     #1.0;
+    check(release_n === 2'b11, "release stages out of reset before the test");
     rst_sync_in_n = 1'b0;
     #0.1;
     check(rst_sync_out_n == 1'b0, "reset synchronizer asserts asynchronously");
+    check(release_n === 2'b00, "release stages assert with the synchronizer");
     #2.0;
     rst_sync_in_n = 1'b1;
     @(posedge slow_clk);
@@ -342,6 +355,10 @@ module shp_cells_tb;
     @(posedge slow_clk);
     #0.1;
     check(rst_sync_out_n == 1'b1, "reset synchronizer released on the second edge");
+    check(release_n === 2'b00, "release stages held on the synchronizer's release edge");
+    @(posedge slow_clk);
+    #0.1;
+    check(release_n === 2'b11, "release stages released together one edge later");
 
     // Clock gate: enable changes at random times never cut a pulse
     for (int i = 0; i < 40; i++) begin

@@ -2,6 +2,7 @@
 ${SHP_ROOT}/rtl/pkg/shp_pkg.sv
 ${SHP_ROOT}/rtl/cells/shp_sync_2ff.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_sync.sv
+${SHP_ROOT}/rtl/cells/shp_rst_release.sv
 ${SHP_ROOT}/rtl/cells/shp_cdc_handshake.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_and.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_or.sv
