@@ -6,6 +6,7 @@ ${SHP_ROOT}/rtl/cells/shp_cdc_handshake.sv
 ${SHP_ROOT}/rtl/cells/shp_gray_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_sync_en.sv
+${SHP_ROOT}/rtl/cells/shp_rst_release.sv
 ${SHP_ROOT}/rtl/cells/shp_pulse_catch.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_and.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_or.sv
