@@ -14,36 +14,52 @@ module shp_ro_prediv
 
   localparam int unsigned CntW = RO_DIV_W - 1;
 
-  logic                ro_rst_n;
-  logic                ref_rst_n;
+  // Reset groups of the RO flops
+  localparam int unsigned RstSync = 0;
+  localparam int unsigned RstCand = 1;
+  localparam int unsigned RstTake = 2;
+  localparam int unsigned RstTakeLimits = 3;
+  localparam int unsigned RstOut = 4;
+  localparam int unsigned RstCount = 5;
+  localparam int unsigned RstLimits = 6;
+  localparam int unsigned NumRstGroups = 7;
 
-  logic [RO_DIV_W-1:0] div_sync;
-  logic [RO_DIV_W-1:0] div_prev_q;
-  logic [RO_DIV_W-1:0] cand_div_q;
-  logic                cand_ok_q;
-  logic [RO_DIV_W-1:0] next_div;
-  logic [RO_DIV_W-1:0] take_div_q;
-  logic [    CntW-1:0] take_last_q;
-  logic [    CntW-1:0] take_before_q;  // one count before the last
-  logic [    CntW-1:0] take_fall_q;
-  logic                take_one_q;
+  // One reload copy for each counter reset group, RstOut to RstLimits
+  localparam int unsigned ReloadOut = 0;
+  localparam int unsigned ReloadCount = 1;
+  localparam int unsigned ReloadLimits = 2;
+  localparam int unsigned NumReloads = 3;
 
-  logic [RO_DIV_W-1:0] cur_div_q;
-  logic [    CntW-1:0] cnt_q;
-  logic [    CntW-1:0] last_q;
-  logic [    CntW-1:0] before_q;
-  logic [    CntW-1:0] fall_q;
-  // Synthesis lint reports bypass_q and div_q as registers that clock logic reading registers of
-  // the same edge. The pre-divided clock only clocks logic that reads its own registers or
-  // synchronized values, never a register of ro_clk_i, so no same-edge value is taken.
-  logic                bypass_q;
-  logic                div_q;
-  logic                reload_q;
-  logic                bypass_clk;
+  logic                    ro_rst_n;
+  logic [NumRstGroups-1:0] group_rst_n;
+  logic                    ref_rst_n;
 
-  logic [RO_DIV_W-1:0] run_sync;
-  logic [RO_DIV_W-1:0] run_prev_q;
-  logic                reloaded_q;
+  logic [    RO_DIV_W-1:0] div_sync;
+  logic [    RO_DIV_W-1:0] div_prev_q;
+  logic [    RO_DIV_W-1:0] cand_div_q;
+  logic                    cand_ok_d;
+  logic                    cand_ok_q;
+  logic                    cand_ok_limits_q;
+  logic [    RO_DIV_W-1:0] next_div;
+  logic [    RO_DIV_W-1:0] take_div_q;
+  logic [        CntW-1:0] take_last_q;
+  logic [        CntW-1:0] take_before_q;  // one count before the last
+  logic [        CntW-1:0] take_fall_q;
+  logic                    take_one_q;
+
+  logic [    RO_DIV_W-1:0] cur_div_q;
+  logic [        CntW-1:0] cnt_q;
+  logic [        CntW-1:0] last_q;
+  logic [        CntW-1:0] before_q;
+  logic [        CntW-1:0] fall_q;
+  logic                    bypass_q;
+  logic                    div_q;
+  logic [  NumReloads-1:0] reload;
+  logic                    bypass_clk;
+
+  logic [    RO_DIV_W-1:0] run_sync;
+  logic [    RO_DIV_W-1:0] run_prev_q;
+  logic                    reloaded_q;
 
   // RESETS
   shp_rst_sync u_ro_rst (
@@ -51,6 +67,17 @@ module shp_ro_prediv
     .rst_ni(aon_rst_ni),
     .rst_no(ro_rst_n)
   );
+
+  // The RO runs at up to 1.5 GHz here, and one synchronizer output cannot reach the set and clear
+  // pins of every flop within a period before the reset net is buffered. Each group of about a
+  // dozen flops leaves reset through a local release stage instead, all on the same RO edge.
+  for (genvar g = 0; g < NumRstGroups; g++) begin : g_group_rst
+    shp_rst_release u_release (
+      .clk_i (ro_clk_i),
+      .rst_ni(ro_rst_n),
+      .rst_no(group_rst_n[g])
+    );
+  end
 
   shp_rst_sync u_ref_rst (
     .clk_i (ref_clk_i),
@@ -64,13 +91,13 @@ module shp_ro_prediv
     .ResetValue(RO_DIV_BOOT)
   ) u_div_sync (
     .clk_i (ro_clk_i),
-    .rst_ni(ro_rst_n),
+    .rst_ni(group_rst_n[RstSync]),
     .d_i   (ro_div_i),
     .q_o   (div_sync)
   );
 
-  always_ff @(posedge ro_clk_i or negedge ro_rst_n) begin
-    if (!ro_rst_n) begin
+  always_ff @(posedge ro_clk_i or negedge group_rst_n[RstCand]) begin
+    if (!group_rst_n[RstCand]) begin
       div_prev_q <= RO_DIV_BOOT;
     end else begin
       div_prev_q <= div_sync;
@@ -80,31 +107,36 @@ module shp_ro_prediv
   // NEXT VALUE
   // The check of a new value and what the reload derives from it take one register stage each,
   // so the reload only selects between registers at the full RO rate. A value that differs from
-  // the last cycle may be half synchronized.
-  always_ff @(posedge ro_clk_i or negedge ro_rst_n) begin
-    if (!ro_rst_n) begin
+  // the last cycle may be half synchronized. The check result is kept in two equal copies, one
+  // for each take group, to halve its load.
+  assign cand_ok_d = (div_sync == div_prev_q) && (div_sync != '0) && (div_sync <= RO_DIV_W'(64));
+
+  always_ff @(posedge ro_clk_i or negedge group_rst_n[RstCand]) begin
+    if (!group_rst_n[RstCand]) begin
       cand_div_q <= RO_DIV_BOOT;
       cand_ok_q  <= 1'b0;
     end else begin
       cand_div_q <= div_sync;
-      cand_ok_q  <= (div_sync == div_prev_q) && (div_sync != '0) && (div_sync <= RO_DIV_W'(64));
+      cand_ok_q  <= cand_ok_d;
+    end
+  end
+
+  always_ff @(posedge ro_clk_i or negedge group_rst_n[RstTakeLimits]) begin
+    if (!group_rst_n[RstTakeLimits]) begin
+      cand_ok_limits_q <= 1'b0;
+    end else begin
+      cand_ok_limits_q <= cand_ok_d;
     end
   end
 
   assign next_div = cand_ok_q ? cand_div_q : take_div_q;
 
-  always_ff @(posedge ro_clk_i or negedge ro_rst_n) begin
-    if (!ro_rst_n) begin
-      take_div_q    <= RO_DIV_BOOT;
-      take_last_q   <= CntW'(RO_DIV_BOOT - 1);
-      take_before_q <= CntW'(RO_DIV_BOOT - 2);
-      take_fall_q   <= CntW'(RO_DIV_BOOT[RO_DIV_W-1:1] - 1'b1);
-      take_one_q    <= RO_DIV_BOOT == RO_DIV_W'(1);
+  always_ff @(posedge ro_clk_i or negedge group_rst_n[RstTake]) begin
+    if (!group_rst_n[RstTake]) begin
+      take_div_q <= RO_DIV_BOOT;
+      take_one_q <= RO_DIV_BOOT == RO_DIV_W'(1);
     end else begin
-      take_div_q    <= next_div;
-      take_last_q   <= CntW'(next_div - 1);
-      take_before_q <= CntW'(next_div - 2);
-      take_fall_q   <= CntW'(next_div[RO_DIV_W-1:1] - 1'b1);
+      take_div_q <= next_div;
       if (next_div == RO_DIV_W'(1)) begin
         take_one_q <= 1'b1;
       end else begin
@@ -113,51 +145,91 @@ module shp_ro_prediv
     end
   end
 
-  // COUNTER
-  // The reload point is registered a cycle ahead, from the count before the last, so the count
-  // compare and the reload's selects are in different cycles.
-  always_ff @(posedge ro_clk_i or negedge ro_rst_n) begin
-    if (!ro_rst_n) begin
-      reload_q <= RO_DIV_BOOT == RO_DIV_W'(1);
-    end else if (reload_q) begin
-      reload_q <= take_one_q || bypass_q;
-    end else begin
-      reload_q <= cnt_q == before_q;
+  // The derived values load only with a new candidate and hold otherwise, so their sums start
+  // from a register and are not behind the select.
+  always_ff @(posedge ro_clk_i or negedge group_rst_n[RstTake]) begin
+    if (!group_rst_n[RstTake]) begin
+      take_last_q <= CntW'(RO_DIV_BOOT - 1);
+    end else if (cand_ok_q) begin
+      take_last_q <= CntW'(cand_div_q - 1);
     end
   end
 
-  always_ff @(posedge ro_clk_i or negedge ro_rst_n) begin
-    if (!ro_rst_n) begin
+  always_ff @(posedge ro_clk_i or negedge group_rst_n[RstTakeLimits]) begin
+    if (!group_rst_n[RstTakeLimits]) begin
+      take_before_q <= CntW'(RO_DIV_BOOT - 2);
+      take_fall_q   <= CntW'(RO_DIV_BOOT[RO_DIV_W-1:1] - 1'b1);
+    end else if (cand_ok_limits_q) begin
+      take_before_q <= CntW'(cand_div_q - 2);
+      take_fall_q   <= CntW'(cand_div_q[RO_DIV_W-1:1] - 1'b1);
+    end
+  end
+
+  // COUNTER
+  // The reload point is registered a cycle ahead, from the count before the last, so the count
+  // compare and the reload's selects are in different cycles. It is kept in three equal copies,
+  // because one flop cannot drive the selects of every counter flop within an RO period.
+  for (genvar c = 0; c < NumReloads; c++) begin : g_reload
+    logic reload_q;
+
+    always_ff @(posedge ro_clk_i or negedge group_rst_n[RstOut+c]) begin
+      if (!group_rst_n[RstOut+c]) begin
+        reload_q <= RO_DIV_BOOT == RO_DIV_W'(1);
+      end else if (reload_q) begin
+        reload_q <= take_one_q || bypass_q;
+      end else begin
+        reload_q <= cnt_q == before_q;
+      end
+    end
+
+    assign reload[c] = reload_q;
+  end
+
+  always_ff @(posedge ro_clk_i or negedge group_rst_n[RstOut]) begin
+    if (!group_rst_n[RstOut]) begin
       cur_div_q <= RO_DIV_BOOT;
-      cnt_q     <= '0;
-      last_q    <= CntW'(RO_DIV_BOOT - 1);
-      before_q  <= CntW'(RO_DIV_BOOT - 2);
-      fall_q    <= CntW'(RO_DIV_BOOT[RO_DIV_W-1:1] - 1'b1);
       bypass_q  <= 1'b0;
       div_q     <= 1'b0;
-    end else if (reload_q) begin
+    end else if (reload[ReloadOut]) begin
       cur_div_q <= take_div_q;
-      last_q    <= take_last_q;
-      before_q  <= take_before_q;
-      fall_q    <= take_fall_q;
       if (take_one_q) begin
         bypass_q <= 1'b1;
         div_q    <= 1'b0;
-        cnt_q    <= '0;
       end else if (bypass_q) begin
         // Leave the bypass with one idle cycle so that its last pulse is whole.
         bypass_q <= 1'b0;
         div_q    <= 1'b0;
-        cnt_q    <= take_last_q;
       end else begin
         div_q <= 1'b1;
+      end
+    end else if (cnt_q == fall_q) begin
+      div_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge ro_clk_i or negedge group_rst_n[RstCount]) begin
+    if (!group_rst_n[RstCount]) begin
+      cnt_q  <= '0;
+      last_q <= CntW'(RO_DIV_BOOT - 1);
+    end else if (reload[ReloadCount]) begin
+      last_q <= take_last_q;
+      if (!take_one_q && bypass_q) begin
+        cnt_q <= take_last_q;
+      end else begin
         cnt_q <= '0;
       end
     end else begin
       cnt_q <= cnt_q + CntW'(1);
-      if (cnt_q == fall_q) begin
-        div_q <= 1'b0;
-      end
+    end
+  end
+
+  always_ff @(posedge ro_clk_i or negedge group_rst_n[RstLimits]) begin
+    if (!group_rst_n[RstLimits]) begin
+      before_q <= CntW'(RO_DIV_BOOT - 2);
+      fall_q   <= CntW'(RO_DIV_BOOT[RO_DIV_W-1:1] - 1'b1);
+    end else if (reload[ReloadLimits]) begin
+      before_q <= take_before_q;
+      fall_q   <= take_fall_q;
     end
   end
 
@@ -200,10 +272,21 @@ module shp_ro_prediv
   assign ro_div_reloaded_o = reloaded_q;
 
   // ASSERTIONS
-  `SHP_ASSERT(BypassNotWithDivided_A, !(bypass_q && div_q), ro_clk_i, ro_rst_n)
-  `SHP_ASSERT(CountInPeriod_A, bypass_q || (cnt_q <= last_q), ro_clk_i, ro_rst_n)
-  `SHP_ASSERT(ReloadAtLast_A, reload_q == (bypass_q || (cnt_q == last_q)), ro_clk_i, ro_rst_n)
+  `SHP_ASSERT(BypassNotWithDivided_A, !(bypass_q && div_q), ro_clk_i, group_rst_n[RstOut])
+  `SHP_ASSERT(CountInPeriod_A, bypass_q || (cnt_q <= last_q), ro_clk_i, group_rst_n[RstOut])
+  `SHP_ASSERT(ReloadAtLast_A, reload[ReloadOut] == (bypass_q || (cnt_q == last_q)), ro_clk_i,
+              group_rst_n[RstOut])
+  `SHP_ASSERT(ReloadCopiesEqual_A, (reload == '0) || (reload == '1), ro_clk_i, group_rst_n[RstOut])
+  `SHP_ASSERT(CandCopiesEqual_A, cand_ok_q == cand_ok_limits_q, ro_clk_i, group_rst_n[RstOut])
+  `SHP_ASSERT(TakeLastMatches_A, take_last_q == CntW'(take_div_q - 1), ro_clk_i,
+              group_rst_n[RstOut])
+  `SHP_ASSERT(TakeBeforeMatches_A, take_before_q == CntW'(take_div_q - 2), ro_clk_i,
+              group_rst_n[RstOut])
+  `SHP_ASSERT(TakeFallMatches_A, take_fall_q == CntW'(take_div_q[RO_DIV_W-1:1] - 1'b1), ro_clk_i,
+              group_rst_n[RstOut])
   `SHP_ASSERT(RunningInRange_A, (cur_div_q != '0) && (cur_div_q <= RO_DIV_W'(64)), ro_clk_i,
+              group_rst_n[RstOut])
+  `SHP_ASSERT(GroupsReleaseTogether_A, (group_rst_n == '0) || (group_rst_n == '1), ro_clk_i,
               ro_rst_n)
 
 endmodule
