@@ -20,8 +20,12 @@ ELAB_CMD        = $(SYNTH) lint --top shp_prcm_top --rules chip --no-latches --b
 
 TOOLS_CHECK     = for tool in $(SIM) $(SYNTH); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 
+# Wrappers kept as instances beside the Makefile's SYN_KEEP. A reset release stage must stay one
+# flop per instance, or synthesis joins the copies back into one register.
+SYN_KEEP_EXTRA ?= shp_rst_release
+
 # synth_run OUTDIR: synthesis and timing of the whole design (tools/synth.tcl)
-synth_run = SHP_ROOT=$(SHP_ROOT) SYN_OUT=$(1) SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP)" \
+synth_run = SHP_ROOT=$(SHP_ROOT) SYN_OUT=$(1) SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP) $(SYN_KEEP_EXTRA)" \
             SYN_THREADS=$(JOBS) $(SYNTH) $(SHP_ROOT)/tools/synth.tcl
 
 # synth_check LOG: fails on a constraint that did not apply. The note on a filter over
