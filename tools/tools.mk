@@ -16,7 +16,16 @@ sim_run = $(SIM) sim $(SIM_FLAGS) $(sim_two_state) $(foreach f,$(1),-f $(f)) --t
 sim_unit = $(SIM) sim $(SIM_FLAGS) $(sim_two_state) $(foreach f,$(1),-f $(f)) --top $(2) --seed $(3)
 
 SYNTH          ?= gatesyn
-ELAB_CMD        = $(SYNTH) lint --top shp_prcm_top --rules chip --no-latches --blackbox shp_clk_gate -f $(RTL_F)
+# Synthesis lint. Every warning it prints must have its line in lint_waivers.txt, and synthesis
+# is held to the same file for the codes of LINT_CODES_SYNTH (races at register-driven clocks,
+# reads past the end of an array, an incomplete race search).
+LINT_WAIVE       = python3 $(SHP_ROOT)/tools/lint_waivers.py --waivers $(SHP_ROOT)/tools/lint_waivers.txt
+LINT_CODES_SYNTH = SV-258,SV-276,SV-291
+ELAB_LOG         = $(BUILD)/elab/lint.log
+ELAB_CMD         = mkdir -p $(BUILD)/elab; \
+                   $(SYNTH) lint --top shp_prcm_top --rules chip --no-latches --blackbox shp_clk_gate \
+                     -f $(RTL_F) > $(ELAB_LOG) 2>&1; status=$$?; [ $$status = 0 ] || cat $(ELAB_LOG); \
+                   $(LINT_WAIVE) --status $$status $(ELAB_LOG)
 
 TOOLS_CHECK     = for tool in $(SIM) $(SYNTH); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 
@@ -30,4 +39,5 @@ synth_run = SHP_ROOT=$(SHP_ROOT) SYN_OUT=$(1) SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$
 
 # synth_check LOG: fails on a constraint that did not apply. The note on a filter over
 # registers before mapping is expected, because the filter names kept wrapper instances only.
-synth_check = ! grep 'SDC-002' $(1) | grep -v 'the ref_name of a register that has no cell yet'
+synth_check = $(LINT_WAIVE) --codes $(LINT_CODES_SYNTH) $(1) && \
+              ! grep 'SDC-002' $(1) | grep -v 'the ref_name of a register that has no cell yet'
