@@ -13,9 +13,6 @@ module shp_rst_sync #(
   // check may sample it.
   logic [Stages-2:0] sync_q;
   logic [Stages-1:0] sync_shifted;
-  // Synthesis lint reports out_q as a register whose clock edge also clocks the logic it resets.
-  // That logic samples the reset before out_q changes in the same step and leaves reset on the
-  // next edge, as the flops do after their recovery time.
   logic              out_q;
 
   assign sync_shifted = {sync_q, 1'b1};
