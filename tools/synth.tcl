@@ -36,6 +36,7 @@ report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_checks -path_count 200 -format end > $out/worst_paths.txt
 report_checks > $out/worst_path.txt
+report_estimate -path_count 4 > $out/estimate.txt
 # Worst setup slack per clock; slice and output clocks of the 40 slices as one group each.
 set summary [open $out/clock_slack.txt w]
 puts $summary [format "%-8s %12s  %s" clock slack "endpoint (startpoint)"]
