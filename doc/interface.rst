@@ -4149,6 +4149,10 @@ module.
    * - ``shp_rst_sync``
      - reset synchronizer
      - every reset release in a source, slice or sequencer clock
+   * - ``shp_rst_release``
+     - one flop that releases a reset one edge after a synchronized reset
+     - the pre-divider's flops, in groups of about a dozen, so that no reset
+       net drives every flop at the full RO rate
    * - ``shp_sync_2ff``
      - two-flop synchronizer
      - every level crossing
