@@ -7,9 +7,9 @@ module shp_rst_release (
     output logic rst_no
 );
 
-  // One flop per instance, so that synthesis cannot join the copies that share a reset out
-  // among groups of flops. Every copy fed from one synchronized reset leaves reset on the same
-  // edge, because its input is timed as a recovery path in clk_i.
+  // The wrapper holds one flop, so that the copies that share one reset out among groups of flops
+  // stay apart in synthesis. Copies fed from one synchronized reset all leave reset on the same
+  // edge, because their input is timed as a recovery path in clk_i.
   logic out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
