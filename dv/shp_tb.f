@@ -4,6 +4,7 @@ ${SHP_ROOT}/dv/tb/shp_tb_pkg.sv
 ${SHP_ROOT}/dv/model/shp_ref_model.sv
 ${SHP_ROOT}/dv/model/shp_ref_clock.sv
 ${SHP_ROOT}/dv/model/shp_ref_system.sv
+${SHP_ROOT}/dv/model/shp_ref_modes.sv
 ${SHP_ROOT}/dv/models/shp_tb_ro_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_pll_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_vreg_model.sv

@@ -26,6 +26,8 @@ module shp_tb_ret_model
   int unsigned restores[NUM_DOMAINS];
   realtime     save_time[NUM_DOMAINS];
   realtime     restore_time[NUM_DOMAINS];
+  logic [31:0] saved_value[NUM_DOMAINS];      // flops taken by the last save pulse
+  logic [31:0] restored_value[NUM_DOMAINS];   // flops given back by the last restore pulse
   int unsigned violations;
 
   initial begin
@@ -37,6 +39,8 @@ module shp_tb_ret_model
       sram_valid[d]   = 1'b0;
       save_time[d]    = -1.0;
       restore_time[d] = -1.0;
+      saved_value[d]    = 'x;
+      restored_value[d] = 'x;
     end
   end
 
@@ -60,6 +64,8 @@ module shp_tb_ret_model
     restores[d]     = 0;
     save_time[d]    = -1.0;
     restore_time[d] = -1.0;
+    saved_value[d]    = 'x;
+    restored_value[d] = 'x;
   endfunction
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_dom
@@ -89,6 +95,7 @@ module shp_tb_ret_model
       if (rst_released_i[d] !== 1'b1) flag(d, "save pulse after the reset asserted");
       shadow[d]       = live[d];
       shadow_valid[d] = 1'b1;
+      saved_value[d]  = live[d];
     end
 
     // RESTORE: after the reset release, with power and a save to restore
@@ -98,8 +105,9 @@ module shp_tb_ret_model
       if (powered_i[d] !== 1'b1) flag(d, "restore pulse on an unpowered domain");
       if (rst_released_i[d] !== 1'b1) flag(d, "restore pulse with the reset asserted");
       if (!shadow_valid[d]) flag(d, "restore pulse without a save");
-      live[d]         = shadow[d];
-      shadow_valid[d] = 1'b0;
+      live[d]           = shadow[d];
+      restored_value[d] = shadow[d];
+      shadow_valid[d]   = 1'b0;
     end
 
   end

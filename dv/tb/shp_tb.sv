@@ -341,6 +341,13 @@ module shp_tb;
     always @(dom_rst_released[d]) if (mon_en) log_event(d, dom_rst_released[d] ? EV_RST_OFF : EV_RST_ON);
   end
 
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_pmon
+    always @(pstate[c]) if (mon_en) log_event(D_CL0 + c, pstate_event(pstate[c]));
+    always @(preq[c]) if (mon_en) log_event(D_CL0 + c, preq[c] === 1'b1 ? EV_PREQ_HI : EV_PREQ_LO);
+    always @(posedge paccept[c]) if (mon_en) log_event(D_CL0 + c, EV_PACCEPT);
+    always @(posedge pdeny[c]) if (mon_en) log_event(D_CL0 + c, EV_PDENY);
+  end
+
   // RAMP ACCOUNTING
   // A domain ramps from its trickle enable until PWRGOOD_CNT sys cycles after its main ack.
   // The count starts at the ack pin, ahead of the controller's synchronized copy, so the

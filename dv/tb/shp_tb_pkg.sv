@@ -136,8 +136,28 @@ package shp_tb_pkg;
     EV_RST_OFF,
     EV_RESTORE,
     EV_QREQ_HI,
-    EV_RST_ON
+    EV_RST_ON,
+    EV_PSTATE_OFF,   // cluster P-Channel pins from here on
+    EV_PSTATE_RET,
+    EV_PSTATE_ON,
+    EV_PREQ_HI,
+    EV_PACCEPT,
+    EV_PDENY,
+    EV_PREQ_LO
   } pin_event_e;
+
+  function automatic bit p_event(pin_event_e kind);
+    return kind >= EV_PSTATE_OFF;
+  endfunction
+
+  // PSTATE pins that hold no cluster state are logged as OFF and fail the comparison there
+  function automatic pin_event_e pstate_event(logic [PSTATE_W-1:0] value);
+    case (value)
+      PST_ON:  return EV_PSTATE_ON;
+      PST_RET: return EV_PSTATE_RET;
+      default: return EV_PSTATE_OFF;
+    endcase
+  endfunction
 
   typedef struct {
     pin_event_e kind;
