@@ -565,7 +565,15 @@ package shp_ref_modes;
           add(d, EV_QREQ_LO);
           add(d, EV_QACCEPT);
           add(d, EV_ISO_ON);
-          if (power.ret_en[d]) add(d, EV_SAVE);
+          if (power.ret_en[d]) begin
+            add(d, EV_SAVE);
+            shadow[d]     = live[d];
+            last_saved[d] = live[d];
+            save_valid[d] = 1'b1;
+            saves[d]++;
+          end
+          sram_pins[d] = sram_off[d] ? SRAM_OFF : SRAM_RET;
+          if (sram_off[d]) sram_valid[d] = 1'b0;
           add(d, EV_MAIN_OFF);
           add(d, EV_TRICKLE_OFF);
           add(d, EV_PREQ_LO);

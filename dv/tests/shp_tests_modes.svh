@@ -298,7 +298,11 @@ class md_steps;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       retention = md_model.entered == MODE_SLEEP || model.ret_en[d];
       reach[d]  = md_model.measure_reach(d, retention);
-      if (!md_model.set[d] && event_log[d].size() != 0) started[d] = 1'b1;
+      for (int i = 0; i < event_log[d].size(); i++) begin
+        if (!md_model.set[d] && (ordered_kind(event_log[d][i].kind) || p_event(event_log[d][i].kind))) begin
+          started[d] = 1'b1;
+        end
+      end
     end
     md_model.abort(why, domain, reach, started);
   endtask
