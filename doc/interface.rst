@@ -1369,8 +1369,9 @@ the abort is recorded then and the FSM moves when the request is answered.
 
 shp_lpi reports device activity only for a powered domain whose Q-Channel is
 stopped, so the device source wakes IDLE, and wakes SLEEP only from a domain
-of the set that has not yet powered down. Device activity does not apply to
-OFF.
+of the set that has not yet powered down. Once SLEEP is entered every domain
+of the set is down, so device activity can abort a SLEEP entry but cannot
+end SLEEP. Device activity does not apply to OFF.
 
 An event counts when its WAKE_EN bit is 1. A counted event sets its
 WAKE_CAUSE bit in every FSM state but ACTIVE and the cold wait. It is taken as a wake in the
@@ -2887,7 +2888,15 @@ Reset behaviour
 While ``rst_asserted_i[c]`` is 1, ``preq_o`` is 0 and PSTATE is PST_OFF,
 so the device leaves its reset in PST_OFF, and a handshake in progress is
 abandoned. After the release the controller starts from PST_OFF and
-follows ``p_req_state_i``. shp_pd_ctl asks for PST_ON after the reset
+follows ``p_req_state_i``.
+
+``rst_asserted_i`` is the inverse of the ``rst_released_i`` that ends the
+domain controller's RESET state, so both see the release at the same edge.
+After a power-down to PST_RET the request still names PST_RET at that edge,
+and PSTATE moves to PST_RET for one cycle. The request changes to PST_ON at
+the same edge, so PSTATE moves to PST_ON in the next cycle and PREQ rises
+only for PST_ON. The device does not read PSTATE while PREQ is low, so the
+extra move is not a handshake. shp_pd_ctl asks for PST_ON after the reset
 release of a power-up, so a warm reset of a cluster that stays NORMAL
 also ends with a handshake back to PST_ON.
 

@@ -47,42 +47,92 @@ Lists
 System modes and P-Channels
 ---------------------------
 
-Each mode test checks every domain's event log against the model, the
-P-Channel order and PSTATE, the retention contents saved and restored, the
-pre-entry targets, WAKE_CAUSE and the SYS_MODE interrupt.
+The mode model (``dv/model/shp_ref_modes.sv``) follows SYS_MODE writes,
+wakes, aborts, warm resets and the hot shutdown at the transaction level.
+From the pre-entry targets and the IDLE and SLEEP masks it predicts:
+
+- each domain's ordered pin log, with the cluster P-Channel pins (PSTATE
+  moves, PREQ rise and fall, PACCEPT, PDENY) as a second ordered stream;
+- where the two streams meet, the order the specification fixes: a move off
+  or to retention is accepted before QREQn falls, and a move on comes after
+  isolation is released;
+- SYS_STAT (MODE, REQUESTED, ENTRY, EXIT, BOOT_DONE, HOT, ABORT and, with a
+  deny, ABORT_DOMAIN), SYS_MODE, WAKE_EN with WAKE_CAUSE, and the PD_DONE,
+  PD_ERR, LPI_ERR, CLK_FAIL, DVFS_ERR and SYS_MODE bits of IRQ_STATUS;
+- PD_TARGET and every PD_STAT, PSTATE and the state each P-Channel device
+  accepted, the SRAM pins, RST_CAUSE after a reset;
+- the retention model's save and restore counts, the values saved and
+  restored, the flops of every domain that is on and the SRAM contents.
+
+In an aborted entry the point that each domain's power-down had reached is
+read from its own pin log, and the model gives the rest of the log from
+that point by the cancel rules. Every mode test compares all of the above
+once the entry, the exit or the abort has settled.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Case
+     - Case and what the model predicts
    * - ``mode_idle_wake_pin``, ``_host``, ``_timer``, ``_device``
-     - IDLE entered and left by each wake source; a firmware PD_REQ during
-       IDLE is refused
+     - IDLE entered and left by each wake source. QREQn falls and is
+       accepted on the IDLE set and rises at the exit, no power or P-Channel
+       event, the set's clocks stopped, a firmware PD_REQ refused with
+       PD_ERR.STATE, flops kept, WAKE_CAUSE of the source only
    * - ``mode_sleep_wake_pin``, ``_host``, ``_timer``
-     - SLEEP with retention entered and left by each wake source
+     - SLEEP entered and left. The set powers down with a save, the clusters
+       move to PST_RET first, SRAM pins at retention, then the set powers up
+       with its restore. PSTATE passes PST_RET at the reset release and
+       returns to PST_ON. Flops and SRAM back as written
+   * - ``mode_sleep_device_in_sleep``
+     - QACTIVE and PACTIVE of devices of the set while SLEEP holds: the
+       devices are down, so SLEEP stays and no WAKE_CAUSE bit is set; a pin
+       wake then ends it
    * - ``mode_off_wake_pin``, ``_host``, ``_timer``
-     - OFF entered and left; PLLs off and regulator codes at their park
-       entry during OFF, back afterwards, SYS at 450 MHz
+     - OFF entered and left. Every domain down (PERIPH with retention),
+       PLLs off, OPP 0 regulator codes, SYS on the reference; then every
+       domain up, the domains off before the entry down again, PLLs,
+       configurations and codes as before, SYS at 450 MHz, COMPUTE clocks
+       at the rail's rate, SRAM kept through the pins at retention
    * - ``mode_off_apb_traffic``
-     - APB traffic through the OFF entry and exit, in the first cycle the
-       core allows
+     - the OFF cycle with APB traffic throughout, and a PD_REQ_SET accepted
+       as the first access after SYS_STAT reads ACTIVE
    * - ``mode_off_wake_before_poweroff``, ``_at_poweroff``, ``_after_poweroff``
-     - a wake at three points of the OFF entry, against the cancel rules
-   * - ``mode_sleep_device_abort``, ``mode_sleep_deny``
-     - device activity or a deny aborts a SLEEP entry; ABORT and
-       ABORT_DOMAIN
+     - a pin wake at three points of the OFF entry: ABORT wake, each
+       domain's log completed by the cancel rules, the pre-entry targets
+       through the OFF exit path
+   * - ``mode_sleep_device_abort``, ``lpi_p_pactive_wake``
+     - QACTIVE of L2, or PACTIVE of CL4 once it has moved to retention,
+       aborts a SLEEP entry: ABORT wake, WAKE_CAUSE device, logs by the
+       cancel rules, targets and flops back
+   * - ``mode_sleep_deny``, ``mode_sleep_p_deny``
+     - L2 denies its quiesce, or CL4 its move to retention, in a SLEEP entry:
+       ABORT deny with the domain, PD_ERR.DENY from the mode source, and for
+       CL4 PSTATE left at the denied PST_RET with the device at PST_ON
+   * - ``mode_ret_power_cycle``
+     - firmware power cycle of CL3 and L2 with retention (L2 with its SRAM
+       off) and of CL5 without: saved and restored values, SRAM kept or lost
+       as the pins say, CL3 through PST_RET
    * - ``mode_hot_shutdown_boot``, ``mode_crit_in_off_entry``
-     - crit, hot shutdown, cool-down, wake and the cold boot with RST_CAUSE
-       thermal
-   * - ``mode_wdog_in_idle``, ``review2_4_wdog_in_idle``
-     - a watchdog warm reset in IDLE restarts the clocks and returns to
-       ACTIVE
+     - crit, hot shutdown (HOT, MODE and REQUESTED OFF, every domain down,
+       PLLs parked), a wake and the cool-down in either order, then the cold
+       boot: RST_CAUSE thermal, ALL_ON logs, no restore, WAKE_CAUSE kept
+       through the reset, no SYS_MODE interrupt
+   * - ``lpi_p_forced_hot``
+     - a cluster that never answers its P-Channel in a hot shutdown: PREQ
+       stays high through the power-down and falls with the cluster reset,
+       LPI_FORCED
+   * - ``mode_wdog_in_idle``
+     - a watchdog warm reset in IDLE: every NORMAL domain but HOST quiesced,
+       reset and released, clusters back to PST_ON, IDLE left without a
+       WAKE_CAUSE bit, RST_CAUSE watchdog
    * - ``mode_brownout_sleep_entry``
-     - a brownout during a SLEEP entry boots normally
-   * - ``lpi_p_deny``, ``lpi_p_pactive_wake``, ``lpi_p_timeout``, ``lpi_p_forced_hot``
-     - P-Channel deny, PACTIVE wake, timeout with LPI_ERR, and the forced
-       handshake of a hot shutdown
+     - a brownout in a SLEEP entry: the always-on window at its reset values,
+       RST_CAUSE brownout, an ordinary boot with no restore
+   * - ``lpi_p_deny``, ``lpi_p_timeout``
+     - P-Channel denies retried after the backoff (PSTATE kept, only PREQ
+       again), then the move, power-down and power-up; a P-Channel timeout
+       with LPI_ERR and PREQ held until the late accept
 
 Targets at 450 MHz
 ------------------
@@ -151,5 +201,3 @@ mid-traffic. ``random_timeout`` pushes switch acks, PLL lock and regulator
 answers past their timeouts. Registers and event logs are compared with the
 model every eight operations.
 
-The model does not yet predict the system modes or the P-Channel events; the
-mode tests check those from the device models' logs and the cancel rules.

@@ -499,7 +499,7 @@ package shp_ref_modes;
     // before an OFF entry powers up and down again when the OFF exit path has time to
     // start it, which started says.
     function void abort(int unsigned why, int unsigned domain, reach_t reach[NUM_DOMAINS],
-                        dom_vec_t started);
+                        dom_vec_t started, bit p_deny = 1'b0);
       if (abort_cause == ABORT_NONE) begin
         abort_cause  = why;
         abort_domain = why == ABORT_DENY ? domain : 0;
@@ -517,8 +517,14 @@ package shp_ref_modes;
         MODE_SLEEP: begin
           sram_off &= ~set;
           for (int d = 0; d < NUM_DOMAINS; d++) begin
-            if (why == ABORT_DENY && d == domain) q_denied(d);
-            else if (set[d]) cancelled_down(d, 1'b1, reach[d]);
+            if (why == ABORT_DENY && d == domain && p_deny) begin
+              p_denied(d, PST_RET);
+              request[d] = PST_ON;
+            end else if (why == ABORT_DENY && d == domain) begin
+              q_denied(d);
+            end else if (set[d]) begin
+              cancelled_down(d, 1'b1, reach[d]);
+            end
           end
         end
         default: begin
@@ -542,6 +548,32 @@ package shp_ref_modes;
       exit_busy = 1'b0;
       irq[IRQ_SYS_MODE] = 1'b1;
       if (why == ABORT_DENY) irq[IRQ_PD_ERR] = 1'b1;
+    endfunction
+
+    // WARM RESET
+    // Every NORMAL domain but HOST is quiesced and reset, and its channel leaves through
+    // Q_EXIT after the release chain; a domain of the IDLE set is already stopped. A cluster
+    // reset puts PSTATE to OFF, and the request, still ON, moves it back after the release.
+    function void warm_reset(dom_vec_t stopped, rst_cause_e source);
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (!power.target[d] || d == D_HOST) continue;
+        if (!stopped[d]) begin
+          add(d, EV_QREQ_LO);
+          add(d, EV_QACCEPT);
+        end
+        live[d] = RET_RESET_VALUE;
+        if (d < NUM_CLUSTERS) begin
+          p_reset(d);
+          p_move(d, PST_ON);
+        end
+        add(d, EV_QREQ_HI);
+      end
+      if (mode != MODE_ACTIVE) begin
+        mode      = MODE_ACTIVE;
+        requested = MODE_ACTIVE;
+        irq[IRQ_SYS_MODE] = 1'b1;
+      end
+      cause = source;
     endfunction
 
     // HOT SHUTDOWN

@@ -289,7 +289,7 @@ class md_steps;
   // ABORTS
   // The step each domain of the entry had reached, taken from its pin log once the abort has
   // settled; the model predicts the rest of the log from it by the cancel rules
-  static task abort(int unsigned why, int unsigned domain, string what);
+  static task abort(int unsigned why, int unsigned domain, string what, bit p_deny = 1'b0);
     reach_t   reach[NUM_DOMAINS];
     dom_vec_t started;
     bit       retention;
@@ -304,7 +304,7 @@ class md_steps;
         end
       end
     end
-    md_model.abort(why, domain, reach, started);
+    md_model.abort(why, domain, reach, started, p_deny);
   endtask
 
 endclass
@@ -453,9 +453,16 @@ task automatic md_cycle_traffic();
   md_steps::wake(WAKE_PIN, '0);
   md_steps::wait_mode(MODE_ACTIVE, {what, ": exit"});
   check(md_model.wake(WAKE_PIN), $sformatf("%s: the model takes no exit", what));
+
+  // The first firmware request after SYS_STAT reads ACTIVE is accepted
+  pd_set(dom_vec_t'(1) << D_BOOTROM);
+  md_model.down_mask(dom_vec_t'(1) << D_BOOTROM, 1'b0);
   check(rb_traffic_done >= before_exit + 4,
         $sformatf("%0d background transfers during the OFF exit", rb_traffic_done - before_exit));
   rb_traffic_run = 1'b0;
+  wait_pd_state(D_BOOTROM, PD_OFF);
+  pd_clr(dom_vec_t'(1) << D_BOOTROM);
+  md_model.up_mask(dom_vec_t'(1) << D_BOOTROM);
   wait_sys(40);
   md_steps::check_all(what);
   md_steps::check_rails_back(what);
@@ -509,6 +516,60 @@ task automatic test_md_sleep_deny();
         $sformatf("PD_ERR 'h%08h, expected DENY SRC mode DOMAIN L2", word));
   qdev_mode[D_L2] = QDEV_ACCEPT;
   md_steps::check_all(what);
+endtask
+
+// A cluster of the set denies its move to retention: ABORT deny with the cluster, and PSTATE
+// keeps the denied value because the request returns to the state the device holds
+task automatic test_md_sleep_p_deny();
+  logic [31:0] word;
+  string       what;
+  what = "SLEEP entry with a P-Channel deny";
+  set_watchdog(3_000_000);
+  md_steps::setup();
+  reg_write(REG_PD_ERR, 32'hFF);
+  md_steps::clear();
+  u_pdev.mode[4] = u_pdev.PDEV_DENY;
+  md_steps::write_mode(MODE_SLEEP);
+  md_steps::wait_mode(MODE_ACTIVE, what);
+  check(u_pdev.denies[4] == 1, $sformatf("%s: CL4 denied %0d times", what, u_pdev.denies[4]));
+  md_steps::abort(ABORT_DENY, 4, what, 1'b1);
+  reg_read(REG_PD_ERR, word);
+  check((word & PD_ERR_DENY) != 0 && word[9:8] == 2'(REQ_MODE),
+        $sformatf("%s: PD_ERR 'h%08h, expected DENY with SRC mode", what, word));
+  u_pdev.mode[4] = u_pdev.PDEV_ACCEPT;
+  md_steps::check_all(what);
+endtask
+
+// RETENTION ACROSS A POWER CYCLE
+// CL3 and L2 save to retention, L2 with its SRAM off and CL5 without retention; each is
+// powered down and up by firmware
+task automatic test_md_ret_power_cycle();
+  string    what;
+  dom_vec_t mask;
+  what = "power cycle with retention";
+  set_watchdog(2_000_000);
+  md_steps::setup();
+  mask = dom_vec_t'((1 << 3) | (1 << 5) | (1 << (D_CL0_MEM + 3)) | (1 << D_L2));
+  reg_write(REG_RET_EN, 32'((1 << 3) | (1 << D_L2)));
+  reg_write(REG_SRAM_OFF, 32'(1 << D_L2));
+  model.ret_en[3]    = 1'b1;
+  model.ret_en[D_L2] = 1'b1;
+  md_model.sram_off  = dom_vec_t'(1 << D_L2);
+  md_steps::clear();
+  pd_set(mask);
+  md_model.down_mask(mask, 1'b0);
+  wait_targets(mask, model.target);
+  md_steps::check_domains({what, ": down"});
+  md_steps::check_logs({what, ": down"});
+  md_steps::check_retention({what, ": down"});
+  md_steps::clear();
+  pd_clr(mask);
+  md_model.up_mask(mask);
+  wait_targets(mask, model.target);
+  md_steps::check_domains({what, ": up"});
+  md_steps::check_logs({what, ": up"});
+  md_steps::check_retention({what, ": up"});
+  md_steps::check_irq(what);
 endtask
 
 // P-CHANNEL CASES
@@ -696,16 +757,17 @@ task automatic test_lpi_p_forced_hot();
 endtask
 
 // WARM RESET IN IDLE, BROWNOUT IN THE SLEEP ENTRY
-// The warm reset ends IDLE through IDLE_RUN without a WAKE_CAUSE bit; the model does not
-// predict the warm-reset quiesce, so the logs are compared for the entry only
+// The warm reset ends IDLE through IDLE_RUN without a WAKE_CAUSE bit
 task automatic test_md_wdog_in_idle();
-  realtime deadline;
-  string   what;
-  what = "warm reset in IDLE";
+  realtime  deadline;
+  string    what;
+  dom_vec_t idle_set;
+  what     = "warm reset in IDLE";
+  idle_set = dom_vec_t'((1 << D_MGMT) | (1 << D_DMA));
   set_watchdog(2_000_000);
   md_steps::setup();
-  reg_write(REG_IDLE_MASK, 32'((1 << D_MGMT) | (1 << D_DMA)));
-  md_model.idle_mask = dom_vec_t'((1 << D_MGMT) | (1 << D_DMA));
+  reg_write(REG_IDLE_MASK, 32'(idle_set));
+  md_model.idle_mask = idle_set;
   md_steps::clear();
   md_steps::write_mode(MODE_IDLE);
   md_steps::wait_mode(MODE_IDLE, what);
@@ -724,17 +786,11 @@ task automatic test_md_wdog_in_idle();
         "warm reset in IDLE: MGMT not reset and released within 200 us");
   if (rst_n[R_MGMT] !== 1'b1) report();
   md_steps::wait_mode(MODE_ACTIVE, what);
-  md_model.exit_done();
-  md_model.cause = CAUSE_WDOG;
+  md_model.warm_reset(md_model.set, CAUSE_WDOG);
   reg_read_check(REG_RST_CAUSE, 32'(md_model.cause));
-  md_steps::check_stat({what, ": after"});
-  md_steps::check_wake({what, ": after"});
-  md_steps::check_domains({what, ": after"});
+  md_steps::check_all({what, ": after"});
   check(clk_live[D_MGMT] && clk_live[D_DMA], "MGMT or DMA clock not running after the warm reset");
   ck_check_mhz(C_DMA, ck_expect(C_DMA, SRC_RO, 1), "DMA clock after the warm reset", 400ns);
-  for (int d = 0; d < NUM_DOMAINS; d++) begin
-    if (model.target[d]) check(qreqn[d] === 1'b1, $sformatf("%s: %s QREQn low after the reset", what, dom_name(d)));
-  end
 endtask
 
 // A brownout resets the always-on window too, so the boot sees none of the entry
@@ -792,6 +848,8 @@ task automatic run_modes_test(input string name, output bit known);
     "mode_off_wake_at_poweroff":     fork md_off_entry_wake(1); join
     "mode_off_wake_after_poweroff":  fork md_off_entry_wake(2); join
     "mode_sleep_deny":               fork test_md_sleep_deny(); join
+    "mode_sleep_p_deny":             fork test_md_sleep_p_deny(); join
+    "mode_ret_power_cycle":          fork test_md_ret_power_cycle(); join
     "mode_hot_shutdown_boot":        fork test_md_hot_shutdown(); join
     "mode_crit_in_off_entry":        fork test_md_crit_in_off_entry(); join
     "mode_wdog_in_idle":             fork test_md_wdog_in_idle(); join
