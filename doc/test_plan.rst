@@ -84,6 +84,10 @@ once the entry, the exit or the abort has settled.
        move to PST_RET first, SRAM pins at retention, then the set powers up
        with its restore. PSTATE passes PST_RET at the reset release and
        returns to PST_ON. Flops and SRAM back as written
+   * - ``mode_idle_entry_wake``, ``mode_idle_deny``
+     - DMA answers its IDLE quiesce late and a pin wake comes, or DMA denies
+       it: ABORT wake or deny with DMA, every channel of the set back to
+       running, no PD_ERR for the Q-Channel deny
    * - ``mode_sleep_device_in_sleep``
      - QACTIVE and PACTIVE of devices of the set while SLEEP holds: the
        devices are down, so SLEEP stays and no WAKE_CAUSE bit is set; a pin
@@ -93,7 +97,10 @@ once the entry, the exit or the abort has settled.
        PLLs off, OPP 0 regulator codes, SYS on the reference; then every
        domain up, the domains off before the entry down again, PLLs,
        configurations and codes as before, SYS at 450 MHz, COMPUTE clocks
-       at the rail's rate, SRAM kept through the pins at retention
+       at the rail's rate, SRAM kept through the pins at retention. Each
+       rail reaches its pre-entry code before its PLL is enabled, and the
+       pre-entry power-downs start after every ALL_ON ramp and after MGMT
+       leaves reset
    * - ``mode_off_apb_traffic``
      - the OFF cycle with APB traffic throughout, and a PD_REQ_SET accepted
        as the first access after SYS_STAT reads ACTIVE

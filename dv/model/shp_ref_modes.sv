@@ -547,7 +547,8 @@ package shp_ref_modes;
       entry     = 1'b0;
       exit_busy = 1'b0;
       irq[IRQ_SYS_MODE] = 1'b1;
-      if (why == ABORT_DENY) irq[IRQ_PD_ERR] = 1'b1;
+      // A deny in the IDLE entry comes from the Q-Channel alone, not from a domain controller
+      if (why == ABORT_DENY && entered != MODE_IDLE) irq[IRQ_PD_ERR] = 1'b1;
     endfunction
 
     // WARM RESET

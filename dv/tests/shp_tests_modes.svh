@@ -277,6 +277,73 @@ class md_steps;
     end
   endfunction
 
+  // OFF EXIT ORDER
+  // Each rail's regulator reaches its pre-entry code before its PLL is enabled again
+  static realtime vreg_settled[NUM_RAILS];
+  static realtime pll_enabled[NUM_PLLS];
+
+  static task watch_rail(int r);
+    vreg_settled[r] = -1.0;
+    wait (vreg_req[r] === 1'b1 && vreg_code[r] == md_pre_vcode[r] && vreg_ack[r] === 1'b1);
+    vreg_settled[r] = $realtime;
+  endtask
+
+  static task watch_pll(int p);
+    pll_enabled[p] = -1.0;
+    @(posedge pll_en[p]);
+    pll_enabled[p] = $realtime;
+  endtask
+
+  static task watch_exit();
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      fork
+        automatic int rail = r;
+        watch_rail(rail);
+      join_none
+    end
+    for (int p = 0; p < NUM_PLLS; p++) begin
+      fork
+        automatic int pll = p;
+        watch_pll(pll);
+      join_none
+    end
+  endtask
+
+  // Voltage before frequency on every rail; every domain ramps for ALL_ON before the
+  // pre-entry power-downs, which start only once MGMT is out of reset
+  static function void check_exit_order(dom_vec_t pre, string what);
+    rail_e   rail;
+    realtime mgmt_out;
+    realtime first_down;
+    realtime last_up;
+    for (int p = 0; p < NUM_PLLS; p++) begin
+      if (!md_pre_pll_en[p]) continue;
+      rail = p < 2 ? RAIL_COMPUTE : (p == 2 ? RAIL_NOC : RAIL_SOC);
+      check(vreg_settled[rail] >= 0 && pll_enabled[p] > vreg_settled[rail],
+            $sformatf("%s: PLL%0d enabled at %0t, rail %0d at its pre-entry code at %0t", what, p,
+                      pll_enabled[p], rail, vreg_settled[rail]));
+    end
+    mgmt_out   = event_time(D_MGMT, EV_RST_OFF);
+    first_down = -1.0;
+    last_up    = -1.0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      realtime up_time;
+      up_time = event_time(d, EV_TRICKLE_ON);
+      if (up_time > last_up) last_up = up_time;
+      if (!pre[d]) begin
+        for (int i = 0; i < event_log[d].size(); i++) begin
+          if (event_log[d][i].kind == EV_QREQ_LO || event_log[d][i].kind == EV_PSTATE_OFF) begin
+            if (first_down < 0 || event_log[d][i].time_ns < first_down) first_down = event_log[d][i].time_ns;
+            break;
+          end
+        end
+      end
+    end
+    check(mgmt_out >= 0 && first_down > mgmt_out && first_down > last_up,
+          $sformatf("%s: first pre-entry power-down at %0t, MGMT out of reset at %0t, last ramp start at %0t",
+                    what, first_down, mgmt_out, last_up));
+  endfunction
+
   // PLLs off, rails at their OPP 0 codes, SYS parked on the reference
   static task check_parked(string what);
     check(pll_en === '0, $sformatf("%s: PLL enables %b", what, pll_en));
@@ -375,13 +442,44 @@ task automatic md_cycle(sys_mode_e mode, int source);
   endcase
 
   // EXIT
+  if (mode == MODE_OFF) md_steps::watch_exit();
   md_steps::wake(source, md_model.set);
   md_steps::wait_mode(MODE_ACTIVE, {what, ": exit"});
   md_steps::device_idle();
   check(md_model.wake(source), $sformatf("%s: the model takes no exit", what));
   md_steps::check_all({what, ": exit"});
-  if (mode == MODE_OFF) md_steps::check_rails_back(what);
+  if (mode == MODE_OFF) begin
+    md_steps::check_rails_back(what);
+    md_steps::check_exit_order(md_model.pre_target, what);
+  end
   md_steps::check_clocks({what, ": after the exit"});
+endtask
+
+// IDLE ENTRY ABORTED
+// DMA answers its quiesce late; a pin wake or its deny ends the entry while it waits
+task automatic md_idle_entry_abort(bit deny);
+  string   what;
+  realtime deadline;
+  what = deny ? "IDLE entry with a deny" : "wake during the IDLE entry";
+  set_watchdog(3_000_000);
+  md_steps::setup();
+  md_steps::clear();
+  if (deny) qdev_mode[D_DMA] = QDEV_DENY;
+  else qdev_delay_cycles[D_DMA] = 200;
+  md_steps::write_mode(MODE_IDLE);
+  deadline = $realtime + 50us;
+  while (qreqn[D_DMA] === 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  check(qreqn[D_DMA] === 1'b0, $sformatf("%s: DMA never asked to stop", what));
+  if (!deny) begin
+    md_steps::wake(WAKE_PIN, '0);
+    md_model.wake_cause[WAKE_PIN] = 1'b1;
+  end
+  md_steps::wait_mode(MODE_ACTIVE, what);
+  qdev_mode[D_DMA]         = QDEV_ACCEPT;
+  qdev_delay_cycles[D_DMA] = 2;
+  md_steps::abort(deny ? ABORT_DENY : ABORT_WAKE, D_DMA, what);
+  md_steps::check_all(what);
+  md_steps::check_clocks(what);
 endtask
 
 // DEVICE ACTIVITY IN SLEEP
@@ -839,6 +937,8 @@ task automatic run_modes_test(input string name, output bit known);
     "mode_sleep_wake_host":          fork md_cycle(MODE_SLEEP, WAKE_HOST); join
     "mode_sleep_wake_timer":         fork md_cycle(MODE_SLEEP, WAKE_TIMER); join
     "mode_sleep_device_abort":       fork md_sleep_device_abort(); join
+    "mode_idle_entry_wake":          fork md_idle_entry_abort(1'b0); join
+    "mode_idle_deny":                fork md_idle_entry_abort(1'b1); join
     "mode_sleep_device_in_sleep":    fork md_sleep_device_in_sleep(); join
     "mode_off_wake_pin":             fork md_cycle(MODE_OFF, WAKE_PIN); join
     "mode_off_wake_host":            fork md_cycle(MODE_OFF, WAKE_HOST); join
