@@ -349,13 +349,14 @@ package shp_ref_modes;
 
     // EXIT
     // A counted wake sets its WAKE_CAUSE bit in every state but ACTIVE; returns 1 when it
-    // starts an exit
+    // starts an exit, which exit_done ends
     function bit wake(int unsigned source);
       if (!wake_en[source]) return 1'b0;
       if (mode == MODE_ACTIVE && !entry && !hot) return 1'b0;
       wake_cause[source] = 1'b1;
-      if (hot || entry) return 1'b0;
-      exit_done();
+      if (hot || entry || exit_busy) return 1'b0;
+      exit_busy = 1'b1;
+      requested = MODE_ACTIVE;
       return 1'b1;
     endfunction
 

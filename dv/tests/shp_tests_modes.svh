@@ -96,6 +96,18 @@ class md_steps;
           $sformatf("%s: SYS_STAT 'h%08h, expected %s with no entry or exit", what, word, mode.name()));
   endtask
 
+  // Poll SYS_STAT until the exit is seen running
+  static task wait_exit(string what, realtime limit = 20us);
+    logic [31:0] word;
+    realtime     deadline;
+    deadline = $realtime + limit;
+    do begin
+      reg_read(REG_SYS_STAT, word);
+      if (word[5]) break;
+    end while ($realtime < deadline);
+    check(word[5] === 1'b1, $sformatf("%s: SYS_STAT 'h%08h, no exit seen", what, word));
+  endtask
+
   // REGISTER CHECKS
   static task check_stat(string what);
     reg_read_check(REG_SYS_STAT, md_model.sys_stat(), md_model.sys_stat_mask());
@@ -400,7 +412,13 @@ task automatic md_cycle(sys_mode_e mode, int source);
   md_steps::clear();
 
   // ENTRY
+  // SLEEP and OFF entries take microseconds, long enough to read the entry state and to see a
+  // second SYS_MODE write refused
   md_steps::write_mode(mode);
+  if (mode != MODE_IDLE) begin
+    md_steps::check_stat({what, ": during the entry"});
+    md_steps::write_mode(MODE_ACTIVE);
+  end
   md_steps::wait_mode(mode, {what, ": entry"});
   md_model.entry_done();
   md_steps::check_stat({what, ": entry"});
@@ -441,13 +459,27 @@ task automatic md_cycle(sys_mode_e mode, int source);
     end
   endcase
 
+  // A second mode is refused while one is entered
+  md_steps::write_mode(mode == MODE_IDLE ? MODE_SLEEP : MODE_IDLE);
+
   // EXIT
   if (mode == MODE_OFF) md_steps::watch_exit();
   md_steps::wake(source, md_model.set);
+  check(md_model.wake(source), $sformatf("%s: the model takes no exit", what));
+  if (mode == MODE_OFF) begin
+    md_steps::wait_exit({what, ": exit"});
+    md_steps::check_stat({what, ": during the exit"});
+    md_steps::write_mode(MODE_IDLE);
+  end
   md_steps::wait_mode(MODE_ACTIVE, {what, ": exit"});
   md_steps::device_idle();
-  check(md_model.wake(source), $sformatf("%s: the model takes no exit", what));
+  md_model.exit_done();
   md_steps::check_all({what, ": exit"});
+
+  // ACTIVE written in ACTIVE is accepted and raises the SYS_MODE interrupt
+  md_steps::write_mode(MODE_ACTIVE);
+  md_steps::check_stat({what, ": ACTIVE written"});
+  md_steps::check_irq({what, ": ACTIVE written"});
   if (mode == MODE_OFF) begin
     md_steps::check_rails_back(what);
     md_steps::check_exit_order(md_model.pre_target, what);
@@ -506,9 +538,10 @@ task automatic md_sleep_device_in_sleep();
   md_steps::check_wake({what, ": devices active"});
 
   md_steps::wake(WAKE_PIN, '0);
+  check(md_model.wake(WAKE_PIN), $sformatf("%s: the model takes no exit", what));
   md_steps::wait_mode(MODE_ACTIVE, {what, ": exit"});
   md_steps::device_idle();
-  check(md_model.wake(WAKE_PIN), $sformatf("%s: the model takes no exit", what));
+  md_model.exit_done();
   md_steps::check_all({what, ": exit"});
 endtask
 
@@ -549,8 +582,9 @@ task automatic md_cycle_traffic();
   check(rb_traffic_done >= 4, $sformatf("%0d background transfers during the OFF entry", rb_traffic_done));
   before_exit = rb_traffic_done;
   md_steps::wake(WAKE_PIN, '0);
-  md_steps::wait_mode(MODE_ACTIVE, {what, ": exit"});
   check(md_model.wake(WAKE_PIN), $sformatf("%s: the model takes no exit", what));
+  md_steps::wait_mode(MODE_ACTIVE, {what, ": exit"});
+  md_model.exit_done();
 
   // The first firmware request after SYS_STAT reads ACTIVE is accepted
   pd_set(dom_vec_t'(1) << D_BOOTROM);
@@ -817,7 +851,7 @@ task automatic test_md_hot_shutdown();
   md_steps::clear();
   md_crit();
   md_wait_hot_off("hot shutdown", '0);
-  reg_write_err(REG_SYS_MODE, 32'(MODE_ACTIVE));
+  md_steps::write_mode(MODE_ACTIVE);
   md_hot_exit("hot shutdown", 1'b1);
 endtask
 
