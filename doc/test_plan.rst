@@ -89,9 +89,9 @@ once the entry, the exit or the abort has settled.
        it: ABORT wake or deny with DMA, every channel of the set back to
        running, no PD_ERR for the Q-Channel deny
    * - ``mode_sleep_device_in_sleep``
-     - QACTIVE and PACTIVE of devices of the set while SLEEP holds: the
-       devices are down, so SLEEP stays and no WAKE_CAUSE bit is set; a pin
-       wake then ends it
+     - a host wake with its WAKE_EN bit clear, then QACTIVE and PACTIVE of
+       devices of the set while SLEEP holds: the devices are down, so SLEEP
+       stays and no WAKE_CAUSE bit is set; a pin wake then ends it
    * - ``mode_off_wake_pin``, ``_host``, ``_timer``
      - OFF entered and left. Every domain down (PERIPH with retention),
        PLLs off, OPP 0 regulator codes, SYS on the reference; then every
@@ -100,7 +100,10 @@ once the entry, the exit or the abort has settled.
        at the rail's rate, SRAM kept through the pins at retention. Each
        rail reaches its pre-entry code before its PLL is enabled, and the
        pre-entry power-downs start after every ALL_ON ramp and after MGMT
-       leaves reset
+       leaves reset. SYS_STAT is read during the entry and the exit, where a
+       SYS_MODE write is refused and a second wake only sets its WAKE_CAUSE
+       bit. In every mode a second mode is refused, and ACTIVE written in
+       ACTIVE raises the SYS_MODE interrupt
    * - ``mode_off_apb_traffic``
      - the OFF cycle with APB traffic throughout, and a PD_REQ_SET accepted
        as the first access after SYS_STAT reads ACTIVE

@@ -467,9 +467,13 @@ task automatic md_cycle(sys_mode_e mode, int source);
   md_steps::wake(source, md_model.set);
   check(md_model.wake(source), $sformatf("%s: the model takes no exit", what));
   if (mode == MODE_OFF) begin
+    // a wake during the exit only sets its WAKE_CAUSE bit
     md_steps::wait_exit({what, ": exit"});
     md_steps::check_stat({what, ": during the exit"});
     md_steps::write_mode(MODE_IDLE);
+    md_steps::wake(source == WAKE_PIN ? WAKE_HOST : WAKE_PIN, '0);
+    check(!md_model.wake(source == WAKE_PIN ? WAKE_HOST : WAKE_PIN),
+          $sformatf("%s: the model takes a second exit", what));
   end
   md_steps::wait_mode(MODE_ACTIVE, {what, ": exit"});
   md_steps::device_idle();
@@ -531,6 +535,11 @@ task automatic md_sleep_device_in_sleep();
   md_steps::check_logs({what, ": entry"});
   md_steps::clear();
 
+  // a host wake with its WAKE_EN bit clear is not counted
+  reg_write(REG_WAKE_EN, 32'h00D);
+  md_model.wake_en = 4'hD;
+  md_steps::wake(WAKE_HOST, '0);
+  check(!md_model.wake(WAKE_HOST), $sformatf("%s: the model takes a disabled wake", what));
   qdev_qactive[D_L2]      = 1'b1;
   u_pdev.pactive_value[4] = '1;
   wait_ref(400);
