@@ -119,6 +119,14 @@ once the entry, the exit or the abort has settled.
      - L2 denies its quiesce, or CL4 its move to retention, in a SLEEP entry:
        ABORT deny with the domain, PD_ERR.DENY from the mode source, and for
        CL4 PSTATE left at the denied PST_RET with the device at PST_ON
+   * - ``mode_sleep_refused``
+     - SLEEP_MASK holding MGMT alone leaves no valid power state: the entry
+       request is refused, PD_ERR.STATE from the mode source, ABORT
+       refused, nothing moves
+   * - ``mode_sleep_warm_abort``
+     - a software warm reset while L2 holds the SLEEP entry: ABORT warm,
+       the warm set quiesced and reset, the rest of the set back up with
+       its restore, RST_CAUSE software
    * - ``mode_ret_power_cycle``
      - firmware power cycle of CL3 and L2 with retention (L2 with its SRAM
        off) and of CL5 without: saved and restored values, SRAM kept or lost

@@ -387,7 +387,6 @@ package shp_ref_modes;
     // ABORT
     // The power-down a domain of the entry would make, as a list
     function event_list_t planned_down(int d, bit retention);
-      event_list_t list;
       shp_mode_model trial;
       trial = new(power);
       trial.pin[d % NUM_CLUSTERS]      = pin[d % NUM_CLUSTERS];
@@ -550,15 +549,24 @@ package shp_ref_modes;
       irq[IRQ_SYS_MODE] = 1'b1;
       // A deny in the IDLE entry comes from the Q-Channel alone, not from a domain controller
       if (why == ABORT_DENY && entered != MODE_IDLE) irq[IRQ_PD_ERR] = 1'b1;
+      if (why == ABORT_REFUSED) irq[IRQ_PD_ERR] = 1'b1;
     endfunction
 
     // WARM RESET
-    // Every NORMAL domain but HOST is quiesced and reset, and its channel leaves through
-    // Q_EXIT after the release chain; a domain of the IDLE set is already stopped. A cluster
-    // reset puts PSTATE to OFF, and the request, still ON, moves it back after the release.
-    function void warm_reset(dom_vec_t stopped, rst_cause_e source);
+    // The warm set, every domain NORMAL at the start but HOST, is quiesced and reset, and its
+    // channels leave through Q_EXIT after the release chain; a domain of the IDLE set is
+    // already stopped. A cluster reset puts PSTATE to OFF, and the request, still ON, moves it
+    // back after the release.
+    function dom_vec_t warm_set(dom_vec_t normal);
+      dom_vec_t members;
+      members = normal;
+      members[D_HOST] = 1'b0;
+      return members;
+    endfunction
+
+    function void warm_reset(dom_vec_t members, dom_vec_t stopped, rst_cause_e source);
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        if (!power.target[d] || d == D_HOST) continue;
+        if (!members[d]) continue;
         if (!stopped[d]) begin
           add(d, EV_QREQ_LO);
           add(d, EV_QACCEPT);
@@ -657,11 +665,6 @@ package shp_ref_modes;
       pd_state_e state;
       state = power.target[d] ? PD_NORMAL : PD_OFF;
       return {23'd0, power.target[d], 4'd0, 4'(state)};
-    endfunction
-
-    // Pins every domain should show once its sequence has ended
-    function sram_pm_e sram_expected(int d);
-      return sram_pins[d];
     endfunction
 
   endclass

@@ -713,6 +713,74 @@ task automatic test_md_ret_power_cycle();
   md_steps::check_irq(what);
 endtask
 
+// A SLEEP set whose removal leaves no valid power state: the scheduler refuses the entry
+// request, PD_ERR.STATE from the mode source, ABORT refused and nothing moves
+task automatic test_md_sleep_refused();
+  string what;
+  what = "SLEEP entry refused";
+  set_watchdog(2_000_000);
+  md_steps::setup();
+  reg_write(REG_SLEEP_MASK, 32'(1 << D_MGMT));
+  md_model.sleep_mask = dom_vec_t'(1 << D_MGMT);
+  reg_write(REG_PD_ERR, 32'hFF);
+  md_steps::clear();
+  md_steps::write_mode(MODE_SLEEP);
+  md_steps::wait_mode(MODE_ACTIVE, what);
+  check(!model.row_ok(model.target & ~dom_vec_t'(1 << D_MGMT), 1'b0),
+        $sformatf("%s: the model finds a valid row", what));
+  md_steps::abort(ABORT_REFUSED, 0, what);
+  reg_read_check(REG_PD_ERR, PD_ERR_STATE | (32'(REQ_MODE) << 8) | (32'd31 << 16),
+                 PD_ERR_FLAGS | PD_ERR_SRC | PD_ERR_DOMAIN);
+  md_steps::check_all(what);
+endtask
+
+// A software warm reset during a SLEEP entry aborts it (ABORT warm). L2 answers its quiesce
+// late, which holds the entry in SLEEP_DOWN; the rest of the set is OFF by the time the warm
+// reset starts, so its warm set is every domain on outside the set but HOST.
+task automatic test_md_sleep_warm_abort();
+  string    what;
+  realtime  deadline;
+  realtime  warm_start;
+  reach_t   reach[NUM_DOMAINS];
+  dom_vec_t others;
+  what = "warm reset in the SLEEP entry";
+  set_watchdog(3_000_000);
+  md_steps::setup();
+  md_steps::clear();
+  qdev_delay_cycles[D_L2] = 4000;
+  md_steps::write_mode(MODE_SLEEP);
+  deadline = $realtime + 100us;
+  while (qreqn[D_L2] === 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  check(qreqn[D_L2] === 1'b0, $sformatf("%s: the entry never quiesced L2", what));
+  reg_write(REG_RST_REQ, 32'(RST_REQ_WARM));
+  deadline = $realtime + 200us;
+  while (rst_n[R_MGMT] === 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  warm_start = $realtime;
+  while (rst_n[R_MGMT] !== 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  check(rst_n[R_MGMT] === 1'b1, $sformatf("%s: MGMT not reset and released within 200 us", what));
+  qdev_delay_cycles[D_L2] = 2;
+  md_steps::wait_mode(MODE_ACTIVE, what);
+
+  // The stimulus point: the set but L2 down and L2 still waiting when the warm reset began
+  others = md_model.set;
+  others[D_L2] = 1'b0;
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    if (others[d]) begin
+      check(event_time(d, EV_TRICKLE_OFF) >= 0 && event_time(d, EV_TRICKLE_OFF) < warm_start,
+            $sformatf("%s: %s not OFF when the warm reset began", what, dom_name(d)));
+    end
+  end
+  check(event_time(D_L2, EV_QACCEPT) < 0 || event_time(D_L2, EV_QACCEPT) > warm_start,
+        $sformatf("%s: L2 accepted before the warm reset began", what));
+
+  wait_sys(40);
+  for (int d = 0; d < NUM_DOMAINS; d++) reach[d] = md_model.measure_reach(d, 1'b1);
+  md_model.warm_reset(md_model.warm_set(md_model.pre_target & ~md_model.set), '0, CAUSE_SW);
+  md_model.abort(ABORT_WARM, 0, reach, '0);
+  reg_read_check(REG_RST_CAUSE, 32'(md_model.cause));
+  md_steps::check_all(what);
+endtask
+
 // P-CHANNEL CASES
 // A cluster that denies its move off twice or more: PD_ERR.DENY, retries after the backoff,
 // then the move, the power-down and the power-up
@@ -927,7 +995,7 @@ task automatic test_md_wdog_in_idle();
         "warm reset in IDLE: MGMT not reset and released within 200 us");
   if (rst_n[R_MGMT] !== 1'b1) report();
   md_steps::wait_mode(MODE_ACTIVE, what);
-  md_model.warm_reset(md_model.set, CAUSE_WDOG);
+  md_model.warm_reset(md_model.warm_set(model.target), md_model.set, CAUSE_WDOG);
   reg_read_check(REG_RST_CAUSE, 32'(md_model.cause));
   md_steps::check_all({what, ": after"});
   check(clk_live[D_MGMT] && clk_live[D_DMA], "MGMT or DMA clock not running after the warm reset");
@@ -992,6 +1060,8 @@ task automatic run_modes_test(input string name, output bit known);
     "mode_off_wake_after_poweroff":  fork md_off_entry_wake(2); join
     "mode_sleep_deny":               fork test_md_sleep_deny(); join
     "mode_sleep_p_deny":             fork test_md_sleep_p_deny(); join
+    "mode_sleep_refused":            fork test_md_sleep_refused(); join
+    "mode_sleep_warm_abort":         fork test_md_sleep_warm_abort(); join
     "mode_ret_power_cycle":          fork test_md_ret_power_cycle(); join
     "mode_hot_shutdown_boot":        fork test_md_hot_shutdown(); join
     "mode_crit_in_off_entry":        fork test_md_crit_in_off_entry(); join
