@@ -193,90 +193,93 @@ package shp_ref_model;
   // event. Their order against the power stream is checked at the points the specification
   // fixes: a P event predicted after an ISO_OFF or a MAIN_OFF is seen after it, and one
   // predicted before a QREQ_LO is seen before it.
-  function automatic bit lower_anchor(pin_event_e kind);
-    return kind == EV_ISO_OFF || kind == EV_MAIN_OFF;
-  endfunction
+  class shp_scoreboard;
+    static function bit lower_anchor(pin_event_e kind);
+      return kind == EV_ISO_OFF || kind == EV_MAIN_OFF;
+    endfunction
 
-  function automatic bit compare_full(int d, event_list_t expected, string what);
-    event_list_t expected_main;
-    event_list_t expected_p;
-    int          seen_main_at[$];   // event_log index of each ordered power event
-    int          seen_p_at[$];
-    event_list_t seen_p;
-    string       seen_text;
-    string       expected_text;
-    bit          same;
-    int          main_count;
-    int          p_count;
-    int          low;
-    int          high;
-    int          ahead;
-    foreach (expected[i]) begin
-      if (p_event(expected[i])) expected_p.push_back(expected[i]);
-      else if (ordered_kind(expected[i])) expected_main.push_back(expected[i]);
-    end
-    same = compare_log(d, expected_main, what);
-    for (int i = 0; i < event_log[d].size(); i++) begin
-      if (p_event(event_log[d][i].kind)) begin
-        seen_p.push_back(event_log[d][i].kind);
-        seen_p_at.push_back(i);
-      end else if (ordered_kind(event_log[d][i].kind)) begin
-        seen_main_at.push_back(i);
+    static function bit compare_full(int d, event_list_t expected, string what);
+      event_list_t expected_main;
+      event_list_t expected_p;
+      int          seen_main_at[$];   // event_log index of each ordered power event
+      int          seen_p_at[$];
+      event_list_t seen_p;
+      string       seen_text;
+      string       expected_text;
+      bit          same;
+      int          main_count;
+      int          p_count;
+      int          low;
+      int          high;
+      int          ahead;
+      foreach (expected[i]) begin
+        if (p_event(expected[i])) expected_p.push_back(expected[i]);
+        else if (ordered_kind(expected[i])) expected_main.push_back(expected[i]);
       end
-    end
+      same = compare_log(d, expected_main, what);
+      for (int i = 0; i < event_log[d].size(); i++) begin
+        if (p_event(event_log[d][i].kind)) begin
+          seen_p.push_back(event_log[d][i].kind);
+          seen_p_at.push_back(i);
+        end else if (ordered_kind(event_log[d][i].kind)) begin
+          seen_main_at.push_back(i);
+        end
+      end
 
-    // P stream
-    seen_text     = "";
-    expected_text = "";
-    foreach (seen_p[i]) seen_text = {seen_text, " ", seen_p[i].name()};
-    foreach (expected_p[i]) expected_text = {expected_text, " ", expected_p[i].name()};
-    if (seen_p.size() != expected_p.size()) begin
-      check(1'b0, $sformatf("%s %s: P-Channel events [%s ] expected [%s ]", dom_name(d), what,
-                            seen_text, expected_text));
-      return 1'b0;
-    end
-    foreach (seen_p[i]) begin
-      if (seen_p[i] != expected_p[i]) begin
+      // P stream
+      seen_text     = "";
+      expected_text = "";
+      foreach (seen_p[i]) seen_text = {seen_text, " ", seen_p[i].name()};
+      foreach (expected_p[i]) expected_text = {expected_text, " ", expected_p[i].name()};
+      if (seen_p.size() != expected_p.size()) begin
         check(1'b0, $sformatf("%s %s: P-Channel events [%s ] expected [%s ]", dom_name(d), what,
                               seen_text, expected_text));
         return 1'b0;
       end
-    end
-    check(1'b1, "P-Channel stream");
-    if (!same) return 1'b0;
-
-    // Anchors between the two streams
-    main_count = 0;
-    p_count    = 0;
-    low        = -1;
-    foreach (expected[i]) begin
-      if (p_event(expected[i])) begin
-        high  = -1;
-        ahead = main_count;
-        for (int j = i + 1; j < expected.size() && high < 0; j++) begin
-          if (ordered_kind(expected[j])) begin
-            if (expected[j] == EV_QREQ_LO) high = ahead;
-            ahead++;
-          end
-        end
-        if (low >= 0 && seen_p_at[p_count] < seen_main_at[low]) begin
-          check(1'b0, $sformatf("%s %s: %s seen before %s [%s ]", dom_name(d), what,
-                                expected[i].name(), expected_main[low].name(), log_string(d)));
+      foreach (seen_p[i]) begin
+        if (seen_p[i] != expected_p[i]) begin
+          check(1'b0, $sformatf("%s %s: P-Channel events [%s ] expected [%s ]", dom_name(d), what,
+                                seen_text, expected_text));
           return 1'b0;
         end
-        if (high >= 0 && seen_p_at[p_count] > seen_main_at[high]) begin
-          check(1'b0, $sformatf("%s %s: %s seen after %s [%s ]", dom_name(d), what,
-                                expected[i].name(), expected_main[high].name(), log_string(d)));
-          return 1'b0;
-        end
-        p_count++;
-      end else if (ordered_kind(expected[i])) begin
-        if (lower_anchor(expected[i])) low = main_count;
-        main_count++;
       end
-    end
-    return 1'b1;
-  endfunction
+      check(1'b1, "P-Channel stream");
+      if (!same) return 1'b0;
+
+      // Anchors between the two streams
+      main_count = 0;
+      p_count    = 0;
+      low        = -1;
+      foreach (expected[i]) begin
+        if (p_event(expected[i])) begin
+          high  = -1;
+          ahead = main_count;
+          for (int j = i + 1; j < expected.size() && high < 0; j++) begin
+            if (ordered_kind(expected[j])) begin
+              if (expected[j] == EV_QREQ_LO) high = ahead;
+              ahead++;
+            end
+          end
+          if (low >= 0 && seen_p_at[p_count] < seen_main_at[low]) begin
+            check(1'b0, $sformatf("%s %s: %s seen before %s [%s ]", dom_name(d), what,
+                                  expected[i].name(), expected_main[low].name(), log_string(d)));
+            return 1'b0;
+          end
+          if (high >= 0 && seen_p_at[p_count] > seen_main_at[high]) begin
+            check(1'b0, $sformatf("%s %s: %s seen after %s [%s ]", dom_name(d), what,
+                                  expected[i].name(), expected_main[high].name(), log_string(d)));
+            return 1'b0;
+          end
+          p_count++;
+        end else if (ordered_kind(expected[i])) begin
+          if (lower_anchor(expected[i])) low = main_count;
+          main_count++;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+  endclass
 
   // Time between two logged events in sys cycles, or -1 when either is missing
   function automatic longint cycles_between(int d, pin_event_e first, pin_event_e last);

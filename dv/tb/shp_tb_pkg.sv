@@ -119,6 +119,9 @@ package shp_tb_pkg;
     end
   endfunction
 
+  // Wake source index of the wake pin, shared by the mode and robustness tests
+  localparam int unsigned MD_WAKE_PIN = 0;
+
   // PIN EVENT LOG
   typedef enum int {
     EV_QREQ_LO,

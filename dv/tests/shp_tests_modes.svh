@@ -180,7 +180,7 @@ class md_steps;
   // Every domain's ordered pin events, P-Channel events included
   static task check_logs(string what);
     wait_sys(8);
-    for (int d = 0; d < NUM_DOMAINS; d++) void'(compare_full(d, md_model.events[d], what));
+    for (int d = 0; d < NUM_DOMAINS; d++) void'(shp_scoreboard::compare_full(d, md_model.events[d], what));
   endtask
 
   // Retention flops, SRAM and the save and restore pulses of every domain
@@ -389,8 +389,6 @@ class md_steps;
 endclass
 
 // STEPS USED BY THE ROBUSTNESS TESTS
-localparam int unsigned MD_WAKE_PIN = WAKE_PIN;
-
 task automatic md_wait_mode(sys_mode_e mode, string what, realtime limit = 100us);
   md_steps::wait_mode(mode, what, limit);
 endtask
