@@ -136,6 +136,11 @@ once the entry, the exit or the abort has settled.
        PLLs parked), a wake and the cool-down in either order, then the cold
        boot: RST_CAUSE thermal, ALL_ON logs, no restore, WAKE_CAUSE kept
        through the reset, no SYS_MODE interrupt
+   * - ``mode_crit_in_idle``
+     - a crit in IDLE: the IDLE set's clocks restart and its domains go down
+       forced from the channels IDLE stopped, with no new QREQn edge, the
+       clusters through their P-Channel move first; then the cold boot as
+       above
    * - ``lpi_p_forced_hot``
      - a cluster that never answers its P-Channel in a hot shutdown: PREQ
        stays high through the power-down and falls with the cluster reset,

@@ -229,14 +229,17 @@ package shp_ref_modes;
       accepted[c] = PST_OFF;
     endfunction
 
-    // Whole power-down of one domain; retention is RET_EN or the SLEEP set
-    function void down(int d, bit retention);
+    // Whole power-down of one domain; retention is RET_EN or the SLEEP set. A forced
+    // power-down starts from a channel that IDLE left stopped without moving QREQn.
+    function void down(int d, bit retention, bit q_stopped = 1'b0);
       bit       cluster;
       sram_pm_e pins;
       cluster = d < NUM_CLUSTERS;
       if (cluster) p_move(d, retention ? PST_RET : PST_OFF);
-      add(d, EV_QREQ_LO);
-      add(d, EV_QACCEPT);
+      if (!q_stopped) begin
+        add(d, EV_QREQ_LO);
+        add(d, EV_QACCEPT);
+      end
       add(d, EV_ISO_ON);
       if (retention) begin
         add(d, EV_SAVE);
@@ -589,7 +592,7 @@ package shp_ref_modes;
     // HOT SHUTDOWN
     // Every domain on goes down, forced where a device never answers; the chip waits in
     // HOT_OFF with MODE OFF and REQUESTED OFF
-    function void hot_shutdown(dom_vec_t stalled_p);
+    function void hot_shutdown(dom_vec_t stalled_p, dom_vec_t q_stopped = '0);
       dom_vec_t previous;
       previous = power.target;
       hot       = 1'b1;
@@ -623,7 +626,7 @@ package shp_ref_modes;
           live[d] = 'x;
           irq[IRQ_LPI_ERR] = 1'b1;
         end else begin
-          down(d, power.ret_en[d]);
+          down(d, power.ret_en[d], q_stopped[d]);
         end
       end
       if (previous != '0) irq[IRQ_PD_DONE] = 1'b1;

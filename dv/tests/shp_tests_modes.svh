@@ -873,7 +873,7 @@ task automatic md_crit();
 endtask
 
 // MODE reads OFF from HOT_PARK on, and a wake counts only once the park has ended
-task automatic md_wait_hot_off(string what, dom_vec_t stalled_p);
+task automatic md_wait_hot_off(string what, dom_vec_t stalled_p, dom_vec_t q_stopped = '0);
   logic [31:0] word;
   realtime     deadline;
   deadline = $realtime + 150us;
@@ -883,7 +883,7 @@ task automatic md_wait_hot_off(string what, dom_vec_t stalled_p);
     wait_sys(50);
   end while ($realtime < deadline);
   #(2us);
-  md_model.hot_shutdown(stalled_p);
+  md_model.hot_shutdown(stalled_p, q_stopped);
   md_steps::check_stat({what, ": hot"});
   md_steps::check_domains({what, ": hot"});
   md_steps::check_logs({what, ": hot"});
@@ -944,6 +944,26 @@ task automatic test_md_crit_in_off_entry();
   md_crit();
   md_wait_hot_off("crit in the OFF entry", '0);
   md_hot_exit("crit in the OFF entry", 1'b0);
+endtask
+
+// A crit in IDLE: the clocks of the IDLE set restart and its domains go down forced from the
+// channels that IDLE stopped, so QREQn does not move again
+task automatic test_md_crit_in_idle();
+  string what;
+  what = "crit in IDLE";
+  set_watchdog(3_000_000);
+  md_steps::setup();
+  for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
+  md_steps::clear();
+  md_steps::write_mode(MODE_IDLE);
+  md_steps::wait_mode(MODE_IDLE, what);
+  md_model.entry_done();
+  md_steps::check_logs({what, ": entry"});
+  md_steps::check_irq({what, ": entry"});
+  md_steps::clear();
+  md_crit();
+  md_wait_hot_off(what, '0, md_model.set);
+  md_hot_exit(what, 1'b0);
 endtask
 
 // A forced P-Channel: the hot shutdown goes on past a cluster that never answers
@@ -1063,6 +1083,7 @@ task automatic run_modes_test(input string name, output bit known);
     "mode_ret_power_cycle":          fork test_md_ret_power_cycle(); join
     "mode_hot_shutdown_boot":        fork test_md_hot_shutdown(); join
     "mode_crit_in_off_entry":        fork test_md_crit_in_off_entry(); join
+    "mode_crit_in_idle":             fork test_md_crit_in_idle(); join
     "mode_wdog_in_idle":             fork test_md_wdog_in_idle(); join
     "mode_brownout_sleep_entry":     fork test_md_brownout_sleep_entry(); join
     "lpi_p_deny":                    fork test_lpi_p_deny(); join
