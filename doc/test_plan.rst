@@ -115,6 +115,9 @@ once the entry, the exit or the abort has settled.
      - QACTIVE of L2, or PACTIVE of CL4 once it has moved to retention,
        aborts a SLEEP entry: ABORT wake, WAKE_CAUSE device, logs by the
        cancel rules, targets and flops back
+   * - ``mode_off_deny``
+     - L2 denies its quiesce in an OFF entry: ABORT deny with L2, PD_ERR.DENY
+       from the mode source, the return through the OFF exit path
    * - ``mode_sleep_deny``, ``mode_sleep_p_deny``
      - L2 denies its quiesce, or CL4 its move to retention, in a SLEEP entry:
        ABORT deny with the domain, PD_ERR.DENY from the mode source, and for

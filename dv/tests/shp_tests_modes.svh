@@ -637,6 +637,26 @@ task automatic md_off_entry_wake(int point);
   md_steps::check_clocks(what);
 endtask
 
+// DENY DURING THE OFF ENTRY
+// The abort returns through the OFF exit path, as an aborted OFF entry must
+task automatic test_md_off_deny();
+  string what;
+  what = "OFF entry with a deny";
+  set_watchdog(3_000_000);
+  md_steps::setup();
+  reg_write(REG_PD_ERR, 32'hFF);
+  md_steps::clear();
+  qdev_mode[D_L2] = QDEV_DENY;
+  md_steps::write_mode(MODE_OFF);
+  md_steps::wait_mode(MODE_ACTIVE, what);
+  md_steps::abort(ABORT_DENY, D_L2, what);
+  reg_read_check(REG_PD_ERR, PD_ERR_DENY | (32'(REQ_MODE) << 8) | (32'(D_L2) << 16),
+                 PD_ERR_DENY | PD_ERR_SRC | PD_ERR_DOMAIN);
+  qdev_mode[D_L2] = QDEV_ACCEPT;
+  md_steps::check_all(what);
+  md_steps::check_clocks(what);
+endtask
+
 // DENY DURING THE SLEEP ENTRY
 task automatic test_md_sleep_deny();
   logic [31:0] word;
@@ -1077,6 +1097,7 @@ task automatic run_modes_test(input string name, output bit known);
     "mode_off_wake_at_poweroff":     fork md_off_entry_wake(1); join
     "mode_off_wake_after_poweroff":  fork md_off_entry_wake(2); join
     "mode_sleep_deny":               fork test_md_sleep_deny(); join
+    "mode_off_deny":                 fork test_md_off_deny(); join
     "mode_sleep_p_deny":             fork test_md_sleep_p_deny(); join
     "mode_sleep_refused":            fork test_md_sleep_refused(); join
     "mode_sleep_warm_abort":         fork test_md_sleep_warm_abort(); join
