@@ -83,11 +83,8 @@ package shp_ref_modes;
     event_list_t events      [NUM_DOMAINS];
 
     function new(shp_power_model power_model);
-      power      = power_model;
-      cause      = CAUSE_POR;
-      abort_cause  = ABORT_NONE;
-      abort_domain = 0;
-      wake_cause = '0;
+      power = power_model;
+      cause = CAUSE_POR;
       reset_always_on();
       reset_cold();
     endfunction
@@ -363,7 +360,10 @@ package shp_ref_modes;
       return 1'b1;
     endfunction
 
-    function void exit_done();
+    // A domain off before an OFF entry ramps for ALL_ON only if it gets a rush token before
+    // the pre-entry targets turn it off again, which the specification leaves to timing, so
+    // the test says which ones started
+    function void exit_done(dom_vec_t started = DOM_ALL);
       case (mode)
         MODE_IDLE: begin
           for (int d = 0; d < NUM_DOMAINS; d++) if (set[d]) add(d, EV_QREQ_HI);
@@ -375,9 +375,9 @@ package shp_ref_modes;
         MODE_OFF: begin
           // ALL_ON, then the pre-entry targets as a power-down request once MGMT is out
           power.target = DOM_ALL;
-          up_mask(DOM_ALL);
+          up_mask(pre_target | started);
           power.target = pre_target;
-          down_mask(~pre_target, 1'b0);
+          down_mask(~pre_target & started, 1'b0);
         end
         default: ;
       endcase

@@ -351,9 +351,12 @@ class md_steps;
         end
       end
     end
-    check(mgmt_out >= 0 && first_down > mgmt_out && first_down > last_up,
-          $sformatf("%s: first pre-entry power-down at %0t, MGMT out of reset at %0t, last ramp start at %0t",
-                    what, first_down, mgmt_out, last_up));
+    // a domain that never got its token before the pre-entry targets came has nothing to show
+    if (first_down >= 0 || started_outside() != '0) begin
+      check(mgmt_out >= 0 && first_down > mgmt_out && first_down > last_up,
+            $sformatf("%s: first pre-entry power-down at %0t, MGMT out of reset at %0t, last ramp start at %0t",
+                      what, first_down, mgmt_out, last_up));
+    end
   endfunction
 
   // PLLs off, rails at their OPP 0 codes, SYS parked on the reference
@@ -365,6 +368,20 @@ class md_steps;
     ck_check_mhz(C_SYS, shp_ref_clock::REF_MHZ, {what, ": SYS parked on REF"}, 400ns);
   endtask
 
+  // Domains outside the set of the entry that moved a pin since the last clear
+  static function dom_vec_t started_outside();
+    dom_vec_t started;
+    started = '0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      for (int i = 0; i < event_log[d].size(); i++) begin
+        if (!md_model.set[d] && (ordered_kind(event_log[d][i].kind) || p_event(event_log[d][i].kind))) begin
+          started[d] = 1'b1;
+        end
+      end
+    end
+    return started;
+  endfunction
+
   // ABORTS
   // The step each domain of the entry had reached, taken from its pin log once the abort has
   // settled; the model predicts the rest of the log from it by the cancel rules
@@ -373,15 +390,10 @@ class md_steps;
     dom_vec_t started;
     bit       retention;
     wait_sys(40);
-    started = '0;
+    started = started_outside();
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       retention = md_model.entered == MODE_SLEEP || model.ret_en[d];
       reach[d]  = md_model.measure_reach(d, retention);
-      for (int i = 0; i < event_log[d].size(); i++) begin
-        if (!md_model.set[d] && (ordered_kind(event_log[d][i].kind) || p_event(event_log[d][i].kind))) begin
-          started[d] = 1'b1;
-        end
-      end
     end
     md_model.abort(why, domain, reach, started, p_deny);
   endtask
@@ -475,7 +487,8 @@ task automatic md_cycle(sys_mode_e mode, int source);
   end
   md_steps::wait_mode(MODE_ACTIVE, {what, ": exit"});
   md_steps::device_idle();
-  md_model.exit_done();
+  wait_sys(40);
+  md_model.exit_done(md_steps::started_outside());
   md_steps::check_all({what, ": exit"});
 
   // ACTIVE written in ACTIVE is accepted and raises the SYS_MODE interrupt
@@ -591,7 +604,7 @@ task automatic md_cycle_traffic();
   md_steps::wake(WAKE_PIN, '0);
   check(md_model.wake(WAKE_PIN), $sformatf("%s: the model takes no exit", what));
   md_steps::wait_mode(MODE_ACTIVE, {what, ": exit"});
-  md_model.exit_done();
+  md_model.exit_done(md_steps::started_outside());
 
   // The first firmware request after SYS_STAT reads ACTIVE is accepted
   pd_set(dom_vec_t'(1) << D_BOOTROM);
