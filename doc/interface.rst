@@ -1142,7 +1142,11 @@ Modes
 At the start of every entry the FSM takes a snapshot and keeps its target as
 the *pre-entry targets*. IDLE_MASK and SLEEP_MASK are read at that moment
 only, so a later write affects the next entry. An exit restores the
-pre-entry targets. ``mode_busy_o`` is 1 while the FSM is outside ACTIVE and
+pre-entry targets. In an OFF exit, or an aborted OFF entry, a domain that
+was off in the pre-entry targets ramps for ALL_ON only if it is granted a
+rush token before OFF_RESTORE turns its target off again. Otherwise it
+stays OFF and moves no pin. Which of these domains ramp depends on the
+token order and is left free. ``mode_busy_o`` is 1 while the FSM is outside ACTIVE and
 the cold wait (the same states that record WAKE_CAUSE), and shp_pd_sched
 refuses PD_REQ_SET and PD_REQ_CLR while it is 1 (PD_ERR.STATE, SRC
 firmware). It crosses like the other levels below.
@@ -2888,7 +2892,9 @@ Reset behaviour
 While ``rst_asserted_i[c]`` is 1, ``preq_o`` is 0 and PSTATE is PST_OFF,
 so the device leaves its reset in PST_OFF, and a handshake in progress is
 abandoned. After the release the controller starts from PST_OFF and
-follows ``p_req_state_i``.
+follows ``p_req_state_i``. shp_pd_ctl asks for PST_ON after the reset
+release of a power-up, so a warm reset of a cluster that stays NORMAL
+also ends with a handshake back to PST_ON.
 
 ``rst_asserted_i`` is the inverse of the ``rst_released_i`` that ends the
 domain controller's RESET state, so both see the release at the same edge.
@@ -2896,9 +2902,7 @@ After a power-down to PST_RET the request still names PST_RET at that edge,
 and PSTATE moves to PST_RET for one cycle. The request changes to PST_ON at
 the same edge, so PSTATE moves to PST_ON in the next cycle and PREQ rises
 only for PST_ON. The device does not read PSTATE while PREQ is low, so the
-extra move is not a handshake. shp_pd_ctl asks for PST_ON after the reset
-release of a power-up, so a warm reset of a cluster that stays NORMAL
-also ends with a handshake back to PST_ON.
+extra move is not a handshake.
 
 Latency
 ~~~~~~~
