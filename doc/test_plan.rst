@@ -64,10 +64,14 @@ From the pre-entry targets and the IDLE and SLEEP masks it predicts:
 - the retention model's save and restore counts, the values saved and
   restored, the flops of every domain that is on and the SRAM contents.
 
-In an aborted entry the point that each domain's power-down had reached is
-read from its own pin log, and the model gives the rest of the log from
-that point by the cancel rules. Every mode test compares all of the above
-once the entry, the exit or the abort has settled.
+Two inputs of the model are read from the pin logs, because the
+specification leaves them to timing. In an aborted entry the point that
+each domain's power-down had reached is taken from its own log, and the
+model gives the rest of the log from that point by the cancel rules. In an
+OFF exit a domain that was off before the entry ramps only if it got a rush
+token before the pre-entry targets came, so the model takes the domains
+whose pins moved. Every mode test compares all of the above once the entry,
+the exit or the abort has settled.
 
 .. list-table::
    :header-rows: 1
@@ -95,7 +99,7 @@ once the entry, the exit or the abort has settled.
    * - ``mode_off_wake_pin``, ``_host``, ``_timer``
      - OFF entered and left. Every domain down (PERIPH with retention),
        PLLs off, OPP 0 regulator codes, SYS on the reference; then every
-       domain up, the domains off before the entry down again, PLLs,
+       domain up and those off before the entry down again, PLLs,
        configurations and codes as before, SYS at 450 MHz, COMPUTE clocks
        at the rail's rate, SRAM kept through the pins at retention. Each
        rail reaches its pre-entry code before its PLL is enabled, and the
