@@ -1142,7 +1142,11 @@ Modes
 At the start of every entry the FSM takes a snapshot and keeps its target as
 the *pre-entry targets*. IDLE_MASK and SLEEP_MASK are read at that moment
 only, so a later write affects the next entry. An exit restores the
-pre-entry targets. ``mode_busy_o`` is 1 while the FSM is outside ACTIVE and
+pre-entry targets. In an OFF exit, or an aborted OFF entry, a domain that
+was off in the pre-entry targets ramps for ALL_ON only if it is granted a
+rush token before OFF_RESTORE turns its target off again. Otherwise it
+stays OFF and moves no pin. Which of these domains ramp depends on the
+token order and is left free. ``mode_busy_o`` is 1 while the FSM is outside ACTIVE and
 the cold wait (the same states that record WAKE_CAUSE), and shp_pd_sched
 refuses PD_REQ_SET and PD_REQ_CLR while it is 1 (PD_ERR.STATE, SRC
 firmware). It crosses like the other levels below.
@@ -1369,8 +1373,9 @@ the abort is recorded then and the FSM moves when the request is answered.
 
 shp_lpi reports device activity only for a powered domain whose Q-Channel is
 stopped, so the device source wakes IDLE, and wakes SLEEP only from a domain
-of the set that has not yet powered down. Device activity does not apply to
-OFF.
+of the set that has not yet powered down. Once SLEEP is entered every domain
+of the set is down, so device activity can abort a SLEEP entry but cannot
+end SLEEP. Device activity does not apply to OFF.
 
 An event counts when its WAKE_EN bit is 1. A counted event sets its
 WAKE_CAUSE bit in every FSM state but ACTIVE and the cold wait. It is taken as a wake in the
@@ -2890,6 +2895,14 @@ abandoned. After the release the controller starts from PST_OFF and
 follows ``p_req_state_i``. shp_pd_ctl asks for PST_ON after the reset
 release of a power-up, so a warm reset of a cluster that stays NORMAL
 also ends with a handshake back to PST_ON.
+
+``rst_asserted_i`` is the inverse of the ``rst_released_i`` that ends the
+domain controller's RESET state, so both see the release at the same edge.
+After a power-down to PST_RET the request still names PST_RET at that edge,
+and PSTATE moves to PST_RET for one cycle. The request changes to PST_ON at
+the same edge, so PSTATE moves to PST_ON in the next cycle and PREQ rises
+only for PST_ON. The device does not read PSTATE while PREQ is low, so the
+extra move is not a handshake.
 
 Latency
 ~~~~~~~
