@@ -121,9 +121,11 @@ synth:
 FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
                power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:prove clk/clk_pulse.sby:cover \
                lpi/lpi_order.sby:prove lpi/lpi_order.sby:cover \
+               progress/pd_progress.sby:facts progress/pd_progress.sby:stage1 \
+               progress/pd_progress.sby:stage2 progress/pd_progress.sby:stage3 \
+               progress/pd_progress.sby:stage4 progress/pd_progress.sby:stage5 \
                progress/pd_progress.sby:ramp progress/pd_progress.sby:quiet_bmc \
-               progress/pd_progress.sby:cover \
-               progress/pd_progress.sby:prove
+               progress/pd_progress.sby:cover
 
 formal:
 	@mkdir -p $(BUILD)

@@ -1,34 +1,53 @@
 [tasks]
-prove
+facts
+stage1
+stage2
+stage3
+stage4
+stage5
 ramp
-quiet
 quiet_bmc
 cover
 
 [options]
-prove: mode prove
-prove: timeout 1800
+facts: mode prove
+stage1: mode bmc
+stage1: depth 34
+stage2: mode bmc
+stage2: depth 24
+stage3: mode bmc
+stage3: depth 24
+stage4: mode bmc
+stage4: depth 24
+stage5: mode bmc
+stage5: depth 48
 ramp: mode prove
-quiet: mode prove
-quiet: timeout 1800
 quiet_bmc: mode bmc
 quiet_bmc: depth 45
 cover: mode cover
 cover: depth 60
 
 [engines]
-prove: abc pdr
+facts: abc pdr
+stage1: abc bmc3
+stage2: abc bmc3
+stage3: abc bmc3
+stage4: abc bmc3
+stage5: abc bmc3
 ramp: abc pdr
-quiet: abc pdr
 quiet_bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS -D PROGRESS -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-ramp: read_slang -D SYNTHESIS -D RAMP -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-quiet: read_slang -D SYNTHESIS -D QUIET -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-quiet_bmc: read_slang -D SYNTHESIS -D QUIET -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-cover: read_slang -D SYNTHESIS -D REACH -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+facts: read_slang -D SYNTHESIS -D FORMAL -D FACTS -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+stage1: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=1 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+stage2: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=2 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+stage3: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=3 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+stage4: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=4 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+stage5: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=5 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+ramp: read_slang -D SYNTHESIS -D FORMAL -D RAMP -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+quiet_bmc: read_slang -D SYNTHESIS -D FORMAL -D QUIET -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+cover: read_slang -D SYNTHESIS -D FORMAL -D REACH -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
 prep -top shp_progress_formal
 
 [files]

@@ -11,8 +11,8 @@ module shp_progress_follower #(
 
   localparam int unsigned MaxWait = 3;
 
-  logic       q_q = ResetValue;
-  logic [1:0] wait_q = '0;
+  logic       q_q;
+  logic [1:0] wait_q;
 
   // The answer comes early on move_i and at the latest on the fourth cycle.
   always_ff @(posedge clk_i) begin

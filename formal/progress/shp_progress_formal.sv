@@ -3,7 +3,8 @@ module shp_progress_formal
   import shp_pkg::*;
 #(
     parameter int unsigned Bound = 144,
-    parameter int unsigned Quiet = 16
+    parameter int unsigned Quiet = 16,
+    parameter int unsigned Stage = 1
 ) (
     input logic           clk_i,
     input pd_req_t        fw_req_i,
@@ -23,6 +24,21 @@ module shp_progress_formal
   localparam int unsigned N = 4;
   localparam int unsigned PwrgoodCycles = 3;
   localparam int unsigned CountW = $clog2(Bound + 1);
+  localparam int unsigned Stages = N + 1;
+  localparam int unsigned Window[Stages] = '{32, 22, 22, 22, 46};
+
+  function automatic int unsigned window_sum();
+    int unsigned sum;
+    sum = 0;
+    for (int unsigned m = 0; m < Stages; m++) begin
+      sum += Window[m];
+    end
+    return sum;
+  endfunction
+
+  if (window_sum() != Bound) begin : g_window_check
+    $error("progress windows add up to %0d, not to the bound %0d", window_sum(), Bound);
+  end
 
   // D0 root (NOC), D1 and D2 on D0 (memories), D3 on D1 and D0 (a cluster)
   localparam logic [N-1:0][N-1:0] Parents = '{4'b0011, 4'b0001, 4'b0001, 4'b0000};
@@ -34,11 +50,17 @@ module shp_progress_formal
   };
 
   // RESET FOR ONE CYCLE
+`ifdef WINDOW
+  logic rst_n;
+
+  assign rst_n = 1'b1;
+`else
   logic rst_n = 1'b0;
 
   always_ff @(posedge clk_i) begin
     rst_n <= 1'b1;
   end
+`endif
 
   // SCHEDULER AND DOMAIN CONTROLLERS
   // The microsecond tick is held low: with every model answering within 4
@@ -111,6 +133,11 @@ module shp_progress_formal
       .err_o              (err),
       .dom_src_o          ()
   );
+
+  logic [N-1:0][3:0] dom_fact;
+  logic [N-1:0] chains_open;
+  logic [N-1:0] device_running;
+  logic [N-1:0] q_exiting;
 
   for (genvar d = 0; d < N; d++) begin : g_dom
     shp_pd_ctl #(
@@ -234,14 +261,73 @@ module shp_progress_formal
         .d_i   (!soft_rst_hold[d]),
         .q_o   (rst_released[d])
     );
+
+    // FACTS OF EVERY REACHABLE STATE
+    pd_state_e ctl_state;
+    logic ctl_live;
+    logic ctl_ramp;
+    logic ctl_hold_reset;
+    logic ctl_clock_stop;
+    logic [3:0] fact;
+
+    assign ctl_state = u_ctl.state_q;
+    assign ctl_live = u_ctl.live_q;
+    assign ctl_ramp = (ctl_state inside {PD_TRICKLE, PD_MAIN}) ||
+                      (ctl_state == PD_WTGOOD && !u_ctl.good_q) ||
+                      (ctl_state == PD_OFF && u_ctl.drain_q);
+    assign ctl_hold_reset = (ctl_state inside {PD_OFF, PD_TRICKLE, PD_MAIN, PD_WTGOOD, PD_POWEROFF}) ||
+                            (ctl_state inside {PD_CLK_STOP, PD_ISO_EN, PD_SAVE} && !ctl_live);
+
+    always_comb begin
+      unique case (ctl_state)
+        PD_WTGOOD: ctl_clock_stop = u_ctl.rerun_stop_q;
+        PD_ISO_OFF, PD_RESET: ctl_clock_stop = u_ctl.save_valid_q;
+        PD_NORMAL, PD_QUIESCE: ctl_clock_stop = 1'b0;
+        default: ctl_clock_stop = 1'b1;
+      endcase
+    end
+
+    // no timeout, deny or fault without a microsecond tick
+    assign fact[0] = !(ctl_state inside {PD_QEXIT, PD_FAULT, 4'd15}) && u_ctl.count_q <= CNT_W'(2)
+                     && !u_ctl.backoff_q && !u_ctl.p_step_q && (!u_ctl.drain_q || ctl_state == PD_OFF)
+                     && !(u_ctl.save_valid_q && (ctl_state inside {PD_ISO_OFF, PD_NORMAL, PD_QUIESCE}))
+                     && !(ctl_state == PD_WTGOOD && u_ctl.rerun_stop_q && !u_ctl.save_valid_q);
+    // registered outputs follow the state
+    assign fact[1] = trickle_en[d] == !(ctl_state == PD_OFF)
+                     && main_en[d] == !(ctl_state inside {PD_OFF, PD_TRICKLE, PD_POWEROFF})
+                     && q_stop_req[d] == (ctl_state != PD_NORMAL)
+                     && token_hold[d] == ctl_ramp
+                     && clk_stop_req[d] == ctl_clock_stop
+                     && soft_rst_hold[d] == ctl_hold_reset;
+    // Q-Channel without deny, timeout or force
+    // Q_RUN, Q_REQUEST, Q_STOPPED and Q_EXIT are encoded 0 to 3
+    assign fact[2] = u_qch.state_q < 3'd4
+                     && qreqn == (u_qch.state_q == 3'd0 || u_qch.state_q == 3'd3)
+                     && !u_qch.forced_q && !u_qch.expired_q && !u_qch.deny_block_q
+                     && u_qch.dev_sync[2:1] == 2'b00 && u_qch.u_sync_dev.meta_q[2:1] == 2'b00
+                     && (ctl_state inside {PD_NORMAL, PD_QUIESCE} || u_qch.state_q == 3'd2);
+    // a ramping domain holds its token
+    assign fact[3] = (soft_rst_hold[d] || ctl_state == PD_RESET || rst_released[d])
+                     && (!token_hold[d] || token[d])
+                     && !(token[d] && u_sched.hold_seen_q[d] && !token_hold[d] && ctl_state == PD_OFF
+                          && target[d]) && (!u_sched.hold_seen_q[d] || token[d])
+                     && (!token[d] || u_sched.hold_seen_q[d] || token_hold[d] || ctl_state == PD_OFF
+                         || !target[d]);
+    assign dom_fact[d] = fact;
+
+    // switch chains open and their synchronizers clear, Q-Channel running
+    assign chains_open[d] = !trickle_ack[d] && !main_ack[d] && u_ctl.u_ack_sync.meta_q == '0
+                            && u_ctl.u_ack_sync.sync_q == '0;
+    assign device_running[d] = q_running[d] && !clk_gated[d] && !clk_stop_req[d];
+    assign q_exiting[d] = u_qch.state_q == 3'd3;
   end
 
   // REQUESTERS
   // A requester holds a request until it is answered and drops it afterwards.
-  logic fw_valid_q = 1'b0;
-  logic fw_done_q = 1'b0;
-  logic aon_valid_q = 1'b0;
-  logic aon_done_q = 1'b0;
+  logic fw_valid_q;
+  logic fw_done_q;
+  logic aon_valid_q;
+  logic aon_done_q;
 
   always_ff @(posedge clk_i) begin
     fw_valid_q  <= fw_req_i.valid;
@@ -250,6 +336,9 @@ module shp_progress_formal
     aon_done_q  <= aon_rsp.done;
   end
 
+  // The simulator checks these as concurrent assertions instead, because an
+  // immediate check here sees the inputs of the previous cycle at each edge.
+`ifdef FORMAL
   always_comb begin
     if (rst_n) begin
       assume (!(fw_valid_q && !fw_done_q) || fw_req_i.valid);
@@ -259,15 +348,76 @@ module shp_progress_formal
     end
     assume (rush_limit_i != 3'd0);
   end
+`endif
+
+  // SCHEDULER FACTS
+  logic [N-1:0] live;
+  logic [N-1:0] live_bad;
+  logic [N-1:0] target_bad;
+  logic [N-1:0] cand_bad;
+  logic [N-1:0][N-1:0] age_bad;
+  logic [3:0] sched_fact;
+
+  always_comb begin
+    for (int unsigned d = 0; d < N; d++) begin
+      live[d] = state[d] inside {PD_ISO_OFF, PD_RESET, PD_RESTORE, PD_NORMAL, PD_QUIESCE};
+    end
+    for (int unsigned d = 0; d < N; d++) begin
+      live_bad[d] = live[d] && |(Parents[d] & ~{state[3] == PD_NORMAL, state[2] == PD_NORMAL,
+                                                 state[1] == PD_NORMAL, state[0] == PD_NORMAL});
+      target_bad[d] = target[d] && |(Parents[d] & ~target);
+      cand_bad[d] = u_sched.s2_cand_q[d] && |(Parents[d] & ~u_sched.s2_cand_q);
+    end
+    // waiting domains are ranked by a strict order
+    for (int unsigned i = 0; i < N; i++) begin
+      for (int unsigned j = 0; j < N; j++) begin
+        age_bad[i][j] = 1'b0;
+        if (i != j && u_sched.waiting_q[i] && u_sched.waiting_q[j]) begin
+          age_bad[i][j] = u_sched.age_q[i][j] == u_sched.age_q[j][i];
+          for (int unsigned k = 0; k < N; k++) begin
+            if (k != i && k != j && u_sched.waiting_q[k] && u_sched.age_q[i][j]
+                && u_sched.age_q[j][k] && !u_sched.age_q[i][k]) begin
+              age_bad[i][j] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign sched_fact[0] = live_bad == '0 && target_bad == '0;
+  assign sched_fact[1] = !(u_sched.s2_valid_q && !u_sched.s2_dep_fail_q) || cand_bad == '0;
+  assign sched_fact[2] = age_bad == '0;
+  assign sched_fact[3] = hold_off == '0;
+
+  logic facts_hold;
+  logic window_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    window_q <= 1'b1;
+  end
+
+  always_comb begin
+    facts_hold = &sched_fact;
+    for (int unsigned d = 0; d < N; d++) begin
+      facts_hold = facts_hold && &dom_fact[d];
+    end
+`ifdef WINDOW
+    assume (facts_hold);
+`endif
+  end
 
   // PROGRESS
   // Cycles since the target vector last changed, saturating at the bound
-  logic [N-1:0] target_q = '0;
+  logic [N-1:0] target_q;
   logic [CountW-1:0] settle = '0;
   logic [N-1:0] at_target;
 
+  logic done_q = 1'b0;
+
   always_ff @(posedge clk_i) begin
     target_q <= target;
+    done_q   <= &at_target;
     if (!rst_n || target != target_q) begin
       settle <= '0;
     end else if (settle != CountW'(Bound)) begin
@@ -275,15 +425,72 @@ module shp_progress_formal
     end
   end
 
+`ifdef WINDOW
+  // A window ends at the next change of the target, where the next one starts.
+  always_comb begin
+    assume (!window_q || target == target_q);
+  end
+`endif
+
   always_comb begin
     for (int unsigned d = 0; d < N; d++) begin
       at_target[d] = target[d] ? (state[d] == PD_NORMAL) : (state[d] == PD_OFF);
     end
   end
 
+  // MILESTONES
+  // The bound is split into windows, each checked from every state that
+  // satisfies the facts and the milestone that ends the window before it. A
+  // domain to be on has finished its ramp once it is past the power-good
+  // count. It is ready once it has finished its ramp, is ramping past OFF, or
+  // is in OFF with both chains open. A domain to be off is ready once it is on
+  // its way down or OFF, and in NORMAL only with its Q-Channel running and its
+  // clocks on.
+  localparam logic [N-1:0] LevelTwo = 4'b1000;
+  localparam logic [N-1:0] LevelOne = 4'b0110;
+
+  logic [N-1:0] ramp_done;
+  logic [N-1:0] is_off;
+  logic [N-1:0] up_ready;
+  logic [N-1:0] down_ready;
+  logic [N-1:0] down_left;
+  logic all_ready;
+  logic [2:0] ramps_left;
+  logic [Stages:0] mark;
+
+  always_comb begin
+    ramps_left = '0;
+    for (int unsigned d = 0; d < N; d++) begin
+      ramp_done[d] = (state[d] inside {PD_RESET, PD_RESTORE, PD_NORMAL, PD_ISO_OFF, PD_QUIESCE})
+                     || (state[d] == PD_WTGOOD && !token_hold[d])
+                     || (state[d] inside {PD_CLK_STOP, PD_ISO_EN, PD_SAVE} && !soft_rst_hold[d]);
+      is_off[d] = state[d] == PD_OFF;
+      up_ready[d] = ramp_done[d] || (token_hold[d] && !is_off[d]) || (is_off[d] && chains_open[d]);
+      down_ready[d] = (state[d] inside {PD_OFF, PD_TRICKLE, PD_MAIN, PD_WTGOOD, PD_CLK_STOP,
+                                        PD_ISO_EN, PD_SAVE, PD_POWEROFF})
+                      || (state[d] == PD_QUIESCE && !q_exiting[d])
+                      || (state[d] == PD_NORMAL && device_running[d]);
+      ramps_left = ramps_left + 3'(target[d] && !ramp_done[d]);
+    end
+    all_ready = ((target & ~up_ready) | (~target & ~down_ready)) == '0;
+    down_left = ~target & ~is_off;
+    mark[0] = 1'b1;
+    mark[1] = all_ready && ramps_left <= 3'd3;
+    mark[2] = all_ready && ramps_left <= 3'd2 && (down_left & LevelTwo) == '0;
+    mark[3] = all_ready && ramps_left <= 3'd1 && (down_left & (LevelTwo | LevelOne)) == '0;
+    mark[4] = ramps_left == '0 && down_left == '0;
+    mark[5] = &at_target;
+  end
+
+`ifdef STAGE
+  always_comb begin
+    assume (window_q || mark[Stage-1]);
+  end
+`endif
+
   // Cycles in which the target is held, some domain is off its target and
   // no domain controller changes state
-  pd_state_e [N-1:0] state_q = '{default: PD_OFF};
+  pd_state_e [N-1:0] state_q;
   logic [4:0] quiet = '0;
 
   always_ff @(posedge clk_i) begin
@@ -299,7 +506,7 @@ module shp_progress_formal
   logic [N-1:0][4:0] held;
 
   for (genvar d = 0; d < N; d++) begin : g_held
-    logic [4:0] count = '0;
+    logic [4:0] count;
 
     always_ff @(posedge clk_i) begin
       if (!rst_n || !token_hold[d]) begin
@@ -322,8 +529,12 @@ module shp_progress_formal
 `ifdef QUIET
       assert (quiet < 5'(Quiet));
 `endif
-`ifdef PROGRESS
-      assert (target != target_q || settle < CountW'(Bound) || &at_target);
+`ifdef STAGE
+      assert (target != target_q || settle < CountW'(Window[Stage-1]) || mark[Stage]);
+      assert (!done_q || target != target_q || &at_target);
+`endif
+`ifdef FACTS
+      assert (facts_hold);
 `endif
 `ifdef REACH
       // the properties are not vacuous: every domain reaches NORMAL, and

@@ -1,0 +1,186 @@
+// Random simulation of the progress harness, for its concurrent assertions.
+`timescale 1ns / 1ps
+
+module shp_progress_sim;
+
+  import shp_pkg::*;
+
+  localparam int unsigned N = 4;
+  localparam int unsigned Bound = 144;
+
+  int unsigned cycles = 200000;
+  longint cycle;
+  int unsigned waits;
+  int unsigned longest;
+  int unsigned since_change;
+  logic reached;
+
+  // CLOCK
+  logic clk;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // HARNESS
+  pd_req_t fw_req;
+  pd_req_t aon_req;
+  req_src_e aon_src;
+  logic hot;
+  logic [2:0] rush_limit;
+  logic [N-1:0] ret_en;
+  logic [N-1:0] sram_off;
+  logic [N-1:0] trickle_move;
+  logic [N-1:0] main_move;
+  logic [N-1:0] clk_move;
+  logic [N-1:0] rst_move;
+  logic [N-1:0] dev_move;
+
+  shp_progress_formal #(
+      .Bound(Bound)
+  ) u_harness (
+      .clk_i         (clk),
+      .fw_req_i      (fw_req),
+      .aon_req_i     (aon_req),
+      .aon_src_i     (aon_src),
+      .hot_shutdown_i(hot),
+      .rush_limit_i  (rush_limit),
+      .ret_en_i      (ret_en),
+      .sram_off_i    (sram_off),
+      .trickle_move_i(trickle_move),
+      .main_move_i   (main_move),
+      .clk_move_i    (clk_move),
+      .rst_move_i    (rst_move),
+      .dev_move_i    (dev_move)
+  );
+
+  // STIMULUS
+  // Requests are rare enough that most targets stay put past the bound. The
+  // models answer at random within 4 cycles, and in slow phases only on the
+  // fourth.
+  function automatic pd_req_t random_request();
+    pd_req_t req;
+    req           = '0;
+    req.valid     = 1'b1;
+    req.power_off = $urandom_range(1);
+    req.exact     = $urandom_range(7) == 0;
+    req.mask      = dom_vec_t'($urandom_range(15));
+    return req;
+  endfunction
+
+  int unsigned fw_gap;
+  logic fw_answered;
+  logic aon_answered;
+  int unsigned aon_gap;
+  int unsigned hot_left;
+  logic slow;
+
+  initial begin
+    fw_req       = '0;
+    aon_req      = '0;
+    aon_src      = REQ_BOOT;
+    hot          = 1'b0;
+    rush_limit   = 3'd4;
+    ret_en       = '0;
+    sram_off     = '0;
+    trickle_move = '0;
+    main_move    = '0;
+    clk_move     = '0;
+    rst_move     = '0;
+    dev_move     = '0;
+    fw_gap       = 0;
+    fw_answered  = 1'b0;
+    aon_answered = 1'b0;
+    aon_gap      = 0;
+    hot_left     = 0;
+    slow         = 1'b0;
+    void'($value$plusargs("CYCLES=%d", cycles));
+  end
+
+  always @(negedge clk) begin
+    // requesters drop a request in the cycle after its answer and rest a cycle
+    if (fw_answered) begin
+      fw_req.valid = 1'b0;
+      fw_gap       = 1;
+    end else if (!fw_req.valid) begin
+      if (fw_gap != 0) begin
+        fw_gap--;
+      end else if ($urandom_range(299) == 0) begin
+        fw_req = random_request();
+      end
+    end
+    if (aon_answered) begin
+      aon_req.valid = 1'b0;
+      aon_gap       = 1;
+    end else if (!aon_req.valid) begin
+      if (aon_gap != 0) begin
+        aon_gap--;
+      end else if ($urandom_range(699) == 0) begin
+        aon_req = random_request();
+        aon_src = req_src_e'($urandom_range(3));
+      end
+    end
+
+    fw_answered  = fw_req.valid && u_harness.fw_rsp.done;
+    aon_answered = aon_req.valid && u_harness.aon_rsp.done;
+
+    // hot shutdown pulses
+    if (hot_left != 0) begin
+      hot_left--;
+      hot = hot_left != 0;
+    end else if ($urandom_range(1999) == 0) begin
+      hot      = 1'b1;
+      hot_left = $urandom_range(1, 400);
+    end
+
+    if ($urandom_range(499) == 0) begin
+      rush_limit = 3'($urandom_range(1, 7));
+      ret_en     = N'($urandom);
+      sram_off   = N'($urandom);
+    end
+    if ($urandom_range(999) == 0) begin
+      slow = !slow;
+    end
+    trickle_move = slow ? '0 : N'($urandom);
+    main_move    = slow ? '0 : N'($urandom);
+    clk_move     = slow ? '0 : N'($urandom);
+    rst_move     = slow ? '0 : N'($urandom);
+    dev_move     = slow ? '0 : N'($urandom);
+  end
+
+  // LONGEST WAIT
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (u_harness.target != u_harness.target_q) begin
+      since_change <= 0;
+      reached      <= 1'b0;
+    end else begin
+      since_change <= since_change + 1;
+      if (!reached && &u_harness.at_target) begin
+        reached <= 1'b1;
+        waits   <= waits + 1;
+        if (since_change > longest) begin
+          longest <= since_change;
+        end
+      end
+    end
+  end
+
+  initial begin
+    cycle        = 0;
+    waits        = 0;
+    longest      = 0;
+    since_change = 0;
+    reached      = 1'b1;
+    wait (cycle == longint'(cycles));
+    $display("FIGURE progress_longest_wait %0d cycles over %0d settled targets", longest, waits);
+    if (waits == 0) begin
+      $display("TEST FAILED shp_progress_sim (no target reached)");
+    end else begin
+      $display("TEST PASSED shp_progress_sim (%0d cycles)", cycles);
+    end
+    $finish;
+  end
+
+endmodule
