@@ -124,8 +124,7 @@ FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budge
                progress/pd_progress.sby:facts progress/pd_progress.sby:stage1 \
                progress/pd_progress.sby:stage2 progress/pd_progress.sby:stage3 \
                progress/pd_progress.sby:stage4 progress/pd_progress.sby:stage5 \
-               progress/pd_progress.sby:ramp progress/pd_progress.sby:quiet_bmc \
-               progress/pd_progress.sby:cover
+               progress/pd_progress.sby:ramp progress/pd_progress.sby:cover
 
 formal:
 	@mkdir -p $(BUILD)

@@ -153,3 +153,167 @@ model every eight operations.
 
 The model does not yet predict the system modes or the P-Channel events; the
 mode tests check those from the device models' logs and the cancel rules.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys jobs under ``formal/`` at 4 domains and
+2 sources, one after the other, and prints one ``formal: <job>: DONE (...)``
+line per job. A job that does not end in PASS fails the target. The harness
+of each unit and its assumptions are described with the unit in
+``doc/interface.rst``. A bounded depth below is the sby depth in steps.
+Clocked assertions report a violation one step after the cycle they check,
+so a window of W cycles is run to depth W + 2. The whole run took 6 minutes
+10 seconds on the shared 8-core build machine, of which the progress jobs
+took about 3 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Job
+     - Engine
+     - Result
+   * - shutdown order, power-up order, no domain out of isolation unless
+       every parent is NORMAL
+     - ``power/pd_order.sby:prove``
+     - PDR
+     - proved, unbounded
+   * - one grant a cycle, only below the limit, every ramping domain holds
+       a token (RUSH_LIMIT free)
+     - ``power/pd_budget.sby:prove``
+     - PDR
+     - proved, unbounded
+   * - at most 2 tokens and 2 domains ramping with RUSH_LIMIT held at 2
+     - ``power/pd_budget.sby:fixed``
+     - PDR
+     - proved, unbounded
+   * - a held request is answered within 15 cycles
+     - ``power/pd_bound.sby``
+     - PDR
+     - proved, unbounded
+   * - reachability of the power states
+     - ``power/pd_reach.sby``
+     - smtbmc cover, 40
+     - reached
+   * - mux and divider pulse width, two sources that stop and resume
+     - ``clk/clk_pulse.sby:prove``, ``:cover``
+     - PDR, smtbmc cover
+     - proved, unbounded; reached
+   * - Q-Channel and P-Channel pin order
+     - ``lpi/lpi_order.sby:prove``, ``:cover``
+     - PDR, smtbmc cover
+     - proved, unbounded; reached
+   * - facts of every reachable state of the progress harness (below)
+     - ``progress/pd_progress.sby:facts``
+     - PDR
+     - proved, unbounded
+   * - every domain at its target 144 cycles after the last target change,
+       models answering within 4 cycles, and kept there while the target
+       is held
+     - ``progress/pd_progress.sby:stage1`` to ``stage5``
+     - bmc3 from every state that satisfies the facts, 34, 24, 24, 24 and
+       48 steps
+     - proved, unbounded (with the facts)
+   * - a rush token held for at most 24 consecutive cycles
+     - ``progress/pd_progress.sby:ramp``
+     - bmc3 from every state that satisfies the facts, 26 steps
+     - proved, unbounded (with the facts)
+   * - reachability of every domain NORMAL and of a 10-cycle quiet window
+     - ``progress/pd_progress.sby:cover``
+     - smtbmc cover, 60
+     - reached
+
+How the progress bound is proved
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+PDR gave no result on the bound stated directly over the harness in 25
+minutes, and one check of the whole 144-cycle window from the facts below
+gave none in 13 minutes, so we split the proof into windows.
+
+The ``facts`` job proves with PDR, from reset, a set of facts that hold in
+every reachable state of the harness. Without a microsecond tick no domain
+controller or Q-Channel controller can time out, be denied or be forced, so
+FAULT, the deny backoff and the forced states are never reached. The
+registered outputs of each domain controller (switch enables, Q-Channel
+stop request, token hold, clock stop request, soft reset hold) follow its
+state. The Q-Channel is in Q_STOPPED outside NORMAL and QUIESCE, and the
+domain reset is released whenever the soft reset hold is low outside RESET.
+A token is held by a ramping domain or is about to be, the targets and a
+checked candidate keep every parent edge, a live domain has its parents
+NORMAL, and the scheduler's age order is strict among the waiting domains.
+
+Each ``stage`` job then starts the harness from any state that satisfies
+the facts and the milestone of the window before it. Every other register
+is free, which only adds behaviour. The target is held for the window, the
+facts are assumed in every cycle, and the job checks the next milestone
+after the window's length. A domain that is to be on has finished its ramp
+once it is past its power-good count. It is ready once it has finished its
+ramp, is ramping past OFF, or waits in OFF with both switch chains open and
+their synchronizers clear. A domain that is to be off is ready once it is
+on its way down or OFF, in QUIESCE only with its Q-Channel not in Q_EXIT,
+and in NORMAL only with its Q-Channel running and its clocks on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Cycles
+     - Milestone at its end
+   * - 1
+     - 32
+     - every domain ready, at most 3 ramps left
+   * - 2
+     - 22
+     - every domain ready, at most 2 ramps left, the level-2 domain OFF if
+       it is to be off
+   * - 3
+     - 22
+     - every domain ready, at most 1 ramp left, every level-1 and level-2
+       domain that is to be off OFF
+   * - 4
+     - 22
+     - no ramp left, every domain that is to be off OFF
+   * - 5
+     - 46
+     - every domain at its target
+
+The windows cover every reachable state. Take the last cycle t0 at which
+the target changed. The state at t0 is reachable, so it satisfies the
+facts, and window 1 gives its milestone at t0 + 32. That state is reachable
+as well, so window 2 applies from it, and so on, up to every domain at its
+target at t0 + 144. Window 5 also checks, from every state that satisfies
+the facts, that a domain set at its target stays there while the target is
+held, which carries the result past t0 + 144. The harness fails to
+elaborate if the windows do not add up to the bound.
+
+Every window fails when it is shortened (window 1 at 30 cycles, windows 2
+to 4 at 19, window 5 at 34), so none of them holds vacuously. They pass at
+31, 20, 20, 20 and 35 cycles, so the same proof closes at 126 cycles. The
+stated bound stays at 144. The rush-token hold bound uses the same facts
+with one 26-step window from a hold count of zero.
+
+The earlier check that some domain controller changes state within 16
+cycles while a domain is off its target remains as the task ``quiet_bmc``
+(bmc3 from reset, depth 45, about 6 minutes). ``make formal`` no longer runs
+it, because the bound above covers the wait. From states that satisfy the
+facts it fails at 17 cycles, on a forced power-down that starts while the
+Q-Channel is still leaving Q_STOPPED.
+
+Simulation of the progress properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/progress/shp_progress_sva.sv`` holds the progress bound, the
+target kept after it is reached, the rush-token hold bound and the
+harness's assumptions on its requesters and RUSH_LIMIT as concurrent
+assertions, bound into the harness. ``shp_progress_sim`` drives the harness
+with random requests on both ports, hot shutdown pulses, RUSH_LIMIT,
+retention and model delays, with phases in which every model answers on
+the fourth cycle. The file list is ``formal/progress/progress_sim.f``. The
+bench prints the longest wait as a ``FIGURE`` line and is not yet part of
+``make test``.
+
+We ran it in the simulator on seeds 1 to 4 for 500,000 cycles each and in
+Verilator for 200,000 cycles. No assertion failed, and the longest wait was
+82 cycles in the simulator and 69 in Verilator. A copy with the bound
+lowered to 40 cycles fails ``ProgressBound_A`` in the simulator.

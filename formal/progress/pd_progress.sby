@@ -21,7 +21,8 @@ stage4: mode bmc
 stage4: depth 24
 stage5: mode bmc
 stage5: depth 48
-ramp: mode prove
+ramp: mode bmc
+ramp: depth 26
 quiet_bmc: mode bmc
 quiet_bmc: depth 45
 cover: mode cover
@@ -34,7 +35,7 @@ stage2: abc bmc3
 stage3: abc bmc3
 stage4: abc bmc3
 stage5: abc bmc3
-ramp: abc pdr
+ramp: abc bmc3
 quiet_bmc: abc bmc3
 cover: smtbmc yices
 
@@ -45,7 +46,7 @@ stage2: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=2 -I . shp
 stage3: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=3 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
 stage4: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=4 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
 stage5: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=5 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-ramp: read_slang -D SYNTHESIS -D FORMAL -D RAMP -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
+ramp: read_slang -D SYNTHESIS -D FORMAL -D RAMP -D WINDOW -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
 quiet_bmc: read_slang -D SYNTHESIS -D FORMAL -D QUIET -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
 cover: read_slang -D SYNTHESIS -D FORMAL -D REACH -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
 prep -top shp_progress_formal

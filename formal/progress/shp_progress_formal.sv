@@ -425,7 +425,7 @@ module shp_progress_formal
     end
   end
 
-`ifdef WINDOW
+`ifdef STAGE
   // A window ends at the next change of the target, where the next one starts.
   always_comb begin
     assume (!window_q || target == target_q);
@@ -506,7 +506,7 @@ module shp_progress_formal
   logic [N-1:0][4:0] held;
 
   for (genvar d = 0; d < N; d++) begin : g_held
-    logic [4:0] count;
+    logic [4:0] count = '0;
 
     always_ff @(posedge clk_i) begin
       if (!rst_n || !token_hold[d]) begin

@@ -63,7 +63,7 @@ module shp_progress_sim;
     pd_req_t req;
     req           = '0;
     req.valid     = 1'b1;
-    req.power_off = $urandom_range(1);
+    req.power_off = 1'($urandom_range(1));
     req.exact     = $urandom_range(7) == 0;
     req.mask      = dom_vec_t'($urandom_range(15));
     return req;
