@@ -232,12 +232,12 @@ minutes, and one check of the whole 144-cycle window from the facts below
 gave none in 13 minutes, so we split the proof into windows.
 
 The ``facts`` job proves with PDR, from reset, a set of facts that hold in
-every reachable state of the harness. Without a microsecond tick no domain
-controller or Q-Channel controller can time out, be denied or be forced, so
-FAULT, the deny backoff and the forced states are never reached. The
-registered outputs of each domain controller (switch enables, Q-Channel
-stop request, token hold, clock stop request, soft reset hold) follow its
-state. The Q-Channel is in Q_STOPPED outside NORMAL and QUIESCE, and the
+every reachable state of the harness. The device never denies and the
+microsecond tick is held low, so no controller times out, sees a deny or
+forces a handshake, and FAULT, the deny backoff and the forced Q-Channel
+states are never reached. The registered outputs of each domain controller
+(switch enables, Q-Channel stop request, token hold, clock stop request,
+soft reset hold) follow its state. The Q-Channel is in Q_STOPPED outside NORMAL and QUIESCE, and the
 domain reset is released whenever the soft reset hold is low outside RESET.
 A token is held by a ramping domain or is about to be, the targets and a
 checked candidate keep every parent edge, a live domain has its parents
@@ -282,10 +282,11 @@ The windows cover every reachable state. Take the last cycle t0 at which
 the target changed. The state at t0 is reachable, so it satisfies the
 facts, and window 1 gives its milestone at t0 + 32. That state is reachable
 as well, so window 2 applies from it, and so on, up to every domain at its
-target at t0 + 144. Window 5 also checks, from every state that satisfies
-the facts, that a domain set at its target stays there while the target is
-held, which carries the result past t0 + 144. The harness fails to
-elaborate if the windows do not add up to the bound.
+target at t0 + 144. Window 5 also checks that every domain stays at its
+target while the target is held, from every state that satisfies the facts
+and milestone 4. A state with every domain at its target is one of them,
+so this carries the result past t0 + 144. The harness fails to elaborate if
+the windows do not add up to the bound.
 
 Every window fails when it is shortened (window 1 at 30 cycles, windows 2
 to 4 at 19, window 5 at 34), so none of them holds vacuously. They pass at
