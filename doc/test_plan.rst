@@ -163,9 +163,9 @@ line per job. A job that does not end in PASS fails the target. The harness
 of each unit and its assumptions are described with the unit in
 ``doc/interface.rst``. A bounded depth below is the sby depth in steps.
 Clocked assertions report a violation one step after the cycle they check,
-so a window of W cycles is run to depth W + 2. The whole run took 6 minutes
-10 seconds on the shared 8-core build machine, of which the progress jobs
-took about 3 minutes.
+so a window of W cycles is run to depth W + 2. Two runs of the whole target took
+6 minutes 10 seconds and 7 minutes 40 seconds on the shared 8-core build
+machine, of which the progress jobs took about 3 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -317,4 +317,4 @@ bench prints the longest wait as a ``FIGURE`` line and is not yet part of
 We ran it in the simulator on seeds 1 to 4 for 500,000 cycles each and in
 Verilator for 200,000 cycles. No assertion failed, and the longest wait was
 82 cycles in the simulator and 69 in Verilator. A copy with the bound
-lowered to 40 cycles fails ``ProgressBound_A`` in the simulator.
+lowered to 40 cycles fails ``ProgressBound_A`` in both.

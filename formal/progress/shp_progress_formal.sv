@@ -50,6 +50,9 @@ module shp_progress_formal
   };
 
   // RESET FOR ONE CYCLE
+  // A window check starts after reset from any state, so no register here
+  // other than the window's own counters (settle, quiet, done_q, window_q and
+  // the hold counts) may be given an initial value. One would hide states.
 `ifdef WINDOW
   logic rst_n;
 
@@ -275,7 +278,8 @@ module shp_progress_formal
     assign ctl_ramp = (ctl_state inside {PD_TRICKLE, PD_MAIN}) ||
                       (ctl_state == PD_WTGOOD && !u_ctl.good_q) ||
                       (ctl_state == PD_OFF && u_ctl.drain_q);
-    assign ctl_hold_reset = (ctl_state inside {PD_OFF, PD_TRICKLE, PD_MAIN, PD_WTGOOD, PD_POWEROFF}) ||
+    assign ctl_hold_reset = (ctl_state inside {PD_OFF, PD_TRICKLE, PD_MAIN, PD_WTGOOD,
+                                               PD_POWEROFF}) ||
                             (ctl_state inside {PD_CLK_STOP, PD_ISO_EN, PD_SAVE} && !ctl_live);
 
     always_comb begin
@@ -287,10 +291,12 @@ module shp_progress_formal
       endcase
     end
 
-    // no timeout, deny or fault without a microsecond tick
-    assign fact[0] = !(ctl_state inside {PD_QEXIT, PD_FAULT, 4'd15}) && u_ctl.count_q <= CNT_W'(2)
-                     && !u_ctl.backoff_q && !u_ctl.p_step_q && (!u_ctl.drain_q || ctl_state == PD_OFF)
-                     && !(u_ctl.save_valid_q && (ctl_state inside {PD_ISO_OFF, PD_NORMAL, PD_QUIESCE}))
+    // no fault, deny or backoff, retention flags in step
+    assign fact[0] = !(ctl_state inside {PD_QEXIT, PD_FAULT, 4'd15})
+                     && u_ctl.count_q <= CNT_W'(2) && !u_ctl.backoff_q && !u_ctl.p_step_q
+                     && (!u_ctl.drain_q || ctl_state == PD_OFF)
+                     && !(u_ctl.save_valid_q && (ctl_state inside {PD_ISO_OFF, PD_NORMAL,
+                                                                   PD_QUIESCE}))
                      && !(ctl_state == PD_WTGOOD && u_ctl.rerun_stop_q && !u_ctl.save_valid_q);
     // registered outputs follow the state
     assign fact[1] = trickle_en[d] == !(ctl_state == PD_OFF)
@@ -306,13 +312,13 @@ module shp_progress_formal
                      && !u_qch.forced_q && !u_qch.expired_q && !u_qch.deny_block_q
                      && u_qch.dev_sync[2:1] == 2'b00 && u_qch.u_sync_dev.meta_q[2:1] == 2'b00
                      && (ctl_state inside {PD_NORMAL, PD_QUIESCE} || u_qch.state_q == 3'd2);
-    // a ramping domain holds its token
+    // reset released past RESET, tokens only around a ramp
     assign fact[3] = (soft_rst_hold[d] || ctl_state == PD_RESET || rst_released[d])
-                     && (!token_hold[d] || token[d])
-                     && !(token[d] && u_sched.hold_seen_q[d] && !token_hold[d] && ctl_state == PD_OFF
-                          && target[d]) && (!u_sched.hold_seen_q[d] || token[d])
-                     && (!token[d] || u_sched.hold_seen_q[d] || token_hold[d] || ctl_state == PD_OFF
-                         || !target[d]);
+                     && (!token_hold[d] || token[d]) && (!u_sched.hold_seen_q[d] || token[d])
+                     && !(token[d] && u_sched.hold_seen_q[d] && !token_hold[d]
+                          && ctl_state == PD_OFF && target[d])
+                     && (!token[d] || u_sched.hold_seen_q[d] || token_hold[d]
+                         || ctl_state == PD_OFF || !target[d]);
     assign dom_fact[d] = fact;
 
     // switch chains open and their synchronizers clear, Q-Channel running
