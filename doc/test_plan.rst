@@ -138,22 +138,6 @@ Clock and reset robustness
      - a cluster powered up alone releases its core after its fabric by more
        than RST_STAGE_CYCLES
 
-Random mixed traffic
---------------------
-
-``random_mix``, ``random_crit`` and ``random_timeout`` run 60 operations
-each (16 under Verilator) on the seeds named in ``random.list``. They mix
-power requests with valid and invalid masks, OPP requests on all rails,
-legal and illegal CLK_CFG writes, sensor ramps through warn (and crit in
-``random_crit``), THERM_TRIP writes, PLL stops, RUSH_LIMIT, FAILOVER_DIV and
-LOCK writes, and warm, watchdog, debug, cold and brownout resets in
-mid-traffic. ``random_timeout`` pushes switch acks, PLL lock and regulator
-answers past their timeouts. Registers and event logs are compared with the
-model every eight operations.
-
-The model does not yet predict the system modes or the P-Channel events; the
-mode tests check those from the device models' logs and the cancel rules.
-
 Formal proofs
 -------------
 
@@ -318,3 +302,19 @@ We ran it in the simulator on seeds 1 to 4 for 500,000 cycles each and in
 Verilator for 200,000 cycles. No assertion failed, and the longest wait was
 82 cycles in the simulator and 69 in Verilator. A copy with the bound
 lowered to 40 cycles fails ``ProgressBound_A`` in both.
+
+Random mixed traffic
+--------------------
+
+``random_mix``, ``random_crit`` and ``random_timeout`` run 60 operations
+each (16 under Verilator) on the seeds named in ``random.list``. They mix
+power requests with valid and invalid masks, OPP requests on all rails,
+legal and illegal CLK_CFG writes, sensor ramps through warn (and crit in
+``random_crit``), THERM_TRIP writes, PLL stops, RUSH_LIMIT, FAILOVER_DIV and
+LOCK writes, and warm, watchdog, debug, cold and brownout resets in
+mid-traffic. ``random_timeout`` pushes switch acks, PLL lock and regulator
+answers past their timeouts. Registers and event logs are compared with the
+model every eight operations.
+
+The model does not yet predict the system modes or the P-Channel events; the
+mode tests check those from the device models' logs and the cancel rules.
