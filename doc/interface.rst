@@ -2468,9 +2468,8 @@ in the RTL.
      - smtbmc cover
      - all reached within 22 steps
 
-Not proved: that a domain reaches its target within a bound once the models
-answer within 4 cycles. The request bound above covers the scheduler's
-answer only.
+The request bound above covers the scheduler's answer only. The bound on a
+domain reaching its target is proved in its own harness (Progress bound).
 
 Low-power interfaces (shp_lpi)
 ==============================
@@ -3021,15 +3020,19 @@ down).
    * - Property
      - Engine
      - Result
-   * - every domain at its target 144 cycles after the last target change
-     - PDR
-     - not decided: no result after 25 minutes, so the bound is not proved
-   * - a rush token held for at most 24 consecutive cycles, every domain
+   * - facts of every reachable state (no fault, deny or forced state,
+       outputs matching states, parent edges kept, strict arrival order)
      - PDR
      - proved, unbounded
+   * - every domain at its target 144 cycles after the last target change
+     - bmc3, five windows from the facts (depths 34, 24, 24, 24, 48)
+     - proved, unbounded together with the facts
+   * - a rush token held for at most 24 consecutive cycles, every domain
+     - bmc3, one window from the facts (depth 26)
+     - proved, unbounded together with the facts
    * - a state change within 16 cycles while some domain is off its target
      - bmc3
-     - holds to depth 45 (bounded). PDR gave no result in 5 minutes
+     - holds to depth 45 (bounded); run by hand only, not by make formal
    * - reachability of every domain NORMAL and of a 10-cycle quiet window
      - smtbmc cover
      - both reached, in 31 and 42 steps
