@@ -2991,8 +2991,7 @@ reports the release after ``soft_rst_hold_o`` drops, and the Q device
 follows QREQn with QACCEPTn and never denies. A model may answer earlier.
 The microsecond tick is held low, so no switch or LPI timeout can fire.
 Requests on both ports are free but held until answered, hot shutdown is
-free and RUSH_LIMIT is free from 1 to 4. There is no P-Channel step in this
-harness, because the domain controller does not yet drive one.
+free and RUSH_LIMIT is free from 1 to 4. The harness has no P-Channel step.
 
 We state the bound on the cycles after the last change of the target
 vector: 144 cycles later every domain is NORMAL if its target bit is 1 and
