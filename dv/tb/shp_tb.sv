@@ -388,12 +388,6 @@ module shp_tb;
                                  ramping_now <= RUSH_LIMIT_MAX)
     else fail($sformatf("%0d domains ramping at once", ramping_now));
 
-  function automatic void start_ramp_stats();
-    clear_ramp_stats();
-    completed_wave = 0;
-    for (int d = 0; d < NUM_DOMAINS; d++) ramp_wave[d] = 0;
-  endfunction
-
   // WATCHDOG
   // The sys limit is the test's budget; the ref limit catches a dead sys_clk. Both count from
   // the last set_watchdog, so a test can also budget each of its steps.
@@ -403,13 +397,6 @@ module shp_tb;
   longint unsigned watchdog_ref_start = 0;
   longint unsigned ref_cycles = 0;
   string           test_name;
-
-  task automatic set_watchdog(longint unsigned sys_limit, longint unsigned ref_limit = 0);
-    watchdog_sys_limit = sys_limit;
-    watchdog_ref_limit = ref_limit != 0 ? ref_limit : (sys_limit + 20_000) * REF_PER_SYS_WORST;
-    watchdog_start     = sys_cycles;
-    watchdog_ref_start = ref_cycles;
-  endtask
 
   initial begin
     forever begin
@@ -437,14 +424,6 @@ module shp_tb;
     end
   end
 
-  // REPORT
-  function automatic int unsigned model_errors();
-    int unsigned total;
-    total = 0;
-    foreach (source_model_errors[i]) total += source_model_errors[i];
-    return total;
-  endfunction
-
   // Every clock checker must end a test without a violation
   int unsigned clk_violations[NUM_CLOCKS] = '{default: 0};
 
@@ -452,116 +431,183 @@ module shp_tb;
     always @(g_clk_check[c].u_check.violations) clk_violations[c] = g_clk_check[c].u_check.violations;
   end
 
-  function automatic void check_clock_checkers();
-    for (int c = 0; c < NUM_CLOCKS; c++) begin
-      check(clk_violations[c] == 0, $sformatf("clock %0d: %0d pulse violations", c, clk_violations[c]));
-    end
-  endfunction
+  // COMMON STEPS FOR TESTS
+  // Steps that tests share are static methods of classes. Verilator copies the body of a module
+  // task into every call, nested calls included, while it compiles a method once.
+  class tb_steps;
+    static function void start_ramp_stats();
+      clear_ramp_stats();
+      completed_wave = 0;
+      for (int d = 0; d < NUM_DOMAINS; d++) ramp_wave[d] = 0;
+    endfunction
 
-  task automatic report();
-    int unsigned errors;
-    int unsigned test_checks;
-    test_checks = check_count;
-    check_clock_checkers();
-    errors = error_count + model_errors();
-    if (test_checks == 0) begin
-      $display("%t ERROR: no checks were made", $realtime);
-      errors++;
-    end
-    $display("checks %0d, errors %0d", check_count, errors);
-    // Some simulators run on past $finish to the end of the time step, hence the else
-    if (errors == 0) begin
-      $display("TEST PASSED %s", test_name);
-      $finish;
-    end else begin
-      $display("TEST FAILED %s (%0d errors)", test_name, errors);
-      $fatal(1, "test failed");
-    end
+    static task set_watchdog(longint unsigned sys_limit, longint unsigned ref_limit = 0);
+      watchdog_sys_limit = sys_limit;
+      watchdog_ref_limit = ref_limit != 0 ? ref_limit : (sys_limit + 20_000) * REF_PER_SYS_WORST;
+      watchdog_start     = sys_cycles;
+      watchdog_ref_start = ref_cycles;
+    endtask
+
+    // REPORT
+    static function int unsigned model_errors();
+      int unsigned total;
+      total = 0;
+      foreach (source_model_errors[i]) total += source_model_errors[i];
+      return total;
+    endfunction
+
+    static function void check_clock_checkers();
+      for (int c = 0; c < NUM_CLOCKS; c++) begin
+        check(clk_violations[c] == 0, $sformatf("clock %0d: %0d pulse violations", c, clk_violations[c]));
+      end
+    endfunction
+
+    static task report();
+      int unsigned errors;
+      int unsigned test_checks;
+      test_checks = check_count;
+      check_clock_checkers();
+      errors = error_count + model_errors();
+      if (test_checks == 0) begin
+        $display("%t ERROR: no checks were made", $realtime);
+        errors++;
+      end
+      $display("checks %0d, errors %0d", check_count, errors);
+      // Some simulators run on past $finish to the end of the time step, hence the else
+      if (errors == 0) begin
+        $display("TEST PASSED %s", test_name);
+        $finish;
+      end else begin
+        $display("TEST FAILED %s (%0d errors)", test_name, errors);
+        $fatal(1, "test failed");
+      end
+    endtask
+
+    static task wait_sys(int unsigned cycles);
+      repeat (cycles) @(posedge sys_clk);
+    endtask
+
+    static task wait_ref(int unsigned cycles);
+      repeat (cycles) @(posedge ref_clk);
+    endtask
+
+    static task reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+      bit err;
+      u_apb.write(addr, data, err);
+      check(!err, $sformatf("write 'h%03h = 'h%08h answered PSLVERR", addr, data));
+      if (!err && addr == REG_PWRGOOD_CNT) pwrgood_cnt_tb = data[CNT_W-1:0];
+      if (!err && addr == REG_RUSH_LIMIT) rush_limit_tb = data[2:0];
+    endtask
+
+    static task reg_write_err(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+      bit err;
+      u_apb.write(addr, data, err);
+      check(err, $sformatf("write 'h%03h = 'h%08h expected PSLVERR", addr, data));
+    endtask
+
+    static task reg_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+      bit err;
+      u_apb.read(addr, data, err);
+      check(!err, $sformatf("read 'h%03h answered PSLVERR", addr));
+    endtask
+
+    static task reg_read_check(logic [APB_ADDR_W-1:0] addr, logic [31:0] expected,
+                                  logic [31:0] mask = '1);
+      logic [31:0] data;
+      reg_read(addr, data);
+      check((data & mask) === (expected & mask),
+            $sformatf("read 'h%03h = 'h%08h, expected 'h%08h under mask 'h%08h", addr, data,
+                      expected, mask));
+    endtask
+
+    static task reg_read_err(logic [APB_ADDR_W-1:0] addr);
+      logic [31:0] data;
+      bit          err;
+      u_apb.read(addr, data, err);
+      check(err, $sformatf("read 'h%03h expected PSLVERR", addr));
+    endtask
+
+    // Apply POR for a few reference cycles; the pin monitors start once the reset values settle
+    static task power_on_reset(int unsigned ref_cycles = 20, bit count_ramps = 1'b0);
+      mon_en        = 1'b0;
+      apb_mon_en    = 1'b0;
+      ramp_check_en = 1'b0;
+      models_armed  = 1'b0;
+
+      // An asynchronous reset fires in simulation only on an edge, and a random start can hold
+      // any reset net at 0 already. POR is therefore released first until the reference
+      // synchronizers have released, so that its assertion is a falling edge on every reset net.
+      por_n = 1'b1;
+      wait_ref(POR_RELEASED_REF_CYCLES);
+      por_n = 1'b0;
+      wait_ref(ref_cycles);
+      mon_en        = 1'b1;
+      ramp_check_en = count_ramps;
+      clear_all_logs();
+      for (int d = 0; d < NUM_DOMAINS; d++) clk_live[d] = 1'b0;
+      por_n = 1'b1;
+      wait_ref(2);
+      apb_mon_en = 1'b1;
+
+      // Flops that started from a two-state value take their reset at the first clock edges,
+      // so those settling edges are dropped from the event log
+      repeat (4) @(posedge sys_clk);
+      clear_all_logs();
+      models_armed = 1'b1;
+    endtask
+
+    // Boot ends when the MGMT CPU reset is released
+    static task wait_mgmt_released(int unsigned ref_limit = 200_000);
+      int unsigned waited;
+      waited = 0;
+      while (rst_n[R_MGMT] !== 1'b1 && waited < ref_limit) begin
+        @(posedge ref_clk);
+        waited++;
+      end
+      check(rst_n[R_MGMT] === 1'b1, "MGMT reset not released after boot");
+    endtask
+  endclass
+
+  // COMMON STEPS BY THEIR MODULE NAMES
+  // The mode, robustness and random tests call these
+  task automatic set_watchdog(longint unsigned sys_limit, longint unsigned ref_limit = 0);
+    tb_steps::set_watchdog(sys_limit, ref_limit);
   endtask
 
-  // COMMON STEPS FOR TESTS
+  task automatic report();
+    tb_steps::report();
+  endtask
+
   task automatic wait_sys(int unsigned cycles);
-    repeat (cycles) @(posedge sys_clk);
+    tb_steps::wait_sys(cycles);
   endtask
 
   task automatic wait_ref(int unsigned cycles);
-    repeat (cycles) @(posedge ref_clk);
+    tb_steps::wait_ref(cycles);
   endtask
 
   task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
-    bit err;
-    u_apb.write(addr, data, err);
-    check(!err, $sformatf("write 'h%03h = 'h%08h answered PSLVERR", addr, data));
-    if (!err && addr == REG_PWRGOOD_CNT) pwrgood_cnt_tb = data[CNT_W-1:0];
-    if (!err && addr == REG_RUSH_LIMIT) rush_limit_tb = data[2:0];
+    tb_steps::reg_write(addr, data);
   endtask
 
   task automatic reg_write_err(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
-    bit err;
-    u_apb.write(addr, data, err);
-    check(err, $sformatf("write 'h%03h = 'h%08h expected PSLVERR", addr, data));
+    tb_steps::reg_write_err(addr, data);
   endtask
 
   task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
-    bit err;
-    u_apb.read(addr, data, err);
-    check(!err, $sformatf("read 'h%03h answered PSLVERR", addr));
+    tb_steps::reg_read(addr, data);
   endtask
 
-  task automatic reg_read_check(logic [APB_ADDR_W-1:0] addr, logic [31:0] expected,
-                                logic [31:0] mask = '1);
-    logic [31:0] data;
-    reg_read(addr, data);
-    check((data & mask) === (expected & mask),
-          $sformatf("read 'h%03h = 'h%08h, expected 'h%08h under mask 'h%08h", addr, data,
-                    expected, mask));
+  task automatic reg_read_check(logic [APB_ADDR_W-1:0] addr, logic [31:0] expected, logic [31:0] mask = '1);
+    tb_steps::reg_read_check(addr, expected, mask);
   endtask
 
-  task automatic reg_read_err(logic [APB_ADDR_W-1:0] addr);
-    logic [31:0] data;
-    bit          err;
-    u_apb.read(addr, data, err);
-    check(err, $sformatf("read 'h%03h expected PSLVERR", addr));
-  endtask
-
-  // Apply POR for a few reference cycles; the pin monitors start once the reset values settle
   task automatic power_on_reset(int unsigned ref_cycles = 20, bit count_ramps = 1'b0);
-    mon_en        = 1'b0;
-    apb_mon_en    = 1'b0;
-    ramp_check_en = 1'b0;
-    models_armed  = 1'b0;
-
-    // An asynchronous reset fires in simulation only on an edge, and a random start can hold
-    // any reset net at 0 already. POR is therefore released first until the reference
-    // synchronizers have released, so that its assertion is a falling edge on every reset net.
-    por_n = 1'b1;
-    wait_ref(POR_RELEASED_REF_CYCLES);
-    por_n = 1'b0;
-    wait_ref(ref_cycles);
-    mon_en        = 1'b1;
-    ramp_check_en = count_ramps;
-    clear_all_logs();
-    for (int d = 0; d < NUM_DOMAINS; d++) clk_live[d] = 1'b0;
-    por_n = 1'b1;
-    wait_ref(2);
-    apb_mon_en = 1'b1;
-
-    // Flops that started from a two-state value take their reset at the first clock edges,
-    // so those settling edges are dropped from the event log
-    repeat (4) @(posedge sys_clk);
-    clear_all_logs();
-    models_armed = 1'b1;
+    tb_steps::power_on_reset(ref_cycles, count_ramps);
   endtask
 
-  // Boot ends when the MGMT CPU reset is released
   task automatic wait_mgmt_released(int unsigned ref_limit = 200_000);
-    int unsigned waited;
-    waited = 0;
-    while (rst_n[R_MGMT] !== 1'b1 && waited < ref_limit) begin
-      @(posedge ref_clk);
-      waited++;
-    end
-    check(rst_n[R_MGMT] === 1'b1, "MGMT reset not released after boot");
+    tb_steps::wait_mgmt_released(ref_limit);
   endtask
 
   // TESTS
@@ -593,7 +639,7 @@ module shp_tb;
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "none";
       fail("no +TEST=<name> given");
-      report();
+      tb_steps::report();
     end
     watchdog_start = 0;
     run_power_test(test_name, known);
@@ -605,7 +651,7 @@ module shp_tb;
     if (!known) run_modes_test(test_name, known);
 `endif
     if (!known) fail($sformatf("unknown test %s", test_name));
-    report();
+    tb_steps::report();
   end
 
 endmodule

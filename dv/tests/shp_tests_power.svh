@@ -18,286 +18,430 @@ localparam int unsigned POLL_LIMIT = 4000;
 
 longint request_setup_cycle;   // setup cycle of the last PD_REQ write
 
-// READ HELPERS
+// POWER STEPS
+class power_steps;
+  // READ HELPERS
+  static function logic [31:0] pd_stat_addr(int d);
+    return REG_PD_STAT0 + APB_ADDR_W'(4 * d);
+  endfunction
+
+  static task read_pd_state(int d, output pd_state_e state);
+    logic [31:0] data;
+    tb_steps::reg_read(pd_stat_addr(d), data);
+    state = pd_state_e'(data[3:0]);
+  endtask
+
+  // Poll PD_STAT until the domain reads the wanted state
+  static task wait_pd_state(int d, pd_state_e wanted, int unsigned polls = POLL_LIMIT);
+    pd_state_e state;
+    for (int unsigned i = 0; i < polls; i++) begin
+      read_pd_state(d, state);
+      if (state == wanted) break;
+    end
+    check(state == wanted, $sformatf("%s reads %s, expected %s", dom_name(d), state.name(),
+                                     wanted.name()));
+  endtask
+
+  // Every domain of the mask reaches NORMAL or OFF as its target bit says
+  static task wait_targets(dom_vec_t mask, dom_vec_t target);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (mask[d]) wait_pd_state(d, target[d] ? PD_NORMAL : PD_OFF);
+    end
+  endtask
+
+  static task check_all_states();
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      tb_steps::reg_read_check(pd_stat_addr(d), {23'd0, model.target[d], 4'd0,
+                                        model.target[d] ? 4'(PD_NORMAL) : 4'(PD_OFF)}, 32'h10F);
+    end
+  endtask
+
+  static task wait_boot_done();
+    logic [31:0] data;
+    tb_steps::wait_mgmt_released();
+    for (int unsigned i = 0; i < POLL_LIMIT; i++) begin
+      tb_steps::reg_read(REG_SYS_STAT, data);
+      if (data & SYS_STAT_BOOT_DONE) break;
+    end
+    check((data & SYS_STAT_BOOT_DONE) != 0, "SYS_STAT.BOOT_DONE never set");
+  endtask
+
+  // BOOT
+  // Power-on reset with the OTP as set up by the caller, then the model's boot prediction
+  static task boot(dom_vec_t otp_list = '0, bit count_ramps = 1'b0);
+    verdict_e verdict;
+    model.reset_cold();
+    tb_steps::power_on_reset(20, count_ramps);
+    wait_boot_done();
+    verdict = model.boot(otp_list);
+    wait_targets(DOM_ALL, model.target);
+  endtask
+
+  static task check_boot_logs(dom_vec_t otp_list);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      event_list_t expected;
+      expected = model.boot_up(d);
+      if (otp_list[d] && model.target[d] == 1'b0) begin
+        event_list_t down;
+        down = model.power_down(d);
+        foreach (down[i]) expected.push_back(down[i]);
+      end
+      void'(compare_log(d, expected, "boot"));
+    end
+  endtask
+
+  // REQUESTS
+  // Write PD_REQ_SET or PD_REQ_CLR and compare the outcome with the model's verdict
+  static task pd_request(bit power_off, dom_vec_t mask, output verdict_e verdict);
+    logic [31:0] err;
+    verdict = model.apply(power_off, mask);
+    tb_steps::reg_write(power_off ? REG_PD_REQ_SET : REG_PD_REQ_CLR, 32'(mask));
+    request_setup_cycle = u_apb.last_setup_cycle;
+    tb_steps::reg_read_check(REG_PD_TARGET, 32'(model.target), 32'hFF_FFFF);
+    tb_steps::reg_read(REG_PD_ERR, err);
+    case (verdict)
+      VERDICT_DEP: begin
+        check((err & PD_ERR_DEP) != 0, $sformatf("PD_ERR 'h%08h without DEP", err));
+        check((err & PD_ERR_SRC) == 0, $sformatf("PD_ERR 'h%08h SRC is not firmware", err));
+      end
+      VERDICT_STATE: begin
+        check((err & PD_ERR_STATE) != 0, $sformatf("PD_ERR 'h%08h without STATE", err));
+      end
+      default: begin
+        check((err & (PD_ERR_DEP | PD_ERR_STATE)) == 0,
+              $sformatf("PD_ERR 'h%08h after an accepted request", err));
+      end
+    endcase
+    // clear only what this request raised, so a deny or timeout that is already in stays visible
+    if (err & (PD_ERR_DEP | PD_ERR_STATE)) tb_steps::reg_write(REG_PD_ERR, PD_ERR_DEP | PD_ERR_STATE);
+  endtask
+
+  static task pd_set(dom_vec_t mask);
+    verdict_e verdict;
+    pd_request(1'b1, mask, verdict);
+  endtask
+
+  static task pd_clr(dom_vec_t mask);
+    verdict_e verdict;
+    pd_request(1'b0, mask, verdict);
+  endtask
+
+  // Power one domain down and back up, comparing both event logs with the model
+  static task cycle_domain(int d);
+    clear_log(d);
+    pd_set(dom_vec_t'(1) << d);
+    wait_pd_state(d, PD_OFF);
+    void'(compare_log(d, model.power_down(d), "power-down"));
+    model.power_down_done(d);
+    clear_log(d);
+    pd_clr(dom_vec_t'(1) << d);
+    wait_pd_state(d, PD_NORMAL);
+    void'(compare_log(d, model.power_up(d), "power-up"));
+    model.power_up_done(d);
+  endtask
+
+  // FAST CLOCKS
+  // SOC rail to its top OPP (450 MHz on PLL3) and SYS onto it; COMPUTE likewise when asked
+  static task raise_rail(rail_e rail);
+    logic [31:0] data;
+    tb_steps::reg_write(REG_OPP_REQ0 + APB_ADDR_W'(4 * rail), 32'd7);
+    for (int unsigned i = 0; i < POLL_LIMIT; i++) begin
+      tb_steps::reg_read(REG_OPP_STAT0 + APB_ADDR_W'(4 * rail), data);
+      if (data[2:0] == 3'd7 && !data[8]) break;
+    end
+    check(data[2:0] == 3'd7 && !data[8], $sformatf("rail %0d did not reach OPP 7", rail));
+  endtask
+
+  // A COMPUTE slice that names PLL0 or PLL1 runs on whichever PLL of the pair is active
+  static function bit source_matches(int c, clk_src_e wanted, logic [2:0] seen);
+    if (clk_rail(c) == RAIL_COMPUTE && (wanted == SRC_PLL0 || wanted == SRC_PLL1)) begin
+      return seen == SRC_PLL0 || seen == SRC_PLL1;
+    end
+    return seen == wanted;
+  endfunction
+
+  static task set_clock(int c, clk_src_e src, int unsigned div);
+    logic [31:0] data;
+    tb_steps::reg_write(REG_CLK_CFG0 + APB_ADDR_W'(4 * c), {17'd0, 7'(div), 5'd0, src});
+    for (int unsigned i = 0; i < POLL_LIMIT; i++) begin
+      tb_steps::reg_read(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), data);
+      if (source_matches(c, src, data[2:0]) && data[14:8] == 7'(div) && !data[16]) break;
+    end
+    check(source_matches(c, src, data[2:0]) && data[14:8] == 7'(div),
+          $sformatf("clock %0d did not settle on source %0d divider %0d: CLK_STAT 'h%08h", c, src,
+                    div, data));
+  endtask
+
+  static task sys_to_pll();
+    raise_rail(RAIL_SOC);
+    set_clock(C_SYS, SRC_PLL3, 1);
+  endtask
+
+  // Every clock of a domain onto one source and divider
+  static task domain_clocks(int d, clk_src_e src, int unsigned div);
+    for (int c = 1; c < NUM_CLOCKS; c++) begin
+      if (clk_domain(c) == d) set_clock(c, src, div);
+    end
+  endtask
+
+  // TARGET FIGURES
+  static function void print_timeline(int d, longint setup);
+    for (int i = 0; i < event_log[d].size(); i++) begin
+      info($sformatf("%s %s at sys cycle %0d after the request setup", dom_name(d),
+                     event_log[d][i].kind.name(), event_log[d][i].sys_cycle - setup));
+    end
+  endfunction
+
+  // Power-up: setup cycle of PD_REQ_CLR to the first cycle PD_STAT reads NORMAL. NORMAL is
+  // taken from the QREQn rise, which the Q-Channel flop makes one cycle after NORMAL.
+  static task measure_power_up(int d, string label, bit timed);
+    longint setup;
+    longint total;
+    longint acks;
+    clear_log(d);
+    pd_clr(dom_vec_t'(1) << d);
+    setup = request_setup_cycle;
+    wait_pd_state(d, PD_NORMAL);
+    void'(compare_log(d, model.power_up(d), "power-up"));
+    model.power_up_done(d);
+    total = event_cycle(d, EV_QREQ_HI) - 1 - setup;
+    acks  = cycles_between(d, EV_TRICKLE_ON, EV_TRICKLE_ACK) + cycles_between(d, EV_MAIN_ON, EV_MAIN_ACK);
+    check(event_cycle(d, EV_QREQ_HI) > 0, $sformatf("%s power-up not seen at the pins", dom_name(d)));
+    if (timed) begin
+      print_timeline(d, setup);
+      figure($sformatf("power_up_overhead_%s", label), total - acks - pwrgood_cnt_tb, 48);
+    end
+  endtask
+
+  // P-CHANNEL TIME
+  // Device time of every P-Channel handshake of a cluster since a point in time, in sys_clk
+  // cycles from the PREQ rise to the fall of PACCEPT or PDENY that ends the handshake
+  static function longint tg_p_device_cycles(int d, longint since);
+    longint total;
+    longint start;
+    total = 0;
+    start = -1;
+    if (d >= NUM_CLUSTERS) return 0;
+    for (int i = 0; i < u_pdev.log_q[d].size(); i++) begin
+      if (u_pdev.log_q[d][i].sys_cycle < since) continue;
+      case (u_pdev.log_q[d][i].kind)
+        u_pdev.PEV_REQ: start = u_pdev.log_q[d][i].sys_cycle;
+        u_pdev.PEV_END: begin
+          if (start >= 0) total += u_pdev.log_q[d][i].sys_cycle - start;
+          start = -1;
+        end
+        default: ;
+      endcase
+    end
+    return total;
+  endfunction
+
+  // P-Channel device time of a power-down that the Q-Channel device time does not already hold:
+  // the P handshake ends at the device after the Q-Channel request has started, so the overlap of
+  // the two is counted once
+  static function longint tg_p_only_cycles(int d, longint setup, longint quiesce);
+    longint p_time;
+    longint p_end;
+    longint overlap;
+    p_time = tg_p_device_cycles(d, setup);
+    if (p_time == 0 || quiesce < 0) return p_time;
+    p_end = -1;
+    for (int i = 0; i < u_pdev.log_q[d].size(); i++) begin
+      if (u_pdev.log_q[d][i].kind == u_pdev.PEV_END && u_pdev.log_q[d][i].sys_cycle >= setup) begin
+        p_end = u_pdev.log_q[d][i].sys_cycle;
+      end
+    end
+    overlap = p_end - event_cycle(d, EV_QREQ_LO);
+    if (overlap > quiesce) overlap = quiesce;
+    return overlap > 0 ? p_time - overlap : p_time;
+  endfunction
+
+  // Power-down: setup cycle of PD_REQ_SET to the first cycle PD_STAT reads OFF, which is the
+  // cycle the trickle enable drops
+  static task measure_power_down(int d, string label, bit timed);
+    longint setup;
+    longint total;
+    longint quiesce;
+    clear_log(d);
+    if (d < NUM_CLUSTERS) u_pdev.clear_log(d);
+    pd_set(dom_vec_t'(1) << d);
+    setup = request_setup_cycle;
+    wait_pd_state(d, PD_OFF);
+    void'(compare_log(d, model.power_down(d), "power-down"));
+    model.power_down_done(d);
+    total   = event_cycle(d, EV_TRICKLE_OFF) - setup;
+    // the cluster's P-Channel handshake is device time too
+    quiesce = cycles_between(d, EV_QREQ_LO, EV_QACCEPT);
+    quiesce += tg_p_only_cycles(d, setup, quiesce);
+    check(event_cycle(d, EV_TRICKLE_OFF) > 0, $sformatf("%s power-down not seen at the pins", dom_name(d)));
+    if (timed) begin
+      print_timeline(d, setup);
+      figure($sformatf("power_down_overhead_%s", label), total - quiesce, 32);
+    end
+  endtask
+
+  // Fast SYS, then CL3 down and up once with its clocks on the given source; one direction timed
+  static task overhead_run(clk_src_e src, int unsigned div, string label, bit time_up);
+    domain_clocks(D_CL0 + 3, src, div);
+    measure_power_down(D_CL0 + 3, label, !time_up);
+    // nothing else pending: let the power-down settle before the power-up is timed
+    tb_steps::wait_sys(2000);
+    measure_power_up(D_CL0 + 3, label, time_up);
+  endtask
+
+  static task overhead_test(bit time_up, bit divided);
+    tb_steps::set_watchdog(800_000);
+    boot();
+    sys_to_pll();
+    raise_rail(RAIL_COMPUTE);
+    if (divided) begin
+      overhead_run(SRC_PLL0, 64, "pll_div64", time_up);
+    end else begin
+      overhead_run(SRC_PLL0, 1, "pll", time_up);
+    end
+    overhead_run(SRC_REF, 1, "ref", time_up);
+  endtask
+
+  // RUSH_LIMIT lowered while four domains ramp: no new grant until the count is below it
+  static task test_pd_rush_lower();
+    dom_vec_t group;
+    tb_steps::set_watchdog(800_000);
+    boot();
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      sw_trickle_delay_ns[d] = 2000;
+    end
+    group = DOM_CLUSTERS | DOM_CL_MEMS;
+    pd_set(group);
+    wait_targets(group, model.target);
+    tb_steps::start_ramp_stats();
+    ramp_check_en = 1'b1;
+    pd_clr(group);
+    wait (ramping_now == 4);
+    tb_steps::reg_write(REG_RUSH_LIMIT, 32'h1);
+    check(ramping_now >= 3, "lowered limit took ramps back");
+    wait_targets(group, model.target);
+    ramp_check_en = 1'b0;
+    info($sformatf("16 domains with the limit lowered to 1: %0d waves", ramp_waves));
+    check(ramp_starts == 16, $sformatf("%0d ramps", ramp_starts));
+  endtask
+
+  // RESETS
+  static task cold_reset_by_software();
+    bit err;
+    model.reset_cold();
+    for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
+    u_apb.write(REG_RST_REQ, 32'(RST_REQ_COLD), err);
+    wait (rst_n[R_MGMT] === 1'b0);
+    clear_all_logs();
+    wait_boot_done();
+    for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
+    void'(model.boot('0));
+    wait_targets(DOM_ALL, model.target);
+  endtask
+
+  // After a reset ends: an APB access and a device access in the first cycle
+  static task access_after_reset(rst_cause_e cause);
+    logic [31:0] data;
+    bit          err;
+    u_apb.read_now(REG_RST_CAUSE, data, err);
+    check(!err && data[2:0] == 3'(cause), $sformatf("RST_CAUSE 'h%0h, expected %s", data, cause.name()));
+    check(qdev_first_access[D_PERIPH] >= 1, "no device cycle after the reset");
+  endtask
+
+  // Each reset source alone, in mid-traffic
+  static task reset_source_test(rst_cause_e cause, bit warm);
+    tb_steps::set_watchdog(800_000);
+    boot();
+    cycle_domain(D_PERIPH);
+    if (!warm) for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
+    clear_all_logs();
+    case (cause)
+      CAUSE_POR: begin
+        model.reset_cold();
+        por_n = 1'b0;
+        tb_steps::wait_ref(20);
+        por_n = 1'b1;
+      end
+      CAUSE_BROWNOUT: begin
+        model.reset_cold();
+        brownout = 1'b1;
+        tb_steps::wait_ref(20);
+        brownout = 1'b0;
+      end
+      CAUSE_WDOG: begin
+        wdog_req = 1'b1;
+        tb_steps::wait_ref(4);
+        wdog_req = 1'b0;
+      end
+      CAUSE_DEBUG: begin
+        dbg_req = 1'b1;
+        tb_steps::wait_ref(4);
+        dbg_req = 1'b0;
+      end
+      default: begin
+        bit err;
+        u_apb.write(REG_RST_REQ, 32'(warm ? RST_REQ_WARM : RST_REQ_COLD), err);
+        if (!warm) model.reset_cold();
+      end
+    endcase
+    wait (rst_n[R_MGMT] === 1'b0);
+    wait (rst_n[R_MGMT] === 1'b1);
+    access_after_reset(cause);
+    for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
+    if (!warm) void'(model.boot('0));
+    wait_targets(DOM_ALL, model.target);
+    if (warm) begin
+      check(rst_n[R_HOST] === 1'b1, "HOST reset asserted by a warm reset");
+      check(event_time(D_HOST, EV_RST_ON) < 0, "HOST reset moved during a warm reset");
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (d != D_HOST) begin
+          check(event_time(d, EV_RST_ON) >= 0, $sformatf("%s reset not asserted by the warm reset",
+                                                         dom_name(d)));
+          check(event_time(d, EV_ISO_ON) < 0 && event_time(d, EV_MAIN_OFF) < 0,
+                $sformatf("%s power moved in a warm reset", dom_name(d)));
+        end
+      end
+    end
+    cycle_domain(D_PERIPH);
+  endtask
+endclass
+
+// POWER STEPS BY THEIR MODULE NAMES
+// The mode, robustness and random tests call these
 function automatic logic [31:0] pd_stat_addr(int d);
-  return REG_PD_STAT0 + APB_ADDR_W'(4 * d);
+  return power_steps::pd_stat_addr(d);
 endfunction
 
 task automatic read_pd_state(int d, output pd_state_e state);
-  logic [31:0] data;
-  reg_read(pd_stat_addr(d), data);
-  state = pd_state_e'(data[3:0]);
+  power_steps::read_pd_state(d, state);
 endtask
 
-// Poll PD_STAT until the domain reads the wanted state
 task automatic wait_pd_state(int d, pd_state_e wanted, int unsigned polls = POLL_LIMIT);
-  pd_state_e state;
-  for (int unsigned i = 0; i < polls; i++) begin
-    read_pd_state(d, state);
-    if (state == wanted) break;
-  end
-  check(state == wanted, $sformatf("%s reads %s, expected %s", dom_name(d), state.name(),
-                                   wanted.name()));
+  power_steps::wait_pd_state(d, wanted, polls);
 endtask
 
-// Every domain of the mask reaches NORMAL or OFF as its target bit says
 task automatic wait_targets(dom_vec_t mask, dom_vec_t target);
-  for (int d = 0; d < NUM_DOMAINS; d++) begin
-    if (mask[d]) wait_pd_state(d, target[d] ? PD_NORMAL : PD_OFF);
-  end
-endtask
-
-task automatic check_all_states();
-  for (int d = 0; d < NUM_DOMAINS; d++) begin
-    reg_read_check(pd_stat_addr(d), {23'd0, model.target[d], 4'd0,
-                                      model.target[d] ? 4'(PD_NORMAL) : 4'(PD_OFF)}, 32'h10F);
-  end
+  power_steps::wait_targets(mask, target);
 endtask
 
 task automatic wait_boot_done();
-  logic [31:0] data;
-  wait_mgmt_released();
-  for (int unsigned i = 0; i < POLL_LIMIT; i++) begin
-    reg_read(REG_SYS_STAT, data);
-    if (data & SYS_STAT_BOOT_DONE) break;
-  end
-  check((data & SYS_STAT_BOOT_DONE) != 0, "SYS_STAT.BOOT_DONE never set");
+  power_steps::wait_boot_done();
 endtask
 
-// BOOT
-// Power-on reset with the OTP as set up by the caller, then the model's boot prediction
 task automatic boot(dom_vec_t otp_list = '0, bit count_ramps = 1'b0);
-  verdict_e verdict;
-  model.reset_cold();
-  power_on_reset(20, count_ramps);
-  wait_boot_done();
-  verdict = model.boot(otp_list);
-  wait_targets(DOM_ALL, model.target);
+  power_steps::boot(otp_list, count_ramps);
 endtask
 
-task automatic check_boot_logs(dom_vec_t otp_list);
-  for (int d = 0; d < NUM_DOMAINS; d++) begin
-    event_list_t expected;
-    expected = model.boot_up(d);
-    if (otp_list[d] && model.target[d] == 1'b0) begin
-      event_list_t down;
-      down = model.power_down(d);
-      foreach (down[i]) expected.push_back(down[i]);
-    end
-    void'(compare_log(d, expected, "boot"));
-  end
-endtask
-
-// REQUESTS
-// Write PD_REQ_SET or PD_REQ_CLR and compare the outcome with the model's verdict
 task automatic pd_request(bit power_off, dom_vec_t mask, output verdict_e verdict);
-  logic [31:0] err;
-  verdict = model.apply(power_off, mask);
-  reg_write(power_off ? REG_PD_REQ_SET : REG_PD_REQ_CLR, 32'(mask));
-  request_setup_cycle = u_apb.last_setup_cycle;
-  reg_read_check(REG_PD_TARGET, 32'(model.target), 32'hFF_FFFF);
-  reg_read(REG_PD_ERR, err);
-  case (verdict)
-    VERDICT_DEP: begin
-      check((err & PD_ERR_DEP) != 0, $sformatf("PD_ERR 'h%08h without DEP", err));
-      check((err & PD_ERR_SRC) == 0, $sformatf("PD_ERR 'h%08h SRC is not firmware", err));
-    end
-    VERDICT_STATE: begin
-      check((err & PD_ERR_STATE) != 0, $sformatf("PD_ERR 'h%08h without STATE", err));
-    end
-    default: begin
-      check((err & (PD_ERR_DEP | PD_ERR_STATE)) == 0,
-            $sformatf("PD_ERR 'h%08h after an accepted request", err));
-    end
-  endcase
-  // clear only what this request raised, so a deny or timeout that is already in stays visible
-  if (err & (PD_ERR_DEP | PD_ERR_STATE)) reg_write(REG_PD_ERR, PD_ERR_DEP | PD_ERR_STATE);
+  power_steps::pd_request(power_off, mask, verdict);
 endtask
 
 task automatic pd_set(dom_vec_t mask);
-  verdict_e verdict;
-  pd_request(1'b1, mask, verdict);
+  power_steps::pd_set(mask);
 endtask
 
 task automatic pd_clr(dom_vec_t mask);
-  verdict_e verdict;
-  pd_request(1'b0, mask, verdict);
-endtask
-
-// Power one domain down and back up, comparing both event logs with the model
-task automatic cycle_domain(int d);
-  clear_log(d);
-  pd_set(dom_vec_t'(1) << d);
-  wait_pd_state(d, PD_OFF);
-  void'(compare_log(d, model.power_down(d), "power-down"));
-  model.power_down_done(d);
-  clear_log(d);
-  pd_clr(dom_vec_t'(1) << d);
-  wait_pd_state(d, PD_NORMAL);
-  void'(compare_log(d, model.power_up(d), "power-up"));
-  model.power_up_done(d);
-endtask
-
-// FAST CLOCKS
-// SOC rail to its top OPP (450 MHz on PLL3) and SYS onto it; COMPUTE likewise when asked
-task automatic raise_rail(rail_e rail);
-  logic [31:0] data;
-  reg_write(REG_OPP_REQ0 + APB_ADDR_W'(4 * rail), 32'd7);
-  for (int unsigned i = 0; i < POLL_LIMIT; i++) begin
-    reg_read(REG_OPP_STAT0 + APB_ADDR_W'(4 * rail), data);
-    if (data[2:0] == 3'd7 && !data[8]) break;
-  end
-  check(data[2:0] == 3'd7 && !data[8], $sformatf("rail %0d did not reach OPP 7", rail));
-endtask
-
-// A COMPUTE slice that names PLL0 or PLL1 runs on whichever PLL of the pair is active
-function automatic bit source_matches(int c, clk_src_e wanted, logic [2:0] seen);
-  if (clk_rail(c) == RAIL_COMPUTE && (wanted == SRC_PLL0 || wanted == SRC_PLL1)) begin
-    return seen == SRC_PLL0 || seen == SRC_PLL1;
-  end
-  return seen == wanted;
-endfunction
-
-task automatic set_clock(int c, clk_src_e src, int unsigned div);
-  logic [31:0] data;
-  reg_write(REG_CLK_CFG0 + APB_ADDR_W'(4 * c), {17'd0, 7'(div), 5'd0, src});
-  for (int unsigned i = 0; i < POLL_LIMIT; i++) begin
-    reg_read(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), data);
-    if (source_matches(c, src, data[2:0]) && data[14:8] == 7'(div) && !data[16]) break;
-  end
-  check(source_matches(c, src, data[2:0]) && data[14:8] == 7'(div),
-        $sformatf("clock %0d did not settle on source %0d divider %0d: CLK_STAT 'h%08h", c, src,
-                  div, data));
-endtask
-
-task automatic sys_to_pll();
-  raise_rail(RAIL_SOC);
-  set_clock(C_SYS, SRC_PLL3, 1);
-endtask
-
-// Every clock of a domain onto one source and divider
-task automatic domain_clocks(int d, clk_src_e src, int unsigned div);
-  for (int c = 1; c < NUM_CLOCKS; c++) begin
-    if (clk_domain(c) == d) set_clock(c, src, div);
-  end
-endtask
-
-// TARGET FIGURES
-function automatic void print_timeline(int d, longint setup);
-  for (int i = 0; i < event_log[d].size(); i++) begin
-    info($sformatf("%s %s at sys cycle %0d after the request setup", dom_name(d),
-                   event_log[d][i].kind.name(), event_log[d][i].sys_cycle - setup));
-  end
-endfunction
-
-// Power-up: setup cycle of PD_REQ_CLR to the first cycle PD_STAT reads NORMAL. NORMAL is
-// taken from the QREQn rise, which the Q-Channel flop makes one cycle after NORMAL.
-task automatic measure_power_up(int d, string label, bit timed);
-  longint setup;
-  longint total;
-  longint acks;
-  clear_log(d);
-  pd_clr(dom_vec_t'(1) << d);
-  setup = request_setup_cycle;
-  wait_pd_state(d, PD_NORMAL);
-  void'(compare_log(d, model.power_up(d), "power-up"));
-  model.power_up_done(d);
-  total = event_cycle(d, EV_QREQ_HI) - 1 - setup;
-  acks  = cycles_between(d, EV_TRICKLE_ON, EV_TRICKLE_ACK) + cycles_between(d, EV_MAIN_ON, EV_MAIN_ACK);
-  check(event_cycle(d, EV_QREQ_HI) > 0, $sformatf("%s power-up not seen at the pins", dom_name(d)));
-  if (timed) begin
-    print_timeline(d, setup);
-    figure($sformatf("power_up_overhead_%s", label), total - acks - pwrgood_cnt_tb, 48);
-  end
-endtask
-
-// P-CHANNEL TIME
-// Device time of every P-Channel handshake of a cluster since a point in time, in sys_clk
-// cycles from the PREQ rise to the fall of PACCEPT or PDENY that ends the handshake
-function automatic longint tg_p_device_cycles(int d, longint since);
-  longint total;
-  longint start;
-  total = 0;
-  start = -1;
-  if (d >= NUM_CLUSTERS) return 0;
-  for (int i = 0; i < u_pdev.log_q[d].size(); i++) begin
-    if (u_pdev.log_q[d][i].sys_cycle < since) continue;
-    case (u_pdev.log_q[d][i].kind)
-      u_pdev.PEV_REQ: start = u_pdev.log_q[d][i].sys_cycle;
-      u_pdev.PEV_END: begin
-        if (start >= 0) total += u_pdev.log_q[d][i].sys_cycle - start;
-        start = -1;
-      end
-      default: ;
-    endcase
-  end
-  return total;
-endfunction
-
-// P-Channel device time of a power-down that the Q-Channel device time does not already hold:
-// the P handshake ends at the device after the Q-Channel request has started, so the overlap of
-// the two is counted once
-function automatic longint tg_p_only_cycles(int d, longint setup, longint quiesce);
-  longint p_time;
-  longint p_end;
-  longint overlap;
-  p_time = tg_p_device_cycles(d, setup);
-  if (p_time == 0 || quiesce < 0) return p_time;
-  p_end = -1;
-  for (int i = 0; i < u_pdev.log_q[d].size(); i++) begin
-    if (u_pdev.log_q[d][i].kind == u_pdev.PEV_END && u_pdev.log_q[d][i].sys_cycle >= setup) begin
-      p_end = u_pdev.log_q[d][i].sys_cycle;
-    end
-  end
-  overlap = p_end - event_cycle(d, EV_QREQ_LO);
-  if (overlap > quiesce) overlap = quiesce;
-  return overlap > 0 ? p_time - overlap : p_time;
-endfunction
-
-// Power-down: setup cycle of PD_REQ_SET to the first cycle PD_STAT reads OFF, which is the
-// cycle the trickle enable drops
-task automatic measure_power_down(int d, string label, bit timed);
-  longint setup;
-  longint total;
-  longint quiesce;
-  clear_log(d);
-  if (d < NUM_CLUSTERS) u_pdev.clear_log(d);
-  pd_set(dom_vec_t'(1) << d);
-  setup = request_setup_cycle;
-  wait_pd_state(d, PD_OFF);
-  void'(compare_log(d, model.power_down(d), "power-down"));
-  model.power_down_done(d);
-  total   = event_cycle(d, EV_TRICKLE_OFF) - setup;
-  // the cluster's P-Channel handshake is device time too
-  quiesce = cycles_between(d, EV_QREQ_LO, EV_QACCEPT);
-  quiesce += tg_p_only_cycles(d, setup, quiesce);
-  check(event_cycle(d, EV_TRICKLE_OFF) > 0, $sformatf("%s power-down not seen at the pins", dom_name(d)));
-  if (timed) begin
-    print_timeline(d, setup);
-    figure($sformatf("power_down_overhead_%s", label), total - quiesce, 32);
-  end
-endtask
-
-// Fast SYS, then CL3 down and up once with its clocks on the given source; one direction timed
-task automatic overhead_run(clk_src_e src, int unsigned div, string label, bit time_up);
-  domain_clocks(D_CL0 + 3, src, div);
-  measure_power_down(D_CL0 + 3, label, !time_up);
-  // nothing else pending: let the power-down settle before the power-up is timed
-  wait_sys(2000);
-  measure_power_up(D_CL0 + 3, label, time_up);
-endtask
-
-task automatic overhead_test(bit time_up, bit divided);
-  set_watchdog(800_000);
-  boot();
-  sys_to_pll();
-  raise_rail(RAIL_COMPUTE);
-  if (divided) begin
-    overhead_run(SRC_PLL0, 64, "pll_div64", time_up);
-  end else begin
-    overhead_run(SRC_PLL0, 1, "pll", time_up);
-  end
-  overhead_run(SRC_REF, 1, "ref", time_up);
+  power_steps::pd_clr(mask);
 endtask
 
 // REGISTER TESTS
@@ -309,9 +453,9 @@ typedef struct {
 
 task automatic test_reg_reset_values();
   reg_expect_t table_entries[$];
-  set_watchdog(400_000);
+  tb_steps::set_watchdog(400_000);
   otp_blank();
-  boot();
+  power_steps::boot();
   table_entries = '{
     '{REG_ID, PRCM_ID, '1},
     '{REG_LOCK, 32'h0, '1},
@@ -365,7 +509,7 @@ task automatic test_reg_reset_values();
     table_entries.push_back('{REG_CLK_CFG0 + APB_ADDR_W'(4 * c), 32'h100, '1});
   end
   for (int d = 0; d < NUM_DOMAINS; d++) begin
-    table_entries.push_back('{pd_stat_addr(d), 32'h108, '1});
+    table_entries.push_back('{power_steps::pd_stat_addr(d), 32'h108, '1});
   end
   for (int m = 0; m < NUM_METERS; m++) begin
     table_entries.push_back('{REG_MON_WINDOW0 + APB_ADDR_W'(16 * m), 32'h7D0, '1});
@@ -389,15 +533,15 @@ task automatic test_reg_reset_values();
     table_entries.push_back('{REG_THERM_TRIP0 + APB_ADDR_W'(4 * s), 32'h40E0_0C00, '1});
   end
   foreach (table_entries[i]) begin
-    reg_read_check(table_entries[i].addr, table_entries[i].value, table_entries[i].mask);
+    tb_steps::reg_read_check(table_entries[i].addr, table_entries[i].value, table_entries[i].mask);
   end
 endtask
 
 // Read-back of RW registers with values that start nothing
 task automatic test_reg_readback();
   reg_expect_t table_entries[$];
-  set_watchdog(400_000);
-  boot();
+  tb_steps::set_watchdog(400_000);
+  power_steps::boot();
   table_entries = '{
     '{REG_IRQ_ENABLE, 32'h2AA, 32'h3FF},
     '{REG_RUSH_LIMIT, 32'h3, 32'h7},
@@ -428,8 +572,8 @@ task automatic test_reg_readback();
     '{REG_THERM_STALE, 32'h500, 32'hFFFF}
   };
   foreach (table_entries[i]) begin
-    reg_write(table_entries[i].addr, table_entries[i].value);
-    reg_read_check(table_entries[i].addr, table_entries[i].value & table_entries[i].mask);
+    tb_steps::reg_write(table_entries[i].addr, table_entries[i].value);
+    tb_steps::reg_read_check(table_entries[i].addr, table_entries[i].value & table_entries[i].mask);
   end
 
   // read-modify-write keeps the bits outside its mask
@@ -437,101 +581,101 @@ task automatic test_reg_readback();
     bit err;
     u_apb.rmw(REG_SLEEP_MASK, 32'h00_00FF, 32'h00_0033, err);
     check(!err, "read-modify-write answered PSLVERR");
-    reg_read_check(REG_SLEEP_MASK, 32'h0F_0F33);
+    tb_steps::reg_read_check(REG_SLEEP_MASK, 32'h0F_0F33);
   end
 endtask
 
 task automatic test_reg_errors();
   logic [31:0] data;
   bit          err;
-  set_watchdog(400_000);
-  boot();
+  tb_steps::set_watchdog(400_000);
+  power_steps::boot();
 
   // unmapped and unaligned addresses
   u_apb.read(12'hFFC, data, err);
   check(err && data == 0, $sformatf("unmapped read: err %0b data 'h%08h", err, data));
-  reg_read_err(12'h0F0);
-  reg_read_err(REG_ID + 12'h1);
-  reg_write_err(12'hFFC, 32'h1);
+  tb_steps::reg_read_err(12'h0F0);
+  tb_steps::reg_read_err(REG_ID + 12'h1);
+  tb_steps::reg_write_err(12'hFFC, 32'h1);
 
   // strobes other than 4'hF change nothing
-  reg_write(REG_IRQ_ENABLE, 32'h0);
+  tb_steps::reg_write(REG_IRQ_ENABLE, 32'h0);
   u_apb.write_strb(REG_IRQ_ENABLE, 32'h3FF, 4'h1, err);
   check(err, "write with PSTRB 'h1 not refused");
-  reg_read_check(REG_IRQ_ENABLE, 32'h0);
+  tb_steps::reg_read_check(REG_IRQ_ENABLE, 32'h0);
 
   // read-only registers and write-only reads
-  reg_write_err(REG_ID, 32'h0);
-  reg_write_err(REG_PD_TARGET, 32'h0);
-  reg_write_err(REG_RST_CAUSE, 32'h0);
-  reg_read_check(REG_PD_REQ_SET, 32'h0);
-  reg_read_check(REG_ID, PRCM_ID);
+  tb_steps::reg_write_err(REG_ID, 32'h0);
+  tb_steps::reg_write_err(REG_PD_TARGET, 32'h0);
+  tb_steps::reg_write_err(REG_RST_CAUSE, 32'h0);
+  tb_steps::reg_read_check(REG_PD_REQ_SET, 32'h0);
+  tb_steps::reg_read_check(REG_ID, PRCM_ID);
 
   // refused values
-  reg_write_err(REG_RUSH_LIMIT, 32'h5);
-  reg_write_err(REG_RUSH_LIMIT, 32'h1_0004);
-  reg_read_check(REG_RUSH_LIMIT, 32'h4);
-  reg_write_err(REG_CLK_CFG0 + 12'(4 * C_OBS), 32'h0001);
-  reg_write_err(REG_CLK_CFG0 + 12'(4 * C_OBS), {17'd0, 7'd65, 5'd0, SRC_REF});
-  reg_write_err(REG_CLK_CFG0 + 12'(4 * C_CL0_CORE), {17'd0, 7'd1, 5'd0, SRC_PLL2});
-  reg_write_err(REG_CLK_CFG0 + 12'(4 * C_NOC), {17'd0, 7'd1, 5'd0, SRC_PLL3});
-  reg_read_check(REG_CLK_CFG0 + 12'(4 * C_CL0_CORE), 32'h100);
-  reg_write_err(REG_FAILOVER_DIV, 32'h0);
-  reg_write_err(REG_FAILOVER_DIV, 32'd65);
-  reg_write_err(REG_RO_DIV, 32'd65);
-  reg_write_err(REG_RO_DIV, 32'd0);
-  reg_write_err(REG_OPP_REQ0, 32'h8);
-  reg_write_err(REG_RST_REQ, 32'h3);
-  reg_read_check(REG_RST_CAUSE, 32'(CAUSE_POR));
+  tb_steps::reg_write_err(REG_RUSH_LIMIT, 32'h5);
+  tb_steps::reg_write_err(REG_RUSH_LIMIT, 32'h1_0004);
+  tb_steps::reg_read_check(REG_RUSH_LIMIT, 32'h4);
+  tb_steps::reg_write_err(REG_CLK_CFG0 + 12'(4 * C_OBS), 32'h0001);
+  tb_steps::reg_write_err(REG_CLK_CFG0 + 12'(4 * C_OBS), {17'd0, 7'd65, 5'd0, SRC_REF});
+  tb_steps::reg_write_err(REG_CLK_CFG0 + 12'(4 * C_CL0_CORE), {17'd0, 7'd1, 5'd0, SRC_PLL2});
+  tb_steps::reg_write_err(REG_CLK_CFG0 + 12'(4 * C_NOC), {17'd0, 7'd1, 5'd0, SRC_PLL3});
+  tb_steps::reg_read_check(REG_CLK_CFG0 + 12'(4 * C_CL0_CORE), 32'h100);
+  tb_steps::reg_write_err(REG_FAILOVER_DIV, 32'h0);
+  tb_steps::reg_write_err(REG_FAILOVER_DIV, 32'd65);
+  tb_steps::reg_write_err(REG_RO_DIV, 32'd65);
+  tb_steps::reg_write_err(REG_RO_DIV, 32'd0);
+  tb_steps::reg_write_err(REG_OPP_REQ0, 32'h8);
+  tb_steps::reg_write_err(REG_RST_REQ, 32'h3);
+  tb_steps::reg_read_check(REG_RST_CAUSE, 32'(CAUSE_POR));
 endtask
 
 // Lock bits are set once and survive everything but a cold reset
 task automatic test_reg_lock();
-  set_watchdog(600_000);
-  boot();
-  reg_write(REG_RST_STAGE_CYCLES, 32'h6);
-  reg_write(REG_LOCK, 32'h8);
-  reg_read_check(REG_LOCK, 32'h8);
-  reg_write_err(REG_RST_STAGE_CYCLES, 32'h9);
-  reg_write_err(REG_RST_CFG, 32'h1);
-  reg_read_check(REG_RST_STAGE_CYCLES, 32'h6);
-  reg_write(REG_LOCK, 32'h0);
-  reg_read_check(REG_LOCK, 32'h8);
-  reg_write(REG_LOCK, 32'h1);
-  reg_read_check(REG_LOCK, 32'h9);
-  reg_write_err(REG_FAILOVER_DIV, 32'h8);
-  reg_write_err(REG_CLK_CFG0 + 12'(4 * C_OBS), 32'h0201);
-  reg_read_check(REG_FAILOVER_DIV, 32'h4);
-  reg_write(REG_PWRGOOD_CNT, 32'h50);
+  tb_steps::set_watchdog(600_000);
+  power_steps::boot();
+  tb_steps::reg_write(REG_RST_STAGE_CYCLES, 32'h6);
+  tb_steps::reg_write(REG_LOCK, 32'h8);
+  tb_steps::reg_read_check(REG_LOCK, 32'h8);
+  tb_steps::reg_write_err(REG_RST_STAGE_CYCLES, 32'h9);
+  tb_steps::reg_write_err(REG_RST_CFG, 32'h1);
+  tb_steps::reg_read_check(REG_RST_STAGE_CYCLES, 32'h6);
+  tb_steps::reg_write(REG_LOCK, 32'h0);
+  tb_steps::reg_read_check(REG_LOCK, 32'h8);
+  tb_steps::reg_write(REG_LOCK, 32'h1);
+  tb_steps::reg_read_check(REG_LOCK, 32'h9);
+  tb_steps::reg_write_err(REG_FAILOVER_DIV, 32'h8);
+  tb_steps::reg_write_err(REG_CLK_CFG0 + 12'(4 * C_OBS), 32'h0201);
+  tb_steps::reg_read_check(REG_FAILOVER_DIV, 32'h4);
+  tb_steps::reg_write(REG_PWRGOOD_CNT, 32'h50);
 
   // software cold reset clears LOCK; the always-on values stay
-  cold_reset_by_software();
-  reg_read_check(REG_LOCK, 32'h0);
-  reg_read_check(REG_RST_STAGE_CYCLES, 32'h6);
-  reg_read_check(REG_PWRGOOD_CNT, 32'h40);
-  reg_read_check(REG_RST_CAUSE, 32'(CAUSE_SW));
-  reg_write(REG_RST_STAGE_CYCLES, 32'h8);
-  reg_write(REG_FAILOVER_DIV, 32'h8);
-  reg_read_check(REG_FAILOVER_DIV, 32'h8);
+  power_steps::cold_reset_by_software();
+  tb_steps::reg_read_check(REG_LOCK, 32'h0);
+  tb_steps::reg_read_check(REG_RST_STAGE_CYCLES, 32'h6);
+  tb_steps::reg_read_check(REG_PWRGOOD_CNT, 32'h40);
+  tb_steps::reg_read_check(REG_RST_CAUSE, 32'(CAUSE_SW));
+  tb_steps::reg_write(REG_RST_STAGE_CYCLES, 32'h8);
+  tb_steps::reg_write(REG_FAILOVER_DIV, 32'h8);
+  tb_steps::reg_read_check(REG_FAILOVER_DIV, 32'h8);
 endtask
 
 // A transfer started while the register block is in reset completes after the release
 task automatic test_reg_access_in_reset();
   logic [31:0] data;
   bit          err;
-  set_watchdog(400_000);
-  boot();
+  tb_steps::set_watchdog(400_000);
+  power_steps::boot();
   model.reset_cold();
   for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
   mon_en = 1'b0;
   por_n  = 1'b0;
-  wait_ref(5);
+  tb_steps::wait_ref(5);
   clear_all_logs();
   mon_en = 1'b1;
   fork
     begin
       por_n = 1'b0;
-      wait_ref(30);
+      tb_steps::wait_ref(30);
       por_n = 1'b1;
     end
     begin
@@ -541,7 +685,7 @@ task automatic test_reg_access_in_reset();
   join
   check(!err && data == PRCM_ID, $sformatf("access across reset: err %0b data 'h%08h", err, data));
   check(u_apb.last_done_time > u_apb.last_setup_time, "access across reset finished at once");
-  wait_boot_done();
+  power_steps::wait_boot_done();
   for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
 endtask
 
@@ -549,12 +693,12 @@ endtask
 task automatic test_reg_access_after_reset();
   logic [31:0] data;
   bit          err;
-  set_watchdog(400_000);
+  tb_steps::set_watchdog(400_000);
   otp_blank();
   model.reset_cold();
   mon_en = 1'b0;
   por_n  = 1'b0;
-  wait_ref(20);
+  tb_steps::wait_ref(20);
   mon_en = 1'b1;
   por_n  = 1'b1;
   // Start the access in the first cycle the slave answers: PREADY low during reset holds it
@@ -562,23 +706,23 @@ task automatic test_reg_access_after_reset();
   check(!err && data == PRCM_ID, $sformatf("first access: err %0b data 'h%08h", err, data));
   u_apb.read_now(REG_RUSH_LIMIT, data, err);
   check(!err && data == 32'h4, $sformatf("second access: err %0b data 'h%08h", err, data));
-  wait_boot_done();
+  power_steps::wait_boot_done();
 endtask
 
 // BOOT TESTS
 task automatic test_boot_blank();
-  set_watchdog(400_000);
+  tb_steps::set_watchdog(400_000);
   otp_blank();
-  start_ramp_stats();
-  boot('0, 1'b1);
+  tb_steps::start_ramp_stats();
+  power_steps::boot('0, 1'b1);
   ramp_check_en = 1'b0;
-  reg_read_check(REG_ID, PRCM_ID);
-  reg_read_check(REG_OTP_STAT, OTP_STAT_DONE | OTP_STAT_BLANK);
-  reg_read_check(REG_PD_TARGET, 32'hFF_FFFF);
-  reg_read_check(REG_RO_TRIM, 32'(RO_TRIM_DEFAULT));
-  reg_read_check(REG_RO_DIV, 32'(RO_DIV_DEFAULT));
-  check_all_states();
-  check_boot_logs('0);
+  tb_steps::reg_read_check(REG_ID, PRCM_ID);
+  tb_steps::reg_read_check(REG_OTP_STAT, OTP_STAT_DONE | OTP_STAT_BLANK);
+  tb_steps::reg_read_check(REG_PD_TARGET, 32'hFF_FFFF);
+  tb_steps::reg_read_check(REG_RO_TRIM, 32'(RO_TRIM_DEFAULT));
+  tb_steps::reg_read_check(REG_RO_DIV, 32'(RO_DIV_DEFAULT));
+  power_steps::check_all_states();
+  power_steps::check_boot_logs('0);
   info($sformatf("boot ramp: %0d waves, at most %0d ramping", ramp_waves, max_ramping));
   check(ramp_starts == NUM_DOMAINS, $sformatf("%0d ramps seen at boot", ramp_starts));
   figure("boot_ramp_waves", ramp_waves, model.ramp_waves(NUM_DOMAINS));
@@ -587,130 +731,130 @@ endtask
 
 task automatic test_boot_otp_list();
   dom_vec_t list;
-  set_watchdog(400_000);
+  tb_steps::set_watchdog(400_000);
   list = dom_vec_t'((1 << 7) | (1 << 6) | (1 << (D_CL0_MEM + 7)) | (1 << D_PERIPH));
   otp_program(8'h84, 7'd8, list);
-  boot(list);
-  reg_read_check(REG_OTP_PDLIST, 32'(list));
-  reg_read_check(REG_OTP_STAT, OTP_STAT_DONE, 32'hFF);
-  reg_read_check(REG_PD_TARGET, 32'(DOM_ALL & ~list), 32'hFF_FFFF);
-  reg_read_check(REG_RO_TRIM, 32'h84);
-  reg_read_check(REG_RO_DIV, 32'h8);
-  reg_read_check(REG_PD_ERR, 32'h0);
-  check_all_states();
-  check_boot_logs(list);
+  power_steps::boot(list);
+  tb_steps::reg_read_check(REG_OTP_PDLIST, 32'(list));
+  tb_steps::reg_read_check(REG_OTP_STAT, OTP_STAT_DONE, 32'hFF);
+  tb_steps::reg_read_check(REG_PD_TARGET, 32'(DOM_ALL & ~list), 32'hFF_FFFF);
+  tb_steps::reg_read_check(REG_RO_TRIM, 32'h84);
+  tb_steps::reg_read_check(REG_RO_DIV, 32'h8);
+  tb_steps::reg_read_check(REG_PD_ERR, 32'h0);
+  power_steps::check_all_states();
+  power_steps::check_boot_logs(list);
 endtask
 
 task automatic test_boot_otp_invalid();
   dom_vec_t list;
-  set_watchdog(400_000);
+  tb_steps::set_watchdog(400_000);
   // MEMCTL off under running clusters fails the parent check
   list = dom_vec_t'(1 << D_MEMCTL);
   otp_program(8'h80, 7'd4, list);
-  boot(list);
+  power_steps::boot(list);
   check(model.target == DOM_ALL, "model accepted an invalid boot list");
-  reg_read_check(REG_PD_TARGET, 32'hFF_FFFF);
-  reg_read_check(REG_PD_ERR, PD_ERR_DEP | (32'(REQ_BOOT) << 8), PD_ERR_DEP | PD_ERR_SRC);
-  reg_read_check(REG_OTP_STAT, OTP_STAT_DONE | OTP_STAT_REJECTED, OTP_STAT_DONE | OTP_STAT_REJECTED);
-  check_all_states();
-  check_boot_logs('0);
+  tb_steps::reg_read_check(REG_PD_TARGET, 32'hFF_FFFF);
+  tb_steps::reg_read_check(REG_PD_ERR, PD_ERR_DEP | (32'(REQ_BOOT) << 8), PD_ERR_DEP | PD_ERR_SRC);
+  tb_steps::reg_read_check(REG_OTP_STAT, OTP_STAT_DONE | OTP_STAT_REJECTED, OTP_STAT_DONE | OTP_STAT_REJECTED);
+  power_steps::check_all_states();
+  power_steps::check_boot_logs('0);
 endtask
 
 // Word 0 read error and a word 1 that never answers: defaults, both recorded in OTP_STAT
 task automatic test_boot_otp_errors();
-  set_watchdog(400_000);
+  tb_steps::set_watchdog(400_000);
   otp_program(8'h90, 7'd8, dom_vec_t'(1 << 7));
   otp_read_err[OTP_WORD_CLOCK] = 1'b1;
   otp_no_ack[OTP_WORD_PDLIST]  = 1'b1;
-  boot('0);
-  reg_read_check(REG_RO_TRIM, 32'(RO_TRIM_DEFAULT));
-  reg_read_check(REG_RO_DIV, 32'(RO_DIV_DEFAULT));
-  reg_read_check(REG_OTP_PDLIST, 32'h0);
+  power_steps::boot('0);
+  tb_steps::reg_read_check(REG_RO_TRIM, 32'(RO_TRIM_DEFAULT));
+  tb_steps::reg_read_check(REG_RO_DIV, 32'(RO_DIV_DEFAULT));
+  tb_steps::reg_read_check(REG_OTP_PDLIST, 32'h0);
   // DONE, CLOCK_ERR and LIST_TIMEOUT
-  reg_read_check(REG_OTP_STAT, 32'h13, 32'hFF);
-  reg_read_check(REG_PD_TARGET, 32'hFF_FFFF);
+  tb_steps::reg_read_check(REG_OTP_STAT, 32'h13, 32'hFF);
+  tb_steps::reg_read_check(REG_PD_TARGET, 32'hFF_FFFF);
   check(otp_reads[OTP_WORD_PDLIST] == 1, "list word not requested once");
 endtask
 
 // POWER REQUESTS
 task automatic test_pd_cl3_down_up();
   logic [31:0] data;
-  set_watchdog(400_000);
-  boot();
-  reg_write(REG_IRQ_ENABLE, 32'h1);
-  reg_write(REG_PD_DONE, 32'hFF_FFFF);
-  reg_write(REG_IRQ_STATUS, 32'h3FF);
+  tb_steps::set_watchdog(400_000);
+  power_steps::boot();
+  tb_steps::reg_write(REG_IRQ_ENABLE, 32'h1);
+  tb_steps::reg_write(REG_PD_DONE, 32'hFF_FFFF);
+  tb_steps::reg_write(REG_IRQ_STATUS, 32'h3FF);
   clear_log(3);
-  pd_set(dom_vec_t'(1) << 3);
-  wait_pd_state(3, PD_OFF);
+  power_steps::pd_set(dom_vec_t'(1) << 3);
+  power_steps::wait_pd_state(3, PD_OFF);
   void'(compare_log(3, model.power_down(3), "power-down"));
   model.power_down_done(3);
-  reg_read_check(REG_PD_DONE, 32'h8, 32'hFF_FFFF);
-  reg_read_check(REG_IRQ_STATUS, 32'h1, 32'h1);
+  tb_steps::reg_read_check(REG_PD_DONE, 32'h8, 32'hFF_FFFF);
+  tb_steps::reg_read_check(REG_IRQ_STATUS, 32'h1, 32'h1);
   check(irq === 1'b1, "irq_o low after PD_DONE with the enable set");
-  reg_read_check(pd_stat_addr(3), 32'(PD_OFF), 32'h10F);
+  tb_steps::reg_read_check(power_steps::pd_stat_addr(3), 32'(PD_OFF), 32'h10F);
   check(sw_main_en[3] === 1'b0 && sw_trickle_en[3] === 1'b0 && iso_en[3] === 1'b1,
         "CL3 pins not off");
   check(rst_n[R_CL0_FABRIC + 3] === 1'b0 && rst_n[R_CL0_CORE + 3] === 1'b0, "CL3 resets not asserted");
 
-  reg_write(REG_PD_DONE, 32'hFF_FFFF);
-  reg_write(REG_IRQ_STATUS, 32'h1);
+  tb_steps::reg_write(REG_PD_DONE, 32'hFF_FFFF);
+  tb_steps::reg_write(REG_IRQ_STATUS, 32'h1);
   clear_log(3);
-  pd_clr(dom_vec_t'(1) << 3);
-  wait_pd_state(3, PD_NORMAL);
+  power_steps::pd_clr(dom_vec_t'(1) << 3);
+  power_steps::wait_pd_state(3, PD_NORMAL);
   void'(compare_log(3, model.power_up(3), "power-up"));
   model.power_up_done(3);
   data = longint'(cycles_between(3, EV_MAIN_ACK, EV_ISO_OFF));
   check(cycles_between(3, EV_MAIN_ACK, EV_ISO_OFF) >= pwrgood_cnt_tb,
         $sformatf("isolation released %0d cycles after the main ack, PWRGOOD_CNT %0d", data,
                   pwrgood_cnt_tb));
-  reg_read_check(REG_PD_DONE, 32'h8, 32'hFF_FFFF);
-  reg_read_check(pd_stat_addr(3), 32'h100 | 32'(PD_NORMAL), 32'h10F);
+  tb_steps::reg_read_check(REG_PD_DONE, 32'h8, 32'hFF_FFFF);
+  tb_steps::reg_read_check(power_steps::pd_stat_addr(3), 32'h100 | 32'(PD_NORMAL), 32'h10F);
 endtask
 
 task automatic test_pd_memctl_reject();
-  set_watchdog(400_000);
-  boot();
+  tb_steps::set_watchdog(400_000);
+  power_steps::boot();
   clear_all_logs();
-  pd_set(dom_vec_t'(1) << D_MEMCTL);
+  power_steps::pd_set(dom_vec_t'(1) << D_MEMCTL);
   check(model.target == DOM_ALL, "model accepted MEMCTL off under CL0");
-  wait_sys(2000);
+  tb_steps::wait_sys(2000);
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     check(event_log[d].size() == 0, $sformatf("%s moved after a rejected request:%s", dom_name(d),
                                               log_string(d)));
   end
-  check_all_states();
+  power_steps::check_all_states();
 endtask
 
 // Same check with the error fields read before they are cleared
 task automatic test_pd_err_fields();
-  set_watchdog(400_000);
-  boot();
-  reg_write(REG_PD_REQ_SET, 32'(1 << D_MEMCTL));
-  reg_read_check(REG_PD_ERR, PD_ERR_DEP, PD_ERR_FLAGS | PD_ERR_SRC | PD_ERR_DOMAIN);
-  reg_write(REG_PD_ERR, PD_ERR_FLAGS);
-  reg_read_check(REG_PD_ERR, 32'h0, PD_ERR_FLAGS);
+  tb_steps::set_watchdog(400_000);
+  power_steps::boot();
+  tb_steps::reg_write(REG_PD_REQ_SET, 32'(1 << D_MEMCTL));
+  tb_steps::reg_read_check(REG_PD_ERR, PD_ERR_DEP, PD_ERR_FLAGS | PD_ERR_SRC | PD_ERR_DOMAIN);
+  tb_steps::reg_write(REG_PD_ERR, PD_ERR_FLAGS);
+  tb_steps::reg_read_check(REG_PD_ERR, 32'h0, PD_ERR_FLAGS);
   // HOST off matches no row
-  reg_write(REG_PD_REQ_SET, 32'(1 << D_HOST));
-  reg_read_check(REG_PD_ERR, PD_ERR_STATE, PD_ERR_FLAGS | PD_ERR_SRC);
-  reg_read_check(REG_PD_TARGET, 32'hFF_FFFF);
+  tb_steps::reg_write(REG_PD_REQ_SET, 32'(1 << D_HOST));
+  tb_steps::reg_read_check(REG_PD_ERR, PD_ERR_STATE, PD_ERR_FLAGS | PD_ERR_SRC);
+  tb_steps::reg_read_check(REG_PD_TARGET, 32'hFF_FFFF);
 endtask
 
 // Everything but the required set down, then all requested on together
 task automatic test_pd_all_on_waves();
   dom_vec_t optional;
   int unsigned count;
-  set_watchdog(800_000);
-  boot();
+  tb_steps::set_watchdog(800_000);
+  power_steps::boot();
   optional = DOM_ALL & ~dom_vec_t'((1 << D_NOC) | (1 << D_HOST) | (1 << D_MGMT));
-  pd_set(optional);
-  wait_targets(optional, model.target);
+  power_steps::pd_set(optional);
+  power_steps::wait_targets(optional, model.target);
   count = $countones(optional);
   clear_all_logs();
-  start_ramp_stats();
+  tb_steps::start_ramp_stats();
   ramp_check_en = 1'b1;
-  pd_clr(optional);
-  wait_targets(optional, model.target);
+  power_steps::pd_clr(optional);
+  power_steps::wait_targets(optional, model.target);
   ramp_check_en = 1'b0;
   info($sformatf("%0d domains on together: %0d waves, at most %0d ramping", count, ramp_waves,
                  max_ramping));
@@ -723,29 +867,29 @@ endtask
 
 // Cancel in QUIESCE returns to NORMAL; cancel after POWEROFF powers up in full
 task automatic test_pd_cancel_before_poweroff();
-  set_watchdog(400_000);
-  boot();
+  tb_steps::set_watchdog(400_000);
+  power_steps::boot();
   qdev_delay_cycles[3] = 300;
   clear_log(3);
-  pd_set(dom_vec_t'(1) << 3);
+  power_steps::pd_set(dom_vec_t'(1) << 3);
   while (!(event_time(3, EV_QREQ_LO) >= 0)) @(posedge sys_clk);
-  pd_clr(dom_vec_t'(1) << 3);
-  wait_pd_state(3, PD_NORMAL);
-  wait_sys(2000);
+  power_steps::pd_clr(dom_vec_t'(1) << 3);
+  power_steps::wait_pd_state(3, PD_NORMAL);
+  tb_steps::wait_sys(2000);
   check(event_time(3, EV_ISO_ON) < 0 && event_time(3, EV_MAIN_OFF) < 0,
         $sformatf("CL3 went on past the quiesce after the cancel:%s", log_string(3)));
-  reg_read_check(pd_stat_addr(3), 32'h100 | 32'(PD_NORMAL), 32'h10F);
+  tb_steps::reg_read_check(power_steps::pd_stat_addr(3), 32'h100 | 32'(PD_NORMAL), 32'h10F);
 endtask
 
 task automatic test_pd_cancel_after_poweroff();
   event_list_t expected;
-  set_watchdog(400_000);
-  boot();
+  tb_steps::set_watchdog(400_000);
+  power_steps::boot();
   clear_log(3);
-  pd_set(dom_vec_t'(1) << 3);
+  power_steps::pd_set(dom_vec_t'(1) << 3);
   while (!(event_time(3, EV_MAIN_OFF) >= 0)) @(posedge sys_clk);
-  pd_clr(dom_vec_t'(1) << 3);
-  wait_pd_state(3, PD_NORMAL);
+  power_steps::pd_clr(dom_vec_t'(1) << 3);
+  power_steps::wait_pd_state(3, PD_NORMAL);
   expected = model.power_down(3);
   model.power_down_done(3);
   begin
@@ -760,294 +904,191 @@ endtask
 // A device that denies: PD_ERR.deny, back to NORMAL, retried after the backoff
 task automatic test_pd_deny();
   logic [31:0] data;
-  set_watchdog(400_000);
-  boot();
-  reg_write(REG_DENY_BACKOFF, 32'd200);
+  tb_steps::set_watchdog(400_000);
+  power_steps::boot();
+  tb_steps::reg_write(REG_DENY_BACKOFF, 32'd200);
   qdev_mode[3] = QDEV_DENY;
-  pd_set(dom_vec_t'(1) << 3);
+  power_steps::pd_set(dom_vec_t'(1) << 3);
   while (!(qdev_denies[3] >= 2)) @(posedge sys_clk);
-  reg_read(REG_PD_ERR, data);
+  tb_steps::reg_read(REG_PD_ERR, data);
   check((data & PD_ERR_DENY) != 0 && data[20:16] == 5'd3,
         $sformatf("PD_ERR 'h%08h after a deny", data));
-  reg_read_check(REG_PD_TARGET, 32'(model.target), 32'hFF_FFFF);
+  tb_steps::reg_read_check(REG_PD_TARGET, 32'(model.target), 32'hFF_FFFF);
   check(iso_en[3] === 1'b0 && sw_main_en[3] === 1'b1, "CL3 left NORMAL after a deny");
-  pd_clr(dom_vec_t'(1) << 3);
-  wait_pd_state(3, PD_NORMAL);
+  power_steps::pd_clr(dom_vec_t'(1) << 3);
+  power_steps::wait_pd_state(3, PD_NORMAL);
   qdev_mode[3] = QDEV_ACCEPT;
-  cycle_domain(3);
+  power_steps::cycle_domain(3);
 endtask
 
 // Trickle chain that never acks: FAULT, PD_ERR.timeout, switches open; PD_REQ_SET acknowledges
 task automatic test_pd_switch_no_ack();
   logic [31:0] data;
-  set_watchdog(600_000);
-  boot();
-  reg_write(REG_SW_TIMEOUT, 32'd5);
-  pd_set(dom_vec_t'(1) << 3);
-  wait_pd_state(3, PD_OFF);
+  tb_steps::set_watchdog(600_000);
+  power_steps::boot();
+  tb_steps::reg_write(REG_SW_TIMEOUT, 32'd5);
+  power_steps::pd_set(dom_vec_t'(1) << 3);
+  power_steps::wait_pd_state(3, PD_OFF);
   model.power_down_done(3);
   sw_trickle_no_ack[3] = 1'b1;
-  pd_clr(dom_vec_t'(1) << 3);
-  wait_pd_state(3, PD_FAULT);
-  reg_read(REG_PD_ERR, data);
+  power_steps::pd_clr(dom_vec_t'(1) << 3);
+  power_steps::wait_pd_state(3, PD_FAULT);
+  tb_steps::reg_read(REG_PD_ERR, data);
   check((data & PD_ERR_TIMEOUT) != 0 && data[20:16] == 5'd3, $sformatf("PD_ERR 'h%08h", data));
-  reg_read_check(REG_PD_FAULT, 32'h8, 32'hFF_FFFF);
+  tb_steps::reg_read_check(REG_PD_FAULT, 32'h8, 32'hFF_FFFF);
   check(sw_trickle_en[3] === 1'b0 && sw_main_en[3] === 1'b0 && iso_en[3] === 1'b1,
         "switches not open in FAULT");
-  pd_set(dom_vec_t'(1) << 3);
-  wait_pd_state(3, PD_OFF);
-  reg_read_check(REG_PD_FAULT, 32'h0, 32'hFF_FFFF);
+  power_steps::pd_set(dom_vec_t'(1) << 3);
+  power_steps::wait_pd_state(3, PD_OFF);
+  tb_steps::reg_read_check(REG_PD_FAULT, 32'h0, 32'hFF_FFFF);
   sw_trickle_no_ack[3] = 1'b0;
-  pd_clr(dom_vec_t'(1) << 3);
-  wait_pd_state(3, PD_NORMAL);
-endtask
-
-// RUSH_LIMIT lowered while four domains ramp: no new grant until the count is below it
-task automatic test_pd_rush_lower();
-  dom_vec_t group;
-  set_watchdog(800_000);
-  boot();
-  for (int d = 0; d < NUM_DOMAINS; d++) begin
-    sw_trickle_delay_ns[d] = 2000;
-  end
-  group = DOM_CLUSTERS | DOM_CL_MEMS;
-  pd_set(group);
-  wait_targets(group, model.target);
-  start_ramp_stats();
-  ramp_check_en = 1'b1;
-  pd_clr(group);
-  wait (ramping_now == 4);
-  reg_write(REG_RUSH_LIMIT, 32'h1);
-  check(ramping_now >= 3, "lowered limit took ramps back");
-  wait_targets(group, model.target);
-  ramp_check_en = 1'b0;
-  info($sformatf("16 domains with the limit lowered to 1: %0d waves", ramp_waves));
-  check(ramp_starts == 16, $sformatf("%0d ramps", ramp_starts));
-endtask
-
-// RESETS
-task automatic cold_reset_by_software();
-  bit err;
-  model.reset_cold();
-  for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
-  u_apb.write(REG_RST_REQ, 32'(RST_REQ_COLD), err);
-  wait (rst_n[R_MGMT] === 1'b0);
-  clear_all_logs();
-  wait_boot_done();
-  for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
-  void'(model.boot('0));
-  wait_targets(DOM_ALL, model.target);
-endtask
-
-// After a reset ends: an APB access and a device access in the first cycle
-task automatic access_after_reset(rst_cause_e cause);
-  logic [31:0] data;
-  bit          err;
-  u_apb.read_now(REG_RST_CAUSE, data, err);
-  check(!err && data[2:0] == 3'(cause), $sformatf("RST_CAUSE 'h%0h, expected %s", data, cause.name()));
-  check(qdev_first_access[D_PERIPH] >= 1, "no device cycle after the reset");
-endtask
-
-// Each reset source alone, in mid-traffic
-task automatic reset_source_test(rst_cause_e cause, bit warm);
-  set_watchdog(800_000);
-  boot();
-  cycle_domain(D_PERIPH);
-  if (!warm) for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
-  clear_all_logs();
-  case (cause)
-    CAUSE_POR: begin
-      model.reset_cold();
-      por_n = 1'b0;
-      wait_ref(20);
-      por_n = 1'b1;
-    end
-    CAUSE_BROWNOUT: begin
-      model.reset_cold();
-      brownout = 1'b1;
-      wait_ref(20);
-      brownout = 1'b0;
-    end
-    CAUSE_WDOG: begin
-      wdog_req = 1'b1;
-      wait_ref(4);
-      wdog_req = 1'b0;
-    end
-    CAUSE_DEBUG: begin
-      dbg_req = 1'b1;
-      wait_ref(4);
-      dbg_req = 1'b0;
-    end
-    default: begin
-      bit err;
-      u_apb.write(REG_RST_REQ, 32'(warm ? RST_REQ_WARM : RST_REQ_COLD), err);
-      if (!warm) model.reset_cold();
-    end
-  endcase
-  wait (rst_n[R_MGMT] === 1'b0);
-  wait (rst_n[R_MGMT] === 1'b1);
-  access_after_reset(cause);
-  for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
-  if (!warm) void'(model.boot('0));
-  wait_targets(DOM_ALL, model.target);
-  if (warm) begin
-    check(rst_n[R_HOST] === 1'b1, "HOST reset asserted by a warm reset");
-    check(event_time(D_HOST, EV_RST_ON) < 0, "HOST reset moved during a warm reset");
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      if (d != D_HOST) begin
-        check(event_time(d, EV_RST_ON) >= 0, $sformatf("%s reset not asserted by the warm reset",
-                                                       dom_name(d)));
-        check(event_time(d, EV_ISO_ON) < 0 && event_time(d, EV_MAIN_OFF) < 0,
-              $sformatf("%s power moved in a warm reset", dom_name(d)));
-      end
-    end
-  end
-  cycle_domain(D_PERIPH);
+  power_steps::pd_clr(dom_vec_t'(1) << 3);
+  power_steps::wait_pd_state(3, PD_NORMAL);
 endtask
 
 task automatic test_rst_warm_mid_transition();
-  set_watchdog(800_000);
-  boot();
+  tb_steps::set_watchdog(800_000);
+  power_steps::boot();
   qdev_delay_cycles[3] = 50;
-  pd_set(dom_vec_t'(1) << 3);
+  power_steps::pd_set(dom_vec_t'(1) << 3);
   while (!(event_time(3, EV_QREQ_LO) >= 0)) @(posedge sys_clk);
   wdog_req = 1'b1;
-  wait_ref(4);
+  tb_steps::wait_ref(4);
   wdog_req = 1'b0;
   wait (rst_n[R_MGMT] === 1'b0);
   wait (rst_n[R_MGMT] === 1'b1);
-  access_after_reset(CAUSE_WDOG);
-  wait_pd_state(3, PD_OFF);
+  power_steps::access_after_reset(CAUSE_WDOG);
+  power_steps::wait_pd_state(3, PD_OFF);
   model.power_down_done(3);
-  reg_read_check(REG_PD_TARGET, 32'(model.target), 32'hFF_FFFF);
-  pd_clr(dom_vec_t'(1) << 3);
-  wait_pd_state(3, PD_NORMAL);
+  tb_steps::reg_read_check(REG_PD_TARGET, 32'(model.target), 32'hFF_FFFF);
+  power_steps::pd_clr(dom_vec_t'(1) << 3);
+  power_steps::wait_pd_state(3, PD_NORMAL);
 endtask
 
 // REVIEW FINDINGS
 // 1: a deny on the child of a two-domain request keeps the target; a later request still passes
 task automatic test_review_1_deny_in_pair();
   dom_vec_t pair;
-  set_watchdog(800_000);
-  boot();
-  reg_write(REG_DENY_BACKOFF, 32'd100);
+  tb_steps::set_watchdog(800_000);
+  power_steps::boot();
+  tb_steps::reg_write(REG_DENY_BACKOFF, 32'd100);
   pair = dom_vec_t'((1 << 3) | (1 << (D_CL0_MEM + 3)));
   qdev_mode[3] = QDEV_DENY;
-  pd_set(pair);
+  power_steps::pd_set(pair);
   while (!(qdev_denies[3] >= 2)) @(posedge sys_clk);
-  reg_read_check(REG_PD_TARGET, 32'(model.target), 32'hFF_FFFF);
-  reg_read_check(pd_stat_addr(D_CL0_MEM + 3), 32'(PD_NORMAL), 32'hF);
-  pd_set(dom_vec_t'(1) << 5);
-  wait_pd_state(5, PD_OFF);
+  tb_steps::reg_read_check(REG_PD_TARGET, 32'(model.target), 32'hFF_FFFF);
+  tb_steps::reg_read_check(power_steps::pd_stat_addr(D_CL0_MEM + 3), 32'(PD_NORMAL), 32'hF);
+  power_steps::pd_set(dom_vec_t'(1) << 5);
+  power_steps::wait_pd_state(5, PD_OFF);
   qdev_mode[3] = QDEV_ACCEPT;
-  wait_targets(pair, model.target);
+  power_steps::wait_targets(pair, model.target);
 endtask
 
 // 2: watchdog warm reset with a device that never accepts is forced after LPI_TIMEOUT
 task automatic test_review_2_wdog_hung_device();
-  set_watchdog(1_200_000);
-  boot();
-  reg_write(REG_LPI_TIMEOUT, 32'd5);
+  tb_steps::set_watchdog(1_200_000);
+  power_steps::boot();
+  tb_steps::reg_write(REG_LPI_TIMEOUT, 32'd5);
   qdev_mode[D_DMA]         = QDEV_STALL;
   qdev_allow_forced[D_DMA] = 1'b1;
   wdog_req = 1'b1;
-  wait_ref(4);
+  tb_steps::wait_ref(4);
   wdog_req = 1'b0;
   wait (rst_n[R_DMA] === 1'b0);
   wait (rst_n[R_MGMT] === 1'b1 && rst_n[R_DMA] === 1'b1);
-  reg_read_check(REG_LPI_FORCED, 32'(1 << D_DMA), 32'(1 << D_DMA));
-  reg_read_check(REG_RST_CAUSE, 32'(CAUSE_WDOG));
+  tb_steps::reg_read_check(REG_LPI_FORCED, 32'(1 << D_DMA), 32'(1 << D_DMA));
+  tb_steps::reg_read_check(REG_RST_CAUSE, 32'(CAUSE_WDOG));
   qdev_mode[D_DMA] = QDEV_ACCEPT;
   qdev_allow_forced[D_DMA] = 1'b0;
-  wait_targets(DOM_ALL, model.target);
+  power_steps::wait_targets(DOM_ALL, model.target);
 endtask
 
 // 3: OTP list {BOOTROM} powers BOOTROM down only after MGMT is released
 task automatic test_review_3_otp_bootrom();
   dom_vec_t list;
-  set_watchdog(400_000);
+  tb_steps::set_watchdog(400_000);
   list = dom_vec_t'(1 << D_BOOTROM);
   otp_program(8'h80, 7'd4, list);
-  boot(list);
+  power_steps::boot(list);
   check(event_time(D_BOOTROM, EV_ISO_ON) > event_time(D_MGMT, EV_RST_OFF),
         "BOOTROM powered down before MGMT was released");
-  reg_read_check(REG_PD_TARGET, 32'(DOM_ALL & ~list), 32'hFF_FFFF);
-  check_boot_logs(list);
+  tb_steps::reg_read_check(REG_PD_TARGET, 32'(DOM_ALL & ~list), 32'hFF_FFFF);
+  power_steps::check_boot_logs(list);
 endtask
 
 // 7: power-up overhead with the domain clocks on the PLL and on the reference
 task automatic test_review_7_powerup_overhead();
-  overhead_test(1'b1, 1'b0);
+  power_steps::overhead_test(1'b1, 1'b0);
 endtask
 
 // 8: power-down overhead, same two settings
 task automatic test_review_8_powerdown_overhead();
-  overhead_test(1'b0, 1'b0);
+  power_steps::overhead_test(1'b0, 1'b0);
 endtask
 
 // 11: lowering RUSH_LIMIT mid-ramp applies to new grants only
 task automatic test_review_11_rush_lower();
-  test_pd_rush_lower();
+  power_steps::test_pd_rush_lower();
 endtask
 
 // SECOND REVIEW
 // 1: restore only after the reset release with clocks gated, never without a save
 task automatic test_review2_1_retention();
-  set_watchdog(600_000);
-  boot();
+  tb_steps::set_watchdog(600_000);
+  power_steps::boot();
   check(event_time(D_PERIPH, EV_RESTORE) < 0, "restore pulse on the first power-up");
-  reg_write(REG_RET_EN, 32'(1 << D_PERIPH));
+  tb_steps::reg_write(REG_RET_EN, 32'(1 << D_PERIPH));
   model.ret_en[D_PERIPH] = 1'b1;
-  cycle_domain(D_PERIPH);
+  power_steps::cycle_domain(D_PERIPH);
   check(event_time(D_PERIPH, EV_RESTORE) > event_time(D_PERIPH, EV_RST_OFF),
         "restore before the reset release");
-  reg_write(REG_RET_EN, 32'h0);
+  tb_steps::reg_write(REG_RET_EN, 32'h0);
   model.ret_en[D_PERIPH] = 1'b0;
-  cycle_domain(D_PERIPH);
+  power_steps::cycle_domain(D_PERIPH);
   check(event_time(D_PERIPH, EV_RESTORE) < 0, "restore after a power-down without a save");
 endtask
 
 // 3: CL3_MEM never acks at boot: CL3 held off with PD_ERR.dep, MGMT still released
 task automatic test_review2_3_cl3mem_no_ack();
   logic [31:0] data;
-  set_watchdog(800_000);
+  tb_steps::set_watchdog(800_000);
   sw_main_no_ack[D_CL0_MEM + 3] = 1'b1;
   model.reset_cold();
-  power_on_reset();
-  wait_boot_done();
-  wait_pd_state(D_CL0_MEM + 3, PD_FAULT);
-  wait_pd_state(3, PD_OFF);
-  reg_read(REG_PD_ERR, data);
+  tb_steps::power_on_reset();
+  power_steps::wait_boot_done();
+  power_steps::wait_pd_state(D_CL0_MEM + 3, PD_FAULT);
+  power_steps::wait_pd_state(3, PD_OFF);
+  tb_steps::reg_read(REG_PD_ERR, data);
   check((data & (PD_ERR_DEP | PD_ERR_TIMEOUT)) != 0, $sformatf("PD_ERR 'h%08h", data));
   check(rst_n[R_MGMT] === 1'b1, "MGMT not released");
   for (int d = 0; d < NUM_DOMAINS; d++) begin
-    if (d != 3 && d != D_CL0_MEM + 3) wait_pd_state(d, PD_NORMAL);
+    if (d != 3 && d != D_CL0_MEM + 3) power_steps::wait_pd_state(d, PD_NORMAL);
   end
 endtask
 
 // 4: watchdog warm reset in IDLE with MGMT in IDLE_MASK restarts MGMT
 task automatic test_review2_4_wdog_in_idle();
-  set_watchdog(800_000);
-  boot();
-  reg_write(REG_IDLE_MASK, 32'(1 << D_MGMT));
-  reg_write(REG_SYS_MODE, 32'(MODE_IDLE));
+  tb_steps::set_watchdog(800_000);
+  power_steps::boot();
+  tb_steps::reg_write(REG_IDLE_MASK, 32'(1 << D_MGMT));
+  tb_steps::reg_write(REG_SYS_MODE, 32'(MODE_IDLE));
   for (int i = 0; i < 20_000 && qreqn[D_MGMT] !== 1'b0; i++) @(posedge sys_clk);
   check(qreqn[D_MGMT] === 1'b0, "MGMT not quiesced in IDLE");
-  wait_sys(200);
+  tb_steps::wait_sys(200);
   clear_log(D_MGMT);
   wdog_req = 1'b1;
-  wait_ref(4);
+  tb_steps::wait_ref(4);
   wdog_req = 1'b0;
   wait (rst_n[R_MGMT] === 1'b0);
   wait (rst_n[R_MGMT] === 1'b1);
   check(event_time(D_MGMT, EV_CLK_ON) >= 0 || clk_live[D_MGMT], "MGMT clock did not restart");
-  reg_read_check(REG_SYS_MODE, 32'(MODE_ACTIVE), 32'h3);
+  tb_steps::reg_read_check(REG_SYS_MODE, 32'(MODE_ACTIVE), 32'h3);
 endtask
 
 // 6: both overheads with the domain clock on a PLL divided by 64, and on the reference
 task automatic test_review2_6_overhead_div64();
-  overhead_test(1'b1, 1'b1);
-  overhead_run(SRC_PLL0, 64, "pll_div64", 1'b0);
+  power_steps::overhead_test(1'b1, 1'b1);
+  power_steps::overhead_run(SRC_PLL0, 64, "pll_div64", 1'b0);
 endtask
 
 // DISPATCH
@@ -1074,13 +1115,13 @@ task automatic run_power_test(input string name, output bit known);
     "pd_cancel_after_poweroff":    fork test_pd_cancel_after_poweroff(); join
     "pd_deny":                     fork test_pd_deny(); join
     "pd_switch_no_ack":            fork test_pd_switch_no_ack(); join
-    "pd_rush_lower":               fork test_pd_rush_lower(); join
-    "rst_por":                     fork reset_source_test(CAUSE_POR, 1'b0); join
-    "rst_brownout":                fork reset_source_test(CAUSE_BROWNOUT, 1'b0); join
-    "rst_wdog":                    fork reset_source_test(CAUSE_WDOG, 1'b1); join
-    "rst_debug":                   fork reset_source_test(CAUSE_DEBUG, 1'b1); join
-    "rst_sw_cold":                 fork reset_source_test(CAUSE_SW, 1'b0); join
-    "rst_sw_warm":                 fork reset_source_test(CAUSE_SW, 1'b1); join
+    "pd_rush_lower":               fork power_steps::test_pd_rush_lower(); join
+    "rst_por":                     fork power_steps::reset_source_test(CAUSE_POR, 1'b0); join
+    "rst_brownout":                fork power_steps::reset_source_test(CAUSE_BROWNOUT, 1'b0); join
+    "rst_wdog":                    fork power_steps::reset_source_test(CAUSE_WDOG, 1'b1); join
+    "rst_debug":                   fork power_steps::reset_source_test(CAUSE_DEBUG, 1'b1); join
+    "rst_sw_cold":                 fork power_steps::reset_source_test(CAUSE_SW, 1'b0); join
+    "rst_sw_warm":                 fork power_steps::reset_source_test(CAUSE_SW, 1'b1); join
     "rst_warm_mid_transition":     fork test_rst_warm_mid_transition(); join
     "review_1_deny_in_pair":       fork test_review_1_deny_in_pair(); join
     "review_2_wdog_hung_device":   fork test_review_2_wdog_hung_device(); join
