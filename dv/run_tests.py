@@ -6,6 +6,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 RESULT = re.compile(r"^TEST (PASSED|FAILED) (\S+)")
@@ -61,22 +62,27 @@ def run_one(command, name, seed, log_dir, timeout, seeded):
     log_path = os.path.join(log_dir, f"{name}_seed{seed}.log" if seeded else f"{name}.log")
     argv = [part.replace("{test}", name).replace("{seed}", str(seed)) for part in command]
     start = time.time()
-    try:
-        proc = subprocess.run(argv, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=timeout)
-        output, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as err:
-        output = (err.stdout or b"").decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
-        output += f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
+    # The run writes straight to its log and is reaped with wait4, which gives its CPU time
     with open(log_path, "w") as handle:
-        handle.write(output)
+        proc = subprocess.Popen(argv, stdout=handle, stderr=subprocess.STDOUT)
+        timer = threading.Timer(timeout, proc.kill)
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timed_out = not timer.is_alive()
+        timer.cancel()
+        proc.returncode = code = os.waitstatus_to_exitcode(status)
+        if timed_out:
+            handle.write(f"\nwall-clock limit of {timeout} s reached\n")
+            code = -1
+    with open(log_path, errors="replace") as handle:
+        output = handle.read()
     verdicts = [m.group(1) for m in map(RESULT.match, output.splitlines()) if m and m.group(2) == name]
     figures = [m.groups() for m in map(FIGURE.match, output.splitlines()) if m]
     # Verilator reports a failed assertion and goes on, so its error lines fail the run too
     errors = [line for line in output.splitlines() if line.startswith("%Error")]
     passed = code == 0 and verdicts == ["PASSED"] and not errors
-    return label_of(name, seed if seeded else None), passed, time.time() - start, figures, log_path
+    return (label_of(name, seed if seeded else None), passed, time.time() - start,
+            usage.ru_utime + usage.ru_stime, figures, log_path)
 
 
 def main():
@@ -112,14 +118,18 @@ def main():
         return label in known or label.split()[0] in known
 
     results = []
+    started = time.time()
+    cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, command, name, args.seed if seed is None else seed,
                                args.logs, args.timeout, seed is not None)
                    for name, seed in entries]
         for future in concurrent.futures.as_completed(futures):
-            name, passed, seconds, figures, log_path = future.result()
+            name, passed, seconds, cpu_seconds, figures, log_path = future.result()
+            cpu += cpu_seconds
             tag = "PASS" if passed else ("KNOWN" if is_known(name) else "FAIL")
-            print(f"{args.label}: {tag:5} {name} ({seconds:.0f} s) {'' if passed else log_path}", flush=True)
+            print(f"{args.label}: {tag:5} {name} ({seconds:.0f} s, cpu {cpu_seconds:.0f} s) "
+                  f"{'' if passed else log_path}", flush=True)
             for fig in figures:
                 print(f"{args.label}: FIGURE {' '.join(fig)}", flush=True)
             results.append((name, passed))
@@ -127,6 +137,7 @@ def main():
     failed = [n for n, ok in results if not ok and not is_known(n)]
     known_failed = [n for n, ok in results if not ok and is_known(n)]
     passed = [n for n, ok in results if ok]
+    print(f"{args.label}: {len(results)} runs in {time.time() - started:.0f} s, cpu {cpu:.0f} s")
     print(f"{args.label}: {len(known_failed)} known issues failed as listed: {', '.join(sorted(known_failed))}")
     print(f"{args.label}: {len(passed)} passed, {len(failed)} failed")
     with open(os.path.join(args.logs, "summary.txt"), "w") as handle:
