@@ -613,11 +613,9 @@ module shp_tb;
   // TESTS
   `include "shp_tests_power.svh"
   `include "shp_tests_clock.svh"
-`ifndef SHP_TB_BASE
   `include "shp_tests_targets.svh"
   `include "shp_tests_robust.svh"
   `include "shp_tests_modes.svh"
-`endif
 
   // RANDOM TESTS
   `include "shp_tests_random.svh"
@@ -645,11 +643,9 @@ module shp_tb;
     run_power_test(test_name, known);
     if (!known) run_clock_test(test_name, known);
     if (!known) run_random_test(test_name, known);
-`ifndef SHP_TB_BASE
     if (!known) run_targets_test(test_name, known);
     if (!known) run_robust_test(test_name, known);
     if (!known) run_modes_test(test_name, known);
-`endif
     if (!known) fail($sformatf("unknown test %s", test_name));
     tb_steps::report();
   end
