@@ -10,21 +10,19 @@ SEED     ?= 1
 
 include tools/tools.mk
 
-TEST_LISTS := $(wildcard dv/tests/power.list dv/tests/clock.list dv/tests/modes.list \
-                          dv/tests/targets.list dv/tests/robust.list dv/tests/random.list)
-VERILATOR_LISTS := dv/tests/power.list dv/tests/clock.list dv/tests/random.list
+TEST_LISTS := $(wildcard dv/tests/random.list dv/tests/power.list dv/tests/clock.list \
+                          dv/tests/modes.list dv/tests/targets.list dv/tests/robust.list)
+VERILATOR_LISTS := $(TEST_LISTS)
 KNOWN      := dv/tests/known_issues.list
 
 VERILATOR       ?= verilator
 VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/shp_prcm.vlt -f $(RTL_F)
-# The Verilator build takes the base testbench (power, clock and random lists),
-# because its conversion of the whole testbench takes over a quarter of an hour.
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   --x-initial unique --output-split 20000 -j $(JOBS) +define+SHP_TB_BASE \
-                   --top-module shp_tb
+                   --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
-        verilator-top test-top-random-start test-top-sim-start elab synth mutants clean
+        verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
+        test-sim-side elab synth mutants clean
 
 all: lint test elab
 
@@ -34,20 +32,26 @@ lint:
 	slang -Werror --top $(TOP) -f $(RTL_F)
 
 # TESTS
-# The unit testbenches, the top-level runs in the simulator and the Verilator
-# build of the top-level testbench run side by side; the Verilator runs follow
-# their build. Every part runs even if another fails.
-TEST_SLOTS ?= 4
+# The Verilator build of the top-level testbench is the longest chain, so it
+# starts first and its runs follow it. The unit testbenches and every
+# simulator run go beside it at a lower priority, so that the conversion keeps
+# a core of its own. Every part runs even if another fails.
+TEST_SLOTS ?= 2
 
 test:
-	@mkdir -p $(BUILD); find $(BUILD) \( -name '*.verdict' -o -name summary.txt \) -delete
+	@mkdir -p $(BUILD); find $(BUILD) -path $(BUILD)/mutants -prune -o \
+	  \( -name '*.verdict' -o -name summary.txt \) -exec rm -f {} +
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target verilator-top test-top-sim test-unit \
+	nice -n 10 $(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target test-sim-side \
+	  > $(BUILD)/test-side.out 2>&1 & side=$$!; \
+	$(MAKE) --no-print-directory -k --output-sync=target test-top-verilator test-top-verilator-start \
 	  || status=1; \
-	$(MAKE) --no-print-directory -k -j2 --output-sync=target test-top-verilator test-top-random-start \
-	  || status=1; \
+	wait $$side || status=1; \
+	cat $(BUILD)/test-side.out; \
 	python3 dv/run_tests.py --total $(BUILD) || status=1; \
 	exit $$status
+
+test-sim-side: test-top-sim test-top-sim-start test-unit
 
 VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2
 
@@ -60,7 +64,8 @@ test-top-sim:
 	python3 dv/run_tests.py --label sim --lists $(TEST_LISTS) --known $(KNOWN) \
 	  --logs $(BUILD)/top-sim --jobs $(JOBS) --seed $(SEED) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
 
-$(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -e 's|$${SHP_ROOT}|$(SHP_ROOT)|' | grep -v '^+')
+$(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -e 's|$${SHP_ROOT}|$(SHP_ROOT)|' | grep -v '^+') \
+                                $(wildcard dv/tests/*.svh)
 	@mkdir -p $(BUILD)
 	$(VERILATOR_TB) -f $(RTL_F) -f $(TB_F) -Mdir $(BUILD)/top-verilator > $(BUILD)/top-verilator.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/top-verilator.log; exit 1; }
@@ -76,24 +81,24 @@ test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 # RANDOM START
 # A named set of tests, each from a random start state on four seeds in both
 # simulators: the boot, reset and register tests, one test per unit path and
-# the random mix.
-RANDOM_START       := boot_blank clock_boot_ro32 reg_reset_values rst_por rst_sw_warm \
-                      pd_cl3_down_up dvfs_compute_raise clock_noc_pll2_div3 random_mix
+# the random mix. Each run's seed also draws its start state.
+RANDOM_START       := random_mix boot_blank clock_boot_ro32 reg_reset_values rst_por rst_sw_warm \
+                      pd_cl3_down_up dvfs_compute_raise clock_noc_pll2_div3
 RANDOM_START_SEEDS := 1 2 3 4
+RANDOM_START_RUNS  := $(foreach t,$(RANDOM_START),$(foreach s,$(RANDOM_START_SEEDS),'$(t) seed=$(s)'))
 
-test-top-random-start: $(BUILD)/top-verilator/Vshp_tb
-	@status=0; for seed in $(RANDOM_START_SEEDS); do \
-	  $(MAKE) --no-print-directory test-top-sim-start TWO_STATE_SEED=$$seed || status=1; \
-	  python3 dv/run_tests.py --label verilator-random-start --tests $(RANDOM_START) --known $(KNOWN) \
-	    --logs $(BUILD)/top-verilator/random-start-$$seed --jobs $(JOBS) --seed $$seed -- \
-	    $(BUILD)/top-verilator/Vshp_tb +verilator+rand+reset+2 +verilator+seed+{seed} \
-	    +verilator+error+limit+1000 +TEST={test} +RN_OPS=16 || status=1; \
-	done; exit $$status
+test-top-random-start: test-top-sim-start test-top-verilator-start
 
+test-top-sim-start: TWO_STATE_SEED = {seed}
 test-top-sim-start:
-	python3 dv/run_tests.py --label sim-random-start --tests $(RANDOM_START) --known $(KNOWN) \
-	  --logs $(BUILD)/top-sim-random-start-$(TWO_STATE_SEED) --jobs $(JOBS) --seed $(TWO_STATE_SEED) -- \
-	  $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
+	python3 dv/run_tests.py --label sim-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
+	  --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
+
+test-top-verilator-start: $(BUILD)/top-verilator/Vshp_tb
+	python3 dv/run_tests.py --label verilator-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
+	  --logs $(BUILD)/top-verilator/random-start --jobs $(JOBS) -- \
+	  $(BUILD)/top-verilator/Vshp_tb +verilator+rand+reset+2 +verilator+seed+{seed} \
+	  +verilator+error+limit+1000 +TEST={test} +RN_OPS=16
 
 # SYNTHESIS LINT
 elab:

@@ -148,7 +148,9 @@ def main():
 def total(build):
     """Adds up the unit verdicts and the top-level summaries found below the build folder."""
     passed = failed = known = 0
-    for dirpath, _, files in os.walk(build):
+    for dirpath, dirs, files in os.walk(build):
+        # the mutant copies hold verdicts of their own
+        dirs[:] = [d for d in dirs if d != "mutants"]
         for fname in files:
             path = os.path.join(dirpath, fname)
             if fname.endswith(".verdict"):
@@ -156,7 +158,7 @@ def total(build):
                 passed += word == "PASS"
                 failed += word == "FAIL"
                 known += word == "KNOWN"
-            elif fname == "summary.txt" and "mutants" not in path:
+            elif fname == "summary.txt":
                 p, f, k = (int(x) for x in open(path).read().split())
                 passed, failed, known = passed + p, failed + f, known + k
     print(f"test: {known} known issues failed as listed")
