@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import subprocess
 import sys
 import threading
@@ -11,6 +12,7 @@ import time
 
 RESULT = re.compile(r"^TEST (PASSED|FAILED) (\S+)")
 FIGURE = re.compile(r"^FIGURE (\S+) (\S+) (\S+)")
+WALL_FACTOR = 4
 
 
 def parse_entry(line, path):
@@ -62,17 +64,22 @@ def run_one(command, name, seed, log_dir, timeout, seeded):
     log_path = os.path.join(log_dir, f"{name}_seed{seed}.log" if seeded else f"{name}.log")
     argv = [part.replace("{test}", name).replace("{seed}", str(seed)) for part in command]
     start = time.time()
-    # The run writes straight to its log and is reaped with wait4, which gives its CPU time
+    # The run writes straight to its log and is reaped with wait4, which gives its CPU time.
+    # The limit is on CPU time, so that a loaded machine does not end a run early; the
+    # wall-clock limit only catches a run that sleeps.
     with open(log_path, "w") as handle:
         proc = subprocess.Popen(argv, stdout=handle, stderr=subprocess.STDOUT)
-        timer = threading.Timer(timeout, proc.kill)
+        resource.prlimit(proc.pid, resource.RLIMIT_CPU, (timeout, timeout + 10))
+        timer = threading.Timer(WALL_FACTOR * timeout, proc.kill)
         timer.start()
         _, status, usage = os.wait4(proc.pid, 0)
         timed_out = not timer.is_alive()
         timer.cancel()
         proc.returncode = code = os.waitstatus_to_exitcode(status)
-        if timed_out:
-            handle.write(f"\nwall-clock limit of {timeout} s reached\n")
+        cpu = usage.ru_utime + usage.ru_stime
+        if timed_out or cpu >= timeout - 1:
+            handle.write(f"\nlimit of {timeout} s of CPU time or {WALL_FACTOR * timeout} s of wall-clock "
+                         f"time reached\n")
             code = -1
     with open(log_path, errors="replace") as handle:
         output = handle.read()
@@ -82,7 +89,7 @@ def run_one(command, name, seed, log_dir, timeout, seeded):
     errors = [line for line in output.splitlines() if line.startswith("%Error")]
     passed = code == 0 and verdicts == ["PASSED"] and not errors
     return (label_of(name, seed if seeded else None), passed, time.time() - start,
-            usage.ru_utime + usage.ru_stime, figures, log_path)
+            cpu, figures, log_path)
 
 
 def main():
@@ -95,7 +102,7 @@ def main():
     parser.add_argument("--logs", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=900, help="CPU seconds a run")
     parser.add_argument("--label", default="sim")
     parser.add_argument("command", nargs=argparse.REMAINDER)
     args = parser.parse_args()
