@@ -12,7 +12,11 @@ include tools/tools.mk
 
 TEST_LISTS := $(wildcard dv/tests/random.list dv/tests/power.list dv/tests/clock.list \
                           dv/tests/modes.list dv/tests/targets.list dv/tests/robust.list)
-VERILATOR_LISTS := $(TEST_LISTS)
+# With fewer than four jobs the mode, target and robustness lists run in the
+# simulator only: on two cores they would add about 12 minutes to a CI run of
+# about 70.
+VERILATOR_LISTS := $(if $(filter 1 2 3,$(JOBS)),$(filter-out %/modes.list %/targets.list \
+                     %/robust.list,$(TEST_LISTS)),$(TEST_LISTS))
 KNOWN      := dv/tests/known_issues.list
 
 VERILATOR       ?= verilator
