@@ -4,12 +4,15 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import subprocess
 import sys
+import threading
 import time
 
 RESULT = re.compile(r"^TEST (PASSED|FAILED) (\S+)")
 FIGURE = re.compile(r"^FIGURE (\S+) (\S+) (\S+)")
+WALL_FACTOR = 4
 
 
 def parse_entry(line, path):
@@ -61,22 +64,32 @@ def run_one(command, name, seed, log_dir, timeout, seeded):
     log_path = os.path.join(log_dir, f"{name}_seed{seed}.log" if seeded else f"{name}.log")
     argv = [part.replace("{test}", name).replace("{seed}", str(seed)) for part in command]
     start = time.time()
-    try:
-        proc = subprocess.run(argv, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=timeout)
-        output, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as err:
-        output = (err.stdout or b"").decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
-        output += f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
+    # The run writes straight to its log and is reaped with wait4, which gives its CPU time.
+    # The limit is on CPU time, so that a loaded machine does not end a run early; the
+    # wall-clock limit only catches a run that sleeps.
     with open(log_path, "w") as handle:
-        handle.write(output)
+        proc = subprocess.Popen(argv, stdout=handle, stderr=subprocess.STDOUT)
+        resource.prlimit(proc.pid, resource.RLIMIT_CPU, (timeout, timeout + 10))
+        timer = threading.Timer(WALL_FACTOR * timeout, proc.kill)
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timed_out = not timer.is_alive()
+        timer.cancel()
+        proc.returncode = code = os.waitstatus_to_exitcode(status)
+        cpu = usage.ru_utime + usage.ru_stime
+        if timed_out or cpu >= timeout - 1:
+            handle.write(f"\nlimit of {timeout} s of CPU time or {WALL_FACTOR * timeout} s of wall-clock "
+                         f"time reached\n")
+            code = -1
+    with open(log_path, errors="replace") as handle:
+        output = handle.read()
     verdicts = [m.group(1) for m in map(RESULT.match, output.splitlines()) if m and m.group(2) == name]
     figures = [m.groups() for m in map(FIGURE.match, output.splitlines()) if m]
     # Verilator reports a failed assertion and goes on, so its error lines fail the run too
     errors = [line for line in output.splitlines() if line.startswith("%Error")]
     passed = code == 0 and verdicts == ["PASSED"] and not errors
-    return label_of(name, seed if seeded else None), passed, time.time() - start, figures, log_path
+    return (label_of(name, seed if seeded else None), passed, time.time() - start,
+            cpu, figures, log_path)
 
 
 def main():
@@ -89,7 +102,7 @@ def main():
     parser.add_argument("--logs", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=900, help="CPU seconds a run")
     parser.add_argument("--label", default="sim")
     parser.add_argument("command", nargs=argparse.REMAINDER)
     args = parser.parse_args()
@@ -112,14 +125,18 @@ def main():
         return label in known or label.split()[0] in known
 
     results = []
+    started = time.time()
+    cpu = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, command, name, args.seed if seed is None else seed,
                                args.logs, args.timeout, seed is not None)
                    for name, seed in entries]
         for future in concurrent.futures.as_completed(futures):
-            name, passed, seconds, figures, log_path = future.result()
+            name, passed, seconds, cpu_seconds, figures, log_path = future.result()
+            cpu += cpu_seconds
             tag = "PASS" if passed else ("KNOWN" if is_known(name) else "FAIL")
-            print(f"{args.label}: {tag:5} {name} ({seconds:.0f} s) {'' if passed else log_path}", flush=True)
+            print(f"{args.label}: {tag:5} {name} ({seconds:.0f} s, cpu {cpu_seconds:.0f} s) "
+                  f"{'' if passed else log_path}", flush=True)
             for fig in figures:
                 print(f"{args.label}: FIGURE {' '.join(fig)}", flush=True)
             results.append((name, passed))
@@ -127,6 +144,7 @@ def main():
     failed = [n for n, ok in results if not ok and not is_known(n)]
     known_failed = [n for n, ok in results if not ok and is_known(n)]
     passed = [n for n, ok in results if ok]
+    print(f"{args.label}: {len(results)} runs in {time.time() - started:.0f} s, cpu {cpu:.0f} s")
     print(f"{args.label}: {len(known_failed)} known issues failed as listed: {', '.join(sorted(known_failed))}")
     print(f"{args.label}: {len(passed)} passed, {len(failed)} failed")
     with open(os.path.join(args.logs, "summary.txt"), "w") as handle:
@@ -137,7 +155,9 @@ def main():
 def total(build):
     """Adds up the unit verdicts and the top-level summaries found below the build folder."""
     passed = failed = known = 0
-    for dirpath, _, files in os.walk(build):
+    for dirpath, dirs, files in os.walk(build):
+        # the mutant copies hold verdicts of their own
+        dirs[:] = [d for d in dirs if d != "mutants"]
         for fname in files:
             path = os.path.join(dirpath, fname)
             if fname.endswith(".verdict"):
@@ -145,7 +165,7 @@ def total(build):
                 passed += word == "PASS"
                 failed += word == "FAIL"
                 known += word == "KNOWN"
-            elif fname == "summary.txt" and "mutants" not in path:
+            elif fname == "summary.txt":
                 p, f, k = (int(x) for x in open(path).read().split())
                 passed, failed, known = passed + p, failed + f, known + k
     print(f"test: {known} known issues failed as listed")
