@@ -48,6 +48,11 @@ UNIT_TBS += therm
 therm_F   := dv/unit/montherm/therm.f
 therm_TOP := shp_therm_tb
 
+# The progress harness with its concurrent assertions, under random answers
+UNIT_TBS += progress
+progress_F   := formal/progress/progress_sim.f
+progress_TOP := shp_progress_sim
+
 # Unit testbenches that fail on the design as it stands; each is listed in the README's known issues.
 UNIT_KNOWN := pdbench
 
