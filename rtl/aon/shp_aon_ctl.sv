@@ -503,8 +503,18 @@ module shp_aon_ctl
   );
 
   // SYS_MODE EVENT
+  // The sys_clk side of this crossing is reset with the always-on side and not with the core.
+  // A cold reset that cleared only the sys_clk side would leave the two toggles apart after an
+  // odd number of events, and the core release would then raise a SYS_MODE event of its own.
   logic evt_pending_q;
   logic evt_busy;
+  logic evt_dst_rst_n;
+
+  shp_rst_sync u_evt_rst (
+      .clk_i (sys_clk_i),
+      .rst_ni(aon_rst_ni),
+      .rst_no(evt_dst_rst_n)
+  );
 
   always_ff @(posedge ref_clk_i or negedge aon_rst_ni) begin
     if (!aon_rst_ni) begin
@@ -522,7 +532,7 @@ module shp_aon_ctl
       .src_pulse_i(evt_pending_q && !evt_busy),
       .src_busy_o (evt_busy),
       .dst_clk_i  (sys_clk_i),
-      .dst_rst_ni (core_rst_ni),
+      .dst_rst_ni (evt_dst_rst_n),
       .dst_pulse_o(irq_evt_o)
   );
 

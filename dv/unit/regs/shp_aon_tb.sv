@@ -998,8 +998,10 @@ module shp_aon_tb;
   endtask
 
   // The cold reset that shp_rst runs for a thermal boot request, and the boot after it.
+  // The cold boot raises no SYS_MODE event, whatever the count of events before the reset.
   task automatic thermal_cold_boot(input string name);
     logic [31:0] stat;
+    int          events;
     pd_log.delete();
     @(posedge ref_clk);
     cold_rst  = 1'b1;
@@ -1012,6 +1014,7 @@ module shp_aon_tb;
     check(!pll_park && sleep_ret == '0 && idle_req == '0, {name, ": cold reset drops the outputs"});
     cold_rst  = 1'b0;
     cold_hold = 1'b0;
+    events    = evt_pulses;
     wait_settled(MODE_ACTIVE, name);
     read_reg(REG_SYS_STAT, stat);
     check(stat[9] == 1'b0 && stat[3:2] == MODE_ACTIVE, $sformatf("%s: HOT clear (%h)", name, stat));
@@ -1019,6 +1022,9 @@ module shp_aon_tb;
         pd_log.size() >= 1 && pd_log[0].src == REQ_BOOT && pd_log[0].exact && pd_log[0].mask == '1,
         {name, ": boot ALL_ON after the cold reset"});
     wait_normal('1, name);
+    repeat (20) @(posedge ref_clk);
+    check(evt_pulses == events, $sformatf("%s: %0d SYS_MODE events after the cold reset", name,
+                                          evt_pulses - events));
   endtask
 
   // Hot shutdown: off until cool and a wake, in either order, then one thermal boot request.
