@@ -392,6 +392,15 @@ and covered by the test named.
      - low
      - The exit returns every slice that entry parked.
      - DVFS unit test ``test_off_exit_without_pll``
+   * - M12
+     - A crit in IDLE, then the thermal cold boot. The IDLE entry left the
+       ref_clk toggle of the SYS_MODE event crossing at 1, the cold reset
+       cleared only its sys_clk side, and the core release raised a SYS_MODE
+       event that no transition had made.
+     - low
+     - The sys_clk side of the crossing is reset with the always-on side.
+     - always-on unit test ``thermal_cold_boot`` (no event after the cold
+       reset, in every hot and cold-reset case)
 
 Integration
 -----------
