@@ -1427,7 +1427,9 @@ that holds a domain of the set.
 
 Every end of a transition raises the SYS_MODE event (``irq_evt_o``,
 IRQ_STATUS bit 9): an entry reaching its mode, an exit or an abort reaching
-ACTIVE, and an accepted write of ACTIVE in ACTIVE.
+ACTIVE, and an accepted write of ACTIVE in ACTIVE. A cold reset, the cold
+wait and the boot after it raise none, whatever the events before the
+reset.
 
 Hot shutdown
 ~~~~~~~~~~~~
