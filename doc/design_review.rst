@@ -472,3 +472,12 @@ Merging the units and running them together found the faults below.
        devices have finished the exits of the power-up before it.
      - ``tgt_ovh_*``; divider unit test ``test_stop_phase`` (stop cost at
        every phase of dividers 7 and 64)
+   * - I7
+     - A core reset (cold reset or watchdog made cold) after an odd number of
+       firmware clears of the REF-loss flag, with the reference lost again.
+       The cold reset cleared only the sys_clk toggle of the clear crossing,
+       and the RO side took the difference as a new clear, so the flag
+       dropped without a write.
+     - medium
+     - The sys_clk side of the clear crossing is reset with the RO side.
+     - clock monitor unit test ``test_ref_loss_core_reset``

@@ -4442,7 +4442,9 @@ is stopped at reset keeps its counter at 0 and reads lost. The sys_clk side
 runs on ``core_rst_ni``. A reset of sys_clk alone clears every failure and
 out-of-range history. The windows, the mask holds and the REF-loss flag are
 on ``aon_rst_ni`` and are kept, and checking resumes with the next window
-result after the reset ends.
+result after the reset ends. The sys_clk side of the REF-loss clear crossing
+is also on ``aon_rst_ni`` (through its own ``shp_rst_sync``), so a reset of
+sys_clk alone never clears the REF-loss flag.
 
 DVFS (shp_dvfs)
 ===============

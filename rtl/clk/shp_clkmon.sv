@@ -135,13 +135,12 @@ module shp_clkmon
 
   // REFERENCE LOSS
   shp_clkmon_refwd u_refwd (
-      .ref_clk_i  (ref_clk_i),
-      .aon_rst_ni (aon_rst_ni),
-      .ro_clk_i   (ro_div_clk_i),
-      .sys_clk_i  (sys_clk_i),
-      .core_rst_ni(core_rst_ni),
-      .clr_i      (cfg_i.ref_fail_clr),
-      .ref_fail_o (ref_fail)
+      .ref_clk_i (ref_clk_i),
+      .aon_rst_ni(aon_rst_ni),
+      .ro_clk_i  (ro_div_clk_i),
+      .sys_clk_i (sys_clk_i),
+      .clr_i     (cfg_i.ref_fail_clr),
+      .ref_fail_o(ref_fail)
   );
 
   // The flag is an RO-domain flop, so it reaches sys_clk through a synchronizer.

@@ -9,9 +9,8 @@ module shp_clkmon_refwd #(
     input  logic aon_rst_ni,
     input  logic ro_clk_i,
     input  logic sys_clk_i,
-    input  logic core_rst_ni,
-    input  logic clr_i,        // sys_clk pulse
-    output logic ref_fail_o    // ro_clk flop
+    input  logic clr_i,       // sys_clk pulse
+    output logic ref_fail_o   // ro_clk flop
 );
 
   localparam int unsigned BeatW = $clog2(BeatHalfPeriod);
@@ -26,6 +25,7 @@ module shp_clkmon_refwd #(
   logic              ref_fail_q;
   logic              clr_busy;
   logic              clr_ro;
+  logic              clr_rst_n;
 
   // REFERENCE BEAT
   always_ff @(posedge ref_clk_i or negedge aon_rst_ni) begin
@@ -55,10 +55,18 @@ module shp_clkmon_refwd #(
   );
 
   // Firmware clears are dropped while one is still crossing, because the
-  // first one already restarts the watchdog.
+  // first one already restarts the watchdog. The sys_clk side is reset with
+  // the RO side, because a core reset that cleared only the sys_clk toggle
+  // after an odd number of clears would clear the flag without a write.
+  shp_rst_sync u_clr_rst (
+      .clk_i (sys_clk_i),
+      .rst_ni(aon_rst_ni),
+      .rst_no(clr_rst_n)
+  );
+
   shp_pulse_sync u_clr_sync (
       .src_clk_i  (sys_clk_i),
-      .src_rst_ni (core_rst_ni),
+      .src_rst_ni (clr_rst_n),
       .src_pulse_i(clr_i && !clr_busy),
       .src_busy_o (clr_busy),
       .dst_clk_i  (ro_clk_i),

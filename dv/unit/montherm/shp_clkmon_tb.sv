@@ -487,6 +487,36 @@ module shp_clkmon_tb;
     expect_no_fail("after sys reset");
   endtask
 
+  // A core reset after an odd number of firmware clears leaves a new REF loss set, because the
+  // flag is held until firmware clears it and lives on the always-on reset.
+  task automatic test_ref_loss_core_reset();
+    realtime t0;
+    restart();
+    for (int loss = 0; loss < 2; loss++) begin
+      @(posedge ref_clk);
+      t0 = $realtime;
+      ref_run = 0;
+      wait (src_fail[SRC_REF] == 1'b1 || $realtime > t0 + 10000.0);
+      check(src_fail[SRC_REF], $sformatf("REF loss %0d detected", loss + 1));
+      ref_run = 1;
+      #(2000);
+      if (loss == 0) begin
+        clear_ref_fail();
+        #(200);
+        check(!src_fail[SRC_REF], "first REF loss cleared by firmware");
+      end
+    end
+    @(posedge sys_clk);
+    core_rst_n <= 0;
+    repeat (4) @(posedge sys_clk);
+    core_rst_n <= 1;
+    #(2000);
+    check(src_fail[SRC_REF], "REF loss held through a core reset");
+    clear_ref_fail();
+    #(200);
+    check(!src_fail[SRC_REF], "REF loss cleared by firmware after the core reset");
+  endtask
+
   initial begin
     for (int g = 0; g < NUM_GEN_MON; g++) begin
       real_src[g] = SRC_RO;
@@ -500,6 +530,7 @@ module shp_clkmon_tb;
     test_disabled();
     test_ref_loss();
     test_core_reset();
+    test_ref_loss_core_reset();
     test_saturation();
     if (errors == 0 && checks > 0) $display("TEST PASSED shp_clkmon_tb (%0d checks)", checks);
     else begin
