@@ -481,3 +481,15 @@ Merging the units and running them together found the faults below.
      - medium
      - The sys_clk side of the clear crossing is reset with the RO side.
      - clock monitor unit test ``test_ref_loss_core_reset``
+   * - I8
+     - ``boot_blank`` from a Verilator random start (seeds 2 and 8) reports 7
+       and 6 domains ramping at boot. Every excess ramp start is a trickle
+       enable that the random start state raises at time 0, before POR is
+       first asserted. From POR on, at most 4 domains ramp in every seed from
+       1 to 12.
+     - low (testbench)
+     - None in the design. The testbench's ramp maximum must be updated only
+       while the ramp check is enabled, as its per-start check and the
+       budget assertion already are.
+     - Verilator random-start ``boot_blank``, seeds 1 to 12, with the trickle
+       enables traced; listed as a known issue until the testbench changes
