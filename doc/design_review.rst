@@ -392,6 +392,15 @@ and covered by the test named.
      - low
      - The exit returns every slice that entry parked.
      - DVFS unit test ``test_off_exit_without_pll``
+   * - M12
+     - A crit in IDLE, then the thermal cold boot. The IDLE entry left the
+       ref_clk toggle of the SYS_MODE event crossing at 1, the cold reset
+       cleared only its sys_clk side, and the core release raised a SYS_MODE
+       event that no transition had made.
+     - low
+     - The sys_clk side of the crossing is reset with the always-on side.
+     - always-on unit test ``thermal_cold_boot`` (no event after the cold
+       reset, in every hot and cold-reset case)
 
 Integration
 -----------
@@ -463,3 +472,24 @@ Merging the units and running them together found the faults below.
        devices have finished the exits of the power-up before it.
      - ``tgt_ovh_*``; divider unit test ``test_stop_phase`` (stop cost at
        every phase of dividers 7 and 64)
+   * - I7
+     - A core reset (cold reset or watchdog made cold) after an odd number of
+       firmware clears of the REF-loss flag, with the reference lost again.
+       The cold reset cleared only the sys_clk toggle of the clear crossing,
+       and the RO side took the difference as a new clear, so the flag
+       dropped without a write.
+     - medium
+     - The sys_clk side of the clear crossing is reset with the RO side.
+     - clock monitor unit test ``test_ref_loss_core_reset``
+   * - I8
+     - ``boot_blank`` from a Verilator random start (seeds 2 and 8) reports 7
+       and 6 domains ramping at boot. Every excess ramp start is a trickle
+       enable that the random start state raises at time 0, before POR is
+       first asserted. From POR on, at most 4 domains ramp in every seed from
+       1 to 12.
+     - low (testbench)
+     - None in the design. The testbench's ramp maximum must be updated only
+       while the ramp check is enabled, as its per-start check and the
+       budget assertion already are.
+     - Verilator random-start ``boot_blank``, seeds 1 to 12, with the trickle
+       enables traced; listed as a known issue until the testbench changes

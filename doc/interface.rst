@@ -1432,7 +1432,9 @@ that holds a domain of the set.
 
 Every end of a transition raises the SYS_MODE event (``irq_evt_o``,
 IRQ_STATUS bit 9): an entry reaching its mode, an exit or an abort reaching
-ACTIVE, and an accepted write of ACTIVE in ACTIVE.
+ACTIVE, and an accepted write of ACTIVE in ACTIVE. A cold reset, the cold
+wait and the boot after it raise none, whatever the events before the
+reset.
 
 Hot shutdown
 ~~~~~~~~~~~~
@@ -4459,7 +4461,9 @@ is stopped at reset keeps its counter at 0 and reads lost. The sys_clk side
 runs on ``core_rst_ni``. A reset of sys_clk alone clears every failure and
 out-of-range history. The windows, the mask holds and the REF-loss flag are
 on ``aon_rst_ni`` and are kept, and checking resumes with the next window
-result after the reset ends.
+result after the reset ends. The sys_clk side of the REF-loss clear crossing
+is also on ``aon_rst_ni`` (through its own ``shp_rst_sync``), so a reset of
+sys_clk alone never clears the REF-loss flag.
 
 DVFS (shp_dvfs)
 ===============
