@@ -488,8 +488,36 @@ Merging the units and running them together found the faults below.
        first asserted. From POR on, at most 4 domains ramp in every seed from
        1 to 12.
      - low (testbench)
-     - None in the design. The testbench's ramp maximum must be updated only
-       while the ramp check is enabled, as its per-start check and the
-       budget assertion already are.
-     - Verilator random-start ``boot_blank``, seeds 1 to 12, with the trickle
-       enables traced; listed as a known issue until the testbench changes
+     - None in the design. The testbench's ramp maximum is updated only while
+       the ramp check is enabled, as its per-start check and the budget
+       assertion already were, and it counts the starting domain.
+     - Verilator random-start ``boot_blank``, seeds 1 to 4 in CI and 2 and 8
+       by hand
+   * - I9
+     - The RO at 1.5 GHz: one reset synchronizer drives the set and clear
+       pins of every pre-divider flop on one net. Reset recovery misses the
+       667 ps period by 110 ps, so the flops could leave reset on different
+       RO edges.
+     - medium
+     - Seven reset groups, each released by a one-flop release stage fed
+       from the synchronizer. The stages' input is timed as recovery, so
+       every group leaves reset on the same edge.
+     - ``make synth`` (ro_clk +71 ps); cells and clock generation unit
+       benches; ``clock_boot_ro32`` and ``boot_blank`` from a random start
+   * - I10
+     - With the reset fixed, the pre-divider's reload flag (about 25 loads)
+       misses the RO period by 36 ps, and its value check feeding the take
+       stage's subtractions by 8 ps.
+     - medium
+     - Three copies of the reload flag and two of the check, one per reset
+       group. The derived limits load from the candidate under an enable.
+     - ``make synth``; copy-agreement assertions in the clock generation
+       unit bench
+   * - I11
+     - Races where a register-derived clock feeds logic that reads registers
+       on the same edge were argued only in RTL comments, so a new race
+       would pass unnoticed.
+     - low
+     - A waiver file with a reason per warning. The synthesis lint and the
+       synthesis run fail on any race warning without one.
+     - ``make elab``, ``make synth``

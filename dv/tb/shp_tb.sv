@@ -375,7 +375,7 @@ module shp_tb;
       end
       ramping[d]    = 1'b1;
       ramp_count[d] = 0;
-      if (ramping_now > max_ramping) max_ramping = ramping_now;
+      if (ramp_check_en && $countones(ramping) > max_ramping) max_ramping = $countones(ramping);
     end
 
     always @(negedge sw_trickle_en[d]) ramping[d] = 1'b0;
@@ -549,6 +549,7 @@ module shp_tb;
       por_n = 1'b0;
       wait_ref(ref_cycles);
       mon_en        = 1'b1;
+      ramping       = '0;
       ramp_check_en = count_ramps;
       clear_all_logs();
       for (int d = 0; d < NUM_DOMAINS; d++) clk_live[d] = 1'b0;
