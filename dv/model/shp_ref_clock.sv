@@ -110,6 +110,106 @@ package shp_ref_clock;
     return diff <= expected * tolerance;
   endfunction
 
+  // CLOCK METERS
+  typedef enum int {
+    METER_GOOD,
+    METER_OUT,   // out of range, fails on the second such window in a row
+    METER_LOST   // count of zero, fails at once
+  } meter_verdict_e;
+
+  localparam int unsigned METER_WINDOW_FLOOR = 32;
+  localparam int unsigned METER_SATURATED    = 65535;
+
+  // Meter 0 watches the pre-divided RO, legal up to 1.5 GHz; the others run at most 450 MHz
+  function automatic real meter_fastest_mhz(int unsigned meter);
+    return (meter == 0) ? 1500.0 : 450.0;
+  endfunction
+
+  // Longest window that a legal clock cannot saturate: f * window / 100 MHz + 1 <= 65534
+  function automatic int unsigned meter_window_max(int unsigned meter);
+    return (65533 * 100) / int'(meter_fastest_mhz(meter));
+  endfunction
+
+  // MON_WINDOW and MON_LIMIT are refused while the meter is enabled
+  function automatic bit meter_window_ok(int unsigned meter, logic [31:0] word, bit enabled);
+    return !enabled && int'(word[15:0]) <= meter_window_max(meter);
+  endfunction
+
+  function automatic int unsigned meter_window(logic [15:0] field);
+    return (field < METER_WINDOW_FLOOR) ? METER_WINDOW_FLOOR : int'(field);
+  endfunction
+
+  // Count of one window, exact to one edge; 65535 edges or more read saturated
+  function automatic int unsigned meter_count(real mhz, int unsigned window);
+    real edges;
+    edges = mhz * real'(window) / REF_MHZ;
+    if (edges >= real'(METER_SATURATED)) return METER_SATURATED;
+    if (edges < 0.0) return 0;
+    return int'(edges);
+  endfunction
+
+  // A clock on a PLL is compared as count times divider with the PLL's limits
+  function automatic meter_verdict_e meter_check(int unsigned count, int unsigned div,
+                                                 logic [15:0] lo, logic [15:0] hi);
+    longint product;
+    if (count == 0) return METER_LOST;
+    product = longint'(count) * longint'(div);
+    if (count >= METER_SATURATED || product < longint'(lo) || product > longint'(hi)) begin
+      return METER_OUT;
+    end
+    return METER_GOOD;
+  endfunction
+
+  // Windows after the first unmasked one until the meter fails
+  function automatic int unsigned meter_windows_to_fail(meter_verdict_e verdict);
+    case (verdict)
+      METER_LOST: return 1;
+      METER_OUT:  return 2;
+      default:    return 0;
+    endcase
+  endfunction
+
+  // Source a failed-over slice runs on
+  function automatic clk_src_e failover_src(clock_env_t env);
+    return env.src_failed[SRC_RO] ? SRC_REF : SRC_RO;
+  endfunction
+
+  // SYS SOURCE LOSS
+  // Source SYS resumes on and the time from the stop to its first edge there, with T_ro the
+  // period of the pre-divided RO
+  typedef struct {
+    clk_src_e resume;
+    realtime  bound;
+  } sys_loss_t;
+
+  function automatic sys_loss_t sys_source_loss(clk_src_e lost, clock_env_t env);
+    sys_loss_t outcome;
+    realtime   ref_period;
+    realtime   ro_period;
+    ref_period = 1000.0 / REF_MHZ * 1ns;
+    ro_period  = 1000.0 / src_mhz(SRC_RO, env) * 1ns;
+    case (lost)
+      SRC_RO: begin
+        outcome.resume = SRC_REF;
+        outcome.bound  = 116 * ref_period;
+      end
+      SRC_REF: begin
+        outcome.resume = SRC_RO;
+        outcome.bound  = 400 * ro_period;
+      end
+      default: begin
+        outcome.resume = SRC_RO;
+        outcome.bound  = 112 * ref_period + 4 * ro_period;
+      end
+    endcase
+    return outcome;
+  endfunction
+
+  // Reference loss is read after 1024 pre-divided RO periods plus up to 640 ns
+  function automatic realtime ref_loss_detect(clock_env_t env);
+    return 1024.0 * 1000.0 / src_mhz(SRC_RO, env) * 1ns + 640ns;
+  endfunction
+
   // OPP RULES
   typedef struct {
     logic [VCODE_W-1:0] vcode;

@@ -15,17 +15,14 @@ package shp_ref_system;
   localparam logic [31:0] PD_ERR_STATE   = 32'h2;
   localparam logic [31:0] PD_ERR_DENY    = 32'h4;
   localparam logic [31:0] PD_ERR_TIMEOUT = 32'h8;
+  localparam logic [31:0] PD_ERR_CHAIN   = 32'h10;
 
   localparam int unsigned DVFS_ERR_LOCK_TIMEOUT = 0;
   localparam int unsigned DVFS_ERR_LOCK_LOST    = 1;
   localparam int unsigned DVFS_ERR_VREG_TIMEOUT = 2;
   localparam int unsigned DVFS_ERR_REFUSED      = 3;
+  localparam int unsigned DVFS_ERR_SWITCH_BASE  = 12;  // SWITCH_TIMEOUT of rail r at 12 + r
 
-  // Reset OPP table: 50 MHz times fbdiv on COMPUTE and NOC, PLL3 fixed at 450 MHz
-  function automatic real opp_mhz(rail_e rail, int opp);
-    if (rail == RAIL_SOC) return 450.0;
-    return 50.0 * real'(2 + opp);
-  endfunction
 
   // CLOCK RULES
   // A slice takes RO, REF or its own rail's PLL; COMPUTE names either PLL of the pair
@@ -47,6 +44,36 @@ package shp_ref_system;
   function automatic bit rail_pll_src(int src);
     return src >= SRC_PLL0;
   endfunction
+
+  // Reset OPP table: COMPUTE and NOC at 50 MHz times (2 + e), SOC fixed at 450 MHz
+  function automatic opp_t reset_entry(int r, int e);
+    opp_t entry;
+    entry.pll.refdiv  = 6'd1;
+    entry.pll.postdiv = 3'd2;
+    entry.pll.fbdiv   = (r == RAIL_SOC) ? 12'd9 : 12'(2 + e);
+    entry.vcode       = VCODE_W'(((r == RAIL_SOC) ? 40 : 30) + 5 * e);
+    return entry;
+  endfunction
+
+  // Meter of a source, or NUM_METERS for REF, which has none
+  function automatic int unsigned src_meter(clk_src_e src);
+    if (src == SRC_RO) return 0;
+    if (src == SRC_REF) return NUM_METERS;
+    return 1 + int'(src) - int'(SRC_PLL0);
+  endfunction
+
+  // Generated clock of meters 5 to 12
+  function automatic int unsigned meter_clock(int unsigned meter);
+    return int'(MON_CLK[meter - 5]);
+  endfunction
+
+  typedef struct {
+    logic [31:0] flag;
+    int unsigned domain;
+    req_src_e    src;
+  } pd_err_event_t;
+
+  localparam int unsigned CLK_FAIL_REF = NUM_METERS;  // CLK_FAIL bit of the reference loss
 
   class shp_system_model;
 
@@ -70,11 +97,31 @@ package shp_ref_system;
     bit               hot;                   // hot shutdown held until a cold reset
     logic [DIV_W-1:0] failover_div;
     dom_vec_t         faulted;               // domains left in FAULT by a switch timeout
+    req_src_e         dom_src  [NUM_DOMAINS];  // source that last changed each target bit
+    pd_err_event_t    pd_err_log[$];         // PD_ERR events since the last clear
+    dom_vec_t         lpi_err;
+    dom_vec_t         lpi_forced;
+
+    // DVFS tables and the state of each rail's PLL
+    opp_t             opp_table[NUM_RAILS][NUM_OPPS];
+    pll_cfg_t         running  [NUM_RAILS];  // configuration of the rail's running PLL
+    bit               no_pll   [NUM_RAILS];  // a failed relock left the rail without one
+    logic [VCODE_W-1:0] vcode  [NUM_RAILS];  // code the regulator last settled at
+    bit               vcode_sure[NUM_RAILS]; // 0 after a regulator timeout
+
+    // Clock meters
+    logic [15:0]      mon_window[NUM_METERS];
+    logic [31:0]      mon_limit [NUM_METERS];
+    logic [NUM_METERS-1:0] mon_en;
+    logic [NUM_FAIL_BITS-1:0] clk_fail;
+    bit               src_failed [NUM_SRCS];
 
     // Pin latencies past their timeouts, set by the test
     int               fault_stage[NUM_DOMAINS];  // 0 none, 1 trickle ack late, 2 main ack late
     bit               lock_slow  [NUM_RAILS];    // every relock on the rail times out
     bit               vreg_slow  [NUM_RAILS];    // every regulator step on the rail times out
+    int               lock_late_from[NUM_RAILS]; // relocks to this entry and above time out
+    bit               switch_slow[NUM_RAILS];    // slices never report the move or the park
 
     // Outcome counts for the run summary
     int unsigned      accepted;
@@ -100,8 +147,10 @@ package shp_ref_system;
       transitions = 0;
       for (int d = 0; d < NUM_DOMAINS; d++) fault_stage[d] = 0;
       for (int r = 0; r < NUM_RAILS; r++) begin
-        lock_slow[r] = 1'b0;
-        vreg_slow[r] = 1'b0;
+        lock_slow[r]      = 1'b0;
+        vreg_slow[r]      = 1'b0;
+        lock_late_from[r] = NUM_OPPS;
+        switch_slow[r]    = 1'b0;
       end
       reset_cold();
       cause = CAUSE_POR;
@@ -118,9 +167,27 @@ package shp_ref_system;
       end
       active_pll = 1'b0;
       for (int c = 0; c < NUM_CLOCKS; c++) begin
-        clk_src[c] = SRC_RO;
-        clk_div[c] = DIV_W'(1);
+        clk_src[c]     = SRC_RO;
+        clk_div[c]     = DIV_W'(1);
       end
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        for (int e = 0; e < NUM_OPPS; e++) opp_table[r][e] = reset_entry(r, e);
+        running[r]    = opp_table[r][0].pll;
+        no_pll[r]     = 1'b0;
+        vcode[r]      = opp_table[r][0].vcode;
+        vcode_sure[r] = 1'b1;
+      end
+      for (int m = 0; m < NUM_METERS; m++) begin
+        mon_window[m] = 16'd2000;
+        mon_limit[m]  = 32'hFFFF_0000;
+      end
+      foreach (src_failed[s]) src_failed[s] = 1'b0;
+      mon_en     = '0;
+      clk_fail   = '0;
+      foreach (dom_src[d]) dom_src[d] = REQ_FW;
+      pd_err_log.delete();
+      lpi_err    = '0;
+      lpi_forced = '0;
       pd_err           = '0;
       dvfs_err         = '0;
       dvfs_done        = '0;
@@ -141,11 +208,12 @@ package shp_ref_system;
       verdict_e verdict;
       pd_done = '0;
       void'(power.boot('0));
+      foreach (dom_src[d]) dom_src[d] = REQ_BOOT;
       for (int d = 0; d < NUM_DOMAINS; d++) power_up_outcome(d);
       dvfs_done = 3'b111;
       irq_status[IRQ_DVFS_DONE] = 1'b1;
       verdict = VERDICT_ACCEPT;
-      if (otp_list != '0) verdict = pd_request(1'b1, otp_list);
+      if (otp_list != '0) verdict = pd_request(1'b1, otp_list, REQ_BOOT);
       return verdict;
     endfunction
 
@@ -154,8 +222,7 @@ package shp_ref_system;
       if (fault_stage[d] != 0) begin
         faults++;
         faulted[d] = 1'b1;
-        pd_err     = (pd_err & 32'hF) | PD_ERR_TIMEOUT;
-        irq_status[IRQ_PD_ERR] = 1'b1;
+        pd_error(PD_ERR_TIMEOUT, d, dom_src[d]);
       end else begin
         faulted[d] = 1'b0;
         pd_done[d] = 1'b1;
@@ -194,6 +261,7 @@ package shp_ref_system;
       dom_vec_t previous;
       previous = power.target;
       power.target = '0;
+      for (int d = 0; d < NUM_DOMAINS; d++) if (previous[d]) dom_src[d] = REQ_HOT;
       pd_done |= previous;
       if (previous != '0) irq_status[IRQ_PD_DONE] = 1'b1;
       faulted = '0;
@@ -203,26 +271,28 @@ package shp_ref_system;
     endfunction
 
     // POWER REQUESTS
-    function verdict_e pd_request(bit power_off, dom_vec_t mask);
+    function verdict_e pd_request(bit power_off, dom_vec_t mask, req_src_e src = REQ_FW);
       dom_vec_t previous;
+      dom_vec_t candidate;
       verdict_e verdict;
       previous  = power.target;
+      candidate = power_off ? previous & ~mask : previous | mask;
       if (hot) begin
         rejected++;
-        pd_err = (pd_err & 32'hF) | PD_ERR_STATE;
-        irq_status[IRQ_PD_ERR] = 1'b1;
+        pd_error(PD_ERR_STATE, 31, src);
         return VERDICT_STATE;
       end
       verdict = power.apply(power_off, mask);
       if (verdict == VERDICT_ACCEPT) accepted++;
       else rejected++;
       if (verdict == VERDICT_DEP) begin
-        pd_err = (pd_err & 32'hF) | PD_ERR_DEP;
-        irq_status[IRQ_PD_ERR] = 1'b1;
+        pd_error(PD_ERR_DEP, error_domain(verdict, candidate), src);
       end else if (verdict == VERDICT_STATE) begin
-        pd_err = (pd_err & 32'hF) | PD_ERR_STATE;
-        irq_status[IRQ_PD_ERR] = 1'b1;
+        pd_error(PD_ERR_STATE, 31, src);
       end else begin
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          if (power.target[d] != previous[d]) dom_src[d] = src;
+        end
         for (int d = 0; d < NUM_DOMAINS; d++) begin
           if (power.target[d] && (!previous[d] || (faulted[d] && !power_off && mask[d]))) begin
             power_up_outcome(d);
@@ -246,9 +316,101 @@ package shp_ref_system;
     endfunction
 
     // A device that denies its quiesce returns the domain to NORMAL; the power-down is retried
+    // after DENY_BACKOFF cycles in NORMAL
     function void denied(int d);
-      pd_err = (pd_err & 32'hF) | PD_ERR_DENY;
+      pd_error(PD_ERR_DENY, d, dom_src[d]);
+    endfunction
+
+    // PD_ERR EVENTS
+    // Each event sets its flag and writes DOMAIN and SRC; a domain controller event and a chain
+    // timeout take the source that last changed the domain's target bit
+    function void pd_error(logic [31:0] flag, int unsigned domain, req_src_e src);
+      pd_err_event_t entry;
+      entry.flag   = flag;
+      entry.domain = domain;
+      entry.src    = src;
+      pd_err_log.push_back(entry);
+      pd_err = (pd_err & 32'h1F) | flag;
       irq_status[IRQ_PD_ERR] = 1'b1;
+    endfunction
+
+    // The release chain stopped waiting for a domain
+    function void chain_timeout(int d);
+      pd_error(PD_ERR_CHAIN, d, dom_src[d]);
+    endfunction
+
+    // SYS_MODE exit and wake: every domain on from the mode source
+    function void mode_all_on();
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (!power.target[d]) dom_src[d] = REQ_MODE;
+      end
+      power.target = DOM_ALL;
+    endfunction
+
+    // SYS_MODE entry to OFF: every domain off from the mode source
+    function void mode_all_off();
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (power.target[d]) dom_src[d] = REQ_MODE;
+      end
+      power.target = '0;
+    endfunction
+
+    // DOMAIN and SRC come from one of the events since the clear; exactly when only one
+    // domain and source were reported. Returns 1 when the word fits.
+    function bit pd_err_fields_fit(logic [31:0] word);
+      if (pd_err_log.size() == 0) return 1'b1;
+      foreach (pd_err_log[i]) begin
+        if (word[20:16] == 5'(pd_err_log[i].domain) && word[9:8] == 2'(pd_err_log[i].src)) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function bit pd_err_fields_exact();
+      if (pd_err_log.size() == 0) return 1'b0;
+      foreach (pd_err_log[i]) begin
+        if (pd_err_log[i].domain != pd_err_log[0].domain || pd_err_log[i].src != pd_err_log[0].src) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    function string pd_err_expected();
+      string text;
+      text = "";
+      foreach (pd_err_log[i]) begin
+        text = {text, $sformatf(" {flag 'h%0h DOMAIN %0d SRC %0d}", pd_err_log[i].flag,
+                                pd_err_log[i].domain, pd_err_log[i].src)};
+      end
+      return text;
+    endfunction
+
+    function void clear_pd_err(logic [31:0] bits);
+      pd_err &= ~bits;
+      pd_err_log.delete();
+    endfunction
+
+    // LPI HANDSHAKES
+    // An unforced handshake past LPI_TIMEOUT is reported and keeps waiting
+    function void lpi_timeout(int d);
+      lpi_err[d] = 1'b1;
+      irq_status[IRQ_LPI_ERR] = 1'b1;
+    endfunction
+
+    // Hot shutdown and warm reset move past a timeout and log it as forced
+    function void lpi_force(int d);
+      lpi_forced[d] = 1'b1;
+    endfunction
+
+    // Wait of a handshake before it is reported, between LPI_TIMEOUT - 1 and LPI_TIMEOUT
+    // microseconds, with 0 acting as 1
+    function void lpi_timeout_window(int unsigned value, output realtime earliest,
+                                     output realtime latest);
+      if (value == 0) value = 1;
+      earliest = (value - 1) * 1us;
+      latest   = value * 1us;
     endfunction
 
     // OPP RULES
@@ -265,10 +427,12 @@ package shp_ref_system;
     // The rail is idle at opp_cur when its effective target may have changed
     function void rail_update(int r, bit new_request);
       opp_idx_t goal;
+      opp_idx_t from;
+      bit       relock;
       goal = effective(r);
       if (waiting[r] && !new_request) return;
       waiting[r] = 1'b0;
-      if (goal == opp_cur[r]) return;
+      if (goal == opp_cur[r] && !(no_pll[r] && new_request)) return;
       if (refused(r)) begin
         refusals++;
         dvfs_err[4 * r + DVFS_ERR_REFUSED] = 1'b1;
@@ -276,46 +440,103 @@ package shp_ref_system;
         waiting[r] = 1'b1;
         return;
       end
-      if (goal > opp_cur[r]) begin
-        // Raise: voltage, then frequency
+      from   = opp_cur[r];
+      relock = relock_needed(r, goal);
+
+      // Raise: voltage, then frequency
+      if (goal > from) begin
         if (vreg_slow[r]) begin
+          vcode_sure[r] = 1'b0;
           abort(r, DVFS_ERR_VREG_TIMEOUT);
           return;
         end
-        if (relock(r) && lock_slow[r]) begin
+        vcode[r]      = opp_table[r][goal].vcode;
+        vcode_sure[r] = 1'b1;
+      end
+
+      // PLL step, put back on a failure
+      if (relock) begin
+        if (lock_late(r, goal)) begin
+          relock_failed(r, goal > from);
           abort(r, DVFS_ERR_LOCK_TIMEOUT);
           return;
         end
-      end else begin
-        // Lower: frequency, then voltage; a regulator timeout leaves the new frequency running
-        if (relock(r) && lock_slow[r]) begin
-          abort(r, DVFS_ERR_LOCK_TIMEOUT);
+        if (switch_slow[r]) begin
+          switch_failed(r, goal > from);
+          abort_at(r, DVFS_ERR_SWITCH_BASE + r);
           return;
         end
+        running[r] = opp_table[r][goal].pll;
+        no_pll[r]  = 1'b0;
+        if (r == RAIL_COMPUTE) active_pll = !active_pll;
+      end
+
+      // Lower: voltage after the frequency; a regulator timeout leaves the new frequency
+      opp_cur[r] = goal;
+      if (goal < from) begin
         if (vreg_slow[r]) begin
-          opp_cur[r] = goal;
-          if (r == RAIL_COMPUTE) active_pll = !active_pll;
+          vcode_sure[r] = 1'b0;
           abort(r, DVFS_ERR_VREG_TIMEOUT);
           return;
         end
+        vcode[r]      = opp_table[r][goal].vcode;
+        vcode_sure[r] = 1'b1;
       end
       transitions++;
-      opp_cur[r]   = goal;
       dvfs_done[r] = 1'b1;
       irq_status[IRQ_DVFS_DONE] = 1'b1;
-      if (r == RAIL_COMPUTE) active_pll = !active_pll;
     endfunction
 
-    // Every entry of the reset tables has its own PLL setting on COMPUTE and NOC, one on SOC
-    function bit relock(int r);
-      return r != RAIL_SOC;
+    // A relock is needed when the entry's PLL setting differs from the running one, or the
+    // rail has no running PLL
+    function bit relock_needed(int r, opp_idx_t goal);
+      return no_pll[r] || opp_table[r][goal].pll != running[r];
+    endfunction
+
+    function bit lock_late(int r, opp_idx_t entry);
+      return lock_slow[r] || int'(entry) >= lock_late_from[r];
+    endfunction
+
+    // COMPUTE disables the spare. NOC and SOC relock the old setting, and when that fails too
+    // the rail is left with its slices parked on the reference. A raise steps the regulator back.
+    function void relock_failed(int r, bit raise);
+      if (r != RAIL_COMPUTE && lock_late(r, opp_cur[r])) no_pll[r] = 1'b1;
+      if (raise) step_back(r);
+    endfunction
+
+    // Slices that never report: the move or park is undone without touching the old PLL
+    function void switch_failed(int r, bit raise);
+      if (raise) step_back(r);
+    endfunction
+
+    function void step_back(int r);
+      if (vreg_slow[r]) begin
+        vcode_sure[r] = 1'b0;
+        dvfs_err[4 * r + DVFS_ERR_VREG_TIMEOUT] = 1'b1;
+      end else begin
+        vcode[r]      = opp_table[r][opp_cur[r]].vcode;
+        vcode_sure[r] = 1'b1;
+      end
     endfunction
 
     function void abort(int r, int unsigned cause_bit);
+      abort_at(r, 4 * r + cause_bit);
+    endfunction
+
+    function void abort_at(int r, int unsigned index);
       aborts++;
-      dvfs_err[4 * r + cause_bit] = 1'b1;
+      dvfs_err[index] = 1'b1;
       irq_status[IRQ_DVFS_ERR] = 1'b1;
       waiting[r] = 1'b1;
+    endfunction
+
+    function void opp_entry_written(int r, int e, opp_t entry);
+      opp_table[r][e] = entry;
+    endfunction
+
+    function real rail_mhz(int r);
+      if (no_pll[r]) return REF_MHZ;
+      return pll_mhz(running[r]);
     endfunction
 
     function bit opp_request(int r, logic [31:0] word);
@@ -355,8 +576,116 @@ package shp_ref_system;
       return 1'b1;
     endfunction
 
-    // Source that CLK_STAT reports, with the COMPUTE pair resolved
+    // Source that CLK_STAT reports, with the COMPUTE pair resolved, a failover and a park on
+    // the reference of a rail left without its PLL
     function clk_src_e stat_src(int unsigned clock);
+      if (failed_over(clock)) return src_failed[SRC_RO] ? SRC_REF : SRC_RO;
+      if (clk_rail(clock) == RAIL_COMPUTE && (clk_src[clock] == SRC_PLL0 || clk_src[clock] == SRC_PLL1)) begin
+        return active_pll ? SRC_PLL1 : SRC_PLL0;
+      end
+      if (rail_pll_src(clk_src[clock]) && no_pll[clk_rail(clock)]) return SRC_REF;
+      return clk_src[clock];
+    endfunction
+
+    function bit parked(int unsigned clock);
+      return !failed_over(clock) && rail_pll_src(clk_src[clock]) && no_pll[clk_rail(clock)];
+    endfunction
+
+    // CLK_STAT of a slice at rest: SRC, DIV, FAILOVER, PARKED and GATED
+    function logic [31:0] clk_stat(int unsigned clock);
+      logic [31:0] word;
+      word        = '0;
+      word[2:0]   = stat_src(clock);
+      word[14:8]  = failed_over(clock) ? failover_div : clk_div[clock];
+      word[17]    = failed_over(clock);
+      word[18]    = parked(clock);
+      word[19]    = gated(clock);
+      return word;
+    endfunction
+
+    // CLOCK METERS
+    function bit mon_window_write(int unsigned meter, logic [31:0] word);
+      if (lock[0] || !meter_window_ok(meter, word, mon_en[meter])) return 1'b0;
+      mon_window[meter] = word[15:0];
+      return 1'b1;
+    endfunction
+
+    function bit mon_limit_write(int unsigned meter, logic [31:0] word);
+      if (lock[0] || mon_en[meter]) return 1'b0;
+      mon_limit[meter] = word;
+      return 1'b1;
+    endfunction
+
+    function bit clkmon_en_write(logic [31:0] word);
+      if (lock[0]) return 1'b0;
+      mon_en = word[NUM_METERS-1:0];
+      return 1'b1;
+    endfunction
+
+    // Limits a meter's count is checked against: a PLL's come with its rail's running entry,
+    // a generated clock on a PLL takes that PLL's, one on RO or REF its own
+    function logic [31:0] meter_limits(int unsigned meter, output int unsigned div);
+      clk_src_e src;
+      div = 1;
+      if (meter == 0) return mon_limit[0];
+      if (meter <= 4) return pll_limits(clk_src_e'(int'(SRC_PLL0) + meter - 1));
+      src = stat_src(meter_clock(meter));
+      if (!rail_pll_src(src)) return mon_limit[meter];
+      div = failed_over(meter_clock(meter)) ? failover_div : clk_div[meter_clock(meter)];
+      return pll_limits(src);
+    endfunction
+
+    // Limits of the reset table's running entry, 5 % either side of a 2000-cycle count
+    function logic [31:0] pll_limits(clk_src_e src);
+      int unsigned nominal;
+      int unsigned r;
+      r = (src == SRC_PLL2) ? RAIL_NOC : (src == SRC_PLL3) ? RAIL_SOC : RAIL_COMPUTE;
+      nominal = int'(pll_mhz(running[r]) * 20.0);
+      return {16'(nominal + nominal / 20), 16'(nominal - nominal / 20)};
+    endfunction
+
+    // Verdict of one window of an enabled meter, with the clock at a given frequency
+    function meter_verdict_e meter_verdict(int unsigned meter, real mhz);
+      logic [31:0] limits;
+      int unsigned div;
+      limits = meter_limits(meter, div);
+      return meter_check(meter_count(mhz, meter_window(mon_window[meter])), div, limits[15:0],
+                         limits[31:16]);
+    endfunction
+
+    // A meter fails: CLK_FAIL and the interrupt. Every slice on the failed source, or the one
+    // monitored clock, runs on the RO with FAILOVER_DIV (the reference if the RO failed).
+    function void meter_failed(int unsigned meter);
+      if (meter == 0) src_failed[SRC_RO] = 1'b1;
+      else if (meter < 5) src_failed[int'(SRC_PLL0) + meter - 1] = 1'b1;
+      clk_fail[meter] = 1'b1;
+      irq_status[IRQ_CLK_FAIL] = 1'b1;
+    endfunction
+
+    // Reference loss: CLK_FAIL bit 13, and slices on REF move to the RO
+    function void ref_lost();
+      src_failed[SRC_REF] = 1'b1;
+      clk_fail[CLK_FAIL_REF] = 1'b1;
+      irq_status[IRQ_CLK_FAIL] = 1'b1;
+    endfunction
+
+    // Failover is sticky until the meter's CLK_FAIL bit is cleared
+    function void clk_fail_clear(logic [31:0] bits);
+      for (int m = 0; m < 5; m++) begin
+        if (bits[m]) src_failed[(m == 0) ? int'(SRC_RO) : int'(SRC_PLL0) + m - 1] = 1'b0;
+      end
+      if (bits[CLK_FAIL_REF]) src_failed[SRC_REF] = 1'b0;
+      clk_fail &= ~bits[NUM_FAIL_BITS-1:0];
+    endfunction
+
+    function bit failed_over(int unsigned clock);
+      if (src_failed[resolve_own(clock)]) return 1'b1;
+      for (int m = 5; m < NUM_METERS; m++) if (clk_fail[m] && meter_clock(m) == clock) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Source a slice would run on without a failover
+    function clk_src_e resolve_own(int unsigned clock);
       if (clk_rail(clock) == RAIL_COMPUTE && (clk_src[clock] == SRC_PLL0 || clk_src[clock] == SRC_PLL1)) begin
         return active_pll ? SRC_PLL1 : SRC_PLL0;
       end
@@ -375,11 +704,12 @@ package shp_ref_system;
       case (stat_src(clock))
         SRC_RO:   source = ro_mhz;
         SRC_REF:  source = REF_MHZ;
-        SRC_PLL2: source = opp_mhz(RAIL_NOC, opp_cur[RAIL_NOC]);
-        SRC_PLL3: source = opp_mhz(RAIL_SOC, opp_cur[RAIL_SOC]);
-        default:  source = opp_mhz(RAIL_COMPUTE, opp_cur[RAIL_COMPUTE]);
+        SRC_PLL2: source = rail_mhz(RAIL_NOC);
+        SRC_PLL3: source = rail_mhz(RAIL_SOC);
+        default:  source = rail_mhz(RAIL_COMPUTE);
       endcase
       if (therm.throttle() && clk_rail(clock) == RAIL_COMPUTE) source = source / 2.0;
+      if (failed_over(clock)) return source / real'(failover_div);
       return source / real'(clk_div[clock]);
     endfunction
 

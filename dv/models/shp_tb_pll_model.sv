@@ -19,6 +19,8 @@ module shp_tb_pll_model #(
 
   // STATE
   int      lock_ns = 2000;
+  int      late_fbdiv = 0;     // configurations with this FBDIV or above lock after late_lock_ns
+  int      late_lock_ns = 0;
   bit      lost = 1'b0;
   bit      stop_req = 1'b0;
   bit      stop_level = 1'b0;
@@ -49,6 +51,17 @@ module shp_tb_pll_model #(
   task automatic set_lock_ns(int value);
     lock_ns = value;
   endtask
+
+  // Lock time by configuration, so that a relock to a high entry is late and the way back is not
+  task automatic set_late_lock(int fbdiv, int value);
+    late_fbdiv   = fbdiv;
+    late_lock_ns = value;
+  endtask
+
+  function automatic real lock_time_ns();
+    if (late_fbdiv != 0 && int'(cfg_i.fbdiv) >= late_fbdiv) return real'(late_lock_ns);
+    return real'(lock_ns);
+  endfunction
 
   // Lock drops and the output stops low until the PLL is disabled or resumed
   task automatic lose_lock();
@@ -101,9 +114,9 @@ module shp_tb_pll_model #(
   always @(posedge ref_clk_i or negedge en_i) begin
     if (en_i !== 1'b1 || lost || !cfg_legal(cfg_i)) begin
       lock_o <= 1'b0;
-    end else if ($realtime - stable_since < real'(lock_ns)) begin
+    end else if ($realtime - stable_since < lock_time_ns()) begin
       lock_o <= 1'b0;
-    end else if (!lock_o && $realtime - stable_since >= real'(lock_ns)) begin
+    end else if (!lock_o && $realtime - stable_since >= lock_time_ns()) begin
       lock_o <= 1'b1;
       lock_count++;
       lock_time = $realtime;

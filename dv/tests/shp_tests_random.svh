@@ -20,6 +20,16 @@ dom_vec_t    rn_otp_list;         // boot power-down list in the OTP
 int unsigned rn_overlaps;
 bit          rn_last_power_off;
 
+// Overtaken requests: the first movement of a domain and the one that overtook it end on one
+// of the paths of the cancel rules, which take the place of the first movement's events
+int unsigned rn_move_start[NUM_DOMAINS];  // index in rn_expected where the last movement began
+int unsigned rn_alt_dir[NUM_DOMAINS];     // 0 none, 1 power-down overtaken, 2 power-up overtaken
+int unsigned rn_alt_at[NUM_DOMAINS];
+int unsigned rn_overtaken_checked;
+
+// Late Q-Channel answers of the timeout seeds
+dom_vec_t    rn_lpi_stalled;
+
 // Each operation is printed, so a failing seed can be read back step by step
 function automatic void rn_trace(string text);
   $display("%t RANDOM: %s", $realtime, text);
@@ -83,7 +93,9 @@ task automatic rn_after_cold_boot();
   rn_trace($sformatf("boot with OTP list 'h%06h, model %s", rn_otp_list, verdict.name()));
   for (int s = 0; s < NUM_SENSORS; s++) void'(rn_model.sensor_settled(s, rn_code[s]));
   for (int d = 0; d < NUM_DOMAINS; d++) begin
-    rn_expected[d] = rn_model.up_events(d);
+    rn_alt_dir[d]    = 0;
+    rn_move_start[d] = 0;
+    rn_expected[d]   = rn_model.up_events(d);
     if (!rn_model.power.target[d]) begin
       shp_ref_model::event_list_t events;
       events = rn_model.power.power_down(d);
@@ -158,6 +170,144 @@ task automatic rn_settle(string what);
   rn_check_state(what);
 endtask
 
+// OVERTAKEN REQUESTS AND SHARED CHECKS
+class random_steps;
+
+  // Paths of the cancel rules for a first movement overtaken by the opposite target: a
+  // power-down caught in QUIESCE, CLK_STOP, ISO_EN or SAVE unwinds to NORMAL, and after
+  // POWEROFF a full power-up follows; a power-up caught in TRICKLE, MAIN or WTGOOD opens its
+  // switches, and after ISO_OFF it completes before the power-down
+  static function int unsigned alt_count(int unsigned dir);
+    return (dir == 1) ? 5 : 6;
+  endfunction
+
+  static function shp_ref_model::event_list_t alt_events(int d, int unsigned dir, int unsigned k);
+    shp_ref_model::event_list_t events;
+    shp_ref_model::event_list_t tail;
+    if (dir == 1) begin
+      case (k)
+        0: ;
+        1: events = '{EV_QREQ_LO, EV_QACCEPT, EV_QREQ_HI};
+        2: events = '{EV_QREQ_LO, EV_QACCEPT, EV_ISO_ON, EV_ISO_OFF, EV_QREQ_HI};
+        3: if (rn_model.power.ret_en[d]) events = '{EV_QREQ_LO, EV_QACCEPT, EV_ISO_ON, EV_SAVE, EV_ISO_OFF, EV_QREQ_HI};
+        default: begin
+          events = rn_model.power.power_down(d);
+          tail   = rn_model.power.power_up(d);
+          foreach (tail[i]) events.push_back(tail[i]);
+        end
+      endcase
+    end else begin
+      case (k)
+        0: ;
+        1: events = '{EV_TRICKLE_ON, EV_TRICKLE_OFF};
+        2: events = '{EV_TRICKLE_ON, EV_TRICKLE_ACK, EV_TRICKLE_OFF};
+        3: events = '{EV_TRICKLE_ON, EV_TRICKLE_ACK, EV_MAIN_ON, EV_MAIN_OFF, EV_TRICKLE_OFF};
+        4: events = '{EV_TRICKLE_ON, EV_TRICKLE_ACK, EV_MAIN_ON, EV_MAIN_ACK, EV_MAIN_OFF, EV_TRICKLE_OFF};
+        default: begin
+          events = rn_model.power.power_up(d);
+          tail   = rn_model.power.power_down(d);
+          foreach (tail[i]) events.push_back(tail[i]);
+        end
+      endcase
+    end
+    return events;
+  endfunction
+
+  // Expected log with alternative k of an overtaken movement in its place
+  static function shp_ref_model::event_list_t with_alt(int d, int unsigned k);
+    shp_ref_model::event_list_t events;
+    shp_ref_model::event_list_t middle;
+    middle = alt_events(d, rn_alt_dir[d], k);
+    for (int i = 0; i < int'(rn_alt_at[d]) && i < rn_expected[d].size(); i++) events.push_back(rn_expected[d][i]);
+    foreach (middle[i]) events.push_back(middle[i]);
+    for (int i = rn_alt_at[d]; i < rn_expected[d].size(); i++) events.push_back(rn_expected[d][i]);
+    return events;
+  endfunction
+
+  static function bit log_matches(int d, shp_ref_model::event_list_t expected);
+    int unsigned n;
+    n = 0;
+    for (int i = 0; i < event_log[d].size(); i++) begin
+      if (shp_ref_model::ordered_kind(event_log[d][i].kind)) begin
+        if (n >= expected.size() || event_log[d][i].kind != expected[n]) return 1'b0;
+        n++;
+      end
+    end
+    return n == expected.size();
+  endfunction
+
+  // Every domain's log against the model, then a fresh start for the next window
+  static function void compare_logs(string what);
+    bit found;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (rn_log_unsure[d]) begin
+      end else if (rn_alt_dir[d] != 0) begin
+        found = 1'b0;
+        for (int k = 0; k < alt_count(rn_alt_dir[d]) && !found; k++) found = log_matches(d, with_alt(d, k));
+        if (!found) begin
+          void'(shp_ref_model::compare_log(d, with_alt(d, alt_count(rn_alt_dir[d]) - 1),
+                                           $sformatf("%s, overtaken %s, no path of the cancel rules fits; the full path",
+                                                     what, rn_alt_dir[d] == 1 ? "power-down" : "power-up")));
+        end else begin
+          rn_overtaken_checked++;
+        end
+      end else begin
+        void'(shp_ref_model::compare_log(d, rn_expected[d], what));
+      end
+      rn_expected[d].delete();
+      rn_alt_dir[d]    = 0;
+      rn_move_start[d] = 0;
+    end
+    clear_all_logs();
+    rn_log_unsure = '0;
+  endfunction
+
+  static function logic [VCODE_W-1:0] vreg_code(int r);
+    case (r)
+      0: return g_vreg[0].u_vreg.applied_code;
+      1: return g_vreg[1].u_vreg.applied_code;
+      default: return g_vreg[2].u_vreg.applied_code;
+    endcase
+  endfunction
+
+endclass
+
+function automatic logic [VCODE_W-1:0] rn_vreg_code(int r);
+  return random_steps::vreg_code(r);
+endfunction
+
+task automatic rn_compare_logs(string what);
+  random_steps::compare_logs(what);
+endtask
+
+// PD_ERR DOMAIN and SRC come from one of the events since the last clear
+task automatic rn_check_pd_err_fields(string what);
+  logic [31:0] data;
+  reg_read(REG_PD_ERR, data);
+  check(rn_model.pd_err_fields_fit(data),
+        $sformatf("random %s: PD_ERR DOMAIN %0d SRC %0d, model events%s", what, data[20:16], data[9:8],
+                  rn_model.pd_err_expected()));
+endtask
+
+// A device that holds its quiesce past LPI_TIMEOUT: LPI_ERR and the interrupt, the request
+// stays up and the power-down completes once the device accepts
+task automatic rn_stall_quiesce(int d);
+  logic [31:0] limit;
+  reg_read(REG_LPI_TIMEOUT, limit);
+  qdev_mode[d] = QDEV_STALL;
+  rn_lpi_stalled[d] = 1'b1;
+  rn_model.lpi_timeout(d);
+  rn_trace($sformatf("%s holds its quiesce past LPI_TIMEOUT of %0d us", dom_name(d), limit));
+  fork
+    begin
+      wait (qreqn[d] === 1'b0);
+      #((limit + 3) * 1us);
+      qdev_mode[d]      = QDEV_ACCEPT;
+      rn_lpi_stalled[d] = 1'b0;
+    end
+  join_none
+endtask
+
 // CHECK EVERY PREDICTED REGISTER AND LOG
 task automatic rn_check_reg(logic [APB_ADDR_W-1:0] addr, logic [31:0] expected, logic [31:0] mask,
                             string what);
@@ -181,6 +331,7 @@ task automatic rn_check_state(string what);
     rn_check_reg(REG_PD_STAT0 + APB_ADDR_W'(4 * d), expected, 32'h10F, what);
   end
   rn_check_reg(REG_PD_ERR, rn_model.pd_err, 32'hF, what);
+  rn_check_pd_err_fields(what);
   unsure = 32'(rn_model.pd_done_unsure);
   rn_check_reg(REG_PD_DONE, 32'(rn_model.pd_done), ~unsure & 32'hFF_FFFF, what);
 
@@ -194,17 +345,20 @@ task automatic rn_check_state(string what);
   rn_check_reg(REG_DVFS_DONE, 32'(rn_model.dvfs_done), ~unsure & 32'h7, what);
 
   for (int c = 0; c < NUM_CLOCKS; c++) begin
-    expected = '0;
-    expected[2:0]  = rn_model.stat_src(c);
-    expected[14:8] = rn_model.clk_div[c];
-    expected[19]   = rn_model.gated(c);
-    rn_check_reg(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), expected, 32'hF_7F07, what);
+    rn_check_reg(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), rn_model.clk_stat(c), 32'hF_7F07, what);
   end
-  rn_check_reg(REG_CLK_FAIL, 32'h0, 32'h3FFF, what);
+  rn_check_reg(REG_CLK_FAIL, 32'(rn_model.clk_fail), 32'h3FFF, what);
   rn_check_reg(REG_LOCK, 32'(rn_model.lock), 32'hF, what);
   rn_check_reg(REG_FAILOVER_DIV, 32'(rn_model.failover_div), 32'h7F, what);
-  rn_check_reg(REG_LPI_ERR, 32'h0, 32'hFF_FFFF, what);
-  rn_check_reg(REG_LPI_FORCED, 32'h0, 32'hFF_FFFF, what);
+  rn_check_reg(REG_LPI_ERR, 32'(rn_model.lpi_err), 32'hFF_FFFF, what);
+  rn_check_reg(REG_LPI_FORCED, 32'(rn_model.lpi_forced), 32'hFF_FFFF, what);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (rn_model.vcode_sure[r]) begin
+      check(rn_vreg_code(r) == rn_model.vcode[r],
+            $sformatf("random %s: rail %0d regulator at code %0d, model %0d", what, r,
+                      rn_vreg_code(r), rn_model.vcode[r]));
+    end
+  end
   rn_check_reg(REG_THERM_STAT, rn_model.therm_stat(), 32'hFF_FFFF, what);
   rn_check_reg(REG_IRQ_STATUS, 32'(rn_model.irq_status), ~32'(rn_model.irq_unsure) & 32'h3FF,
                what);
@@ -215,14 +369,7 @@ task automatic rn_check_state(string what);
   rn_check_clock(rn_pick(0, NUM_CLOCKS - 1), what);
 
   // Logs
-  for (int d = 0; d < NUM_DOMAINS; d++) begin
-    if (!rn_log_unsure[d]) begin
-      void'(shp_ref_model::compare_log(d, rn_expected[d], $sformatf("random %s", what)));
-    end
-    rn_expected[d].delete();
-  end
-  clear_all_logs();
-  rn_log_unsure = '0;
+  rn_compare_logs($sformatf("random %s", what));
 
   // Clear every flag so that the next window starts from zero
   reg_write(REG_PD_ERR, 32'hF);
@@ -234,7 +381,9 @@ task automatic rn_check_state(string what);
   reg_write(REG_IRQ_STATUS, 32'h3FF);
   rn_check_reg(REG_PD_ERR, 32'h0, 32'hF, {what, ", PD_ERR after its clear"});
   rn_check_reg(REG_DVFS_ERR, 32'h0, 32'hFFF, {what, ", DVFS_ERR after its clear"});
-  rn_model.pd_err           = '0;
+  rn_model.clear_pd_err(32'h1F);
+  rn_model.lpi_err          = '0;
+  rn_model.lpi_forced       = '0;
   rn_model.pd_done          = '0;
   rn_model.dvfs_err         = '0;
   rn_model.dvfs_done        = '0;
@@ -316,10 +465,19 @@ task automatic rn_power_request(dom_vec_t mask, bit power_off, bit overlap = 1'b
   for (int d = 0; d < NUM_DOMAINS; d++) begin
     shp_ref_model::event_list_t events;
     if (overlap && rn_moving[d] && previous[d] != rn_model.power.target[d]) begin
-      rn_log_unsure[d]           = 1'b1;
       rn_model.pd_done_unsure[d] = 1'b1;
       rn_model.irq_unsure[IRQ_PD_DONE] = 1'b1;
       rn_overlaps++;
+      if (rn_alt_dir[d] != 0 || rn_model.faulted[d] || qdev_mode[d] == QDEV_DENY) begin
+        // Overtaken twice: only the final state is predicted
+        rn_log_unsure[d] = 1'b1;
+      end else begin
+        rn_alt_dir[d] = previous[d] ? 2 : 1;
+        rn_alt_at[d]  = rn_move_start[d];
+        while (rn_expected[d].size() > rn_alt_at[d]) void'(rn_expected[d].pop_back());
+        rn_moving[d] = 1'b1;
+        continue;
+      end
     end
     if (previous[d] && !rn_model.power.target[d]) begin
       // Some devices deny a few times before they accept
@@ -335,10 +493,15 @@ task automatic rn_power_request(dom_vec_t mask, bit power_off, bit overlap = 1'b
         rn_denies += qdev_deny_budget[d];
       end
       events = rn_faulted_before[d] ? events : rn_model.power.power_down(d);
-      rn_moving[d] = 1'b1;
+      if (!overlap && rn_slow && !rn_faulted_before[d] && qdev_mode[d] == QDEV_ACCEPT && rn_chance(20)) begin
+        rn_stall_quiesce(d);
+      end
+      rn_moving[d]     = 1'b1;
+      rn_move_start[d] = rn_expected[d].size();
     end else if (rn_model.power.target[d] && (!previous[d] || (rn_faulted_before[d] && !power_off && mask[d]))) begin
       events = rn_model.up_events(d);
-      rn_moving[d] = 1'b1;
+      rn_moving[d]     = 1'b1;
+      rn_move_start[d] = rn_expected[d].size();
     end
     foreach (events[i]) rn_expected[d].push_back(events[i]);
   end
@@ -519,12 +682,7 @@ task automatic rn_therm_outcome(int unsigned s, opp_idx_t caps_before[NUM_RAILS]
     rn_check_reg(REG_RST_CAUSE, 32'(CAUSE_THERMAL), 32'h7, "hot shutdown");
     rn_check_reg(REG_SYS_STAT, 32'h200, 32'h200, "hot shutdown");
     rn_check_reg(REG_THERM_STAT, rn_model.therm_stat(), 32'hFF_FFFF, "hot shutdown");
-    for (int d = 0; d < NUM_DOMAINS; d++) begin
-      if (!rn_log_unsure[d]) void'(shp_ref_model::compare_log(d, rn_expected[d], "hot shutdown"));
-      rn_expected[d].delete();
-    end
-    clear_all_logs();
-    rn_log_unsure = '0;
+    rn_compare_logs("hot shutdown");
   end
 endtask
 
@@ -595,6 +753,9 @@ task automatic rn_op_reset();
   rst_cause_e  cause;
   kind = rn_pick(0, 4);
   cold = kind >= 3 || rn_model.hot;
+
+  // A reset would force a held quiesce, so the held ones finish first
+  while (rn_lpi_stalled != '0) wait_sys(64);
 
   // A hot shutdown ends in a cold boot: the thermal one once the sensors are cool and the wake
   // pin has risen, or a software cold reset or a brownout
@@ -725,18 +886,15 @@ localparam int unsigned RN_METER_WINDOW_NS = 20_000;  // reset MON_WINDOW, 2000 
 task automatic rn_op_failover();
   int unsigned p;
   int unsigned meter;
-  logic [31:0] data;
-  logic [31:0] expected;
-  bit          affected[NUM_CLOCKS];
   if (rn_model.locked(0)) return;
   rn_wait_domains("before a metered source stop");
   rn_wait_rails("before a metered source stop");
   p = rn_model.active_pll ? 1 : 0;
   if (rn_chance(50)) p = rn_model.clk_src[C_SYS] == SRC_PLL3 ? 2 : rn_pick(2, 3);
   meter = 1 + p;
-  for (int c = 0; c < NUM_CLOCKS; c++) affected[c] = rn_model.stat_src(c) == clk_src_e'(SRC_PLL0 + p);
 
   reg_write(REG_CLKMON_EN, 32'(1) << meter);
+  void'(rn_model.clkmon_en_write(32'(1) << meter));
   #(RN_METER_WINDOW_NS * 1ns);
   ck_pll_stop(p, rn_chance(50));
   rn_trace($sformatf("PLL%0d stopped under its meter", p));
@@ -744,22 +902,23 @@ task automatic rn_op_failover();
   ck_pll_resume(p);
   #(RN_METER_WINDOW_NS * 1ns);
 
-  // Failure flag, interrupt and the slices held on the RO
-  rn_check_reg(REG_CLK_FAIL, 32'(1) << meter, 32'h3FFF, "metered source stop");
-  rn_model.irq_status[IRQ_CLK_FAIL] = 1'b1;
+  // Failure flag, interrupt and the slices held on the failover source
+  rn_model.meter_failed(meter);
+  rn_check_reg(REG_CLK_FAIL, 32'(rn_model.clk_fail), 32'h3FFF, "metered source stop");
   for (int c = 0; c < NUM_CLOCKS; c++) begin
-    if (affected[c]) begin
+    if (rn_model.failed_over(c)) begin
       rn_wait_slice(c, "failover");
-      expected = {12'd0, rn_model.gated(c), 1'b0, 1'b1, 1'b0, 1'b0, rn_model.failover_div, 5'd0,
-                  3'(SRC_RO)};
-      rn_check_reg(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), expected, 32'hF_7F07, "failover");
+      rn_check_reg(REG_CLK_STAT0 + APB_ADDR_W'(4 * c), rn_model.clk_stat(c), 32'hF_7F07, "failover");
     end
   end
+  rn_check_clock(rn_pick(0, NUM_CLOCKS - 1), "failover");
 
   // Released by the clear, each slice goes back to its own setting
   reg_write(REG_CLK_FAIL, 32'(1) << meter);
+  rn_model.clk_fail_clear(32'(1) << meter);
   rn_wait_slices("after the failover is cleared");
   reg_write(REG_CLKMON_EN, 32'h0);
+  void'(rn_model.clkmon_en_write(32'h0));
   rn_op_count[10]++;
 endtask
 
@@ -801,12 +960,15 @@ int          rn_late_domain;
 int unsigned rn_late_stage;
 bit          rn_late_lock;
 int unsigned rn_late_rail;
+int unsigned rn_late_noc_from;   // NOC relocks to this entry and above lock late
 
 task automatic rn_timeouts();
   rn_late_domain = rn_pick(0, NUM_CLUSTERS - 1);
   rn_late_stage  = rn_pick(1, 2);
   rn_late_lock   = rn_chance(50);
   rn_late_rail   = rn_pick(0, NUM_RAILS - 1);
+  rn_late_noc_from = rn_pick(2, 7);
+  g_pll[2].u_pll.set_late_lock(2 + rn_late_noc_from, RN_LATE_NS);
   // Only the closing ack is late, so the power-down and its wait for open chains run clean
   if (rn_late_stage == 1) sw_trickle_delay_ns[rn_late_domain] = RN_LATE_NS;
   else sw_main_delay_ns[rn_late_domain] = RN_LATE_NS;
@@ -820,8 +982,8 @@ task automatic rn_timeouts();
     1: g_vreg[1].u_vreg.set_settle_ns(RN_LATE_NS);
     default: g_vreg[2].u_vreg.set_settle_ns(RN_LATE_NS);
   endcase
-  info($sformatf("random: late switch ack on %s stage %0d, COMPUTE lock late %0d, rail %0d regulator late",
-                 dom_name(rn_late_domain), rn_late_stage, rn_late_lock, rn_late_rail));
+  info($sformatf("random: late switch ack on %s stage %0d, COMPUTE lock late %0d, NOC lock late from OPP %0d, rail %0d regulator late",
+                 dom_name(rn_late_domain), rn_late_stage, rn_late_lock, rn_late_noc_from, rn_late_rail));
   rn_timeouts_on();
 endtask
 
@@ -833,14 +995,16 @@ task automatic rn_timeouts_on();
   reg_write(REG_VREG_TIMEOUT, RN_SHORT_TIMEOUT_US);
   rn_model.fault_stage[rn_late_domain]  = rn_late_stage;
   rn_model.lock_slow[RAIL_COMPUTE]      = rn_late_lock;
+  rn_model.lock_late_from[RAIL_NOC]     = rn_late_noc_from;
   rn_model.vreg_slow[rn_late_rail]      = 1'b1;
 endtask
 
 task automatic rn_timeouts_off();
   for (int d = 0; d < NUM_DOMAINS; d++) rn_model.fault_stage[d] = 0;
   for (int r = 0; r < NUM_RAILS; r++) begin
-    rn_model.lock_slow[r] = 1'b0;
-    rn_model.vreg_slow[r] = 1'b0;
+    rn_model.lock_slow[r]      = 1'b0;
+    rn_model.vreg_slow[r]      = 1'b0;
+    rn_model.lock_late_from[r] = NUM_OPPS;
   end
 endtask
 
@@ -863,6 +1027,8 @@ task automatic test_random_mix(bit crit, bit slow);
   foreach (rn_op_count[i]) rn_op_count[i] = 0;
   for (int s = 0; s < NUM_SENSORS; s++) rn_code[s] = 12'h200;
   rn_overlaps = 0;
+  rn_overtaken_checked = 0;
+  rn_lpi_stalled = '0;
   rn_otp_list = '0;
   if (rn_chance(50)) rn_otp_list = rn_mask();
   set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
@@ -876,6 +1042,7 @@ task automatic test_random_mix(bit crit, bit slow);
     rn_power_request(dom_vec_t'(1) << rn_late_domain, 1'b1);
     rn_power_request(dom_vec_t'(1) << rn_late_domain, 1'b0);
     rn_opp_request(RAIL_COMPUTE, rn_pick(1, 7));
+    rn_opp_request(RAIL_NOC, rn_pick(rn_late_noc_from, 7));
     rn_opp_request(rn_late_rail, rn_pick(1, 7));
     rn_settle("after the first timeouts");
   end
@@ -906,9 +1073,9 @@ task automatic test_random_mix(bit crit, bit slow);
   info($sformatf("random: %0d power, %0d OPP, %0d clock, %0d sensor ramp, %0d trip, %0d source stop, %0d rush, %0d reset operations, %0d hot shutdowns, %0d checkpoints",
                  rn_op_count[0], rn_op_count[1], rn_op_count[2], rn_op_count[3], rn_op_count[7],
                  rn_op_count[5], rn_op_count[6], rn_op_count[4], rn_op_count[8], rn_checks_done));
-  info($sformatf("random: model saw %0d accepted and %0d rejected power requests, %0d overtaken domains, %0d denies, %0d switch faults, %0d OPP transitions, %0d aborts, %0d refusals",
-                 rn_model.accepted, rn_model.rejected, rn_overlaps, rn_denies, rn_model.faults,
-                 rn_model.transitions, rn_model.aborts, rn_model.refusals));
+  info($sformatf("random: model saw %0d accepted and %0d rejected power requests, %0d overtaken domains (%0d logs checked on a cancel path), %0d denies, %0d switch faults, %0d OPP transitions, %0d aborts, %0d refusals",
+                 rn_model.accepted, rn_model.rejected, rn_overlaps, rn_overtaken_checked, rn_denies,
+                 rn_model.faults, rn_model.transitions, rn_model.aborts, rn_model.refusals));
 endtask
 
 // DISPATCH
