@@ -45,13 +45,15 @@ package shp_ref_system;
     return src >= SRC_PLL0;
   endfunction
 
-  // Reset OPP table: COMPUTE and NOC at 50 MHz times (2 + e), SOC fixed at 450 MHz
+  // Reset OPP table: COMPUTE and NOC at 50 MHz times (2 + e), SOC fixed at 450 MHz with its
+  // code held at 65 from entry 5
   function automatic opp_t reset_entry(int r, int e);
     opp_t entry;
     entry.pll.refdiv  = 6'd1;
     entry.pll.postdiv = 3'd2;
     entry.pll.fbdiv   = (r == RAIL_SOC) ? 12'd9 : 12'(2 + e);
     entry.vcode       = VCODE_W'(((r == RAIL_SOC) ? 40 : 30) + 5 * e);
+    if (r == RAIL_SOC && e > 5) entry.vcode = VCODE_W'(65);
     return entry;
   endfunction
 
