@@ -952,6 +952,37 @@ task automatic test_rob_lpi_forced_warm();
   qdev_allow_forced[D_L2] = 1'b0;
 endtask
 
+// A hot shutdown forces a stalled quiesce and a device that denies for ever, both after
+// LPI_TIMEOUT; the denies are reported with the hot-shutdown source
+task automatic test_rob_lpi_forced_hot();
+  logic [31:0] data;
+  set_watchdog(3_000_000);
+  md_setup();
+  robust_steps::boot_model();
+  reg_write(REG_LPI_TIMEOUT, 32'd3);
+  robust_steps::clear_flags(IRQ_LPI_ERR);
+  for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
+  qdev_mode[D_L2]         = QDEV_STALL;
+  qdev_mode[D_DMA]        = QDEV_DENY;
+  qdev_deny_budget[D_DMA] = -1;
+  md_crit();
+  md_wait_hot_off("hot shutdown past a stalled and a denying Q-Channel");
+  void'(rb_model.hot_shutdown());
+  rb_model.lpi_timeout(D_L2);
+  rb_model.lpi_force(D_L2);
+  rb_model.lpi_timeout(D_DMA);
+  rb_model.lpi_force(D_DMA);
+  rb_model.denied(D_DMA);
+  robust_steps::check_lpi("hot shutdown forced L2 and DMA");
+  robust_steps::check_pd_err("hot shutdown forced L2 and DMA");
+  reg_read(REG_PD_ERR, data);
+  check(data[9:8] == 2'(REQ_HOT), $sformatf("PD_ERR SRC %0d after the forced deny, expected hot shutdown", data[9:8]));
+  qdev_mode[D_L2]  = QDEV_ACCEPT;
+  qdev_mode[D_DMA] = QDEV_ACCEPT;
+  md_hot_exit("hot shutdown past a stalled and a denying Q-Channel", 1'b0);
+  for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
+endtask
+
 // DENY BACKOFF
 // A denied quiesce is retried no sooner than DENY_BACKOFF cycles after the domain is back in
 // NORMAL; PD_ERR reports the deny with its domain and the firmware source
@@ -1014,6 +1045,7 @@ task automatic run_robust_test(input string name, output bit known);
     "rob_vreg_timeout":              fork test_rob_vreg_timeout(); join
     "rob_lpi_timeout":               fork test_rob_lpi_timeout(); join
     "rob_lpi_forced_warm":           fork test_rob_lpi_forced_warm(); join
+    "rob_lpi_forced_hot":            fork test_rob_lpi_forced_hot(); join
     "rob_deny_backoff":              fork test_rob_deny_backoff(); join
     default: known = 1'b0;
   endcase
