@@ -174,6 +174,10 @@ clock frequencies with the model's prediction.
    * - ``rob_lpi_forced_warm``
      - a warm reset forces a stalled quiesce after LPI_TIMEOUT, with LPI_ERR
        and LPI_FORCED, and the reset completes
+   * - ``rob_lpi_forced_hot``
+     - a hot shutdown forces a stalled quiesce and a device that denies for
+       ever, each after LPI_TIMEOUT, with LPI_ERR and LPI_FORCED; PD_ERR
+       reports the deny with the hot-shutdown source
    * - ``rob_deny_backoff``
      - a denied quiesce is retried no sooner than DENY_BACKOFF cycles later;
        PD_ERR reports DENY with the domain and the firmware source

@@ -7,6 +7,11 @@ localparam logic [31:0] RB_CLK_STAT_MASK = 32'hE_7F07;  // SRC, DIV, FAILOVER, P
 localparam int          RB_LATE_NS       = 9000;
 localparam int          RB_SHORT_US      = 4;
 
+// Background APB traffic
+bit          rb_traffic_run;
+int unsigned rb_traffic_done;
+bit          rb_traffic_err;
+
 // SHARED STEPS
 class robust_steps;
 
@@ -138,95 +143,221 @@ class robust_steps;
     check_reg(REG_IRQ_STATUS, 32'(rb_model.irq_status), ~32'(rb_model.irq_unsure) & 32'h3FF, what);
   endtask
 
+  // BACKGROUND APB TRAFFIC
+  // Reads of ID and write-read pairs on DENY_BACKOFF, each checked, until stopped
+  static task rb_traffic();
+    logic [31:0] data;
+    bit          err;
+    logic [31:0] value;
+    int unsigned n;
+    n = 0;
+    while (rb_traffic_run) begin
+      u_apb.read(REG_ID, data, err);
+      check(!err && data == PRCM_ID, $sformatf("background read of ID: err %0b data 'h%08h", err, data));
+      value = 32'h100 + 32'(n % 256);
+      u_apb.write(REG_DENY_BACKOFF, value, err);
+      check(!err, "background write answered PSLVERR");
+      u_apb.read(REG_DENY_BACKOFF, data, err);
+      check(!err && data == value, $sformatf("background read-back 'h%08h, expected 'h%08h", data, value));
+      n++;
+      rb_traffic_done++;
+      // leave the bus free for a few cycles, or the test's own accesses would starve
+      wait_sys(3);
+    end
+  endtask
+
+  // Wait in simulated time, not on sys_clk, for a few sys_clk edges
+  static task rb_wait_sys_alive(realtime limit, output bit alive);
+    int unsigned prior;
+    realtime     deadline;
+    prior    = ck_rises[C_SYS];
+    deadline = $realtime + limit;
+    while ($realtime < deadline && ck_rises[C_SYS] < prior + 4) #(5ns);
+    alive = ck_rises[C_SYS] >= prior + 4;
+  endtask
+
+  // Stop a source under sys_clk: sys_clk must resume within the bound, the traffic that was in
+  // flight must complete and the next transfers must complete too
+  static task rb_sys_source_loss(string what, realtime bound, bit traffic);
+    bit          alive;
+    int unsigned started;
+    alive = 1'b0;
+    rb_wait_sys_alive(bound + 20us, alive);
+    check(alive, $sformatf("%s: sys_clk did not resume within %0t", what, bound + 20us));
+    ck_gap_en[C_SYS] = 1'b0;
+    if (alive) begin
+      info($sformatf("%s: longest sys_clk gap %0t", what, ck_max_gap[C_SYS]));
+      figure({what, "_sys_gap_ns"}, longint'(ck_max_gap[C_SYS] / 1ns + 0.999), longint'(bound / 1ns));
+    end
+    if (!alive) begin
+      // nothing more can run on a dead sys_clk
+      report();
+    end
+    if (traffic) begin
+      started = rb_traffic_done;
+      wait_sys(400);
+      check(rb_traffic_done >= started + 4,
+            $sformatf("%s: %0d transfers completed after the resume", what, rb_traffic_done - started));
+      rb_traffic_run = 1'b0;
+      wait_sys(40);
+    end
+  endtask
+
+  // Start the gap figure on sys_clk
+  static task rb_arm_sys_gap();
+    ck_max_gap[C_SYS] = 0;
+    ck_gap_en[C_SYS]  = 1'b1;
+  endtask
+
+  // SYS SOURCE LOSS
+  static function realtime rb_ro_period();
+    return 1000.0 / shp_ref_clock::src_mhz(SRC_RO, ck_env) * 1ns;
+  endfunction
+
+  // SYS ends on the source the model names, with CLK_FAIL, CLK_STAT and the interrupt
+  static task rb_check_sys_outcome(clk_src_e lost, string what);
+    shp_ref_clock::sys_loss_t loss;
+    loss = shp_ref_clock::sys_source_loss(lost, ck_env);
+    check(rb_model.stat_src(C_SYS) == loss.resume,
+          $sformatf("%s: model puts SYS on %s, the clock section on %s", what,
+                    rb_model.stat_src(C_SYS).name(), loss.resume.name()));
+    check_reg(REG_CLK_FAIL, 32'(rb_model.clk_fail), 32'h3FFF, what);
+    check_irq_status(what);
+    check_slice(C_SYS, what);
+  endtask
+
+  // SHORT RESET REQUESTS
+  // A watchdog or debug request narrower than two reference cycles, at two widths and phases
+  static task rb_short_request(bit debug, realtime width, realtime phase);
+    realtime deadline;
+    string   what;
+    what = $sformatf("%s pulse of %0t", debug ? "debug" : "watchdog", width);
+    @(posedge ref_clk);
+    #(phase);
+    if (debug) dbg_req = 1'b1;
+    else wdog_req = 1'b1;
+    #(width);
+    dbg_req  = 1'b0;
+    wdog_req = 1'b0;
+    deadline = $realtime + 5us;
+    while (rst_n[R_MGMT] === 1'b1 && $realtime < deadline) @(posedge sys_clk);
+    check(rst_n[R_MGMT] === 1'b0, $sformatf("%s: no reset", what));
+    if (rst_n[R_MGMT] === 1'b0) begin
+      wait_mgmt_released();
+      reg_read_check(REG_RST_CAUSE, 32'(debug ? CAUSE_DEBUG : CAUSE_WDOG));
+      wait_targets(DOM_ALL, model.target);
+    end
+  endtask
+
+  // METER WINDOW
+  // Windows that could saturate the 16-bit count with a legal clock are refused at the
+  // register; the longest accepted window still measures MGMT_CPU without saturating
+  static task rb_window_write(int meter, logic [31:0] word);
+    bit err;
+    bit accepted;
+    accepted = rb_model.mon_window_write(meter, word);
+    u_apb.write(ck_meter_addr(meter, 0), word, err);
+    check(err == !accepted, $sformatf("MON_WINDOW[%0d] = %0d answered PSLVERR %0d, model %s", meter,
+                                      word, err, accepted ? "accepts" : "refuses"));
+  endtask
+
+  static task rb_limit_write(int meter, logic [31:0] word);
+    bit err;
+    bit accepted;
+    accepted = rb_model.mon_limit_write(meter, word);
+    u_apb.write(ck_meter_addr(meter, 4), word, err);
+    check(err == !accepted, $sformatf("MON_LIMIT[%0d] = 'h%08h answered PSLVERR %0d, model %s", meter,
+                                      word, err, accepted ? "accepts" : "refuses"));
+  endtask
+
+  static task rb_enable_meters(logic [31:0] word);
+    void'(rb_model.clkmon_en_write(word));
+    reg_write(REG_CLKMON_EN, word);
+  endtask
+
+  // Count of a meter against the model's, within one edge and the edges of one divider period
+  static task rb_check_count(int meter, real mhz, string what);
+    logic [31:0] word;
+    int unsigned expected;
+    int unsigned window;
+    window   = shp_ref_clock::meter_window(rb_model.mon_window[meter]);
+    expected = shp_ref_clock::meter_count(mhz, window);
+    reg_read(REG_MON_COUNT0 + APB_ADDR_W'(16 * meter), word);
+    if (expected == shp_ref_clock::METER_SATURATED) begin
+      check(word[15:0] == 16'hFFFF, $sformatf("%s: meter %0d reads %0d, model saturated", what, meter,
+                                              word[15:0]));
+    end else begin
+      check(int'(word[15:0]) >= int'(expected) - 2 && int'(word[15:0]) <= int'(expected) + 2,
+            $sformatf("%s: meter %0d reads %0d, model %0d", what, meter, word[15:0], expected));
+    end
+  endtask
+
+  // PLL LOCK TIMEOUT
+  // Entries 5 to 7 of the rail get settings with FBDIV 12 or more, which the PLL models lock
+  // later than PLL_LOCK_TIMEOUT; the reset settings lock in time, so the way back works
+  static function shp_ref_clock::opp_t rb_late_entry(int e);
+    shp_ref_clock::opp_t entry;
+    entry.vcode       = VCODE_W'(30 + 5 * e + 5);
+    entry.pll.refdiv  = 6'd2;
+    entry.pll.fbdiv   = 12'(4 + 2 * e);
+    entry.pll.postdiv = 3'd2;
+    return entry;
+  endfunction
+
+  // One slice of each rail on the rail's PLL: a cluster core, L2 and MGMT_CPU
+  static function int rb_rail_clock(int r);
+    case (r)
+      RAIL_COMPUTE: return C_CL0_CORE;
+      RAIL_NOC:     return C_L2;
+      default:      return C_MGMT_CPU;
+    endcase
+  endfunction
+
+  static function clk_src_e rb_rail_src(int r);
+    case (r)
+      RAIL_COMPUTE: return SRC_PLL0;
+      RAIL_NOC:     return SRC_PLL2;
+      default:      return SRC_PLL3;
+    endcase
+  endfunction
+
+  static task rb_rail_late_lock(int r, int fbdiv, int ns);
+    if (r == RAIL_COMPUTE) begin
+      set_late_lock(0, fbdiv, ns);
+      set_late_lock(1, fbdiv, ns);
+    end else begin
+      set_late_lock(r + 1, fbdiv, ns);
+    end
+  endtask
+
+  static task rb_rail_setup(int r);
+    ck_boot();
+    model.reset_cold();
+    void'(model.boot('0));
+    boot_model();
+    ck_pulse_limit_for(450.0);
+    clk_cfg(rb_rail_clock(r), rb_rail_src(r), 1, "slice onto its rail's PLL");
+    clear_flags(IRQ_DVFS_ERR);
+  endtask
+
+  static task rb_rail_outcome(int r, string what);
+    info($sformatf("%s: model OPP %0d, PLL%0d, no running PLL %0d, DVFS_ERR 'h%0h, DVFS_DONE 'h%0h", what,
+                   rb_model.opp_cur[r], rb_model.active_pll, rb_model.no_pll[r], rb_model.dvfs_err,
+                   rb_model.dvfs_done));
+    ck_wait_irq(RB_SHORT_US * 1us + 60us, what);
+    check_rail(r, what);
+    check_irq_status(what);
+    check_slice(rb_rail_clock(r), what);
+  endtask
+
 endclass
 
-// BACKGROUND APB TRAFFIC
-// Reads of ID and write-read pairs on DENY_BACKOFF, each checked, until stopped
-bit          rb_traffic_run;
-int unsigned rb_traffic_done;
-bit          rb_traffic_err;
-
+// Background traffic for the mode tests as well
 task automatic rb_traffic();
-  logic [31:0] data;
-  bit          err;
-  logic [31:0] value;
-  int unsigned n;
-  n = 0;
-  while (rb_traffic_run) begin
-    u_apb.read(REG_ID, data, err);
-    check(!err && data == PRCM_ID, $sformatf("background read of ID: err %0b data 'h%08h", err, data));
-    value = 32'h100 + 32'(n % 256);
-    u_apb.write(REG_DENY_BACKOFF, value, err);
-    check(!err, "background write answered PSLVERR");
-    u_apb.read(REG_DENY_BACKOFF, data, err);
-    check(!err && data == value, $sformatf("background read-back 'h%08h, expected 'h%08h", data, value));
-    n++;
-    rb_traffic_done++;
-    // leave the bus free for a few cycles, or the test's own accesses would starve
-    wait_sys(3);
-  end
-endtask
-
-// Wait in simulated time, not on sys_clk, for a few sys_clk edges
-task automatic rb_wait_sys_alive(realtime limit, output bit alive);
-  int unsigned prior;
-  realtime     deadline;
-  prior    = ck_rises[C_SYS];
-  deadline = $realtime + limit;
-  while ($realtime < deadline && ck_rises[C_SYS] < prior + 4) #(5ns);
-  alive = ck_rises[C_SYS] >= prior + 4;
-endtask
-
-// Stop a source under sys_clk: sys_clk must resume within the bound, the traffic that was in
-// flight must complete and the next transfers must complete too
-task automatic rb_sys_source_loss(string what, realtime bound, bit traffic);
-  bit          alive;
-  int unsigned started;
-  alive = 1'b0;
-  rb_wait_sys_alive(bound + 20us, alive);
-  check(alive, $sformatf("%s: sys_clk did not resume within %0t", what, bound + 20us));
-  ck_gap_en[C_SYS] = 1'b0;
-  if (alive) begin
-    info($sformatf("%s: longest sys_clk gap %0t", what, ck_max_gap[C_SYS]));
-    figure({what, "_sys_gap_ns"}, longint'(ck_max_gap[C_SYS] / 1ns + 0.999), longint'(bound / 1ns));
-  end
-  if (!alive) begin
-    // nothing more can run on a dead sys_clk
-    report();
-  end
-  if (traffic) begin
-    started = rb_traffic_done;
-    wait_sys(400);
-    check(rb_traffic_done >= started + 4,
-          $sformatf("%s: %0d transfers completed after the resume", what, rb_traffic_done - started));
-    rb_traffic_run = 1'b0;
-    wait_sys(40);
-  end
-endtask
-
-// Start the gap figure on sys_clk
-task automatic rb_arm_sys_gap();
-  ck_max_gap[C_SYS] = 0;
-  ck_gap_en[C_SYS]  = 1'b1;
+  robust_steps::rb_traffic();
 endtask
 
 // SYS SOURCE LOSS
-function automatic realtime rb_ro_period();
-  return 1000.0 / shp_ref_clock::src_mhz(SRC_RO, ck_env) * 1ns;
-endfunction
-
-// SYS ends on the source the model names, with CLK_FAIL, CLK_STAT and the interrupt
-task automatic rb_check_sys_outcome(clk_src_e lost, string what);
-  shp_ref_clock::sys_loss_t loss;
-  loss = shp_ref_clock::sys_source_loss(lost, ck_env);
-  check(rb_model.stat_src(C_SYS) == loss.resume,
-        $sformatf("%s: model puts SYS on %s, the clock section on %s", what,
-                  rb_model.stat_src(C_SYS).name(), loss.resume.name()));
-  robust_steps::check_reg(REG_CLK_FAIL, 32'(rb_model.clk_fail), 32'h3FFF, what);
-  robust_steps::check_irq_status(what);
-  robust_steps::check_slice(C_SYS, what);
-endtask
-
 task automatic test_rob_pll3_stop_sys();
   localparam int Window = 2000;
   logic [31:0] word;
@@ -250,16 +381,16 @@ task automatic test_rob_pll3_stop_sys();
   rb_traffic_run  = 1'b1;
   rb_traffic_done = 0;
   fork
-    rb_traffic();
+    robust_steps::rb_traffic();
   join_none
   wait_sys(37);
-  rb_arm_sys_gap();
+  robust_steps::rb_arm_sys_gap();
   ck_pll_stop(3, 1'b0);
   ck_env.src_failed[SRC_PLL3] = 1'b1;
-  rb_sys_source_loss("pll3_stop", bound, 1'b1);
+  robust_steps::rb_sys_source_loss("pll3_stop", bound, 1'b1);
   ck_wait_irq(3 * Window * 10ns, "PLL3 lost under SYS");
   rb_model.meter_failed(4);
-  rb_check_sys_outcome(SRC_PLL3, "PLL3 lost under SYS");
+  robust_steps::rb_check_sys_outcome(SRC_PLL3, "PLL3 lost under SYS");
   reg_read_check(REG_ID, PRCM_ID);
   ck_pll_resume(3);
 endtask
@@ -283,16 +414,16 @@ task automatic test_rob_ref_stop_sys();
   rb_traffic_run  = 1'b1;
   rb_traffic_done = 0;
   fork
-    rb_traffic();
+    robust_steps::rb_traffic();
   join_none
   wait_sys(23);
   // stop REF in its low phase, so the force itself cuts no pulse
   @(negedge ref_clk);
   #(1ns);
-  rb_arm_sys_gap();
+  robust_steps::rb_arm_sys_gap();
   force ref_clk = 1'b0;
   ck_env.src_failed[SRC_REF] = 1'b1;
-  rb_wait_sys_alive(bound + 20us, alive);
+  robust_steps::rb_wait_sys_alive(bound + 20us, alive);
   check(alive, $sformatf("ref_stop: sys_clk did not resume within %0t", bound + 20us));
   ck_gap_en[C_SYS] = 1'b0;
   if (!alive) begin
@@ -306,7 +437,7 @@ task automatic test_rob_ref_stop_sys();
   wait_sys(40);
   ck_wait_irq(shp_ref_clock::ref_loss_detect(ck_env) + 1us, "ref_stop: REF lost");
   rb_model.ref_lost();
-  rb_check_sys_outcome(SRC_REF, "reference lost under SYS");
+  robust_steps::rb_check_sys_outcome(SRC_REF, "reference lost under SYS");
   release ref_clk;
 endtask
 
@@ -334,50 +465,28 @@ task automatic test_rob_ro_stop_boot();
   rb_traffic_run  = 1'b1;
   rb_traffic_done = 0;
   fork
-    rb_traffic();
+    robust_steps::rb_traffic();
   join_none
   wait_sys(29);
-  rb_arm_sys_gap();
+  robust_steps::rb_arm_sys_gap();
   u_ro.stop(1'b0);
   ck_env.src_failed[SRC_RO] = 1'b1;
-  rb_sys_source_loss("ro_stop", bound, 1'b1);
+  robust_steps::rb_sys_source_loss("ro_stop", bound, 1'b1);
   ck_wait_irq(3 * Window * 10ns, "RO lost under SYS");
   rb_model.meter_failed(0);
-  rb_check_sys_outcome(SRC_RO, "RO lost under SYS");
+  robust_steps::rb_check_sys_outcome(SRC_RO, "RO lost under SYS");
   robust_steps::check_slice(C_MGMT_CPU, "RO lost, MGMT_CPU");
   reg_read_check(REG_ID, PRCM_ID);
   u_ro.resume();
 endtask
 
 // SHORT RESET REQUESTS
-// A watchdog or debug request narrower than two reference cycles, at two widths and phases
-task automatic rb_short_request(bit debug, realtime width, realtime phase);
-  realtime deadline;
-  string   what;
-  what = $sformatf("%s pulse of %0t", debug ? "debug" : "watchdog", width);
-  @(posedge ref_clk);
-  #(phase);
-  if (debug) dbg_req = 1'b1;
-  else wdog_req = 1'b1;
-  #(width);
-  dbg_req  = 1'b0;
-  wdog_req = 1'b0;
-  deadline = $realtime + 5us;
-  while (rst_n[R_MGMT] === 1'b1 && $realtime < deadline) @(posedge sys_clk);
-  check(rst_n[R_MGMT] === 1'b0, $sformatf("%s: no reset", what));
-  if (rst_n[R_MGMT] === 1'b0) begin
-    wait_mgmt_released();
-    reg_read_check(REG_RST_CAUSE, 32'(debug ? CAUSE_DEBUG : CAUSE_WDOG));
-    wait_targets(DOM_ALL, model.target);
-  end
-endtask
-
 task automatic test_rob_short_reset_request(bit debug);
   set_watchdog(1_000_000);
   boot();
-  rb_short_request(debug, 15ns, 2ns);
-  rb_short_request(debug, 4ns, 3ns);
-  rb_short_request(debug, 12ns, 7ns);
+  robust_steps::rb_short_request(debug, 15ns, 2ns);
+  robust_steps::rb_short_request(debug, 4ns, 3ns);
+  robust_steps::rb_short_request(debug, 12ns, 7ns);
 endtask
 
 // RELEASE CHAIN
@@ -514,48 +623,6 @@ task automatic test_rob_dvfs_switch_timeout();
 endtask
 
 // METER WINDOW
-// Windows that could saturate the 16-bit count with a legal clock are refused at the
-// register; the longest accepted window still measures MGMT_CPU without saturating
-task automatic rb_window_write(int meter, logic [31:0] word);
-  bit err;
-  bit accepted;
-  accepted = rb_model.mon_window_write(meter, word);
-  u_apb.write(ck_meter_addr(meter, 0), word, err);
-  check(err == !accepted, $sformatf("MON_WINDOW[%0d] = %0d answered PSLVERR %0d, model %s", meter,
-                                    word, err, accepted ? "accepts" : "refuses"));
-endtask
-
-task automatic rb_limit_write(int meter, logic [31:0] word);
-  bit err;
-  bit accepted;
-  accepted = rb_model.mon_limit_write(meter, word);
-  u_apb.write(ck_meter_addr(meter, 4), word, err);
-  check(err == !accepted, $sformatf("MON_LIMIT[%0d] = 'h%08h answered PSLVERR %0d, model %s", meter,
-                                    word, err, accepted ? "accepts" : "refuses"));
-endtask
-
-task automatic rb_enable_meters(logic [31:0] word);
-  void'(rb_model.clkmon_en_write(word));
-  reg_write(REG_CLKMON_EN, word);
-endtask
-
-// Count of a meter against the model's, within one edge and the edges of one divider period
-task automatic rb_check_count(int meter, real mhz, string what);
-  logic [31:0] word;
-  int unsigned expected;
-  int unsigned window;
-  window   = shp_ref_clock::meter_window(rb_model.mon_window[meter]);
-  expected = shp_ref_clock::meter_count(mhz, window);
-  reg_read(REG_MON_COUNT0 + APB_ADDR_W'(16 * meter), word);
-  if (expected == shp_ref_clock::METER_SATURATED) begin
-    check(word[15:0] == 16'hFFFF, $sformatf("%s: meter %0d reads %0d, model saturated", what, meter,
-                                            word[15:0]));
-  end else begin
-    check(int'(word[15:0]) >= int'(expected) - 2 && int'(word[15:0]) <= int'(expected) + 2,
-          $sformatf("%s: meter %0d reads %0d, model %0d", what, meter, word[15:0], expected));
-  end
-endtask
-
 task automatic test_rob_meter_window_too_long();
   real mhz;
   int  longest;
@@ -567,38 +634,38 @@ task automatic test_rob_meter_window_too_long();
   robust_steps::boot_model();
   for (int m = 0; m < NUM_METERS; m += 4) begin
     longest = shp_ref_clock::meter_window_max(m);
-    rb_window_write(m, longest);
-    rb_window_write(m, longest + 1);
-    rb_window_write(m, 32'hFFFF);
+    robust_steps::rb_window_write(m, longest);
+    robust_steps::rb_window_write(m, longest + 1);
+    robust_steps::rb_window_write(m, 32'hFFFF);
     robust_steps::check_reg(ck_meter_addr(m, 0), longest, 32'hFFFF, "longest window kept");
   end
-  rb_window_write(5, shp_ref_clock::meter_window_max(5));
-  rb_window_write(5, shp_ref_clock::meter_window_max(5) + 1);
-  rb_window_write(12, shp_ref_clock::meter_window_max(12) + 1);
+  robust_steps::rb_window_write(5, shp_ref_clock::meter_window_max(5));
+  robust_steps::rb_window_write(5, shp_ref_clock::meter_window_max(5) + 1);
+  robust_steps::rb_window_write(12, shp_ref_clock::meter_window_max(12) + 1);
 
   // MGMT_CPU runs on the RO, so its meter takes its own limits
   mhz     = rb_model.clock_mhz(C_MGMT_CPU, shp_ref_clock::src_mhz(SRC_RO, ck_env));
   longest = shp_ref_clock::meter_window_max(12);
-  rb_window_write(12, longest);
-  rb_limit_write(12, ck_limits(mhz, longest));
+  robust_steps::rb_window_write(12, longest);
+  robust_steps::rb_limit_write(12, ck_limits(mhz, longest));
   robust_steps::clear_flags(IRQ_CLK_FAIL);
   reg_write(REG_CLK_FAIL, 32'h3FFF);
-  rb_enable_meters(32'h1000);
+  robust_steps::rb_enable_meters(32'h1000);
 
   // Settings of an enabled meter are refused
-  rb_window_write(12, 32'd1000);
-  rb_limit_write(12, 32'hFFFF_0000);
+  robust_steps::rb_window_write(12, 32'd1000);
+  robust_steps::rb_limit_write(12, 32'hFFFF_0000);
   #(2.5 * longest * 10ns);
-  rb_check_count(12, mhz, "MGMT_CPU over the longest window");
+  robust_steps::rb_check_count(12, mhz, "MGMT_CPU over the longest window");
   check(rb_model.meter_verdict(12, mhz) == shp_ref_clock::METER_GOOD, "model: MGMT_CPU out of its limits");
   robust_steps::check_reg(REG_CLK_FAIL, 32'(rb_model.clk_fail), 32'h3FFF, "MGMT_CPU in range");
-  rb_enable_meters(32'h0);
+  robust_steps::rb_enable_meters(32'h0);
 
   // A legal window ten times longer than its limits expect is out of range
   window = longest / 10;
-  rb_window_write(12, window);
-  rb_limit_write(12, ck_limits(mhz, window / 10));
-  rb_enable_meters(32'h1000);
+  robust_steps::rb_window_write(12, window);
+  robust_steps::rb_limit_write(12, ck_limits(mhz, window / 10));
+  robust_steps::rb_enable_meters(32'h1000);
   check(rb_model.meter_verdict(12, mhz) == shp_ref_clock::METER_OUT, "model: MGMT_CPU in range");
   ck_wait_irq((2 + shp_ref_clock::meter_windows_to_fail(shp_ref_clock::METER_OUT) + 1) * window * 10ns,
               "meter window ten times longer than its limits");
@@ -606,7 +673,7 @@ task automatic test_rob_meter_window_too_long();
   robust_steps::check_reg(REG_CLK_FAIL, 32'(rb_model.clk_fail), 32'h3FFF, "MGMT_CPU out of range");
   robust_steps::check_reg(REG_MON_COUNT0 + 16 * 12, 32'h1_0000, 32'h3_0000, "MGMT_CPU out of range");
   robust_steps::check_slice(C_MGMT_CPU, "MGMT_CPU failed over");
-  rb_enable_meters(32'h0);
+  robust_steps::rb_enable_meters(32'h0);
 endtask
 
 // A clock faster than any legal one saturates the count, which is out of range even under a
@@ -620,19 +687,19 @@ task automatic test_rob_meter_saturated();
   mhz    = rb_model.clock_mhz(C_MGMT_CPU, shp_ref_clock::src_mhz(SRC_RO, ck_env));
   window = shp_ref_clock::meter_window_max(12);
   info($sformatf("MGMT_CPU at %0.1f MHz over %0d reference cycles", mhz, window));
-  rb_window_write(12, window);
-  rb_limit_write(12, 32'hFFFF_0000);
+  robust_steps::rb_window_write(12, window);
+  robust_steps::rb_limit_write(12, 32'hFFFF_0000);
   robust_steps::clear_flags(IRQ_CLK_FAIL);
   reg_write(REG_CLK_FAIL, 32'h3FFF);
-  rb_enable_meters(32'h1000);
+  robust_steps::rb_enable_meters(32'h1000);
   check(rb_model.meter_verdict(12, mhz) == shp_ref_clock::METER_OUT, "model: saturated count in range");
   #(1.5 * window * 10ns);
-  rb_check_count(12, mhz, "MGMT_CPU faster than the window allows");
+  robust_steps::rb_check_count(12, mhz, "MGMT_CPU faster than the window allows");
   ck_wait_irq(3 * window * 10ns, "saturated count");
   rb_model.meter_failed(12);
   robust_steps::check_reg(REG_CLK_FAIL, 32'(rb_model.clk_fail), 32'h3FFF, "saturated count");
   robust_steps::check_slice(C_MGMT_CPU, "MGMT_CPU failed over from a saturated count");
-  rb_enable_meters(32'h0);
+  robust_steps::rb_enable_meters(32'h0);
   reg_write(REG_CLK_FAIL, 32'h1000);
   rb_model.clk_fail_clear(32'h1000);
   robust_steps::check_slice(C_MGMT_CPU, "MGMT_CPU back after the clear");
@@ -654,7 +721,7 @@ task automatic test_rob_meter_lost_failover();
   void'(rb_model.failover_div_write(32'd3));
   robust_steps::clear_flags(IRQ_CLK_FAIL);
   reg_write(REG_CLK_FAIL, 32'h3FFF);
-  rb_enable_meters(32'h8);
+  robust_steps::rb_enable_meters(32'h8);
   #(4 * Window * 10ns);
   check(irq === 1'b0, "CLK_FAIL raised while PLL2 runs");
   robust_steps::check_reg(REG_CLK_FAIL, 32'(rb_model.clk_fail), 32'h3FFF, "PLL2 running");
@@ -677,7 +744,7 @@ task automatic test_rob_meter_lost_failover();
   ck_pll_resume(2);
   #(3 * Window * 10ns);
   robust_steps::check_slice(C_L2, "L2 still failed over after the resume");
-  rb_enable_meters(32'h0);
+  robust_steps::rb_enable_meters(32'h0);
   reg_write(REG_CLK_FAIL, 32'h8);
   rb_model.clk_fail_clear(32'h8);
   robust_steps::check_reg(REG_CLK_FAIL, 32'(rb_model.clk_fail), 32'h3FFF, "after the clear");
@@ -751,76 +818,19 @@ task automatic test_rob_cluster_core_after_fabric();
 endtask
 
 // PLL LOCK TIMEOUT
-// Entries 5 to 7 of the rail get settings with FBDIV 12 or more, which the PLL models lock
-// later than PLL_LOCK_TIMEOUT; the reset settings lock in time, so the way back works
-function automatic shp_ref_clock::opp_t rb_late_entry(int e);
-  shp_ref_clock::opp_t entry;
-  entry.vcode       = VCODE_W'(30 + 5 * e + 5);
-  entry.pll.refdiv  = 6'd2;
-  entry.pll.fbdiv   = 12'(4 + 2 * e);
-  entry.pll.postdiv = 3'd2;
-  return entry;
-endfunction
-
-// One slice of each rail on the rail's PLL: a cluster core, L2 and MGMT_CPU
-function automatic int rb_rail_clock(int r);
-  case (r)
-    RAIL_COMPUTE: return C_CL0_CORE;
-    RAIL_NOC:     return C_L2;
-    default:      return C_MGMT_CPU;
-  endcase
-endfunction
-
-function automatic clk_src_e rb_rail_src(int r);
-  case (r)
-    RAIL_COMPUTE: return SRC_PLL0;
-    RAIL_NOC:     return SRC_PLL2;
-    default:      return SRC_PLL3;
-  endcase
-endfunction
-
-task automatic rb_rail_late_lock(int r, int fbdiv, int ns);
-  if (r == RAIL_COMPUTE) begin
-    robust_steps::set_late_lock(0, fbdiv, ns);
-    robust_steps::set_late_lock(1, fbdiv, ns);
-  end else begin
-    robust_steps::set_late_lock(r + 1, fbdiv, ns);
-  end
-endtask
-
-task automatic rb_rail_setup(int r);
-  ck_boot();
-  model.reset_cold();
-  void'(model.boot('0));
-  robust_steps::boot_model();
-  ck_pulse_limit_for(450.0);
-  robust_steps::clk_cfg(rb_rail_clock(r), rb_rail_src(r), 1, "slice onto its rail's PLL");
-  robust_steps::clear_flags(IRQ_DVFS_ERR);
-endtask
-
-task automatic rb_rail_outcome(int r, string what);
-  info($sformatf("%s: model OPP %0d, PLL%0d, no running PLL %0d, DVFS_ERR 'h%0h, DVFS_DONE 'h%0h", what,
-                 rb_model.opp_cur[r], rb_model.active_pll, rb_model.no_pll[r], rb_model.dvfs_err,
-                 rb_model.dvfs_done));
-  ck_wait_irq(RB_SHORT_US * 1us + 60us, what);
-  robust_steps::check_rail(r, what);
-  robust_steps::check_irq_status(what);
-  robust_steps::check_slice(rb_rail_clock(r), what);
-endtask
-
 task automatic test_rob_lock_timeout(int r);
   ck_opp_stat_t stat;
   string        what;
   set_watchdog(2_000_000);
-  rb_rail_setup(r);
-  for (int e = 5; e < NUM_OPPS; e++) robust_steps::opp_entry(r, e, rb_late_entry(e));
-  rb_rail_late_lock(r, 12, RB_LATE_NS);
+  robust_steps::rb_rail_setup(r);
+  for (int e = 5; e < NUM_OPPS; e++) robust_steps::opp_entry(r, e, robust_steps::rb_late_entry(e));
+  robust_steps::rb_rail_late_lock(r, 12, RB_LATE_NS);
   rb_model.lock_late_from[r] = 5;
   reg_write(REG_PLL_LOCK_TIMEOUT, RB_SHORT_US);
 
   what = $sformatf("rail %0d raise to a late entry", r);
   robust_steps::opp_request(r, 6);
-  rb_rail_outcome(r, what);
+  robust_steps::rb_rail_outcome(r, what);
 
   // The rail waits after the abort until a new request
   wait_sys(2000);
@@ -829,28 +839,28 @@ task automatic test_rob_lock_timeout(int r);
   what = $sformatf("rail %0d raise to a reset entry after the abort", r);
   robust_steps::clear_flags(IRQ_DVFS_DONE);
   robust_steps::opp_request(r, 3);
-  rb_rail_outcome(r, what);
-  rb_rail_late_lock(r, 0, 0);
+  robust_steps::rb_rail_outcome(r, what);
+  robust_steps::rb_rail_late_lock(r, 0, 0);
 endtask
 
 // The relock back to the old setting fails too: the NOC slices stay parked on the reference
 // until the next OPP_REQ write relocks the PLL
 task automatic test_rob_noc_relock_back_fails();
   set_watchdog(2_000_000);
-  rb_rail_setup(RAIL_NOC);
+  robust_steps::rb_rail_setup(RAIL_NOC);
   robust_steps::clk_cfg(C_NOC, SRC_PLL2, 2, "NOC onto PLL2");
-  rb_rail_late_lock(RAIL_NOC, 1, RB_LATE_NS);
+  robust_steps::rb_rail_late_lock(RAIL_NOC, 1, RB_LATE_NS);
   rb_model.lock_late_from[RAIL_NOC] = 0;
   reg_write(REG_PLL_LOCK_TIMEOUT, RB_SHORT_US);
   robust_steps::opp_request(RAIL_NOC, 4);
-  rb_rail_outcome(RAIL_NOC, "NOC relock and relock back late");
+  robust_steps::rb_rail_outcome(RAIL_NOC, "NOC relock and relock back late");
   robust_steps::check_slice(C_NOC, "NOC parked on the reference");
 
-  rb_rail_late_lock(RAIL_NOC, 0, 0);
+  robust_steps::rb_rail_late_lock(RAIL_NOC, 0, 0);
   rb_model.lock_late_from[RAIL_NOC] = NUM_OPPS;
   robust_steps::clear_flags(IRQ_DVFS_DONE);
   robust_steps::opp_request(RAIL_NOC, 0);
-  rb_rail_outcome(RAIL_NOC, "NOC relocked by a request for its own OPP");
+  robust_steps::rb_rail_outcome(RAIL_NOC, "NOC relocked by a request for its own OPP");
   robust_steps::check_slice(C_NOC, "NOC back on PLL2");
 endtask
 
@@ -858,25 +868,25 @@ endtask
 // A raise that times out keeps the old frequency; a lower that times out keeps the new one
 task automatic test_rob_vreg_timeout();
   set_watchdog(2_000_000);
-  rb_rail_setup(RAIL_NOC);
+  robust_steps::rb_rail_setup(RAIL_NOC);
   reg_write(REG_VREG_TIMEOUT, RB_SHORT_US);
 
   robust_steps::set_settle(RAIL_NOC, RB_LATE_NS);
   rb_model.vreg_slow[RAIL_NOC] = 1'b1;
   robust_steps::opp_request(RAIL_NOC, 3);
-  rb_rail_outcome(RAIL_NOC, "NOC raise with a late regulator");
+  robust_steps::rb_rail_outcome(RAIL_NOC, "NOC raise with a late regulator");
 
   robust_steps::set_settle(RAIL_NOC, CK_SETTLE_NS);
   rb_model.vreg_slow[RAIL_NOC] = 1'b0;
   robust_steps::clear_flags(IRQ_DVFS_DONE);
   robust_steps::opp_request(RAIL_NOC, 5);
-  rb_rail_outcome(RAIL_NOC, "NOC raise after the regulator recovered");
+  robust_steps::rb_rail_outcome(RAIL_NOC, "NOC raise after the regulator recovered");
 
   robust_steps::set_settle(RAIL_NOC, RB_LATE_NS);
   rb_model.vreg_slow[RAIL_NOC] = 1'b1;
   robust_steps::clear_flags(IRQ_DVFS_ERR);
   robust_steps::opp_request(RAIL_NOC, 1);
-  rb_rail_outcome(RAIL_NOC, "NOC lower with a late regulator");
+  robust_steps::rb_rail_outcome(RAIL_NOC, "NOC lower with a late regulator");
   robust_steps::set_settle(RAIL_NOC, CK_SETTLE_NS);
 endtask
 
