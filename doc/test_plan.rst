@@ -191,8 +191,9 @@ clock frequencies with the model's prediction.
 Random mixed traffic
 --------------------
 
-``random_mix``, ``random_crit`` and ``random_timeout`` run 60 operations
-each (16 under Verilator) on the seeds named in ``random.list``. They mix
+``random_mix``, ``random_crit``, ``random_timeout`` and ``random_overtake``
+run 60 operations each (16 under Verilator) on the seeds named in
+``random.list``. They mix
 power requests with valid and invalid masks, OPP requests on all rails,
 legal and illegal CLK_CFG writes, sensor ramps through warn (and crit in
 ``random_crit``), THERM_TRIP writes, PLL stops with and without their meter,
@@ -219,9 +220,9 @@ At each checkpoint the model predicts:
 - LPI_ERR, LPI_FORCED, THERM_STAT and IRQ_STATUS;
 - the ordered pin events of every domain.
 
-A quarter of the power requests overtake the one before. The events of a
-domain whose movement was overtaken once must follow one of the paths of
-the cancel rules (a power-down unwound from QUIESCE or from isolation, or
+A quarter of the power requests overtake the one before, and four in five
+in ``random_overtake``. The events of a domain whose movement was overtaken
+once must follow one of the paths of the cancel rules (a power-down unwound from QUIESCE or from isolation, or
 completed and followed by a power-up; a power-up whose switches open from
 TRICKLE or MAIN, or completed and followed by a power-down). A domain
 overtaken twice, or overtaken after a deny, is checked only for its final

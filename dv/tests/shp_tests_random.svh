@@ -6,6 +6,7 @@ shp_ref_system::shp_system_model rn_model = new();
 int unsigned rn_ops;              // operations in the run
 bit          rn_crit;             // sensor ramps may reach crit
 bit          rn_slow;             // some pin latencies run past their timeouts
+int unsigned rn_overlap_percent;  // power requests that overtake the one before
 int unsigned rn_check_every;
 
 // Expected ordered events of each domain since the last comparison
@@ -431,11 +432,12 @@ class random_steps;
     return mask;
   endfunction
 
-  // A quarter of the requests overtake the one before; a domain that both move ends at its
-  // target, but its events and PD_DONE depend on where the second request caught it
+  // Some requests overtake the one before (a quarter, most in random_overtake). A domain that
+  // both move ends at its target; its PD_DONE depends on where the second request caught it,
+  // and its events must follow one of the cancel rules' paths
   static task rn_op_power();
     bit overlap;
-    overlap = rn_chance(25) && !rn_slow;
+    overlap = rn_chance(rn_overlap_percent) && !rn_slow;
     if (overlap && rn_moving != '0 && rn_chance(60)) begin
       rn_power_request(rn_moving, !rn_last_power_off, 1'b1);
     end else begin
@@ -1011,10 +1013,11 @@ endclass
 // Every operation, and every checkpoint, ends within its own budget, so a hang fails quickly.
 // The longest are a cold reset with its boot and a checkpoint (under 100 us each).
 
-task automatic test_random_mix(bit crit, bit slow);
+task automatic test_random_mix(bit crit, bit slow, int unsigned overlap_percent = 25);
   int unsigned pick;
-  rn_crit = crit;
-  rn_slow = slow;
+  rn_crit            = crit;
+  rn_slow            = slow;
+  rn_overlap_percent = overlap_percent;
   if (!$value$plusargs("RN_OPS=%d", rn_ops)) rn_ops = 60;
   rn_check_every = 8;
   rn_checks_done = 0;
@@ -1082,6 +1085,7 @@ task automatic run_random_test(input string name, output bit known);
     "random_mix":     fork test_random_mix(1'b0, 1'b0); join
     "random_crit":    fork test_random_mix(1'b1, 1'b0); join
     "random_timeout": fork test_random_mix(1'b0, 1'b1); join
+    "random_overtake": fork test_random_mix(1'b0, 1'b0, 80); join
     default: known = 1'b0;
   endcase
 endtask
