@@ -277,6 +277,8 @@ class random_steps;
     end
     clear_all_logs();
     rn_log_unsure = '0;
+    // Every domain has settled before a comparison, so nothing is still moving
+    rn_moving = '0;
   endfunction
 
   static function logic [VCODE_W-1:0] vreg_code(int r);
