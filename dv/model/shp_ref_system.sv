@@ -23,7 +23,6 @@ package shp_ref_system;
   localparam int unsigned DVFS_ERR_REFUSED      = 3;
   localparam int unsigned DVFS_ERR_SWITCH_BASE  = 12;  // SWITCH_TIMEOUT of rail r at 12 + r
 
-
   // CLOCK RULES
   // A slice takes RO, REF or its own rail's PLL; COMPUTE names either PLL of the pair
   function automatic bit src_legal(int unsigned clock, int src);
@@ -55,13 +54,6 @@ package shp_ref_system;
     entry.vcode       = VCODE_W'(((r == RAIL_SOC) ? 40 : 30) + 5 * e);
     if (r == RAIL_SOC && e > 5) entry.vcode = VCODE_W'(65);
     return entry;
-  endfunction
-
-  // Meter of a source, or NUM_METERS for REF, which has none
-  function automatic int unsigned src_meter(clk_src_e src);
-    if (src == SRC_RO) return 0;
-    if (src == SRC_REF) return NUM_METERS;
-    return 1 + int'(src) - int'(SRC_PLL0);
   endfunction
 
   // Generated clock of meters 5 to 12
@@ -169,8 +161,8 @@ package shp_ref_system;
       end
       active_pll = 1'b0;
       for (int c = 0; c < NUM_CLOCKS; c++) begin
-        clk_src[c]     = SRC_RO;
-        clk_div[c]     = DIV_W'(1);
+        clk_src[c] = SRC_RO;
+        clk_div[c] = DIV_W'(1);
       end
       for (int r = 0; r < NUM_RAILS; r++) begin
         for (int e = 0; e < NUM_OPPS; e++) opp_table[r][e] = reset_entry(r, e);
