@@ -193,13 +193,12 @@ Random mixed traffic
 
 ``random_mix``, ``random_crit``, ``random_timeout`` and ``random_overtake``
 run 60 operations each (16 under Verilator) on the seeds named in
-``random.list``. They mix
-power requests with valid and invalid masks, OPP requests on all rails,
-legal and illegal CLK_CFG writes, sensor ramps through warn (and crit in
-``random_crit``), THERM_TRIP writes, PLL stops with and without their meter,
-RUSH_LIMIT, FAILOVER_DIV and LOCK writes, and warm, watchdog, debug, cold
-and brownout resets in mid-traffic. Registers and event logs are compared
-with the model every eight operations.
+``random.list``. They mix power requests with valid and invalid masks, OPP
+requests on all rails, legal and illegal CLK_CFG writes, sensor ramps
+through warn (and crit in ``random_crit``), THERM_TRIP writes, PLL stops
+with and without their meter, RUSH_LIMIT, FAILOVER_DIV and LOCK writes, and
+warm, watchdog, debug, cold and brownout resets in mid-traffic. Registers
+and event logs are compared with the model every eight operations.
 
 ``random_timeout`` shortens SW_TIMEOUT, PLL_LOCK_TIMEOUT and VREG_TIMEOUT
 after boot and makes one cluster's switch ack, every COMPUTE relock (on
@@ -222,11 +221,11 @@ At each checkpoint the model predicts:
 
 A quarter of the power requests overtake the one before, and four in five
 in ``random_overtake``. The events of a domain whose movement was overtaken
-once must follow one of the paths of the cancel rules (a power-down unwound from QUIESCE or from isolation, or
-completed and followed by a power-up; a power-up whose switches open from
-TRICKLE or MAIN, or completed and followed by a power-down). A domain
-overtaken twice, or overtaken after a deny, is checked only for its final
-state.
+once must follow one of the paths of the cancel rules: a power-down unwound
+from QUIESCE or from isolation, or completed and followed by a power-up, or
+a power-up whose switches open from TRICKLE or MAIN, or completed and
+followed by a power-down. A domain overtaken twice, or overtaken after a
+deny, is checked only for its final state.
 
 Rules the model does not predict
 --------------------------------
@@ -239,8 +238,8 @@ Rules the model does not predict
 - DVFS failures of the boot transition and of a system OFF episode.
 - The DVFS slice-report timeout appears only in ``rob_dvfs_switch_timeout``,
   because the random test has no way to stop a slice's report alone.
-- Timing beyond the bounds the specification states: the model says which
-  outcome a timeout has, not the cycle it lands in. DOMAIN and SRC of
+- The cycle in which a timeout or a failure lands. The model gives the
+  outcome and the bounds that the specification states. DOMAIN and SRC of
   PD_ERR are predicted exactly only when one event has been reported since
   the last clear.
 - Meter results while a meter is masked, a generated-clock meter and its
