@@ -45,6 +45,24 @@ int unsigned rn_late_noc_from;   // NOC relocks to this entry and above lock lat
 localparam longint unsigned RN_STEP_SYS_CYCLES = 120_000;
 localparam longint unsigned RN_STEP_REF_CYCLES = 40_000;
 
+// LEVEL WAITS
+// Verilator cannot build a level wait inside a class method, so these stay module tasks
+task automatic rn_wait_mgmt_reset(bit level);
+  wait (rst_n[R_MGMT] === level);
+endtask
+
+// The held quiesce is released LPI_TIMEOUT + 3 us after its request
+task automatic rn_stall_release(int d, logic [31:0] limit);
+  fork
+    begin
+      wait (qreqn[d] === 1'b0);
+      #((limit + 3) * 1us);
+      qdev_mode[d]      = QDEV_ACCEPT;
+      rn_lpi_stalled[d] = 1'b0;
+    end
+  join_none
+endtask
+
 // STEPS OF THE RANDOM TEST
 class random_steps;
 
@@ -308,14 +326,7 @@ class random_steps;
     rn_lpi_stalled[d] = 1'b1;
     rn_model.lpi_timeout(d);
     rn_trace($sformatf("%s holds its quiesce past LPI_TIMEOUT of %0d us", dom_name(d), limit));
-    fork
-      begin
-        wait (qreqn[d] === 1'b0);
-        #((limit + 3) * 1us);
-        qdev_mode[d]      = QDEV_ACCEPT;
-        rn_lpi_stalled[d] = 1'b0;
-      end
-    join_none
+    rn_stall_release(d, limit);
   endtask
 
   // CHECK EVERY PREDICTED REGISTER AND LOG
@@ -829,7 +840,7 @@ class random_steps;
 
     if (cold) begin
       // The read is issued while the core is held, so it completes in the first cycle allowed
-      wait (rst_n[R_MGMT] === 1'b0);
+      rn_wait_mgmt_reset(1'b0);
       wait_ref(2);
       clear_all_logs();
       u_apb.read_now(REG_ID, data, err);
@@ -842,8 +853,8 @@ class random_steps;
       rn_after_cold_boot();
       if (rn_slow) rn_timeouts_on();
     end else begin
-      wait (rst_n[R_MGMT] === 1'b0);
-      wait (rst_n[R_MGMT] === 1'b1);
+      rn_wait_mgmt_reset(1'b0);
+      rn_wait_mgmt_reset(1'b1);
       u_apb.read_now(REG_RST_CAUSE, data, err);
       check(!err && data[2:0] == 3'(cause),
             $sformatf("random: RST_CAUSE 'h%0h after a warm reset, expected %s", data, cause.name()));
