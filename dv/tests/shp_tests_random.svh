@@ -46,16 +46,17 @@ localparam longint unsigned RN_STEP_SYS_CYCLES = 120_000;
 localparam longint unsigned RN_STEP_REF_CYCLES = 40_000;
 
 // LEVEL WAITS
-// Verilator cannot build a level wait inside a class method, so these stay module tasks
+// Verilator cannot build a level wait reached from a class method, so these poll on the
+// reference clock, which runs through every reset
 task automatic rn_wait_mgmt_reset(bit level);
-  wait (rst_n[R_MGMT] === level);
+  while (rst_n[R_MGMT] !== level) @(posedge ref_clk);
 endtask
 
 // The held quiesce is released LPI_TIMEOUT + 3 us after its request
 task automatic rn_stall_release(int d, logic [31:0] limit);
   fork
     begin
-      wait (qreqn[d] === 1'b0);
+      while (qreqn[d] !== 1'b0) @(posedge ref_clk);
       #((limit + 3) * 1us);
       qdev_mode[d]      = QDEV_ACCEPT;
       rn_lpi_stalled[d] = 1'b0;
