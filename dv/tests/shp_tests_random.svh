@@ -46,7 +46,7 @@ localparam longint unsigned RN_STEP_SYS_CYCLES = 120_000;
 localparam longint unsigned RN_STEP_REF_CYCLES = 40_000;
 
 // LEVEL WAITS
-// Verilator cannot build a level wait reached from a class method, so these poll on the
+// A level wait reached from a class method does not build in Verilator, so these poll on the
 // reference clock, which runs through every reset
 task automatic rn_wait_mgmt_reset(bit level);
   while (rst_n[R_MGMT] !== level) @(posedge ref_clk);
