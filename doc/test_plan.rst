@@ -425,8 +425,8 @@ assertions, bound into the harness. ``shp_progress_sim`` drives the harness
 with random requests on both ports, hot shutdown pulses, RUSH_LIMIT,
 retention and model delays, with phases in which every model answers on
 the fourth cycle. The file list is ``formal/progress/progress_sim.f``. The
-bench prints the longest wait as a ``FIGURE`` line and is not yet part of
-``make test``.
+bench prints the longest wait as a ``FIGURE`` line and runs with the unit
+testbenches in ``make test`` (unit ``progress``).
 
 We ran it in the simulator on seeds 1 to 4 for 500,000 cycles each and in
 Verilator for 200,000 cycles. No assertion failed, and the longest wait was
