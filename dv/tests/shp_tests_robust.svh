@@ -92,7 +92,7 @@ class robust_steps;
     realtime  deadline;
     deadline = $realtime + 20us;
     do begin
-      ck_clk_stat(c, stat);
+      clock_steps::ck_clk_stat(c, stat);
     end while (stat.busy && $realtime < deadline);
     info($sformatf("%s: model CLK_STAT[%0d] 'h%08h at %0.2f MHz", what, c, rb_model.clk_stat(c),
                    rb_model.clock_mhz(c, shp_ref_clock::src_mhz(SRC_RO, ck_env))));
@@ -102,12 +102,12 @@ class robust_steps;
   endtask
 
   static task clk_cfg(int c, clk_src_e src, int div, string what);
-    check(rb_model.clk_cfg(c, ck_cfg_word(src, div)), $sformatf("%s: model refuses the setting", what));
+    check(rb_model.clk_cfg(c, clock_steps::ck_cfg_word(src, div)), $sformatf("%s: model refuses the setting", what));
     ck_switch(c, src, div, what);
   endtask
 
   static task opp_entry(int r, int e, shp_ref_clock::opp_t entry);
-    ck_opp_entry(r, e, entry);
+    clock_steps::ck_opp_entry(r, e, entry);
     rb_model.opp_entry_written(r, e, entry);
   endtask
 
@@ -366,7 +366,7 @@ task automatic test_rob_pll3_stop_sys();
   tg_boot_450();
   robust_steps::boot_model();
   void'(rb_model.opp_request(RAIL_SOC, 32'd7));
-  void'(rb_model.clk_cfg(C_SYS, ck_cfg_word(SRC_PLL3, 1)));
+  void'(rb_model.clk_cfg(C_SYS, clock_steps::ck_cfg_word(SRC_PLL3, 1)));
   robust_steps::clear_flags(IRQ_CLK_FAIL);
   reg_write(REG_CLK_FAIL, 32'h3FFF);
   ck_meter_setup(5, Window, 32'hFFFF_0000);
@@ -605,7 +605,7 @@ task automatic test_rob_dvfs_switch_timeout();
   spare = stat.active_pll ? 0 : 1;
   robust_steps::boot_model();
   void'(rb_model.opp_request(RAIL_COMPUTE, 32'd2));
-  for (int c = C_CL0_CORE; c < C_NOC; c++) void'(rb_model.clk_cfg(c, ck_cfg_word(SRC_PLL0, 1)));
+  for (int c = C_CL0_CORE; c < C_NOC; c++) void'(rb_model.clk_cfg(c, clock_steps::ck_cfg_word(SRC_PLL0, 1)));
   robust_steps::clear_flags(IRQ_DVFS_ERR);
 
   rb_model.switch_slow[RAIL_COMPUTE] = 1'b1;
@@ -967,7 +967,7 @@ endtask
 task automatic test_rob_lpi_forced_hot();
   logic [31:0] data;
   set_watchdog(3_000_000);
-  md_setup();
+  md_steps::setup();
   robust_steps::boot_model();
   reg_write(REG_LPI_TIMEOUT, 32'd3);
   robust_steps::clear_flags(IRQ_LPI_ERR);
@@ -976,7 +976,19 @@ task automatic test_rob_lpi_forced_hot();
   qdev_mode[D_DMA]        = QDEV_DENY;
   qdev_deny_budget[D_DMA] = -1;
   md_crit();
-  md_wait_hot_off("hot shutdown past a stalled and a denying Q-Channel");
+  begin
+    logic [31:0] word;
+    realtime     deadline;
+    deadline = $realtime + 150us;
+    do begin
+      reg_read(REG_SYS_STAT, word);
+      if (word[9] && word[1:0] == MODE_OFF && pll_en === '0) break;
+      wait_sys(50);
+    end while ($realtime < deadline);
+    check(word[9] && word[1:0] == MODE_OFF && pll_en === '0,
+          $sformatf("hot shutdown past a stalled and a denying Q-Channel: SYS_STAT 'h%08h", word));
+    #(2us);
+  end
   void'(rb_model.hot_shutdown());
   rb_model.lpi_timeout(D_L2);
   rb_model.lpi_force(D_L2);
@@ -989,6 +1001,10 @@ task automatic test_rob_lpi_forced_hot();
   check(data[9:8] == 2'(REQ_HOT), $sformatf("PD_ERR SRC %0d after the forced deny, expected hot shutdown", data[9:8]));
   qdev_mode[D_L2]  = QDEV_ACCEPT;
   qdev_mode[D_DMA] = QDEV_ACCEPT;
+
+  // The mode model takes over for the cool-down and the cold boot
+  md_model.hot_shutdown('0);
+  md_steps::clear();
   md_hot_exit("hot shutdown past a stalled and a denying Q-Channel", 1'b0);
   for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
 endtask
