@@ -258,10 +258,25 @@ class power_steps;
 
   // Power-down: setup cycle of PD_REQ_SET to the first cycle PD_STAT reads OFF, which is the
   // cycle the trickle enable drops
+  // Nothing else pending when a power-down is timed: NORMAL does not wait for the devices to
+  // finish the Q-Channel and P-Channel exits of the power-up before, which run on their own,
+  // possibly divided, clocks
+  static task wait_exits_done(int d, string label);
+    realtime deadline;
+    deadline = $realtime + 20us;
+    while (!(qreqn[d] === 1'b1 && qacceptn[d] === 1'b1 &&
+             (d >= NUM_CLUSTERS || (preq[d % NUM_CLUSTERS] === 1'b0 && paccept[d % NUM_CLUSTERS] === 1'b0)))
+           && $realtime < deadline) begin
+      @(posedge sys_clk);
+    end
+    check($realtime < deadline, $sformatf("%s: the device handshakes of the power-up never ended", label));
+  endtask
+
   static task measure_power_down(int d, string label, bit timed);
     longint setup;
     longint total;
     longint quiesce;
+    if (timed) wait_exits_done(d, label);
     clear_log(d);
     if (d < NUM_CLUSTERS) u_pdev.clear_log(d);
     pd_set(dom_vec_t'(1) << d);

@@ -66,18 +66,8 @@ class target_steps;
     longint  total;
     longint  quiesce;
     longint  p_time;
-    realtime deadline;
 
-    // Nothing else pending when the power-down is timed: NORMAL does not wait for the devices
-    // to finish the Q-Channel and P-Channel exits of the power-up before, which run on their
-    // own, possibly divided, clocks
-    deadline = $realtime + 20us;
-    while (!(qreqn[d] === 1'b1 && qacceptn[d] === 1'b1 &&
-             (d >= NUM_CLUSTERS || (preq[d % NUM_CLUSTERS] === 1'b0 && paccept[d % NUM_CLUSTERS] === 1'b0)))
-           && $realtime < deadline) begin
-      @(posedge sys_clk);
-    end
-    check($realtime < deadline, $sformatf("%s: the device handshakes of the power-up never ended", label));
+    power_steps::wait_exits_done(d, label);
     clear_log(d);
     if (d < NUM_CLUSTERS) u_pdev.clear_log(d);
     power_steps::pd_set(dom_vec_t'(1) << d);
