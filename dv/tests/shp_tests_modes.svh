@@ -398,6 +398,18 @@ class md_steps;
     md_model.abort(why, domain, reach, started, p_deny);
   endtask
 
+  // Hot shutdown: poll until SYS_STAT reads HOT and OFF with every PLL off. MODE reads OFF from
+  // HOT_PARK on, and a wake counts only once the park has ended, hence the wait after it.
+  static task wait_hot_parked(output logic [31:0] word);
+    realtime deadline;
+    deadline = $realtime + 150us;
+    do begin
+      reg_read(REG_SYS_STAT, word);
+      if (word[9] && word[1:0] == MODE_OFF && pll_en === '0) break;
+      wait_sys(50);
+    end while ($realtime < deadline);
+    #(2us);
+  endtask
 endclass
 
 // STEPS USED BY THE ROBUSTNESS TESTS
@@ -905,17 +917,9 @@ task automatic md_crit();
   ck_set_sensor(0, 'hB40);
 endtask
 
-// MODE reads OFF from HOT_PARK on, and a wake counts only once the park has ended
 task automatic md_wait_hot_off(string what, dom_vec_t stalled_p, dom_vec_t q_stopped = '0);
   logic [31:0] word;
-  realtime     deadline;
-  deadline = $realtime + 150us;
-  do begin
-    reg_read(REG_SYS_STAT, word);
-    if (word[9] && word[1:0] == MODE_OFF && pll_en === '0) break;
-    wait_sys(50);
-  end while ($realtime < deadline);
-  #(2us);
+  md_steps::wait_hot_parked(word);
   md_model.hot_shutdown(stalled_p, q_stopped);
   md_steps::check_stat({what, ": hot"});
   md_steps::check_domains({what, ": hot"});

@@ -978,16 +978,9 @@ task automatic test_rob_lpi_forced_hot();
   md_crit();
   begin
     logic [31:0] word;
-    realtime     deadline;
-    deadline = $realtime + 150us;
-    do begin
-      reg_read(REG_SYS_STAT, word);
-      if (word[9] && word[1:0] == MODE_OFF && pll_en === '0) break;
-      wait_sys(50);
-    end while ($realtime < deadline);
+    md_steps::wait_hot_parked(word);
     check(word[9] && word[1:0] == MODE_OFF && pll_en === '0,
           $sformatf("hot shutdown past a stalled and a denying Q-Channel: SYS_STAT 'h%08h", word));
-    #(2us);
   end
   void'(rb_model.hot_shutdown());
   rb_model.lpi_timeout(D_L2);
