@@ -42,6 +42,7 @@ module shp_aon_boot
   localparam int unsigned COUNT_W = 6;
   localparam int unsigned TRIM_LSB = 0;
   localparam int unsigned BOOT_DIV_LSB = 8;
+  localparam logic [RO_DIV_W-1:0] DIV_MIN = 7'd4;
   localparam logic [RO_DIV_W-1:0] DIV_MAX = 7'd64;
 
   // OTP_STAT bits
@@ -89,7 +90,7 @@ module shp_aon_boot
   logic                        started;
 
   assign otp_div = otp_rdata_i[BOOT_DIV_LSB+:RO_DIV_W];
-  assign otp_div_bad = (otp_div == '0) || (otp_div > DIV_MAX);
+  assign otp_div_bad = (otp_div < DIV_MIN) || (otp_div > DIV_MAX);
   assign otp_timeout = count_q == COUNT_W'(OTP_TIMEOUT - 1);
   assign started = state_q inside {BootAllOn, BootWaitAllOn, BootWaitMgmt, BootWaitList, BootRun};
 
@@ -269,7 +270,7 @@ module shp_aon_boot
   `SHP_ASSERT(OtpAddrStable_A, otp_req_o && !otp_ack_i |=> !otp_req_o || $stable(otp_addr_o),
               clk_i, rst_ni)
   `SHP_ASSERT(OtpReqDropsAfterAck_A, otp_req_o && otp_ack_i |=> !otp_req_o, clk_i, rst_ni)
-  `SHP_ASSERT(DivLegal_A, ro_div_o != '0 && ro_div_o <= DIV_MAX, clk_i, rst_ni)
+  `SHP_ASSERT(DivLegal_A, ro_div_o >= DIV_MIN && ro_div_o <= DIV_MAX, clk_i, rst_ni)
   `SHP_ASSERT(NoRequestBeforeRelease_A, req_valid_o |-> release_q, clk_i, rst_ni)
   `SHP_COVER(ColdReboot_C, state_q == BootCold, clk_i, rst_ni)
 

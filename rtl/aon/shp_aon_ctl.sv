@@ -65,6 +65,8 @@ module shp_aon_ctl
   localparam int unsigned RST_DELAY_W = 5;
   localparam logic [WAKE_SRC_NUM-1:0] WAKE_EN_RESET = 4'b0001;
   localparam int unsigned WAKE_CAUSE_LSB = 8;
+  // Pre-divided RO at most 375 MHz (RO at 1.5 GHz, divided by 4)
+  localparam logic [RO_DIV_W-1:0] DIV_MIN = 7'd4;
   localparam logic [RO_DIV_W-1:0] DIV_MAX = 7'd64;
 
   // SYS_STAT bits
@@ -247,7 +249,7 @@ module shp_aon_ctl
     case (win_req.addr)
       REG_RST_REQ: value_bad = win_req.wdata[1:0] == 2'd3;
       REG_RO_DIV:
-      value_bad = (win_req.wdata[RO_DIV_W-1:0] == '0) || (win_req.wdata > APB_DATA_W'(DIV_MAX));
+      value_bad = (win_req.wdata < APB_DATA_W'(DIV_MIN)) || (win_req.wdata > APB_DATA_W'(DIV_MAX));
       REG_SYS_MODE: value_bad = !mode_write_ok;
       REG_RST_CFG,
       REG_RST_STAGE_CYCLES,
@@ -584,7 +586,7 @@ module shp_aon_ctl
   assign unused_inputs = ^{aon_por_ni, boot_req.valid, mode_req.valid};
 
   // ASSERTIONS
-  `SHP_ASSERT(RoDivLegal_A, ro_div_o != '0 && ro_div_o <= DIV_MAX, ref_clk_i, aon_rst_ni)
+  `SHP_ASSERT(RoDivLegal_A, ro_div_o >= DIV_MIN && ro_div_o <= DIV_MAX, ref_clk_i, aon_rst_ni)
   `SHP_ASSERT(SwResetOneCycle_A, sw_rst_req_valid_o |=> !sw_rst_req_valid_o, ref_clk_i, aon_rst_ni)
   `SHP_ASSERT(SwResetCodeLegal_A,
               sw_rst_req_valid_o |-> sw_rst_req_o inside {RST_REQ_COLD, RST_REQ_WARM}, ref_clk_i,

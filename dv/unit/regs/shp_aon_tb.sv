@@ -1334,7 +1334,8 @@ module shp_aon_tb;
       e.reads1  = 0;
     end else begin
       e.trim = cfg.word0[7:0];
-      if (cfg.word0[14:8] == 0 || cfg.word0[14:8] > 64) e.stat[6] = 1'b1;
+      // Boot dividers 1 to 3 would run the untrimmed RO above 375 MHz
+      if (cfg.word0[14:8] < 4 || cfg.word0[14:8] > 64) e.stat[6] = 1'b1;
       else e.div = cfg.word0[14:8];
     end
     if (e.reads1 == 1) begin
@@ -1507,6 +1508,18 @@ module shp_aon_tb;
     check(err, "RO_DIV 0 refused");
     win(1'b1, REG_RO_DIV, 32'd65, rdata, err);
     check(err, "RO_DIV 65 refused");
+    for (int div = 1; div <= 3; div++) begin
+      win(1'b1, REG_RO_DIV, 32'(div), rdata, err);
+      check(err, $sformatf("RO_DIV %0d refused", div));
+      win(1'b0, REG_RO_DIV, '0, rdata, err);
+      check(!err && rdata != 32'(div) && ro_div != RO_DIV_W'(div),
+            $sformatf("RO_DIV %0d left the divider as it was", div));
+    end
+    win(1'b1, REG_RO_DIV, 32'h104, rdata, err);
+    check(err, "RO_DIV with a bit set above the field refused");
+    win(1'b1, REG_RO_DIV, 32'd4, rdata, err);
+    repeat (2) @(posedge ref_clk);
+    check(!err && ro_div == 4, "RO_DIV 4 applied");
     win(1'b1, REG_RO_DIV, 32'd64, rdata, err);
     repeat (2) @(posedge ref_clk);
     check(!err && ro_div == 64, "RO_DIV 64 applied");
@@ -1672,6 +1685,12 @@ module shp_aon_tb;
     run_boot("divider 0", cfg);
     cfg = programmed(8'h44, 7'd65, 24'h00_0001);
     run_boot("divider 65", cfg);
+    for (int div = 1; div <= 3; div++) begin
+      cfg = programmed(8'h45, 7'(div), 24'h00_0001);
+      run_boot($sformatf("divider %0d", div), cfg);
+    end
+    cfg = programmed(8'h46, 7'd4, 24'h00_0001);
+    run_boot("divider 4", cfg);
 
     cfg = programmed(8'h55, 7'd8, 24'h10_0000);
     cfg.word0[31] = 1'b0;

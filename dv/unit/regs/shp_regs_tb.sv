@@ -243,7 +243,8 @@ module shp_regs_tb;
     if (addr >= 'h200 && addr < 'h2A0) begin
       return data[14:8] == 0 || data[14:8] > 64 || !src_allowed((addr - 'h200) / 4, data[2:0]);
     end
-    if (addr == 'h340 || addr == 'h164) return data[6:0] == 0 || data > 64;
+    if (addr == 'h340) return data[6:0] == 0 || data > 64;
+    if (addr == 'h164) return data < 4 || data > 64;
     if (addr == 'h058) return data > 4;
     if (addr >= 'h500 && addr < 'h50C) return data > 7;
     if (addr >= 'h380 && addr < 'h450 && ((addr - 'h380) % 16) == 0) begin
