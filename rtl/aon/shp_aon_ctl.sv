@@ -378,6 +378,7 @@ module shp_aon_ctl
   );
 
   // SYSTEM MODE
+  logic                      entry_write;
   logic                      snap_want;
   logic                      snap_launch;
   logic                      snap_done;
@@ -459,6 +460,12 @@ module shp_aon_ctl
       .evt_o             (mode_evt)
   );
 
+  // The busy level rises with the acknowledge of an accepted entry write, one cycle ahead of
+  // the FSM, so it reaches sys_clk with the answer and never drops between an exit and the
+  // next entry.
+  assign entry_write = win_write && win_req.addr == REG_SYS_MODE
+                       && sys_mode_e'(win_req.wdata[1:0]) != MODE_ACTIVE;
+
   shp_aon_mode_cdc u_mode_cdc (
       .ref_clk_i          (ref_clk_i),
       .aon_rst_ni         (aon_rst_ni),
@@ -485,7 +492,7 @@ module shp_aon_ctl
       .idle_clk_stop_i    (idle_clk_stop),
       .sleep_ret_i        (sleep_ret),
       .pll_park_i         (pll_park),
-      .mode_busy_i        (record),
+      .mode_busy_i        (record || entry_write),
       .idle_req_o         (idle_req_o),
       .idle_clk_stop_o    (idle_clk_stop_o),
       .sleep_ret_o        (sleep_ret_o),

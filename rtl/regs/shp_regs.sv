@@ -37,6 +37,8 @@ module shp_regs
     input  logic                           aon_done_i,
     input  aon_bus_rsp_t                   aon_rsp_i,
     input  logic                           aon_irq_evt_i,
+    input  logic                           mode_busy_i,
+    output logic                           mode_busy_o,
     output logic                           irq_o
 );
 
@@ -265,6 +267,30 @@ module shp_regs
       endcase
     end
   end
+
+  // MODE HOLD OF FIRMWARE POWER REQUESTS
+  // An accepted SYS_MODE write of IDLE, SLEEP or OFF refuses firmware power requests from its
+  // acknowledge on. The hold covers the crossing of the busy level and ends once that level is
+  // seen. It also ends on a SYS_MODE event, because an entry aborted in its first cycles can
+  // raise the busy level for too short a time to be seen on a slow sys_clk.
+  logic mode_hold_q;
+  logic entry_accepted;
+
+  assign entry_accepted = apb_state_q == ApbWaitAon && aon_done_i && !aon_rsp_i.err
+                          && aon_req_q.write && aon_req_q.addr == REG_SYS_MODE
+                          && sys_mode_e'(aon_req_q.wdata[1:0]) != MODE_ACTIVE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_hold_q <= 1'b0;
+    end else if (entry_accepted) begin
+      mode_hold_q <= 1'b1;
+    end else if (mode_busy_i || aon_irq_evt_i) begin
+      mode_hold_q <= 1'b0;
+    end
+  end
+
+  assign mode_busy_o = mode_busy_i || mode_hold_q;
 
   // GLOBAL AND POWER REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -642,6 +668,7 @@ module shp_regs
   `SHP_ASSERT(AonReqHeld_A, aon_valid_o && !aon_done_i |=> aon_valid_o && $stable(aon_req_o),
               clk_i, rst_ni)
   `SHP_ASSERT(ClkWeOneCycle_A, clk_cfg_o.cfg_we |=> !clk_cfg_o.cfg_we, clk_i, rst_ni)
+  `SHP_ASSERT(EntryRefusesRequests_A, entry_accepted |=> mode_busy_o, clk_i, rst_ni)
   `SHP_ASSERT(
       ClkWeLegal_A,
       clk_cfg_o.cfg_we |-> clk_cfg_o.cfg_div != '0 && clk_cfg_o.cfg_div <= DIV_MAX && rail_owns_src(

@@ -196,6 +196,7 @@ module shp_prcm_top
   logic                 aon_pll_park;
   logic                 aon_pll_parked;
   logic                 aon_mode_busy;
+  logic                 pd_mode_busy;
 
   // SYSTEM MODE
   dom_vec_t             aon_idle_clk_stop;
@@ -314,7 +315,7 @@ module shp_prcm_top
     .aon_rsp_o          (aon_pd_rsp),
     .hot_shutdown_i     (hot_shutdown),
     .hot_shutdown_done_o(hot_shutdown_done),
-    .mode_busy_i        (aon_mode_busy),
+    .mode_busy_i        (pd_mode_busy),
     .rush_limit_i       (pd_cfg.rush_limit),
     .state_i            (pd_state),
     .token_hold_i       (pd_token_hold),
@@ -568,6 +569,8 @@ module shp_prcm_top
     .aon_done_i   (aon_bus_done),
     .aon_rsp_i    (aon_bus_rsp),
     .aon_irq_evt_i(aon_irq_evt),
+    .mode_busy_i  (aon_mode_busy),
+    .mode_busy_o  (pd_mode_busy),
     .irq_o        (irq_o)
   );
 

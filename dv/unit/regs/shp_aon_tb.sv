@@ -559,6 +559,28 @@ module shp_aon_tb;
     #0.1 bus_valid = 1'b0;
   endtask
 
+  // MODE BUSY AGAINST SYS_MODE WRITES
+  // The crossed busy level must be up by the cycle after the acknowledge of an accepted SYS_MODE
+  // write of IDLE, SLEEP or OFF, so no firmware power request that follows the write is taken.
+  bit entry_acked;
+  int entry_writes;
+
+  always @(posedge sys_clk) begin
+    if (!core_rst_n) begin
+      entry_acked <= 1'b0;
+    end else begin
+      if (entry_acked) begin
+        check(mode_busy, "mode busy up in the cycle after an accepted entry write");
+      end
+      entry_acked <= bus_valid && bus_done && bus_req.write && bus_req.addr == REG_SYS_MODE
+                     && bus_req.wdata[1:0] != 2'd0 && !bus_rsp.err;
+      if (bus_valid && bus_done && bus_req.write && bus_req.addr == REG_SYS_MODE
+          && bus_req.wdata[1:0] != 2'd0 && !bus_rsp.err) begin
+        entry_writes++;
+      end
+    end
+  end
+
   // EVENT COUNTERS
   int sw_pulses;
   int evt_pulses;
@@ -1724,6 +1746,8 @@ module shp_aon_tb;
     test_tick();
 
     errors += monitor_errors;
+    check(entry_writes > 30, $sformatf("accepted entry writes seen by the busy check (%0d)",
+                                       entry_writes));
     if (checks == 0) errors++;
     if (errors == 0) $display("TEST PASSED aon (%0d checks)", checks);
     else $display("TEST FAILED aon (%0d errors)", errors);

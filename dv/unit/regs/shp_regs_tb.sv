@@ -55,6 +55,8 @@ module shp_regs_tb;
   logic                          aon_done;
   aon_bus_rsp_t                  aon_rsp;
   logic                          aon_irq_evt;
+  logic                          mode_busy_in;
+  logic                          mode_busy_out;
   logic                          irq;
 
   shp_regs u_dut (
@@ -90,6 +92,8 @@ module shp_regs_tb;
       .aon_done_i      (aon_done),
       .aon_rsp_i       (aon_rsp),
       .aon_irq_evt_i   (aon_irq_evt),
+      .mode_busy_i     (mode_busy_in),
+      .mode_busy_o     (mode_busy_out),
       .irq_o           (irq)
   );
 
@@ -231,6 +235,7 @@ module shp_regs_tb;
     endcase
   endfunction
 
+  int          busy_lag_set[] = '{0, 1, 2, 8, -1};
   logic [31:0] model_value[int];  // expected contents of RW registers outside the window
   logic [ 3:0] model_lock;
 
@@ -301,7 +306,12 @@ module shp_regs_tb;
   endtask
 
   // ALWAYS-ON SIDE STUB
-  // Answers after a few cycles with data derived from the address and refuses RST_REQ = 3.
+  // Answers after a few cycles with data derived from the address and refuses RST_REQ = 3. A
+  // SYS_MODE write is refused while mode_refuse is set. An accepted entry write raises the
+  // crossed busy level busy_lag cycles after the answer, or never when busy_lag is negative (a
+  // busy pulse too short for sys_clk).
+  bit          mode_refuse = 1'b0;
+  int          busy_lag = 0;
   int          aon_requests;
   logic [11:0] aon_last_addr;
   bit          aon_last_write;
@@ -321,6 +331,17 @@ module shp_regs_tb;
         repeat (3 + aon_requests % 4) @(negedge clk);
         aon_rsp.rdata = {20'hA0A00, aon_req.addr};
         aon_rsp.err   = aon_req.write && aon_req.addr == REG_RST_REQ && aon_req.wdata[1:0] == 2'd3;
+        if (aon_req.write && aon_req.addr == REG_SYS_MODE) begin
+          aon_rsp.err = mode_refuse;
+          if (!mode_refuse && aon_req.wdata[1:0] != 2'd0 && busy_lag >= 0) begin
+            fork
+              begin
+                repeat (busy_lag) @(negedge clk);
+                mode_busy_in = 1'b1;
+              end
+            join_none
+          end
+        end
         aon_done      = 1'b1;
         @(negedge clk);
         aon_done = 1'b0;
@@ -329,8 +350,11 @@ module shp_regs_tb;
   end
 
   // SCHEDULER STUB
+  // Records the mode-busy level that shp_pd_sched would read in every cycle the request waits.
   int pd_requests;
   int pd_delay;
+  bit pd_busy_all;
+  bit pd_busy_any;
 
   initial begin
     pd_stat.rsp = '0;
@@ -340,7 +364,13 @@ module shp_regs_tb;
       @(negedge clk);
       if (pd_cfg.req.valid && !pd_stat.rsp.done) begin
         pd_requests++;
-        repeat (pd_delay) @(negedge clk);
+        pd_busy_all = mode_busy_out;
+        pd_busy_any = mode_busy_out;
+        repeat (pd_delay) begin
+          @(negedge clk);
+          pd_busy_all &= mode_busy_out;
+          pd_busy_any |= mode_busy_out;
+        end
         check(pd_cfg.req.valid, "power request held until answered");
         pd_stat.rsp.done     = 1'b1;
         pd_stat.rsp.accepted = 1'b1;
@@ -668,6 +698,119 @@ module shp_regs_tb;
     check(!pd_cfg.req.valid, "request dropped after the answer");
   endtask
 
+  // PD_REQ AGAINST SYS_MODE
+  // One APB transfer whose setup phase is in the cycle after the call; returns in the cycle
+  // PREADY is seen, so the next setup phase can follow in the next cycle.
+  task automatic apb_back_to_back(input bit write, input int addr, input logic [31:0] wdata,
+                                  output bit err);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = APB_ADDR_W'(addr);
+    pwdata  = wdata;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+    end
+    err = pslverr;
+  endtask
+
+  // SYS_MODE write, then PD_REQ_SET whose setup phase comes offset idle cycles after the end of
+  // the SYS_MODE access phase. Returns the levels seen while the request waited.
+  task automatic mode_then_request(input logic [1:0] mode, input int offset, output bit mode_err,
+                                   output bit busy_all, output bit busy_any);
+    bit pd_err;
+    int requests;
+    requests = pd_requests;
+    @(negedge clk);
+    apb_back_to_back(1'b1, 'h140, 32'(mode), mode_err);
+    repeat (offset + 1) begin
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+    end
+    apb_back_to_back(1'b1, 'h040, 32'h0000_0010, pd_err);
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    check(!pd_err && pd_requests == requests + 1, "PD_REQ_SET after SYS_MODE makes one request");
+    busy_all = pd_busy_all;
+    busy_any = pd_busy_any;
+  endtask
+
+  // The FSM back in ACTIVE: the crossed level drops and the SYS_MODE event follows.
+  task automatic mode_back_to_active();
+    @(negedge clk);
+    mode_busy_in = 1'b0;
+    repeat (3) @(negedge clk);
+    aon_irq_evt = 1'b1;
+    @(negedge clk);
+    aon_irq_evt = 1'b0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic test_mode_requests();
+    bit mode_err;
+    bit busy_all;
+    bit busy_any;
+    pd_delay = 4;
+
+    // An accepted entry refuses every later request, whenever the crossed level arrives
+    foreach (busy_lag_set[l]) begin
+      for (int offset = 0; offset <= 4; offset++) begin
+        for (int mode = 1; mode <= 3; mode++) begin
+          busy_lag = busy_lag_set[l];
+          mode_then_request(2'(mode), offset, mode_err, busy_all, busy_any);
+          check(!mode_err && busy_all, $sformatf(
+                "mode %0d, busy after %0d cycles: request at offset %0d seen while busy",
+                mode, busy_lag, offset));
+          if (busy_lag < 0) begin
+            check(mode_busy_out, "hold kept while the busy level has not been seen");
+          end
+          mode_back_to_active();
+          check(!mode_busy_out, $sformatf("mode %0d, busy after %0d cycles: hold ends in ACTIVE",
+                                          mode, busy_lag));
+
+          // Exit: the first request after the FSM is back in ACTIVE is taken
+          mode_then_request(2'(0), 0, mode_err, busy_all, busy_any);
+          check(!mode_err && !busy_any, $sformatf(
+                "mode %0d: first request back in ACTIVE seen while busy", mode));
+        end
+      end
+    end
+
+    // A refused entry, or ACTIVE written in ACTIVE, refuses nothing
+    busy_lag = 0;
+    mode_refuse = 1'b1;
+    for (int offset = 0; offset <= 4; offset++) begin
+      mode_then_request(2'd3, offset, mode_err, busy_all, busy_any);
+      check(mode_err && !busy_any, $sformatf("refused SYS_MODE, offset %0d: request refused",
+                                             offset));
+    end
+    mode_refuse = 1'b0;
+    for (int offset = 0; offset <= 4; offset++) begin
+      mode_then_request(2'd0, offset, mode_err, busy_all, busy_any);
+      check(!mode_err && !busy_any, $sformatf("ACTIVE in ACTIVE, offset %0d: request refused",
+                                              offset));
+    end
+
+    // The hold ends on the level, and the refusal then follows the level alone
+    busy_lag = 1;
+    mode_then_request(2'd1, 0, mode_err, busy_all, busy_any);
+    check(busy_all && mode_busy_out, "IDLE entry: refused");
+    @(negedge clk);
+    mode_busy_in = 1'b0;
+    @(negedge clk);
+    check(!mode_busy_out, "hold ended once the level was seen");
+    aon_irq_evt = 1'b1;
+    @(negedge clk);
+    aon_irq_evt = 1'b0;
+    pd_delay = 5;
+  endtask
+
   task automatic pulse_events(input dom_vec_t done, input dom_vec_t deny, input dom_vec_t timeout);
     @(negedge clk);
     pd_stat.done_evt = done;
@@ -970,6 +1113,7 @@ module shp_regs_tb;
     dvfs_stat = '0;
     therm_stat = '0;
     aon_irq_evt = 1'b0;
+    mode_busy_in = 1'b0;
     build_map();
     model_lock = '0;
     rst_n = 1'b0;
@@ -984,6 +1128,7 @@ module shp_regs_tb;
     test_mon_window_limit();
     test_aon_window();
     test_pd_request();
+    test_mode_requests();
     test_events();
     test_status();
     test_lock();
