@@ -521,3 +521,48 @@ Merging the units and running them together found the faults below.
      - A waiver file with a reason per warning. The synthesis lint and the
        synthesis run fail on any race warning without one.
      - ``make elab``, ``make synth``
+
+Synthesis review
+----------------
+
+A review of the synthesis results, of the conditions that synthesis times
+and of the timing of mode and power requests found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - An OTP boot divider or RO_DIV of 1 to 3 on an untrimmed RO (up to
+       1.5 GHz) runs the pre-divided RO, and SYS through its sequencer while
+       the reference is lost, at up to 1.5 GHz. Synthesis times that clock at
+       375 MHz (RO/4), so every slice on the RO and the SYS sequencer run
+       outside their timed conditions.
+     - high
+     - The always-on controller refuses an RO_DIV below 4 (PSLVERR) and
+       takes a boot divider below 4 as invalid (divider 4, DIV_INVALID), for
+       any trim. Timing the RO path at 1.5 GHz was not an option, because
+       the slices and the sequencer behind it are built for 450 MHz.
+     - always-on unit bench (RO_DIV 1 to 3 refused and 4 taken, boot
+       dividers 1 to 4); ``make synth`` (pre-divided RO at 375 MHz)
+   * - S2
+     - SYS_MODE = IDLE, then PD_REQ_SET with its setup phase in the next
+       cycle. The write is acknowledged one ``ref_clk`` cycle before the
+       mode FSM leaves ACTIVE, so the busy level reaches ``sys_clk`` about
+       one ``ref_clk`` cycle after the acknowledge. At 450 MHz the scheduler
+       can take the power request first, and the entry's snapshot may or
+       may not see it.
+     - medium
+     - The busy level rises with the acknowledge of an accepted entry write,
+       and shp_regs holds the refusal from that acknowledge until the level
+       is seen or a SYS_MODE event arrives. The outcome no longer depends on
+       the number of idle cycles.
+     - register unit bench ``test_mode_requests`` (offsets 0 to 4, busy
+       level 0 to 8 cycles late or never seen, refused writes, ACTIVE in
+       ACTIVE, the first request after the exit); always-on unit bench (busy
+       up in the cycle after every accepted entry write)

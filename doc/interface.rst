@@ -530,6 +530,13 @@ state. The rules that span units are collected here.
      - OPP_REQ and a thermal cap change during a transition
      - the transition in flight ends first; then the lower of the newest
        OPP_REQ and the cap is taken
+   * - target vector
+     - SYS_MODE write of IDLE, SLEEP or OFF, then PD_REQ_SET or PD_REQ_CLR
+       0 or more idle cycles later
+     - the power request is refused (PD_ERR.STATE, SRC firmware) from the
+       acceptance of the SYS_MODE write until the mode FSM is back in
+       ACTIVE; a refused SYS_MODE write, or ACTIVE written in ACTIVE,
+       refuses nothing
    * - W1C flags
      - an event and a firmware clear of the same bit in one cycle
      - the event wins and the bit stays set
@@ -632,7 +639,7 @@ request, no window crossing). The cases are:
   * CLK_CFG with a DIV outside 1 to 64, or a SRC that the slice's rail does
     not own (a slice may take RO, REF or its own rail's PLL, and COMPUTE
     slices may name PLL0 or PLL1);
-  * FAILOVER_DIV or RO_DIV outside 1 to 64;
+  * FAILOVER_DIV outside 1 to 64, or RO_DIV outside 4 to 64;
   * RUSH_LIMIT above 4 (the whole 32-bit word compared);
   * OPP_REQ above 7 (the whole 32-bit word compared);
   * MON_WINDOW or MON_LIMIT of a meter whose CLKMON_EN bit is 1;
@@ -844,7 +851,7 @@ offset name              access reset     lock  fields
                                                 [6] DIV_INVALID, [7] LIST_REJECTED
 0x15C  OTP_PDLIST        RO     0x0       -     [23:0] boot power-down list in use
 0x160  RO_TRIM           RW     0x80      CLK   [7:0] ring oscillator trim code
-0x164  RO_DIV            RW     0x20      CLK   [6:0] RO pre-divider, 1 to 64
+0x164  RO_DIV            RW     0x20      CLK   [6:0] RO pre-divider, 4 to 64
 ====== ================= ====== ========= ===== ================================================
 
 RO_TRIM and RO_DIV show their reset value only until the boot sequence has
@@ -1023,7 +1030,7 @@ OTP words
 word      bits         use
 ========= ============ =========================================================
 0 CLOCK   [7:0]        RO trim code
-0 CLOCK   [14:8]       boot divider, valid 1 to 64
+0 CLOCK   [14:8]       boot divider, valid 4 to 64
 0 CLOCK   [31]         programmed flag, 0 means a blank part
 1 PDLIST  [23:0]       boot power-down list, 1 is a domain powered down
 ========= ============ =========================================================
@@ -1036,10 +1043,18 @@ case                           values used                                  OTP_
 word 0 read error              trim 0x80, divider 4                         CLOCK_ERR
 word 0 timeout (64 cycles)     trim 0x80, divider 4                         CLOCK_TIMEOUT
 word 0 bit 31 clear            trim 0x80, divider 4, empty list, no read    BLANK
-boot divider 0 or above 64     OTP trim, divider 4                          DIV_INVALID
+boot divider outside 4 to 64   OTP trim, divider 4                          DIV_INVALID
 word 1 read error              empty list                                   LIST_ERR
 word 1 timeout (64 cycles)     empty list                                   LIST_TIMEOUT
 ============================== ============================================ ===================
+
+The pre-divider output is timed at 375 MHz at most, the RO at 1.5 GHz
+divided by 4. We therefore refuse a divider below 4 from OTP and from
+RO_DIV, whatever the trim, rather than time the pre-divided RO at up to
+1.5 GHz. This also bounds the SYS sequencer, which runs on the pre-divided
+RO while the reference is lost. The trimmed RO runs at 1 GHz (250 MHz after
+the divider), and the ring oscillator must stay at or below 1.5 GHz at every
+trim code, because a trim code is not checked.
 
 OTP_STAT.DONE is set when the values have been applied (step 5).
 OTP_PDLIST reads the list in use, 0 when a default was taken. Reserved bits
@@ -1066,7 +1081,7 @@ Register window
 The window registers are listed with the rest of the map. Each access from
 shp_regs is answered in the ``ref_clk`` cycle in which it arrives from the
 crossing. shp_aon_ctl answers with an error for an unmapped offset, a
-write to a read-only register, RST_REQ = 3 and RO_DIV outside 1 to 64, and
+write to a read-only register, RST_REQ = 3 and RO_DIV outside 4 to 64, and
 in those cases changes nothing. shp_regs has already refused strobes, locked
 groups and read-only targets before the crossing.
 
@@ -1147,9 +1162,13 @@ was off in the pre-entry targets ramps for ALL_ON only if it is granted a
 rush token before OFF_RESTORE turns its target off again. Otherwise it
 stays OFF and moves no pin. Which of these domains ramp depends on the
 token order and is left free. ``mode_busy_o`` is 1 while the FSM is outside ACTIVE and
-the cold wait (the same states that record WAKE_CAUSE), and shp_pd_sched
-refuses PD_REQ_SET and PD_REQ_CLR while it is 1 (PD_ERR.STATE, SRC
-firmware). It crosses like the other levels below.
+the cold wait (the same states that record WAKE_CAUSE). It also rises with
+the acknowledge of an accepted SYS_MODE write of IDLE, SLEEP or OFF, one
+cycle before the FSM leaves ACTIVE, so it never drops between an exit and
+an entry written in the first cycle back in ACTIVE. It crosses like the
+other levels below. shp_regs ORs it with its own hold (see `SYS_MODE
+writes`_) into ``mode_busy_i`` of shp_pd_sched, which refuses PD_REQ_SET and
+PD_REQ_CLR while that is 1 (PD_ERR.STATE, SRC firmware).
 
 A domain of the IDLE set can still leave NORMAL during IDLE, for example
 through a hot shutdown. Such a domain keeps its clocks stopped and its
@@ -1340,6 +1359,23 @@ refused write ends with PSLVERR and changes nothing.
    * - IDLE, SLEEP or OFF entered
      - IDLE, SLEEP or OFF
      - refused
+
+Once an entry write has been accepted, every later firmware PD_REQ_SET or
+PD_REQ_CLR is refused (PD_ERR.STATE, SRC firmware, no target changes) until
+the FSM is back in ACTIVE. This holds however soon the power request
+follows, including a PD_REQ access whose setup phase is the first cycle
+after the SYS_MODE access, because shp_regs sets a hold in the cycle after
+the acknowledge reaches ``sys_clk``, two cycles before PREADY. The hold ends
+when the crossed ``mode_busy_o`` has been seen 1, from then on the busy
+level alone decides, or on a SYS_MODE event, which ends an entry aborted
+before its busy level could be seen on a slow ``sys_clk``. A refused
+SYS_MODE write, and ACTIVE written in ACTIVE, refuse nothing.
+
+A power request is taken again once the FSM is back in ACTIVE. The busy
+level falls on ``sys_clk`` before PREADY of a SYS_STAT read that shows
+ACTIVE with ENTRY and EXIT clear, and before ``irq_o`` rises for the
+SYS_MODE event of the exit or abort, so the first PD_REQ_SET or PD_REQ_CLR
+written after either is accepted.
 
 Wake sources
 ~~~~~~~~~~~~
@@ -1541,7 +1577,9 @@ Ports of shp_aon_ctl for the system mode. Domain vectors are ``dom_vec_t``.
    * - ``mode_busy_o``
      - out
      - sys_clk
-     - mode FSM outside ACTIVE, to ``mode_busy_i`` of shp_pd_sched
+     - mode FSM outside ACTIVE or an entry write accepted, to
+       ``mode_busy_i`` of shp_regs, which drives ``mode_busy_i`` of
+       shp_pd_sched
    * - ``hot_shutdown_i``, ``hot_shutdown_done_i``
      - in
      - sys_clk
@@ -1585,10 +1623,12 @@ Requests that meet
    * - any but the cold wait
      - hot shutdown and a wake or warm reset
      - the hot shutdown wins
-   * - any but ACTIVE and the cold wait
+   * - an accepted SYS_MODE write of IDLE, SLEEP or OFF, then any state
+       but ACTIVE and the cold wait
      - PD_REQ_SET or PD_REQ_CLR
      - refused by shp_pd_sched (PD_ERR.STATE, SRC firmware), no target
-       changes
+       changes, whatever the number of cycles between the two accesses
+       (`SYS_MODE writes`_)
 
 Power domains (shp_pd_ctl, shp_pd_sched)
 ========================================
