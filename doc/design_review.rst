@@ -566,3 +566,39 @@ and of the timing of mode and power requests found the faults below.
        level 0 to 8 cycles late or never seen, refused writes, ACTIVE in
        ACTIVE, the first request after the exit); always-on unit bench (busy
        up in the cycle after every accepted entry write)
+   * - S3
+     - Synthesis reported 64 races at clocks and gates fed from
+       ``ref_clk_i`` (42 distinct places), listed only 20 and checked none,
+       so a new race would pass unnoticed.
+     - medium
+     - Every distinct place is listed by linking the design once per file,
+       with the other files moved down, and each has a waiver line with its
+       reason. ``make synth`` fails on a place without one and on a race in
+       a file that neither the log nor the waivers name.
+     - ``make synth``
+   * - S4
+     - 25 of the places are registers on the SYS sequencer clock (switch
+       control, stopped-source watch, the self-clocked slice's control, and
+       the synchronizers, handshake and reset release on that clock). The
+       clock is ``ref_clk_i`` through a leg of the sequencer mux, whose gate
+       also takes the leg's request synchronizer, hold flop and reset
+       release, all clocked by ``ref_clk_i``.
+     - low
+     - None needed. The synchronizer output reaches the gate enable after a
+       rising edge while the gate's latch is closed, the hold flop moves on
+       the falling edge while the clock is low, and the reset release rises
+       while the enable is still 0, so none can start or cut a pulse.
+     - ``make synth`` (waivers); clock generation unit bench and formal
+       pulse-width proof of the mux
+   * - S5
+     - 16 of the places are registers on slice clocks that run on the
+       reference (the divider, the output reset synchronizers, the meter
+       counters) and one is the library clock gate. The slice's mux leg
+       gate meets ``ref_clk_i`` with the leg's own flops and, for SYS, with
+       the sequencer's clear and kill.
+     - low
+     - None needed. A clear drops the leg's enable, which the gate's latch
+       takes only while the clock is low, and a kill acts only on a leg
+       already cleared whose source has stopped or stayed high.
+     - ``make synth`` (waivers); clock generation and divider unit benches,
+       formal pulse-width proof
