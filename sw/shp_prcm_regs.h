@@ -160,6 +160,8 @@
 #define SHP_PRCM_RO_TRIM_MASK           0xFFu
 #define SHP_PRCM_RO_DIV                 0x164u
 #define SHP_PRCM_RO_DIV_MASK            0x7Fu
+#define SHP_PRCM_RO_DIV_MIN             4u      /* lower values are refused */
+#define SHP_PRCM_RO_DIV_MAX             64u
 
 /* CLOCKS */
 #define SHP_PRCM_CLK_COUNT              40u
