@@ -1085,17 +1085,17 @@ write to a read-only register, RST_REQ = 3 and RO_DIV outside 4 to 64, and
 in those cases changes nothing. shp_regs has already refused strobes, locked
 groups and read-only targets before the crossing.
 
-============== ==============================================================
-register       effect of a write
-============== ==============================================================
-RST_REQ        1 or 2 requests a cold or warm reset from shp_rst
-               (``sw_rst_req_o``, one-cycle ``sw_rst_req_valid_o``)
-RST_CFG        drives ``rst_wdog_cold_o`` and ``rst_dbg_cold_o``
+================ ==============================================================
+register         effect of a write
+================ ==============================================================
+RST_REQ          1 or 2 requests a cold or warm reset from shp_rst
+                 (``sw_rst_req_o``, one-cycle ``sw_rst_req_valid_o``)
+RST_CFG          drives ``rst_wdog_cold_o`` and ``rst_dbg_cold_o``
 RST_STAGE_CYCLES drives ``rst_stage_cycles_o``
-SYS_MODE       starts a mode change (next section)
-RO_TRIM        drives ``ro_trim_o`` from the next cycle
-RO_DIV         drives ``ro_div_o`` from the next cycle
-============== ==============================================================
+SYS_MODE         starts a mode change (next section)
+RO_TRIM          drives ``ro_trim_o`` from the next cycle
+RO_DIV           drives ``ro_div_o`` from the next cycle
+================ ==============================================================
 
 The reset request of RST_REQ is passed to shp_rst 32 ``ref_clk`` cycles after
 the write has been answered. A cold reset asserts ``core_rst_n``, and
