@@ -9,6 +9,9 @@ import sys
 WARNING = re.compile(r"^Warning: \[(?P<code>[A-Z]+-\d+)\] (?P<text>.*)$")
 HIDDEN = re.compile(r"^Note: \[(?P<code>[A-Z]+-\d+)\] (?P<count>\d+) more like these")
 PLACE = re.compile(r"^(?P<file>[^\s:]+\.s?vh?):\d+: (?P<subject>\S+) (?P<rest>.*)$")
+# SV-265 names the register or cell whose clock or gate the race reaches, after the input.
+RACE = re.compile(r"^a change of \S+ makes (?:registers turn that meet in the clock or gate of "
+                  r"(?P<gated>\S+) and act|(?P<taker>\S+) take)")
 
 
 def read_waivers(path):
@@ -40,7 +43,11 @@ def warning_key(code, text, root):
     place = match.group("file")
     if root and place.startswith(root + os.sep):
         place = place[len(root) + 1:]
-    return (code, place, match.group("subject"))
+    subject = match.group("subject")
+    race = RACE.match(f"{subject} {match.group('rest')}")
+    if race:
+        subject = race.group("gated") or race.group("taker")
+    return (code, place, subject)
 
 
 def main():

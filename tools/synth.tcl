@@ -29,6 +29,12 @@ set_keep_hierarchy {*}$::env(SYN_KEEP)
 set_thread_count [expr {[info exists ::env(SYN_THREADS)] ? $::env(SYN_THREADS) : 4}]
 
 read_sdc $root/syn/shp_prcm.sdc
+
+# The constraints link the design, which prints the race warnings. SYN_LINK_ONLY=1 ends the run
+# there, for synth_races.py.
+if {[info exists ::env(SYN_LINK_ONLY)]} {
+  exit 0
+}
 synthesize -effort [expr {[info exists ::env(SYN_EFFORT)] ? $::env(SYN_EFFORT) : "medium"}]
 
 # REPORTS

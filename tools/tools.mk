@@ -21,6 +21,9 @@ SYNTH          ?= gatesyn
 # reads past the end of an array, an incomplete race search).
 LINT_WAIVE       = python3 $(SHP_ROOT)/tools/lint_waivers.py --waivers $(SHP_ROOT)/tools/lint_waivers.txt
 LINT_CODES_SYNTH = SV-258,SV-276,SV-291
+# Races that one change of an input carries to a clock or gate by opposing paths. gatesyn shows
+# 20 of a code, so synth_races.py lists them all before they are matched.
+RACE_CODE        = SV-265
 ELAB_LOG         = $(BUILD)/elab/lint.log
 ELAB_CMD         = mkdir -p $(BUILD)/elab; \
                    $(SYNTH) lint --top shp_prcm_top --rules chip --no-latches --blackbox shp_clk_gate \
@@ -33,11 +36,16 @@ TOOLS_CHECK     = for tool in $(SIM) $(SYNTH); do command -v $$tool >/dev/null |
 # flop per instance, or synthesis joins the copies back into one register.
 SYN_KEEP_EXTRA ?= shp_rst_release
 
+synth_env = SHP_ROOT=$(SHP_ROOT) SYNTH=$(SYNTH) SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP) $(SYN_KEEP_EXTRA)"
+
 # synth_run OUTDIR: synthesis and timing of the whole design (tools/synth.tcl)
-synth_run = SHP_ROOT=$(SHP_ROOT) SYN_OUT=$(1) SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP) $(SYN_KEEP_EXTRA)" \
-            SYN_THREADS=$(JOBS) $(SYNTH) $(SHP_ROOT)/tools/synth.tcl
+synth_run = $(synth_env) SYN_OUT=$(1) SYN_THREADS=$(JOBS) $(SYNTH) $(SHP_ROOT)/tools/synth.tcl
 
 # synth_check LOG: fails on a constraint that did not apply. The note on a filter over
 # registers before mapping is expected, because the filter names kept wrapper instances only.
 synth_check = $(LINT_WAIVE) --codes $(LINT_CODES_SYNTH) $(1) && \
+              $(synth_env) python3 $(SHP_ROOT)/tools/synth_races.py --code $(RACE_CODE) \
+                --waivers $(SHP_ROOT)/tools/lint_waivers.txt --work $(dir $(1))races \
+                --out $(dir $(1))races.log --jobs $(JOBS) $(1) && \
+              $(LINT_WAIVE) --codes $(RACE_CODE) $(dir $(1))races.log && \
               ! grep 'SDC-002' $(1) | grep -v 'the ref_name of a register that has no cell yet'
