@@ -1365,9 +1365,9 @@ PD_REQ_CLR is refused (PD_ERR.STATE, SRC firmware, no target changes) until
 the FSM is back in ACTIVE. This holds however soon the power request
 follows, including a PD_REQ access whose setup phase is the first cycle
 after the SYS_MODE access, because shp_regs sets a hold in the cycle after
-the acknowledge reaches ``sys_clk``, two cycles before PREADY. The hold ends
-when the crossed ``mode_busy_o`` has been seen 1, from then on the busy
-level alone decides, or on a SYS_MODE event, which ends an entry aborted
+the acknowledge reaches ``sys_clk``, one cycle before PREADY. The hold ends
+once the crossed ``mode_busy_o`` has been seen 1, after which the busy level
+alone decides. It also ends on a SYS_MODE event, for an entry aborted
 before its busy level could be seen on a slow ``sys_clk``. A refused
 SYS_MODE write, and ACTIVE written in ACTIVE, refuse nothing.
 
