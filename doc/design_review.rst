@@ -521,3 +521,84 @@ Merging the units and running them together found the faults below.
      - A waiver file with a reason per warning. The synthesis lint and the
        synthesis run fail on any race warning without one.
      - ``make elab``, ``make synth``
+
+Synthesis review
+----------------
+
+A review of the synthesis results, of the conditions that synthesis times
+and of the timing of mode and power requests found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - An OTP boot divider or RO_DIV of 1 to 3 on an untrimmed RO (up to
+       1.5 GHz) runs the pre-divided RO, and SYS through its sequencer while
+       the reference is lost, at up to 1.5 GHz. Synthesis times that clock at
+       375 MHz (RO/4), so every slice on the RO and the SYS sequencer run
+       outside their timed conditions.
+     - high
+     - The always-on controller refuses an RO_DIV below 4 (PSLVERR) and
+       takes a boot divider below 4 as invalid (divider 4, DIV_INVALID), for
+       any trim. Timing the RO path at 1.5 GHz was not an option, because
+       the slices and the sequencer behind it are built for 450 MHz.
+     - always-on unit bench (RO_DIV 1 to 3 refused and 4 taken, boot
+       dividers 1 to 4); ``make synth`` (pre-divided RO at 375 MHz)
+   * - S2
+     - SYS_MODE = IDLE, then PD_REQ_SET with its setup phase in the next
+       cycle. The write is acknowledged one ``ref_clk`` cycle before the
+       mode FSM leaves ACTIVE, so the busy level reaches ``sys_clk`` about
+       one ``ref_clk`` cycle after the acknowledge. At 450 MHz the scheduler
+       can take the power request first, and the entry's snapshot may or
+       may not see it.
+     - medium
+     - The busy level rises with the acknowledge of an accepted entry write,
+       and shp_regs holds the refusal from that acknowledge until the level
+       is seen or a SYS_MODE event arrives. The outcome no longer depends on
+       the number of idle cycles.
+     - register unit bench ``test_mode_requests`` (offsets 0 to 4, busy
+       level 0 to 8 cycles late or never seen, refused writes, ACTIVE in
+       ACTIVE, the first request after the exit); always-on unit bench (busy
+       up in the cycle after every accepted entry write)
+   * - S3
+     - Synthesis reported 64 races at clocks and gates fed from
+       ``ref_clk_i`` (42 distinct places), listed only 20 and checked none,
+       so a new race would pass unnoticed.
+     - medium
+     - Every distinct place is listed by linking the design once per file,
+       with the other files moved down, and each has a waiver line with its
+       reason. ``make synth`` fails on a place without one and on a race in
+       a file that neither the log nor the waivers name.
+     - ``make synth``
+   * - S4
+     - 25 of the places are registers on the SYS sequencer clock (switch
+       control, stopped-source watch, the self-clocked slice's control, and
+       the synchronizers, handshake and reset release on that clock). The
+       clock is ``ref_clk_i`` through a leg of the sequencer mux, whose gate
+       also takes the leg's request synchronizer, hold flop and reset
+       release, all clocked by ``ref_clk_i``.
+     - low
+     - None needed. The synchronizer output reaches the gate enable after a
+       rising edge while the gate's latch is closed, the hold flop moves on
+       the falling edge while the clock is low, and the reset release rises
+       while the enable is still 0, so none can start or cut a pulse.
+     - ``make synth`` (waivers); clock generation unit bench and formal
+       pulse-width proof of the mux
+   * - S5
+     - 16 of the places are registers on slice clocks that run on the
+       reference (the divider, the output reset synchronizers, the meter
+       counters) and one is the library clock gate. The slice's mux leg
+       gate meets ``ref_clk_i`` with the leg's own flops and, for SYS, with
+       the sequencer's clear and kill.
+     - low
+     - None needed. A clear drops the leg's enable, which the gate's latch
+       takes only while the clock is low, and a kill acts only on a leg
+       already cleared whose source has stopped or stayed high.
+     - ``make synth`` (waivers); clock generation and divider unit benches,
+       formal pulse-width proof

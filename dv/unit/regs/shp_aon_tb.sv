@@ -559,6 +559,28 @@ module shp_aon_tb;
     #0.1 bus_valid = 1'b0;
   endtask
 
+  // MODE BUSY AGAINST SYS_MODE WRITES
+  // The crossed busy level must be up by the cycle after the acknowledge of an accepted SYS_MODE
+  // write of IDLE, SLEEP or OFF, so no firmware power request that follows the write is taken.
+  bit entry_acked;
+  int entry_writes;
+
+  always @(posedge sys_clk) begin
+    if (!core_rst_n) begin
+      entry_acked <= 1'b0;
+    end else begin
+      if (entry_acked) begin
+        check(mode_busy, "mode busy up in the cycle after an accepted entry write");
+      end
+      entry_acked <= bus_valid && bus_done && bus_req.write && bus_req.addr == REG_SYS_MODE
+                     && bus_req.wdata[1:0] != 2'd0 && !bus_rsp.err;
+      if (bus_valid && bus_done && bus_req.write && bus_req.addr == REG_SYS_MODE
+          && bus_req.wdata[1:0] != 2'd0 && !bus_rsp.err) begin
+        entry_writes++;
+      end
+    end
+  end
+
   // EVENT COUNTERS
   int sw_pulses;
   int evt_pulses;
@@ -1334,7 +1356,8 @@ module shp_aon_tb;
       e.reads1  = 0;
     end else begin
       e.trim = cfg.word0[7:0];
-      if (cfg.word0[14:8] == 0 || cfg.word0[14:8] > 64) e.stat[6] = 1'b1;
+      // Boot dividers 1 to 3 would run the untrimmed RO above 375 MHz
+      if (cfg.word0[14:8] < 4 || cfg.word0[14:8] > 64) e.stat[6] = 1'b1;
       else e.div = cfg.word0[14:8];
     end
     if (e.reads1 == 1) begin
@@ -1507,6 +1530,18 @@ module shp_aon_tb;
     check(err, "RO_DIV 0 refused");
     win(1'b1, REG_RO_DIV, 32'd65, rdata, err);
     check(err, "RO_DIV 65 refused");
+    for (int div = 1; div <= 3; div++) begin
+      win(1'b1, REG_RO_DIV, 32'(div), rdata, err);
+      check(err, $sformatf("RO_DIV %0d refused", div));
+      win(1'b0, REG_RO_DIV, '0, rdata, err);
+      check(!err && rdata != 32'(div) && ro_div != RO_DIV_W'(div),
+            $sformatf("RO_DIV %0d left the divider as it was", div));
+    end
+    win(1'b1, REG_RO_DIV, 32'h104, rdata, err);
+    check(err, "RO_DIV with a bit set above the field refused");
+    win(1'b1, REG_RO_DIV, 32'd4, rdata, err);
+    repeat (2) @(posedge ref_clk);
+    check(!err && ro_div == 4, "RO_DIV 4 applied");
     win(1'b1, REG_RO_DIV, 32'd64, rdata, err);
     repeat (2) @(posedge ref_clk);
     check(!err && ro_div == 64, "RO_DIV 64 applied");
@@ -1672,6 +1707,12 @@ module shp_aon_tb;
     run_boot("divider 0", cfg);
     cfg = programmed(8'h44, 7'd65, 24'h00_0001);
     run_boot("divider 65", cfg);
+    for (int div = 1; div <= 3; div++) begin
+      cfg = programmed(8'h45, 7'(div), 24'h00_0001);
+      run_boot($sformatf("divider %0d", div), cfg);
+    end
+    cfg = programmed(8'h46, 7'd4, 24'h00_0001);
+    run_boot("divider 4", cfg);
 
     cfg = programmed(8'h55, 7'd8, 24'h10_0000);
     cfg.word0[31] = 1'b0;
@@ -1705,6 +1746,8 @@ module shp_aon_tb;
     test_tick();
 
     errors += monitor_errors;
+    check(entry_writes > 30, $sformatf("accepted entry writes seen by the busy check (%0d)",
+                                       entry_writes));
     if (checks == 0) errors++;
     if (errors == 0) $display("TEST PASSED aon (%0d checks)", checks);
     else $display("TEST FAILED aon (%0d errors)", errors);
