@@ -126,7 +126,11 @@ synth:
 	@$(call synth_check,$(BUILD)/synth/synth.log)
 	@cat $(BUILD)/synth/results.txt $(BUILD)/synth/clock_slack.txt
 
-# FORMAL (outside CI until every unit runs at the top level)
+# FORMAL
+# One line per job with its result and depth. Jobs run side by side up to
+# JOBS, each with its own log in $(BUILD)/formal. A process of a job may use
+# FORMAL_CPU_LIMIT seconds of CPU and a job FORMAL_WALL_LIMIT seconds in all;
+# a job past either limit fails, as does one without a PASS.
 FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
                power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:prove clk/clk_pulse.sby:cover \
                lpi/lpi_order.sby:prove lpi/lpi_order.sby:cover \
@@ -134,17 +138,13 @@ FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budge
                progress/pd_progress.sby:stage2 progress/pd_progress.sby:stage3 \
                progress/pd_progress.sby:stage4 progress/pd_progress.sby:stage5 \
                progress/pd_progress.sby:ramp progress/pd_progress.sby:cover
+FORMAL_CPU_LIMIT  ?= 600
+FORMAL_WALL_LIMIT ?= 1800
 
 formal:
-	@mkdir -p $(BUILD)
-	@failed=0; for job in $(FORMAL_JOBS); do \
-	  file=$${job%%:*}; task=$$( [ "$$job" = "$$file" ] || echo $${job#*:} ); \
-	  log=$(BUILD)/formal-$$(echo $$job | tr '/:' '__').log; \
-	  ( cd formal/$$(dirname $$file) && sby -f $$(basename $$file) $$task ) > $$log 2>&1 || failed=1; \
-	  result=$$(grep -E 'DONE \((PASS|FAIL|UNKNOWN|ERROR|TIMEOUT)' $$log | tail -n 1 | sed 's/.*DONE/DONE/'); \
-	  echo "formal: $$job: $${result:-no result}"; \
-	  grep -q 'DONE (PASS' $$log || failed=1; \
-	done; exit $$failed
+	@rm -rf $(BUILD)/formal
+	python3 formal/run_jobs.py --build $(BUILD)/formal --jobs $(JOBS) --cpu-limit $(FORMAL_CPU_LIMIT) \
+	  --wall-limit $(FORMAL_WALL_LIMIT) $(FORMAL_JOBS)
 
 # MUTANTS
 mutants:
