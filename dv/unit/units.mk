@@ -53,6 +53,11 @@ UNIT_TBS += progress
 progress_F   := formal/progress/progress_sim.f
 progress_TOP := shp_progress_sim
 
+# The power harness with its properties as concurrent assertions, under random answers
+UNIT_TBS += pdformal
+pdformal_F   := formal/power/pd_formal_sim.f
+pdformal_TOP := shp_pd_formal_sim
+
 # Unit testbenches that fail on the design as it stands; each is listed in the README's known issues.
 UNIT_KNOWN := pdbench
 

@@ -1,0 +1,8 @@
++incdir+${SHP_ROOT}/rtl/pkg
+${SHP_ROOT}/rtl/pkg/shp_pkg.sv
+${SHP_ROOT}/rtl/cells/shp_sync_2ff.sv
+${SHP_ROOT}/rtl/power/shp_pd_sched.sv
+${SHP_ROOT}/rtl/power/shp_pd_ctl.sv
+${SHP_ROOT}/formal/power/shp_pd_formal.sv
+${SHP_ROOT}/formal/power/shp_pd_formal_sva.sv
+${SHP_ROOT}/formal/power/shp_pd_formal_sim.sv

@@ -1,0 +1,237 @@
+// Random simulation of the power harness, for its concurrent assertions.
+`timescale 1ns / 1ps
+
+module shp_pd_formal_sim;
+
+  import shp_pkg::*;
+
+  localparam int unsigned N = 4;
+
+  int unsigned cycles = 100000;
+  longint cycle;
+
+  // CLOCK
+  logic clk = 1'b0;
+
+  // Set at its declaration, so that no falling edge at time 0 runs the stimulus before reset
+  initial begin
+    forever #1 clk = ~clk;
+  end
+
+  // HARNESS
+  pd_req_t fw_req;
+  pd_req_t aon_req;
+  req_src_e aon_src;
+  logic hot;
+  logic mode_busy;
+  logic [2:0] rush_limit;
+  logic us_tick;
+  logic [N-1:0] trickle_ack;
+  logic [N-1:0] main_ack;
+  logic [N-1:0] q_stopped;
+  logic [N-1:0] q_denied;
+  logic [N-1:0] q_running;
+  logic [N-1:0] clk_stopped;
+  logic [N-1:0] clk_running;
+  logic [N-1:0] rst_released;
+  logic [N-1:0] p_done;
+  logic [N-1:0] p_denied;
+  logic [N-1:0] ret_en;
+  logic [N-1:0] sram_off;
+
+  shp_pd_formal u_harness (
+      .clk_i         (clk),
+      .fw_req_i      (fw_req),
+      .aon_req_i     (aon_req),
+      .aon_src_i     (aon_src),
+      .hot_shutdown_i(hot),
+      .mode_busy_i   (mode_busy),
+      .rush_limit_i  (rush_limit),
+      .us_tick_i     (us_tick),
+      .trickle_ack_i (trickle_ack),
+      .main_ack_i    (main_ack),
+      .q_stopped_i   (q_stopped),
+      .q_denied_i    (q_denied),
+      .q_running_i   (q_running),
+      .clk_stopped_i (clk_stopped),
+      .clk_running_i (clk_running),
+      .rst_released_i(rst_released),
+      .p_done_i      (p_done),
+      .p_denied_i    (p_denied),
+      .ret_en_i      (ret_en),
+      .sram_off_i    (sram_off)
+  );
+
+  // STIMULUS
+  // The formal harness leaves every answer free, so the models here follow
+  // the controller outputs after a random delay and now and then take any
+  // value. RUSH_LIMIT stays at 2 for the first half of the run, where the
+  // fixed-limit property applies.
+  function automatic pd_req_t random_request();
+    pd_req_t req;
+    req           = '0;
+    req.valid     = 1'b1;
+    req.power_off = 1'($urandom_range(1));
+    req.exact     = $urandom_range(7) == 0;
+    req.mask      = dom_vec_t'($urandom_range(15));
+    return req;
+  endfunction
+
+  // a model output moves to its target with probability 1/3, or to any value with 1/400
+  function automatic logic follow(logic current, logic target);
+    if ($urandom_range(399) == 0) begin
+      return 1'($urandom);
+    end
+    return ($urandom_range(2) == 0) ? target : current;
+  endfunction
+
+  logic fw_answered;
+  logic aon_answered;
+  logic fw_rest;
+  logic aon_rest;
+  int unsigned hot_left;
+
+  initial begin
+    fw_req       = '0;
+    aon_req      = '0;
+    aon_src      = REQ_BOOT;
+    hot          = 1'b0;
+    mode_busy    = 1'b0;
+    rush_limit   = 3'd2;
+    us_tick      = 1'b0;
+    trickle_ack  = '0;
+    main_ack     = '0;
+    q_stopped    = '1;
+    q_denied     = '0;
+    q_running    = '0;
+    clk_stopped  = '1;
+    clk_running  = '0;
+    rst_released = '0;
+    p_done       = '1;
+    p_denied     = '0;
+    ret_en       = '0;
+    sram_off     = '0;
+    fw_answered  = 1'b0;
+    aon_answered = 1'b0;
+    fw_rest      = 1'b0;
+    aon_rest     = 1'b0;
+    hot_left     = 0;
+    void'($value$plusargs("CYCLES=%d", cycles));
+  end
+
+  always @(negedge clk) begin
+    // requesters drop a request in the cycle after its answer and rest a cycle
+    if (fw_answered) begin
+      fw_req.valid = 1'b0;
+      fw_rest      = 1'b1;
+    end else if (!fw_req.valid) begin
+      if (fw_rest) begin
+        fw_rest = 1'b0;
+      end else if ($urandom_range(59) == 0) begin
+        fw_req = random_request();
+      end
+    end
+    if (aon_answered) begin
+      aon_req.valid = 1'b0;
+      aon_rest      = 1'b1;
+    end else if (!aon_req.valid) begin
+      if (aon_rest) begin
+        aon_rest = 1'b0;
+      end else if ($urandom_range(149) == 0) begin
+        aon_req = random_request();
+        aon_src = req_src_e'($urandom_range(3));
+      end
+    end
+    fw_answered  = fw_req.valid && u_harness.fw_rsp.done;
+    aon_answered = aon_req.valid && u_harness.aon_rsp.done;
+
+    if (hot_left != 0) begin
+      hot_left--;
+      hot = hot_left != 0;
+    end else if ($urandom_range(999) == 0) begin
+      hot      = 1'b1;
+      hot_left = $urandom_range(1, 200);
+    end
+    mode_busy = $urandom_range(19) == 0;
+    us_tick   = $urandom_range(49) == 0;
+    if (cycle > longint'(cycles / 2) && $urandom_range(299) == 0) begin
+      rush_limit = 3'($urandom_range(7));
+    end
+    if ($urandom_range(199) == 0) begin
+      ret_en   = N'($urandom);
+      sram_off = N'($urandom);
+    end
+
+    for (int unsigned d = 0; d < N; d++) begin
+      trickle_ack[d]  = follow(trickle_ack[d], u_harness.trickle_en[d]);
+      main_ack[d]     = follow(main_ack[d], u_harness.main_en[d]);
+      q_stopped[d]    = follow(q_stopped[d], u_harness.q_stop_req[d]);
+      q_running[d]    = follow(q_running[d], !u_harness.q_stop_req[d]);
+      q_denied[d]     = $urandom_range(299) == 0;
+      clk_stopped[d]  = follow(clk_stopped[d], u_harness.clk_stop_req[d]);
+      clk_running[d]  = follow(clk_running[d], !u_harness.clk_stop_req[d]);
+      rst_released[d] = follow(rst_released[d], !u_harness.soft_rst_hold[d]);
+      p_done[d]       = follow(p_done[d], 1'b1);
+      p_denied[d]     = $urandom_range(299) == 0;
+    end
+  end
+
+  // RESULT
+  // Each event below starts at least one of the assertions; a run in which
+  // one never happens fails, because those assertions were not exercised.
+  localparam int unsigned Events = 8;
+  localparam string EventNames[Events] = '{
+      "cluster NORMAL", "root OFF again", "memory FAULT", "three ramping", "switch off",
+      "isolation on", "reset release", "restore"
+  };
+
+  int unsigned seen[Events];
+  logic root_was_normal;
+  logic [N-1:0] main_en_q;
+  logic [N-1:0] iso_en_q;
+  logic [N-1:0] hold_q;
+
+  always @(posedge clk) begin
+    cycle     <= cycle + 1;
+    main_en_q <= u_harness.main_en;
+    iso_en_q  <= u_harness.iso_en;
+    hold_q    <= u_harness.soft_rst_hold;
+    if (u_harness.state[0] == PD_NORMAL) begin
+      root_was_normal <= 1'b1;
+    end
+    if (cycle > 2) begin
+      seen[0] <= seen[0] + (u_harness.state[3] == PD_NORMAL);
+      seen[1] <= seen[1] + (u_harness.state[0] == PD_OFF && root_was_normal);
+      seen[2] <= seen[2] + (u_harness.state[1] == PD_FAULT);
+      seen[3] <= seen[3] + ($countones(u_harness.token_hold) == 3);
+      seen[4] <= seen[4] + $countones(main_en_q & ~u_harness.main_en);
+      seen[5] <= seen[5] + $countones(~iso_en_q & u_harness.iso_en & u_harness.main_en);
+      seen[6] <= seen[6] + $countones(hold_q & ~u_harness.soft_rst_hold & u_harness.powering_up);
+      seen[7] <= seen[7] + $countones(u_harness.ret_restore);
+    end
+  end
+
+  initial begin
+    int unsigned missing;
+    cycle = 0;
+    root_was_normal = 1'b0;
+    for (int unsigned e = 0; e < Events; e++) begin
+      seen[e] = 0;
+    end
+    wait (cycle == longint'(cycles));
+    missing = 0;
+    for (int unsigned e = 0; e < Events; e++) begin
+      $display("FIGURE pd_formal_events %s %0d", EventNames[e], seen[e]);
+      if (seen[e] == 0) begin
+        missing++;
+      end
+    end
+    if (missing != 0) begin
+      $display("TEST FAILED shp_pd_formal_sim (%0d events never seen)", missing);
+    end else begin
+      $display("TEST PASSED shp_pd_formal_sim (%0d cycles)", cycles);
+    end
+    $finish;
+  end
+
+endmodule
