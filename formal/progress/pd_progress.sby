@@ -10,23 +10,38 @@ quiet_bmc
 cover
 
 [options]
-facts: mode prove
-stage1: mode bmc
-stage1: depth 34
-stage2: mode bmc
-stage2: depth 24
-stage3: mode bmc
-stage3: depth 24
-stage4: mode bmc
-stage4: depth 24
-stage5: mode bmc
-stage5: depth 48
-ramp: mode bmc
-ramp: depth 26
-quiet_bmc: mode bmc
-quiet_bmc: depth 45
-cover: mode cover
-cover: depth 60
+--pycode-begin--
+# Progress windows in cycles, the same as Windows in shp_progress_formal.sv:
+# a stage job fails to elaborate while the two differ. The bound is their
+# sum. A clocked assertion fails one step after the cycle it checks, so a
+# window of W cycles runs to depth W + 2.
+windows = [32, 60, 22, 22, 46]
+hold_limit = 24
+stage = {"stage%d" % (k + 1): w for k, w in enumerate(windows)}
+if task == "facts":
+    output("mode prove")
+elif task in stage:
+    output("mode bmc")
+    output("depth %d" % (stage[task] + 2))
+elif task == "ramp":
+    output("mode bmc")
+    output("depth %d" % (hold_limit + 2))
+elif task == "quiet_bmc":
+    output("mode bmc")
+    output("depth 45")
+elif task == "cover":
+    output("mode cover")
+    output("depth 60")
+output("[script]")
+files = "shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_pch_ctl.sv " \
+        "shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal"
+defines = {"facts": "-D FACTS", "ramp": "-D RAMP -D WINDOW -G HoldLimit=%d" % hold_limit,
+           "quiet_bmc": "-D QUIET", "cover": "-D REACH"}
+for name, window in stage.items():
+    defines[name] = "-D STAGE -D WINDOW -G Stage=%s -G Window=%d" % (name[5:], window)
+output("read_slang -D SYNTHESIS -D FORMAL %s -I . %s" % (defines[task], files))
+output("prep -top shp_progress_formal")
+--pycode-end--
 
 [engines]
 facts: abc pdr
@@ -39,18 +54,6 @@ ramp: abc bmc3
 quiet_bmc: abc bmc3
 cover: smtbmc yices
 
-[script]
-facts: read_slang -D SYNTHESIS -D FORMAL -D FACTS -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-stage1: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=1 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-stage2: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=2 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-stage3: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=3 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-stage4: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=4 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-stage5: read_slang -D SYNTHESIS -D FORMAL -D STAGE -D WINDOW -G Stage=5 -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-ramp: read_slang -D SYNTHESIS -D FORMAL -D RAMP -D WINDOW -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-quiet_bmc: read_slang -D SYNTHESIS -D FORMAL -D QUIET -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-cover: read_slang -D SYNTHESIS -D FORMAL -D REACH -I . shp_pkg.sv shp_sync_2ff.sv shp_pd_sched.sv shp_pd_ctl.sv shp_qch_ctl.sv shp_progress_follower.sv shp_progress_formal.sv --top shp_progress_formal
-prep -top shp_progress_formal
-
 [files]
 ../../rtl/pkg/shp_pkg.sv
 ../../rtl/pkg/shp_assert.svh
@@ -58,5 +61,6 @@ prep -top shp_progress_formal
 ../../rtl/power/shp_pd_sched.sv
 ../../rtl/power/shp_pd_ctl.sv
 ../../rtl/lpi/shp_qch_ctl.sv
+../../rtl/lpi/shp_pch_ctl.sv
 shp_progress_follower.sv
 shp_progress_formal.sv

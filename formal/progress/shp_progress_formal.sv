@@ -2,9 +2,11 @@
 module shp_progress_formal
   import shp_pkg::*;
 #(
-    parameter int unsigned Bound = 144,
-    parameter int unsigned Quiet = 16,
-    parameter int unsigned Stage = 1
+    parameter int unsigned Windows[5] = '{32, 60, 22, 22, 46},
+    parameter int unsigned Window    = 32,   // window of a stage job, as pd_progress.sby gives it
+    parameter int unsigned HoldLimit = 24,
+    parameter int unsigned Quiet     = 16,
+    parameter int unsigned Stage     = 1
 ) (
     input logic           clk_i,
     input pd_req_t        fw_req_i,
@@ -18,29 +20,34 @@ module shp_progress_formal
     input logic     [3:0] main_move_i,
     input logic     [3:0] clk_move_i,
     input logic     [3:0] rst_move_i,
-    input logic     [3:0] dev_move_i
+    input logic     [3:0] dev_move_i,
+    input logic           p_move_i
 );
 
   localparam int unsigned N = 4;
+  localparam int unsigned Cluster = 3;
   localparam int unsigned PwrgoodCycles = 3;
-  localparam int unsigned CountW = $clog2(Bound + 1);
-  localparam int unsigned Stages = N + 1;
-  localparam int unsigned Window[Stages] = '{32, 22, 22, 22, 46};
+  localparam int unsigned Stages = 5;
 
   function automatic int unsigned window_sum();
     int unsigned sum;
     sum = 0;
     for (int unsigned m = 0; m < Stages; m++) begin
-      sum += Window[m];
+      sum += Windows[m];
     end
     return sum;
   endfunction
 
-  if (window_sum() != Bound) begin : g_window_check
-    $error("progress windows add up to %0d, not to the bound %0d", window_sum(), Bound);
-  end
+  localparam int unsigned Bound = window_sum();
+  localparam int unsigned CountW = $clog2(Bound + 1);
 
-  // D0 root (NOC), D1 and D2 on D0 (memories), D3 on D1 and D0 (a cluster)
+`ifdef STAGE
+  if (Stage < 1 || Stage > Stages || Window != Windows[Stage-1]) begin : g_window_check
+    $error("stage %0d runs a window of %0d cycles, the harness table has another", Stage, Window);
+  end
+`endif
+
+  // D0 root (NOC), D1 and D2 on D0 (memories), D3 on D1 and D0 (a cluster with its P-Channel)
   localparam logic [N-1:0][N-1:0] Parents = '{4'b0011, 4'b0001, 4'b0001, 4'b0000};
   localparam logic [N-1:0][LEVEL_W-1:0] Levels = '{2'd2, 2'd1, 2'd1, 2'd0};
   localparam pstate_row_t [2:0] Rows = '{
@@ -104,6 +111,9 @@ module shp_progress_formal
   logic [N-1:0] q_stopped;
   logic [N-1:0] q_denied;
   logic [N-1:0] q_running;
+  pstate_e [N-1:0] p_req_state;
+  logic [N-1:0] p_done;
+  logic [N-1:0] p_denied;
 
   shp_pd_sched #(
       .NumDomains  (N),
@@ -137,14 +147,15 @@ module shp_progress_formal
       .dom_src_o          ()
   );
 
-  logic [N-1:0][3:0] dom_fact;
+  logic [N-1:0][4:0] dom_fact;
   logic [N-1:0] chains_open;
   logic [N-1:0] device_running;
   logic [N-1:0] q_exiting;
 
   for (genvar d = 0; d < N; d++) begin : g_dom
     shp_pd_ctl #(
-        .HasRetention(1'b1)
+        .HasRetention(1'b1),
+        .HasPChannel (d == Cluster)
     ) u_ctl (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
@@ -168,8 +179,8 @@ module shp_progress_formal
         .clk_stopped_i   (clk_gated[d]),
         .clk_running_i   (!clk_gated[d]),
         .rst_released_i  (rst_released[d]),
-        .p_done_i        (1'b1),
-        .p_denied_i      (1'b0),
+        .p_done_i        (p_done[d]),
+        .p_denied_i      (p_denied[d]),
         .state_o         (state[d]),
         .token_hold_o    (token_hold[d]),
         .powering_up_o   (powering_up[d]),
@@ -183,7 +194,7 @@ module shp_progress_formal
         .clk_stop_req_o  (clk_stop_req[d]),
         .clk_stop_arm_o  (clk_stop_arm[d]),
         .soft_rst_hold_o (soft_rst_hold[d]),
-        .p_req_state_o   (),
+        .p_req_state_o   (p_req_state[d]),
         .done_evt_o      (done_evt[d]),
         .deny_evt_o      (deny_evt[d]),
         .timeout_evt_o   (timeout_evt[d])
@@ -230,6 +241,73 @@ module shp_progress_formal
         .q_o   (qacceptn)
     );
 
+    // P-CHANNEL AND ITS DEVICE
+    // The cluster device follows PREQ with PACCEPT, never denies and keeps
+    // PACTIVE low. It is held with PACCEPT low while the domain reset is
+    // asserted.
+    logic p_fact;
+
+    if (d == Cluster) begin : g_pch
+      logic preq;
+      logic paccept;
+      pstate_e pstate;
+      logic unused_wake;
+      logic unused_timeout;
+      logic unused_forced;
+
+      shp_pch_ctl u_pch (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_n),
+          .us_tick_i     (1'b0),
+          .timeout_us_i  (CNT_W'(2)),
+          .req_state_i   (p_req_state[d]),
+          .force_i       (force_on[d]),
+          .rst_asserted_i(!rst_released[d]),
+          .done_o        (p_done[d]),
+          .denied_o      (p_denied[d]),
+          .wake_o        (unused_wake),
+          .timeout_evt_o (unused_timeout),
+          .forced_evt_o  (unused_forced),
+          .preq_o        (preq),
+          .pstate_o      (pstate),
+          .paccept_i     (paccept),
+          .pdeny_i       (1'b0),
+          .pactive_i     ('0)
+      );
+
+      shp_progress_follower u_p_device (
+          .clk_i (clk_i),
+          .rst_ni(rst_n && rst_released[d]),
+          .move_i(p_move_i),
+          .d_i   (preq),
+          .q_o   (paccept)
+      );
+
+      // no deny, timeout or force, legal states, PREQ only in P_REQUEST, a
+      // request that moves the state, an accepted state that is current, the
+      // accept low and synchronized in P_STABLE out of reset, and ON asked
+      // for in NORMAL
+      // P_STABLE, P_REQUEST, P_COMPLETE and P_CONTINUE are encoded 0 to 3
+      logic p_stable_idle;
+
+      assign p_stable_idle = !paccept && !u_pch.dev_sync[0] && !u_pch.u_sync_dev.meta_q[0];
+      assign p_fact = !u_pch.forced_q && !u_pch.expired_q && !u_pch.deny_block_q
+                      && u_pch.state_q != 2'd3 && preq == (u_pch.state_q == 2'd1)
+                      && u_pch.dev_sync[5:1] == '0 && u_pch.u_sync_dev.meta_q[5:1] == '0
+                      && (pstate inside {PST_OFF, PST_RET, PST_ON})
+                      && (u_pch.current_q inside {PST_OFF, PST_RET, PST_ON})
+                      && (p_req_state[d] inside {PST_OFF, PST_RET, PST_ON})
+                      && (u_pch.state_q != 2'd1 || pstate != u_pch.current_q)
+                      && (u_pch.state_q != 2'd2 || pstate == u_pch.current_q)
+                      && (u_pch.state_q != 2'd0 || !rst_released[d] || p_stable_idle)
+                      && (!(u_ctl.state_q inside {PD_NORMAL, PD_RESTORE}) || p_req_state[d] == PST_ON)
+                      && !u_ctl.p_denied_q;
+    end else begin : g_no_pch
+      assign p_done[d]   = 1'b1;
+      assign p_denied[d] = 1'b0;
+      assign p_fact      = 1'b1;
+    end
+
     // SWITCH CHAIN, CLOCK AND RESET MODELS
     shp_progress_follower u_trickle (
         .clk_i (clk_i),
@@ -271,7 +349,7 @@ module shp_progress_formal
     logic ctl_ramp;
     logic ctl_hold_reset;
     logic ctl_clock_stop;
-    logic [3:0] fact;
+    logic [4:0] fact;
 
     assign ctl_state = u_ctl.state_q;
     assign ctl_live = u_ctl.live_q;
@@ -293,7 +371,8 @@ module shp_progress_formal
 
     // no fault, deny or backoff, retention flags in step
     assign fact[0] = !(ctl_state inside {PD_QEXIT, PD_FAULT, 4'd15})
-                     && u_ctl.count_q <= CNT_W'(2) && !u_ctl.backoff_q && !u_ctl.p_step_q
+                     && u_ctl.count_q <= CNT_W'(2) && !u_ctl.backoff_q
+                     && (!u_ctl.p_step_q || (d == Cluster && ctl_state == PD_QUIESCE))
                      && (!u_ctl.drain_q || ctl_state == PD_OFF)
                      && !(u_ctl.save_valid_q && (ctl_state inside {PD_ISO_OFF, PD_NORMAL,
                                                                    PD_QUIESCE}))
@@ -301,7 +380,8 @@ module shp_progress_formal
     // registered outputs follow the state
     assign fact[1] = trickle_en[d] == !(ctl_state == PD_OFF)
                      && main_en[d] == !(ctl_state inside {PD_OFF, PD_TRICKLE, PD_POWEROFF})
-                     && q_stop_req[d] == (ctl_state != PD_NORMAL)
+                     && q_stop_req[d] == !(ctl_state == PD_NORMAL
+                                           || (ctl_state == PD_QUIESCE && u_ctl.p_step_q))
                      && token_hold[d] == ctl_ramp
                      && clk_stop_req[d] == ctl_clock_stop
                      && soft_rst_hold[d] == ctl_hold_reset;
@@ -319,6 +399,7 @@ module shp_progress_formal
                           && ctl_state == PD_OFF && target[d])
                      && (!token[d] || u_sched.hold_seen_q[d] || token_hold[d]
                          || ctl_state == PD_OFF || !target[d]);
+    assign fact[4] = p_fact;
     assign dom_fact[d] = fact;
 
     // switch chains open and their synchronizers clear, Q-Channel running
@@ -529,14 +610,14 @@ module shp_progress_formal
     if (rst_n) begin
 `ifdef RAMP
       for (int unsigned d = 0; d < N; d++) begin
-        assert (held[d] < 5'd24);
+        assert (held[d] < 5'(HoldLimit));
       end
 `endif
 `ifdef QUIET
       assert (quiet < 5'(Quiet));
 `endif
 `ifdef STAGE
-      assert (target != target_q || settle < CountW'(Window[Stage-1]) || mark[Stage]);
+      assert (target != target_q || settle < CountW'(Window) || mark[Stage]);
       assert (!done_q || target != target_q || &at_target);
 `endif
 `ifdef FACTS

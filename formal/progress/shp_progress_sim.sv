@@ -6,7 +6,6 @@ module shp_progress_sim;
   import shp_pkg::*;
 
   localparam int unsigned N = 4;
-  localparam int unsigned Bound = 144;
 
   int unsigned cycles = 200000;
   longint cycle;
@@ -36,10 +35,9 @@ module shp_progress_sim;
   logic [N-1:0] clk_move;
   logic [N-1:0] rst_move;
   logic [N-1:0] dev_move;
+  logic p_move;
 
-  shp_progress_formal #(
-      .Bound(Bound)
-  ) u_harness (
+  shp_progress_formal u_harness (
       .clk_i         (clk),
       .fw_req_i      (fw_req),
       .aon_req_i     (aon_req),
@@ -52,7 +50,8 @@ module shp_progress_sim;
       .main_move_i   (main_move),
       .clk_move_i    (clk_move),
       .rst_move_i    (rst_move),
-      .dev_move_i    (dev_move)
+      .dev_move_i    (dev_move),
+      .p_move_i      (p_move)
   );
 
   // STIMULUS
@@ -89,6 +88,7 @@ module shp_progress_sim;
     clk_move     = '0;
     rst_move     = '0;
     dev_move     = '0;
+    p_move       = 1'b0;
     fw_gap       = 0;
     fw_answered  = 1'b0;
     aon_answered = 1'b0;
@@ -147,11 +147,19 @@ module shp_progress_sim;
     clk_move     = slow ? '0 : N'($urandom);
     rst_move     = slow ? '0 : N'($urandom);
     dev_move     = slow ? '0 : N'($urandom);
+    p_move       = slow ? 1'b0 : 1'($urandom);
   end
 
-  // LONGEST WAIT
+  // LONGEST WAIT AND CLUSTER HANDSHAKES
+  int unsigned p_requests;
+  logic preq_q;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    preq_q <= u_harness.g_dom[3].g_pch.preq;
+    if (u_harness.g_dom[3].g_pch.preq && !preq_q) begin
+      p_requests <= p_requests + 1;
+    end
     if (u_harness.target != u_harness.target_q) begin
       since_change <= 0;
       reached      <= 1'b0;
@@ -169,14 +177,17 @@ module shp_progress_sim;
 
   initial begin
     cycle        = 0;
+    p_requests   = 0;
+    preq_q       = 1'b0;
     waits        = 0;
     longest      = 0;
     since_change = 0;
     reached      = 1'b1;
     wait (cycle == longint'(cycles));
     $display("FIGURE progress_longest_wait %0d cycles over %0d settled targets", longest, waits);
-    if (waits == 0) begin
-      $display("TEST FAILED shp_progress_sim (no target reached)");
+    $display("FIGURE progress_cluster_p_requests %0d", p_requests);
+    if (waits == 0 || p_requests == 0) begin
+      $display("TEST FAILED shp_progress_sim (no target reached or no P-Channel request)");
     end else begin
       $display("TEST PASSED shp_progress_sim (%0d cycles)", cycles);
     end
