@@ -130,14 +130,14 @@ synth:
 # One line per job with its result and depth. Jobs run side by side up to
 # JOBS, each with its own log in $(BUILD)/formal. A process of a job may use
 # FORMAL_CPU_LIMIT seconds of CPU and a job FORMAL_WALL_LIMIT seconds in all;
-# a job past either limit fails, as does one without a PASS.
-FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
-               power/pd_bound.sby power/pd_reach.sby clk/clk_pulse.sby:prove clk/clk_pulse.sby:cover \
-               lpi/lpi_order.sby:prove lpi/lpi_order.sby:cover \
+# a job past either limit fails, as does one without a PASS. The longest
+# jobs come first, so that the last slots do not wait on one of them.
+FORMAL_JOBS := progress/pd_progress.sby:stage2 clk/clk_pulse.sby:cover clk/clk_pulse.sby:prove \
                progress/pd_progress.sby:facts progress/pd_progress.sby:stage1 \
-               progress/pd_progress.sby:stage2 progress/pd_progress.sby:stage3 \
-               progress/pd_progress.sby:stage4 progress/pd_progress.sby:stage5 \
-               progress/pd_progress.sby:ramp progress/pd_progress.sby:cover
+               progress/pd_progress.sby:stage3 progress/pd_progress.sby:stage4 \
+               progress/pd_progress.sby:stage5 progress/pd_progress.sby:ramp progress/pd_progress.sby:cover \
+               power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
+               power/pd_bound.sby power/pd_reach.sby lpi/lpi_order.sby:prove lpi/lpi_order.sby:cover
 FORMAL_CPU_LIMIT  ?= 600
 FORMAL_WALL_LIMIT ?= 1800
 
