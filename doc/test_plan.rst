@@ -271,15 +271,33 @@ clock frequencies with the model's prediction.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys jobs under ``formal/`` at 4 domains and
-2 sources, one after the other, and prints one ``formal: <job>: DONE (...)``
-line per job. A job that does not end in PASS fails the target. The harness
-of each unit and its assumptions are described with the unit in
-``doc/interface.rst``. A bounded depth below is the sby depth in steps.
+``make formal`` runs the SymbiYosys jobs of ``FORMAL_JOBS`` under
+``formal/`` at 4 domains and 2 sources. The jobs run side by side, up to
+``JOBS`` at a time, through ``formal/run_jobs.py``. Each job has its own
+log and sby folder in ``build/formal``, and the target prints one line per
+job as it ends and a summary in job order at the end (also written to
+``build/formal/summary.txt``). A line gives the result and the depth:
+``unbounded`` for a PDR proof, the depth in steps for a bounded check, and
+for a cover job its depth and the last step at which a cover was reached.
+
+A job passes only when sby reports PASS. A failed, undecided or erroring
+job fails the target, and so does a job whose log holds no result or whose
+bounded task names no depth. Every process of a job may use
+``FORMAL_CPU_LIMIT`` seconds of CPU (600 by default) and the job
+``FORMAL_WALL_LIMIT`` seconds in all (1800). The first limit is on CPU time
+because the jobs share the machine with the tests in CI, where the wall
+time depends on the load. A job past either limit is reported as TIMEOUT
+and fails.
+
+``make formal JOBS=2`` took 6 minutes of wall time and 9 minutes 13
+seconds of CPU time on the shared 8-core build machine, with every job
+passing. The longest jobs were ``stage2`` (143 seconds of CPU), the clock
+cover (95) and the progress cover (85).
+
+The harness of each unit and its assumptions are described with the unit
+in ``doc/interface.rst``. A bounded depth below is the sby depth in steps.
 Clocked assertions report a violation one step after the cycle they check,
-so a window of W cycles is run to depth W + 2. Two runs of the whole target took
-6 minutes 10 seconds and 7 minutes 40 seconds on the shared 8-core build
-machine, of which the progress jobs took about 3 minutes.
+so a window of W cycles is run to depth W + 2.
 
 .. list-table::
    :header-rows: 1
@@ -322,11 +340,11 @@ machine, of which the progress jobs took about 3 minutes.
      - ``progress/pd_progress.sby:facts``
      - PDR
      - proved, unbounded
-   * - every domain at its target 144 cycles after the last target change,
+   * - every domain at its target 182 cycles after the last target change,
        models answering within 4 cycles, and kept there while the target
        is held
      - ``progress/pd_progress.sby:stage1`` to ``stage5``
-     - bmc3 from every state that satisfies the facts, 34, 24, 24, 24 and
+     - bmc3 from every state that satisfies the facts, 34, 62, 24, 24 and
        48 steps
      - proved, unbounded (with the facts)
    * - a rush token held for at most 24 consecutive cycles
@@ -338,24 +356,81 @@ machine, of which the progress jobs took about 3 minutes.
      - smtbmc cover, 60
      - reached
 
+Each property also runs as a concurrent assertion in a testbench of
+``make test``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Jobs
+     - Concurrent assertions
+     - Unit
+   * - ``power/*``
+     - ``formal/power/shp_pd_formal_sva.sv``, bound into the power harness,
+       besides the assertions of ``shp_pd_ctl`` and ``shp_pd_sched``
+     - ``pdformal``, and ``power`` for the RTL assertions
+   * - ``clk/*``
+     - pulse-width assertions on every generated clock, every undivided
+       slice clock and the divider output
+     - ``clkgen``, ``clkdiv``
+   * - ``lpi/*``
+     - pin-order assertions of ``shp_qch_ctl`` and ``shp_pch_ctl``, and
+       ``DoneMatchesDevice_A`` of the LPI testbench
+     - ``lpi``
+   * - ``progress/*``
+     - ``formal/progress/shp_progress_sva.sv``, bound into the progress
+       harness
+     - ``progress``
+
+The ``pdformal`` bench drives the power harness with random requests on
+both ports, hot shutdown, MODE_BUSY, microsecond ticks and RUSH_LIMIT,
+which stays at 2 for the first half of the run, where the fixed-limit
+assertion applies. Every answer of the harness is free in the proofs, so
+the bench's models follow the controller outputs after a random delay and
+now and then take any value. The file list is
+``formal/power/pd_formal_sim.f``. The bench counts the events that start
+the assertions (the cluster in NORMAL, the root OFF again, a FAULT, three
+ramps, switch-off, isolation, reset release, restore) and fails when one
+never occurs. On seed 1 it ran 100,000 cycles in the simulator and in
+Verilator with no failed assertion. A copy with the power-good count in
+the assertions raised from 3 to 4, and one with the fixed limit lowered to
+one ramp, each fail in the simulator within 20,000 cycles.
+
 How the progress bound is proved
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-PDR gave no result on the bound stated directly over the harness in 25
-minutes, and one check of the whole 144-cycle window from the facts below
-gave none in 13 minutes, so we split the proof into windows.
+The harness in ``formal/progress`` holds the scheduler and four domain
+controllers: the root D0, two level-1 domains D1 and D2 and the cluster D3
+on D0 and D1. D3 has its P-Channel controller, so its power-down moves the
+P-Channel to OFF or RET before the Q-Channel quiesce, and after a power-up
+it waits in NORMAL until the P-Channel reports ON before it can go down
+again. Every model answers within 4 cycles: the switch chains, the clock
+and reset models, the Q-Channel device and the P-Channel device, which
+follows PREQ with PACCEPT, never denies and keeps PACTIVE low.
+
+On the harness without the P-Channel, PDR gave no result on the bound
+stated directly in 25 minutes, and one check of the whole 144-cycle window
+from the facts below gave none in 13 minutes, so we split the proof into
+windows.
 
 The ``facts`` job proves with PDR, from reset, a set of facts that hold in
-every reachable state of the harness. The device never denies and the
+every reachable state of the harness. The devices never deny and the
 microsecond tick is held low, so no controller times out, sees a deny or
 forces a handshake, and FAULT, the deny backoff and the forced Q-Channel
-states are never reached. The registered outputs of each domain controller
-(switch enables, Q-Channel stop request, token hold, clock stop request,
-soft reset hold) follow its state. The Q-Channel is in Q_STOPPED outside NORMAL and QUIESCE, and the
-domain reset is released whenever the soft reset hold is low outside RESET.
-A token is held by a ramping domain or is about to be, the targets and a
-checked candidate keep every parent edge, a live domain has its parents
-NORMAL, and the scheduler's age order is strict among the waiting domains.
+and P-Channel states are never reached. The registered outputs of each
+domain controller (switch enables, Q-Channel stop request, token hold,
+clock stop request, soft reset hold) follow its state, the Q-Channel stop
+request staying low in QUIESCE while the cluster's P-Channel step runs.
+The Q-Channel is in Q_STOPPED outside NORMAL and QUIESCE, and the domain
+reset is released whenever the soft reset hold is low outside RESET. The
+cluster's P-Channel controller has legal PSTATE values, raises PREQ only
+in P_REQUEST, requests a state other than the accepted one, has the
+accepted state current in P_COMPLETE, and sees PACCEPT low at the pin and
+in its synchronizer in P_STABLE out of reset. The domain controller asks
+for ON in NORMAL and RESTORE. A token is held by a ramping domain or is
+about to be, the targets and a checked candidate keep every parent edge, a
+live domain has its parents NORMAL, and the scheduler's age order is
+strict among the waiting domains.
 
 Each ``stage`` job then starts the harness from any state that satisfies
 the facts and the milestone of the window before it. Every other register
@@ -373,65 +448,114 @@ and in NORMAL only with its Q-Channel running and its clocks on.
 
    * - Window
      - Cycles
+     - Depth
      - Milestone at its end
    * - 1
      - 32
+     - 34
      - every domain ready, at most 3 ramps left
    * - 2
-     - 22
-     - every domain ready, at most 2 ramps left, the level-2 domain OFF if
-       it is to be off
+     - 60
+     - 62
+     - every domain ready, at most 2 ramps left, the cluster OFF if it is
+       to be off
    * - 3
      - 22
+     - 24
      - every domain ready, at most 1 ramp left, every level-1 and level-2
        domain that is to be off OFF
    * - 4
      - 22
+     - 24
      - no ramp left, every domain that is to be off OFF
    * - 5
      - 46
+     - 48
      - every domain at its target
 
-The windows cover every reachable state. Take the last cycle t0 at which
-the target changed. The state at t0 is reachable, so it satisfies the
-facts, and window 1 gives its milestone at t0 + 32. That state is reachable
-as well, so window 2 applies from it, and so on, up to every domain at its
-target at t0 + 144. Window 5 also checks that every domain stays at its
-target while the target is held, from every state that satisfies the facts
-and milestone 4. A state with every domain at its target is one of them,
-so this carries the result past t0 + 144. The harness fails to elaborate if
-the windows do not add up to the bound.
+The bound is the sum of the windows, 182 cycles. The windows cover every
+reachable state. Take the last cycle t0 at which the target changed. The
+state at t0 is reachable, so it satisfies the facts, and window 1 gives its
+milestone at t0 + 32. That state is reachable as well, so window 2 applies
+from it, and so on, up to every domain at its target at t0 + 182. Window 5
+also checks that every domain stays at its target while the target is
+held, from every state that satisfies the facts and milestone 4. A state
+with every domain at its target is one of them, so this carries the result
+past t0 + 182.
 
-Every window fails when it is shortened (window 1 at 30 cycles, windows 2
-to 4 at 19, window 5 at 34), so none of them holds vacuously. They pass at
-31, 20, 20, 20 and 35 cycles, so the same proof closes at 126 cycles. The
-stated bound stays at 144. The rush-token hold bound uses the same facts
-with one 26-step window from a hold count of zero.
+Window 2 holds the cluster's power-down. The traces that fail it at
+shorter lengths start with the cluster in NORMAL after a power-down was
+cancelled in its P-Channel step:
+the P-Channel first finishes the move to OFF, then returns to ON, and only
+then can the power-down start and move it to OFF again before the
+Q-Channel quiesce. The window fails at 56 cycles and passes at 58, and
+60 gives two cycles of margin. The other windows fail when shortened
+(window 1 at 30 cycles, windows 3 and 4 at 19, window 5 at 34) and
+pass at 31, 20, 20 and 35 cycles, so none of them holds vacuously. With
+window 2 at 58 the same proof closes at 164 cycles, and the stated bound
+stays at 182. The rush-token hold bound uses the same facts with
+one 26-step window from a hold count of zero.
+
+Before the cluster had its P-Channel, the same windows were 32, 22, 22, 22
+and 46 cycles, and the bound was 144 cycles.
 
 The earlier check that some domain controller changes state within 16
 cycles while a domain is off its target remains as the task ``quiet_bmc``
-(bmc3 from reset, depth 45, about 6 minutes). ``make formal`` no longer runs
-it, because the bound above covers the wait. From states that satisfy the
-facts it fails at 17 cycles, on a forced power-down that starts while the
-Q-Channel is still leaving Q_STOPPED.
+(bmc3 from reset, depth 45). ``make formal`` does not run it, because the
+bound above covers the wait, and it was not run on the harness with the
+P-Channel. On the harness without it, and from states that satisfy the
+facts, it failed at 17 cycles, on a forced power-down that starts while
+the Q-Channel is still leaving Q_STOPPED.
+
+Re-tuning a window
+~~~~~~~~~~~~~~~~~~
+
+A change of a controller's timing moves the windows that hold its steps.
+The power-down of the cluster is in window 2, that of the level-1 domains
+in window 3 and that of the root in window 4. The ramps are spread over
+windows 1 to 4, and the last ramp with the power-good count, the reset
+release and the restore is in window 5. To re-tune after such a change:
+
+- Run ``make formal``. A stage job that fails names its window, and its
+  trace is ``engine_0/trace.vcd`` in the job's folder under
+  ``build/formal``. A failing ``facts`` job means that a new state or
+  register breaks a fact, which is then fixed first.
+- Find the shortest window that passes. Change ``windows`` at the top of
+  ``formal/progress/pd_progress.sby`` and ``Windows`` in
+  ``shp_progress_formal.sv`` together, because a stage job stops at
+  elaboration while the two differ, and run the stage alone
+  (``sby -f pd_progress.sby stage2`` in ``formal/progress``). The depth
+  follows the window.
+- Keep two cycles of margin over the shortest passing window, and record
+  that one cycle less than the shortest passing window fails, so that the
+  window is shown not to hold vacuously.
+- The bound is the new sum. Update it here, in the table above and in
+  the progress section of the specification, and run unit ``progress``,
+  whose assertions take the windows from the harness.
 
 Simulation of the progress properties
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``formal/progress/shp_progress_sva.sv`` holds the progress bound, the
-target kept after it is reached, the rush-token hold bound and the
-harness's assumptions on its requesters and RUSH_LIMIT as concurrent
-assertions, bound into the harness. ``shp_progress_sim`` drives the harness
-with random requests on both ports, hot shutdown pulses, RUSH_LIMIT,
-retention and model delays, with phases in which every model answers on
-the fourth cycle. The file list is ``formal/progress/progress_sim.f``. The
-bench prints the longest wait as a ``FIGURE`` line and runs with the unit
-testbenches in ``make test`` (unit ``progress``).
+``formal/progress/shp_progress_sva.sv`` holds the properties of the
+progress jobs as concurrent assertions, bound into the harness: the facts,
+each milestone at the end of its window counted from the last target
+change, the bound, the target kept after it is reached, the rush-token
+hold bound and the harness's assumptions on its requesters and
+RUSH_LIMIT. The covers of the cover job are cover properties there.
+``shp_progress_sim`` drives the harness with random requests on both ports,
+hot shutdown pulses, RUSH_LIMIT, retention and model delays, the P-Channel
+device's included, with phases in which every model answers on the fourth
+cycle. The file list is ``formal/progress/progress_sim.f``. The bench
+prints the longest wait and the number of P-Channel requests of the
+cluster as ``FIGURE`` lines, fails when either is zero, and runs with the
+unit testbenches in ``make test`` (unit ``progress``).
 
-We ran it in the simulator on seeds 1 to 4 for 500,000 cycles each and in
-Verilator for 200,000 cycles. No assertion failed, and the longest wait was
-82 cycles in the simulator and 69 in Verilator. A copy with the bound
-lowered to 40 cycles fails ``ProgressBound_A`` in both.
+We ran it in the simulator on seeds 1 to 4 for 200,000 cycles each and in
+Verilator on seed 1. No assertion failed. The longest wait was 88 cycles
+in the simulator (seeds 1 and 3) and 67 in Verilator, and the cluster
+made 107 to 136 P-Channel requests per seed. A copy with every window
+lowered to 10 cycles fails ``MilestoneOnTime_A`` and ``ProgressBound_A``
+in the simulator.
 
 Random mixed traffic
 --------------------
