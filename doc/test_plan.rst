@@ -351,7 +351,7 @@ so a window of W cycles is run to depth W + 2.
      - ``progress/pd_progress.sby:ramp``
      - bmc3 from every state that satisfies the facts, 26 steps
      - proved, unbounded (with the facts)
-   * - reachability of every domain NORMAL and of a 10-cycle quiet window
+   * - reachability of every domain NORMAL
      - ``progress/pd_progress.sby:cover``
      - smtbmc cover, 60
      - reached
@@ -505,7 +505,9 @@ cycles while a domain is off its target remains as the task ``quiet_bmc``
 bound above covers the wait, and it was not run on the harness with the
 P-Channel. On the harness without it, and from states that satisfy the
 facts, it failed at 17 cycles, on a forced power-down that starts while
-the Q-Channel is still leaving Q_STOPPED.
+the Q-Channel is still leaving Q_STOPPED. Its cover of a 10-cycle quiet
+window is left to simulation, because the solver took over 9 minutes on
+it with the power-up that gates the clocks again in WTGOOD.
 
 Re-tuning a window
 ~~~~~~~~~~~~~~~~~~
@@ -541,7 +543,8 @@ progress jobs as concurrent assertions, bound into the harness: the facts,
 each milestone at the end of its window counted from the last target
 change, the bound, the target kept after it is reached, the rush-token
 hold bound and the harness's assumptions on its requesters and
-RUSH_LIMIT. The covers of the cover job are cover properties there.
+RUSH_LIMIT. The cover of the cover job and the 10-cycle quiet window are
+cover properties there.
 ``shp_progress_sim`` drives the harness with random requests on both ports,
 hot shutdown pulses, RUSH_LIMIT, retention and model delays, the P-Channel
 device's included, with phases in which every model answers on the fourth

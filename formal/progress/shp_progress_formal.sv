@@ -624,10 +624,10 @@ module shp_progress_formal
       assert (facts_hold);
 `endif
 `ifdef REACH
-      // the properties are not vacuous: every domain reaches NORMAL, and
-      // quiet windows of 10 cycles occur
+      // The bound is not vacuous: every domain reaches NORMAL. The 10-cycle
+      // quiet window of quiet_bmc is covered in simulation only, because the
+      // solver can take minutes on it and make formal does not run quiet_bmc.
       cover (&at_target && target == 4'hF && settle > 0);
-      cover (quiet == 5'd10);
 `endif
     end
   end
