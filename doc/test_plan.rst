@@ -506,8 +506,8 @@ bound above covers the wait, and it was not run on the harness with the
 P-Channel. On the harness without it, and from states that satisfy the
 facts, it failed at 17 cycles, on a forced power-down that starts while
 the Q-Channel is still leaving Q_STOPPED. Its cover of a 10-cycle quiet
-window is left to simulation, because the solver took over 9 minutes on
-it with the power-up that gates the clocks again in WTGOOD.
+window is left to simulation, because on a variant of the power-up
+sequence the solver had not reached it after 9 minutes.
 
 Re-tuning a window
 ~~~~~~~~~~~~~~~~~~
