@@ -289,10 +289,10 @@ because the jobs share the machine with the tests in CI, where the wall
 time depends on the load. A job past either limit is reported as TIMEOUT
 and fails.
 
-``make formal JOBS=2`` took 6 minutes of wall time and 9 minutes 13
-seconds of CPU time on the shared 8-core build machine, with every job
-passing. The longest jobs were ``stage2`` (143 seconds of CPU), the clock
-cover (95) and the progress cover (85).
+``make formal JOBS=2`` took 5 minutes 21 seconds of wall time and 8
+minutes 28 seconds of CPU time on the shared 8-core build machine, with
+every job passing. The longest jobs were ``stage2`` (128 seconds of CPU)
+and the clock cover (103).
 
 The harness of each unit and its assumptions are described with the unit
 in ``doc/interface.rst``. A bounded depth below is the sby depth in steps.
