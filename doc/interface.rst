@@ -442,6 +442,11 @@ power state rows are those of the architecture and are held as constants in
 NOC, MEMCTL, L2, HOST, MGMT, BOOTROM, DMA, PERIPH. Reset ``r`` below 24 belongs
 to domain ``r``, and resets 24 to 31 are the cluster cores of CL0 to CL7.
 
+Enumerations shared through ``shp_pkg`` whose values are register field codes
+(``PD_OFF``, ``MODE_ACTIVE``, ``SRC_RO`` and the like) keep upper-case names,
+while the states of a machine local to one module are CamelCase with a prefix
+of their own (``ModeActive``, ``QRun``, ``DvfsIdle``).
+
 .. list-table:: Valid power states (1 on, 0 off, X either)
    :header-rows: 1
 

@@ -71,30 +71,30 @@ module shp_dvfs_rail
   endfunction
 
   typedef enum logic [4:0] {
-    ST_IDLE,
-    ST_START,
-    ST_VREG_CODE,
-    ST_VREG_REQ,
-    ST_PARK,
-    ST_PLL_OFF,
-    ST_PLL_CFG,
-    ST_PLL_LOCK,
-    ST_PLL_SETTLE,
-    ST_SWITCH,
-    ST_MOVE,
-    ST_OLD_OFF,
-    ST_RETURN,
-    ST_DONE,
-    ST_OFF_PARK,
-    ST_OFF_PLL,
-    ST_OFF
+    DvfsIdle,
+    DvfsStart,
+    DvfsVregCode,
+    DvfsVregReq,
+    DvfsPark,
+    DvfsPllOff,
+    DvfsPllCfg,
+    DvfsPllLock,
+    DvfsPllSettle,
+    DvfsSwitch,
+    DvfsMove,
+    DvfsOldOff,
+    DvfsReturn,
+    DvfsDone,
+    DvfsOffPark,
+    DvfsOffPll,
+    DvfsOff
   } rail_state_e;
 
   // System OFF phase of the controller
   typedef enum logic [1:0] {
-    OFF_NONE,
-    OFF_ENTRY,
-    OFF_EXIT
+    OffNone,
+    OffEntry,
+    OffExit
   } off_mode_e;
 
   // TARGET REGISTERS
@@ -252,7 +252,7 @@ module shp_dvfs_rail
   assign vreg_expired  = timer_q >= vreg_timeout_us_i;
   assign lock_expired  = timer_q >= lock_timeout_us_i;
   assign slices_late   = timer_q >= shp_dvfs_pkg::SWITCH_TIMEOUT_US;
-  assign off_exit      = off_mode_q == OFF_EXIT;
+  assign off_exit      = off_mode_q == OffExit;
   assign parked_all    = &(~(park_set_q | candidate_q) | settled_q);
   assign returned_all  = &(~park_set_q | returned_q);
   // After a failed relock in a raise the voltage goes back to the old code
@@ -267,7 +267,7 @@ module shp_dvfs_rail
     assign unused_pair = relocking_q[1];
   end
 
-  // Outcome of the lock wait, decided in ST_SWITCH
+  // Outcome of the lock wait, decided in DvfsSwitch
   logic lock_good_q;
   logic lock_seen_q;
   logic lock_abort;
@@ -276,115 +276,116 @@ module shp_dvfs_rail
 
   assign lock_abort = ~lock_good_q | ~lock_seen_q;
   // A COMPUTE move that times out goes back to the old PLL once, in the same state
-  assign move_back = (state_q == ST_MOVE) & ~moved_off_old & slices_late & ~restoring_q;
+  assign move_back = (state_q == DvfsMove) & ~moved_off_old & slices_late & ~restoring_q;
   assign timer_restart = move_back
                        | ((state_d != state_q)
-                          & (state_d inside {ST_VREG_CODE, ST_PLL_CFG, ST_PARK, ST_MOVE, ST_RETURN,
-                                             ST_OFF_PARK}));
+                          & (state_d inside {DvfsVregCode, DvfsPllCfg, DvfsPark, DvfsMove, DvfsReturn,
+                                             DvfsOffPark}));
 
   // Step after the regulator in an OFF entry or exit
   function automatic rail_state_e off_after_vreg(logic settled);
-    if (off_mode_q == OFF_ENTRY) return ST_OFF;
-    if (!settled) return ST_DONE;
-    if (off_pll_q) return ST_PLL_CFG;
-    if ((park_set_q & ~off_keep_q) != '0) return ST_RETURN;
-    return ST_DONE;
+    if (off_mode_q == OffEntry) return DvfsOff;
+    if (!settled) return DvfsDone;
+    if (off_pll_q) return DvfsPllCfg;
+    if ((park_set_q & ~off_keep_q) != '0) return DvfsReturn;
+    return DvfsDone;
   endfunction
 
   // Next step from the pending flags, voltage first on a raise
   function automatic rail_state_e next_step(logic v_first, logic need_v, logic need_f);
-    if (v_first && need_v) return ST_VREG_CODE;
-    if (need_f) return Pair ? ST_PLL_CFG : ST_PARK;
-    if (need_v) return ST_VREG_CODE;
-    return ST_DONE;
+    if (v_first && need_v) return DvfsVregCode;
+    if (need_f) return Pair ? DvfsPllCfg : DvfsPark;
+    if (need_v) return DvfsVregCode;
+    return DvfsDone;
   endfunction
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      ST_IDLE: begin
-        if (off_i) state_d = ST_OFF_PARK;
-        else if (start) state_d = ST_START;
+      DvfsIdle: begin
+        if (off_i) state_d = DvfsOffPark;
+        else if (start) state_d = DvfsStart;
       end
-      ST_START: begin
-        state_d = refuse ? ST_DONE : next_step(raise_q, 1'b1, relock_needed);
+      DvfsStart: begin
+        state_d = refuse ? DvfsDone : next_step(raise_q, 1'b1, relock_needed);
       end
-      ST_VREG_CODE: begin
-        if (vreg_expired) state_d = (off_mode_q != OFF_NONE) ? off_after_vreg(1'b0) : ST_DONE;
-        else if (!vreg_ack_i) state_d = ST_VREG_REQ;
+      DvfsVregCode: begin
+        if (vreg_expired) state_d = (off_mode_q != OffNone) ? off_after_vreg(1'b0) : DvfsDone;
+        else if (!vreg_ack_i) state_d = DvfsVregReq;
       end
-      ST_VREG_REQ: begin
-        if (off_mode_q != OFF_NONE) begin
+      DvfsVregReq: begin
+        if (off_mode_q != OffNone) begin
           if (vreg_ack_i) state_d = off_after_vreg(1'b1);
           else if (vreg_expired) state_d = off_after_vreg(1'b0);
         end else if (vreg_ack_i) begin
           state_d = next_step(raise_q, 1'b0, need_f_q);
         end else if (vreg_expired) begin
-          state_d = ST_DONE;
+          state_d = DvfsDone;
         end
       end
-      ST_PARK: begin
-        if (parked_all) state_d = ST_PLL_OFF;
-        else if (slices_late) state_d = had_pll_q ? ST_RETURN : next_step(1'b0, abort_need_v, 1'b0);
+      DvfsPark: begin
+        if (parked_all) state_d = DvfsPllOff;
+        else if (slices_late)
+          state_d = had_pll_q ? DvfsReturn : next_step(1'b0, abort_need_v, 1'b0);
       end
-      ST_PLL_OFF: begin
-        state_d = ST_PLL_CFG;
+      DvfsPllOff: begin
+        state_d = DvfsPllCfg;
       end
-      ST_PLL_CFG: begin
-        if (!lock) state_d = ST_PLL_LOCK;
-        else if (lock_expired) state_d = ST_SWITCH;
+      DvfsPllCfg: begin
+        if (!lock) state_d = DvfsPllLock;
+        else if (lock_expired) state_d = DvfsSwitch;
       end
-      ST_PLL_LOCK: begin
-        if (lock) state_d = ST_PLL_SETTLE;
-        else if (lock_expired) state_d = ST_SWITCH;
+      DvfsPllLock: begin
+        if (lock) state_d = DvfsPllSettle;
+        else if (lock_expired) state_d = DvfsSwitch;
       end
-      ST_PLL_SETTLE: begin
-        if (!lock || settle_q == SettleLast) state_d = ST_SWITCH;
+      DvfsPllSettle: begin
+        if (!lock || settle_q == SettleLast) state_d = DvfsSwitch;
       end
-      ST_SWITCH: begin
+      DvfsSwitch: begin
         if (off_exit) begin
-          state_d = lock_abort ? ST_DONE : ST_RETURN;
+          state_d = lock_abort ? DvfsDone : DvfsReturn;
         end else if (lock_abort) begin
-          if (!Pair && had_pll_q && !restoring_q) state_d = ST_PLL_CFG;
+          if (!Pair && had_pll_q && !restoring_q) state_d = DvfsPllCfg;
           else state_d = next_step(1'b0, aborting_q ? need_v_q : abort_need_v, 1'b0);
         end else if (!Pair || (in_place_q && park_set_q != '0)) begin
           // A pair left parked by a failed OFF exit returns its slices too
-          state_d = ST_RETURN;
+          state_d = DvfsReturn;
         end else if (!in_place_q) begin
-          state_d = ST_MOVE;
+          state_d = DvfsMove;
         end else begin
           state_d = next_step(raise_q, need_v_q, 1'b0);
         end
       end
-      ST_MOVE: begin
-        if (moved_off_old || (slices_late && restoring_q)) state_d = ST_OLD_OFF;
+      DvfsMove: begin
+        if (moved_off_old || (slices_late && restoring_q)) state_d = DvfsOldOff;
       end
-      ST_OLD_OFF: begin
+      DvfsOldOff: begin
         state_d = next_step(raise_q, need_v_q, 1'b0);
       end
-      ST_RETURN: begin
+      DvfsReturn: begin
         if (off_exit) begin
-          if (returned_all || slices_late) state_d = ST_DONE;
+          if (returned_all || slices_late) state_d = DvfsDone;
         end else if (returned_all || (slices_late && (aborting_q || restoring_q))) begin
           state_d = next_step(raise_q, need_v_q, 1'b0);
         end else if (slices_late) begin
-          state_d = ST_DONE;
+          state_d = DvfsDone;
         end
       end
-      ST_DONE: begin
-        state_d = ST_IDLE;
+      DvfsDone: begin
+        state_d = DvfsIdle;
       end
-      ST_OFF_PARK: begin
-        if (parked_all || slices_late) state_d = ST_OFF_PLL;
+      DvfsOffPark: begin
+        if (parked_all || slices_late) state_d = DvfsOffPll;
       end
-      ST_OFF_PLL: begin
-        state_d = ST_VREG_CODE;
+      DvfsOffPll: begin
+        state_d = DvfsVregCode;
       end
-      ST_OFF: begin
-        if (!off_i) state_d = ST_VREG_CODE;
+      DvfsOff: begin
+        if (!off_i) state_d = DvfsVregCode;
       end
       default: begin
-        state_d = ST_IDLE;
+        state_d = DvfsIdle;
       end
     endcase
   end
@@ -396,7 +397,7 @@ module shp_dvfs_rail
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= ST_IDLE;
+      state_q      <= DvfsIdle;
       cur_q        <= '0;
       dst_q        <= '0;
       entry_q      <= '0;
@@ -429,7 +430,7 @@ module shp_dvfs_rail
       settle_q     <= '0;
       park_q       <= '0;
       park_set_q   <= '0;
-      off_mode_q   <= OFF_NONE;
+      off_mode_q   <= OffNone;
       off_pll_q    <= 1'b0;
       off_keep_q   <= '0;
       lock_good_q  <= 1'b0;
@@ -449,11 +450,11 @@ module shp_dvfs_rail
       // A request that arrives while busy is taken when the transition ends
       if (request_q) begin
         hold_q <= 1'b0;
-        if (state_q != ST_IDLE) pending_q <= 1'b1;
+        if (state_q != DvfsIdle) pending_q <= 1'b1;
       end
 
       unique case (state_q)
-        ST_IDLE: begin
+        DvfsIdle: begin
           if (off_i) begin
             // Keep what runs now, the exit puts it back
             dst_q              <= cur_q;
@@ -471,7 +472,7 @@ module shp_dvfs_rail
             refused_q          <= 1'b0;
             pending_q          <= 1'b0;
             err_evt_q          <= '0;
-            off_mode_q         <= OFF_ENTRY;
+            off_mode_q         <= OffEntry;
           end else if (start) begin
             dst_q              <= eff_q;
             entry_q            <= start_entry;
@@ -491,14 +492,14 @@ module shp_dvfs_rail
           end
         end
 
-        ST_START: begin
+        DvfsStart: begin
           need_v_q <= 1'b1;
           need_f_q <= relock_needed;
           refused_q <= refuse;
           err_evt_q.refused <= refuse;
         end
 
-        ST_VREG_CODE: begin
+        DvfsVregCode: begin
           if (vreg_expired) begin
             err_evt_q.vreg_timeout <= 1'b1;
             aborting_q             <= 1'b1;
@@ -507,9 +508,9 @@ module shp_dvfs_rail
           end
         end
 
-        ST_VREG_REQ: begin
+        DvfsVregReq: begin
           // An OFF exit without a PLL returns only the slices that the entry itself parked
-          if (off_exit && state_d == ST_RETURN) begin
+          if (off_exit && state_d == DvfsReturn) begin
             park_set_q <= park_set_q & ~off_keep_q;
             park_q     <= park_q & off_keep_q;
           end
@@ -524,7 +525,7 @@ module shp_dvfs_rail
           end
         end
 
-        ST_PARK: begin
+        DvfsPark: begin
           if (parked_all || !slices_late) begin
             park_set_q <= park_set_q | candidate_q;
             park_q     <= park_set_q | candidate_q;
@@ -540,11 +541,11 @@ module shp_dvfs_rail
           end
         end
 
-        ST_PLL_OFF: begin
+        DvfsPllOff: begin
           en_q[0] <= 1'b0;
         end
 
-        ST_PLL_CFG: begin
+        DvfsPllCfg: begin
           target_pll_q             <= Pair ? (in_place_q ? sel_q : ~sel_q) : 1'b0;
           cfg_q[pll_index()]       <= entry_q.pll;
           lo_q[pll_index()]        <= entry_q.mon_lo;
@@ -554,18 +555,18 @@ module shp_dvfs_rail
           lock_good_q              <= 1'b0;
         end
 
-        ST_PLL_LOCK: begin
+        DvfsPllLock: begin
           en_q[target_pll_q] <= 1'b1;
           settle_q           <= '0;
           if (lock) lock_seen_q <= 1'b1;
         end
 
-        ST_PLL_SETTLE: begin
+        DvfsPllSettle: begin
           settle_q    <= settle_q + 1'b1;
           lock_good_q <= lock;
         end
 
-        ST_SWITCH: begin
+        DvfsSwitch: begin
           relocking_q[target_pll_q] <= 1'b0;
           if (off_exit) begin
             // No second attempt on the exit: the slices stay on the reference
@@ -600,7 +601,7 @@ module shp_dvfs_rail
           end
         end
 
-        ST_MOVE: begin
+        DvfsMove: begin
           if (move_back) begin
             sel_q                    <= ~sel_q;
             restoring_q              <= 1'b1;
@@ -615,11 +616,11 @@ module shp_dvfs_rail
           end
         end
 
-        ST_OLD_OFF: begin
+        DvfsOldOff: begin
           en_q[~sel_q] <= 1'b0;
         end
 
-        ST_RETURN: begin
+        DvfsReturn: begin
           if (returned_all || slices_late) begin
             park_set_q <= (off_exit && !off_pll_q) ? off_keep_q : '0;
           end
@@ -629,7 +630,7 @@ module shp_dvfs_rail
           end
         end
 
-        ST_OFF_PARK: begin
+        DvfsOffPark: begin
           park_set_q <= park_set_q | candidate_q;
           park_q     <= park_set_q | candidate_q;
           if (!parked_all && slices_late) begin
@@ -638,22 +639,22 @@ module shp_dvfs_rail
           end
         end
 
-        ST_OFF_PLL: begin
+        DvfsOffPll: begin
           en_q          <= '0;
           relocking_q   <= '0;
           entry_q.vcode <= park_code_q;
         end
 
-        ST_OFF: begin
+        DvfsOff: begin
           if (!off_i) begin
             entry_q    <= old_entry_q;
-            off_mode_q <= OFF_EXIT;
+            off_mode_q <= OffExit;
           end
         end
 
-        ST_DONE: begin
-          if (off_mode_q != OFF_NONE) begin
-            off_mode_q <= OFF_NONE;
+        DvfsDone: begin
+          if (off_mode_q != OffNone) begin
+            off_mode_q <= OffNone;
             if (aborting_q) begin
               err_q       <= err_evt_q;
               err_pulse_q <= 1'b1;
@@ -678,13 +679,13 @@ module shp_dvfs_rail
   // OUTPUTS
   assign stat_o.cur        = cur_q;
   assign stat_o.target     = eff_q;
-  assign stat_o.busy       = (state_q != ST_IDLE) | start;
+  assign stat_o.busy       = (state_q != DvfsIdle) | start;
   assign stat_o.active_pll = sel_q;
   assign done_evt_o        = done_pulse_q;
   assign err_evt_o         = err_pulse_q;
   assign err_o             = err_q;
   assign park_o            = park_q;
-  assign off_o             = (state_q == ST_OFF) | off_exit;
+  assign off_o             = (state_q == DvfsOff) | off_exit;
   assign pll_sel_o         = sel_q;
   assign vreg_code_o       = vcode_q;
   assign vreg_req_o        = vreq_q;
@@ -704,7 +705,7 @@ module shp_dvfs_rail
   logic [VCODE_W-1:0] run_code_q;
   logic               freq_switch;
 
-  assign freq_switch = (state_q == ST_SWITCH) & ~lock_abort;
+  assign freq_switch = (state_q == DvfsSwitch) & ~lock_abort;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -715,7 +716,7 @@ module shp_dvfs_rail
       else if (vreg_req_o && vreg_code_o < floor_code_q) floor_code_q <= vreg_code_o;
       if (freq_switch) run_code_q <= entry_q.vcode;
       else if (move_back) run_code_q <= old_entry_q.vcode;
-      else if (state_q == ST_OFF_PLL) run_code_q <= '0;
+      else if (state_q == DvfsOffPll) run_code_q <= '0;
     end
   end
 `endif
@@ -734,8 +735,10 @@ module shp_dvfs_rail
   `SHP_COVER(Done_C, done_evt_o, clk_i, rst_ni)
   `SHP_COVER(SwitchTimeout_C, err_evt_o && err_o.switch_timeout, clk_i, rst_ni)
   `SHP_COVER(OffParked_C, off_o, clk_i, rst_ni)
-  `SHP_ASSERT(NoStartInOff_A, off_i && state_q == ST_IDLE |=> state_q == ST_OFF_PARK, clk_i, rst_ni)
-  `SHP_ASSERT(OffPllsDisabled_A, state_q == ST_OFF |-> pll_en_o == '0 && !vreg_req_o, clk_i, rst_ni)
+  `SHP_ASSERT(NoStartInOff_A, off_i && state_q == DvfsIdle |=> state_q == DvfsOffPark, clk_i,
+              rst_ni)
+  `SHP_ASSERT(OffPllsDisabled_A, state_q == DvfsOff |-> pll_en_o == '0 && !vreg_req_o, clk_i,
+              rst_ni)
 
   if (Pair) begin : g_pair_assert
     `SHP_ASSERT(Pll1CfgHeld_A, pll_en_o[1] |-> $stable(pll_cfg_o[1]), clk_i, rst_ni)
@@ -743,7 +746,7 @@ module shp_dvfs_rail
                 $changed(pll_sel_o) |-> pll_en_o[pll_sel_o] && pll_lock_i[pll_sel_o], clk_i, rst_ni)
     `SHP_ASSERT(SpareOffWhenIdle_A, !stat_o.busy |-> !pll_en_o[~pll_sel_o], clk_i, rst_ni)
     `SHP_ASSERT(PairParksOnlyForOff_A,
-                (park_o & ~$past(park_o)) != '0 |-> $past(state_q == ST_OFF_PARK), clk_i, rst_ni)
+                (park_o & ~$past(park_o)) != '0 |-> $past(state_q == DvfsOffPark), clk_i, rst_ni)
     `SHP_COVER(Flip_C, $changed(pll_sel_o), clk_i, rst_ni)
   end
 
