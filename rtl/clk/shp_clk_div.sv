@@ -4,8 +4,9 @@
 module shp_clk_div
   import shp_pkg::*;
 #(
-  parameter bit Gateable  = 1'b1,
-  parameter bit Throttled = 1'b0
+  parameter bit          Gateable    = 1'b1,
+  parameter bit          Throttled   = 1'b0,
+  parameter int unsigned TakeSamples = 7      // equal synchronizer samples before a value is taken
 ) (
   input  logic             clk_i,          // undivided
   input  logic             rst_ni,         // aon reset released in clk_i
@@ -22,9 +23,13 @@ module shp_clk_div
 );
 
   localparam int unsigned CntW = DIV_W - 1;
+  localparam int unsigned StableMax = TakeSamples - 2;
+  localparam int unsigned StableW = $clog2(StableMax + 1);
 
   logic [DIV_W-1:0] div_sync;
   logic [DIV_W-1:0] div_prev_q;
+  logic [StableW-1:0] stable_q;
+  logic             div_equal;
   logic             div_take;
   logic [DIV_W-1:0] next_div;
 
@@ -69,15 +74,28 @@ module shp_clk_div
     .q_o   (div_sync)
   );
 
+  // A value is taken only after TakeSamples equal samples. The slice reads the synchronizer back
+  // on sys_clk and cannot tell an old value from the same value written again, so a target that
+  // moves away and back must not be taken after the slice has read the old value as settled.
+  // Seven samples cover that read-back while the undivided clock runs at most 4/3 of sys_clk.
+  assign div_equal = div_sync == div_prev_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       div_prev_q <= DIV_W'(1);
+      stable_q   <= StableW'(StableMax);
     end else begin
       div_prev_q <= div_sync;
+      if (!div_equal) begin
+        stable_q <= '0;
+      end else if (stable_q != StableW'(StableMax)) begin
+        stable_q <= stable_q + StableW'(1);
+      end
     end
   end
 
-  assign div_take = (div_sync == div_prev_q) && (div_sync != '0) && (div_sync <= DIV_W'(64));
+  assign div_take = div_equal && (stable_q == StableW'(StableMax)) && (div_sync != '0)
+                  && (div_sync <= DIV_W'(64));
   assign next_div = div_take ? div_sync : cur_div_q;
 
   // STOP AND THROTTLE
@@ -255,6 +273,8 @@ module shp_clk_div
   );
 
   // ASSERTIONS
+  `SHP_ASSERT(TakesOnlyStable_A, $changed(cur_div_q) |-> $past(div_sync, TakeSamples) == cur_div_q,
+              clk_i, rst_ni)
   `SHP_ASSERT(BypassNotWithDivided_A, !(bypass_q && div_q), clk_i, rst_ni)
   `SHP_ASSERT(CountInPeriod_A, bypass_q || (cnt_q <= last_q), clk_i, rst_ni)
   `SHP_ASSERT(GateClosedWhenStopped_A, !run_q |-> !gate_en_q, clk_i, rst_ni)

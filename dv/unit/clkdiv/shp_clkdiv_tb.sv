@@ -381,7 +381,8 @@ module shp_clkdiv_tb;
   // The throttle flop rises on a sys_clk edge S. The first synchronizer flop takes it on the next
   // source edge E1, so the divider must remove the first nominal pulse that rises at or after
   // E1 + 2 source periods, pass the next one and remove the one after.
-  task automatic throttle_case(input int n, input int offset_cycles, output realtime latency);
+  task automatic throttle_case(input int n, input int offset_cycles, output realtime latency,
+                               output realtime applied);
     realtime period;
     realtime ref_rise;
     realtime start;
@@ -425,6 +426,9 @@ module shp_clkdiv_tb;
           n, offset_cycles, rises.size(), (rises.size() > 0) ? rises[0] : 0.0, expected.size(),
           expected.size() > 0 ? expected[0] : 0.0));
     latency = swallowed - sys_edge;
+    // The throttle is applied once the last rise that passes before the first removed one is over
+    applied = swallowed - period - sys_edge;
+    if (applied < 0.0) applied = 0.0;
 
     @(posedge sys_clk);
     throttle <= 1'b0;
@@ -436,26 +440,120 @@ module shp_clkdiv_tb;
     realtime shifts[3] = '{0.371, 0.741, 1.113};
     realtime latency;
     realtime worst;
+    realtime applied;
+    realtime worst_applied;
     int      figure;
     set_source(source);
     foreach (dividers[i]) begin
       set_div(dividers[i]);
-      worst = 0.0;
+      worst         = 0.0;
+      worst_applied = 0.0;
       foreach (shifts[s]) begin
         sys_shift = shifts[s];
         sys_cycles(2);
         for (int offset = 0; offset < dividers[i]; offset++) begin
-          throttle_case(dividers[i], offset, latency);
+          throttle_case(dividers[i], offset, latency, applied);
           if (latency > worst) worst = latency;
+          if (applied > worst_applied) worst_applied = applied;
         end
       end
-      figure = int'($ceil(worst / SysPeriod - 0.0001)) + SampleToThrottle;
-      $display("FIGURE crit_to_throttle_%s_div%0d_cycles %0d %0d", opp, dividers[i], figure,
+      figure = int'($floor(worst_applied / SysPeriod)) + 1 + SampleToThrottle;
+      $display("FIGURE throttle_applied_%s_div%0d_cycles %0d %0d", opp, dividers[i], figure,
                ThrottleLimit);
+      check(figure <= ThrottleLimit, $sformatf(
+            "throttle at divider %0d: applied %0d sys_clk cycles after the crit sample",
+            dividers[i], figure));
+      figure = int'($ceil(worst / SysPeriod - 0.0001)) + SampleToThrottle;
+      $display("FIGURE crit_to_first_removed_%s_div%0d_cycles %0d -", opp, dividers[i], figure);
       check(worst <= src_period * real'(dividers[i] + 2) + SysPeriod, $sformatf(
             "throttle at divider %0d: first swallowed pulse %0.3f ns after throttle_i", dividers[i],
             worst));
     end
+  endtask
+
+  // TARGET THAT CHANGES AND CHANGES BACK
+  // The slice's read-back as the specification states it: the running value and the value in the
+  // synchronizer pass two sys_clk flops, and the slice is idle once both read the target on two
+  // cycles in a row. From the first idle cycle on, every divided period must be the target's.
+  logic [DIV_W-1:0] back_run_meta_q;
+  logic [DIV_W-1:0] back_run_q;
+  logic [DIV_W-1:0] back_run_prev_q;
+  logic [DIV_W-1:0] back_seen_meta_q;
+  logic [DIV_W-1:0] back_seen_q;
+  logic [DIV_W-1:0] back_seen_prev_q;
+  logic             slice_idle;
+
+  always_ff @(posedge sys_clk) begin
+    back_run_meta_q  <= div_run;
+    back_run_q       <= back_run_meta_q;
+    back_run_prev_q  <= back_run_q;
+    back_seen_meta_q <= div_seen;
+    back_seen_q      <= back_seen_meta_q;
+    back_seen_prev_q <= back_seen_q;
+  end
+
+  assign slice_idle = back_run_q == div && back_run_prev_q == div && back_seen_q == div
+                    && back_seen_prev_q == div;
+
+  bit      period_check_en;
+  int      period_errors;
+  realtime period_expected;
+  realtime period_last_rise;
+
+  always @(posedge clk_out) begin
+    if (period_check_en && ($realtime - period_last_rise < period_expected - 0.01
+                            || $realtime - period_last_rise > period_expected + 0.01)) begin
+      period_errors++;
+    end
+    period_last_rise = $realtime;
+  end
+
+  task automatic test_change_back(input realtime source);
+    localparam int Base = 2;
+    localparam int Other = 5;
+    int      longest;
+    int      cases;
+    int      failures;
+    // The source changes while the gate is closed, so that no pulse is classed by the wrong period
+    @(posedge sys_clk);
+    stop_req <= 1'b1;
+    wait (gated === 1'b1);
+    src_cycles(4);
+    set_source(source);
+    @(posedge sys_clk);
+    stop_req <= 1'b0;
+    wait (gated === 1'b0);
+    set_div(Base);
+    // The excursion lasts from one sys_clk cycle to past two undivided periods and the read-back
+    longest  = int'($ceil(3.0 * source / SysPeriod)) + 4;
+    cases    = 0;
+    failures = 0;
+    for (int cycles = 1; cycles <= longest; cycles++) begin
+      for (int phase = 0; phase < 24; phase++) begin
+        @(posedge clk_out);
+        #(0.05 + real'(phase) * 2.0 * real'(Base) * source / 24.0);
+        @(posedge sys_clk);
+        div <= DIV_W'(Other);
+        sys_cycles(cycles);
+        div <= DIV_W'(Base);
+        @(posedge sys_clk);
+        while (!slice_idle) @(posedge sys_clk);
+        period_errors    = 0;
+        period_expected  = real'(Base) * source;
+        period_check_en  = 1'b1;
+        src_cycles(3 * Other + 4 * Base + 16);
+        period_check_en = 1'b0;
+        cases++;
+        if (period_errors != 0) begin
+          failures++;
+          $error("change back after %0d sys_clk cycles, phase %0d: %0d periods off divide %0d after the slice read idle",
+                 cycles, phase, period_errors, Base);
+        end
+      end
+    end
+    check(failures == 0, $sformatf(
+          "change back at a %0.3f ns source: %0d of %0d cases ran another divider after idle",
+          source, failures, cases));
   endtask
 
   // SEQUENCE
@@ -469,6 +567,7 @@ module shp_clkdiv_tb;
     edge_ptr     = 0;
     count_en     = 1'b0;
     record_rises = 1'b0;
+    period_check_en = 1'b0;
     rise_time    = 0.0;
     foreach (edge_time[i]) edge_time[i] = -1.0;
     out_rise_q   = 0.0;
@@ -504,6 +603,9 @@ module shp_clkdiv_tb;
     $display("%0.1f ns: short run", $realtime);
     test_short_run(1'b0);
     test_short_run(1'b1);
+    $display("%0.1f ns: divider target changed and changed back", $realtime);
+    test_change_back(FastSrc);
+    test_change_back(SlowSrc);
     $display("%0.1f ns: throttle at the highest OPP", $realtime);
     test_throttle(FastSrc, "opp7");
     $display("%0.1f ns: throttle at the lowest OPP", $realtime);
