@@ -104,6 +104,23 @@ module shp_clk_glitchfree_mux #(
       assert (!reset_seen || src_rst_ni[s] !== 1'b1 || src_clk_i[s] !== 1'b1)
       else $error("%m: gate enable changed while the source clock is high");
     end
+
+    // A clear reaches the synchronizer and the gate enable without a timing relation to the
+    // source, so it may only meet a leg that holds no request or whose source has stopped. Every
+    // legal source toggles at least every 32 ns.
+    realtime last_edge;
+
+    initial last_edge = 0.0;
+
+    always @(src_clk_i[s]) last_edge = $realtime;
+
+    always @(posedge clear_i[s]) begin
+      ClearOnlyStopped_A :
+      assert (!reset_seen || src_rst_ni[s] !== 1'b1 || !(u_sync.meta_q || en[s] || held_q)
+              || $realtime - last_edge >= 40ns)
+      else $error("%m: clear of a leg whose source toggled %0.3f ns before",
+                  $realtime - last_edge);
+    end
 `endif
 
     // KILL

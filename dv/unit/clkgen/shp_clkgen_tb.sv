@@ -1016,6 +1016,132 @@ module shp_clkgen_tb;
     check(resume_narrow == 0, $sformatf("resume at the kill: %0d narrow pulses", resume_narrow));
   endtask
 
+  // SWITCH TO A LIVE SOURCE ABANDONED AT EVERY PHASE
+  // HOST switches from REF to the running PLL3 and is sent back to REF after 0 to 39 sys_clk
+  // cycles, which spans the REF drain and the PLL3 synchronizer. The PLL3 leg must come up and drain through its synchronizer, never be cleared.
+  int live_clears;
+
+  always @(posedge u_dut.g_slice[C_HOST].u_slice.u_ctl.clear_q[SRC_PLL3]) live_clears++;
+
+  task automatic test_live_abandon();
+    write_cfg(C_SYS, SRC_RO, 1);
+    wait_idle(C_SYS, 1000.0, "live abandon setup");
+    write_cfg(C_HOST, SRC_REF, 1);
+    wait_idle(C_HOST, 1000.0, "live abandon setup");
+    live_clears = 0;
+    for (int step = 0; step < 40; step++) begin
+      #(0.37 * real'(step % 5));
+      write_cfg(C_HOST, SRC_PLL3, 1 + step % 3);
+      sys_cycles(step);
+      write_cfg(C_HOST, SRC_REF, 1);
+      wait_idle(C_HOST, 2000.0, $sformatf("live abandon %0d", step));
+      check_slice(C_HOST, $sformatf("live abandon %0d", step));
+    end
+    check(live_clears == 0, $sformatf("live abandon: the PLL3 leg was cleared %0d times",
+                                      live_clears));
+  endtask
+
+  // THROTTLE APPLIED WITHIN 16 SYS_CLK CYCLES OF THE CRIT SAMPLE
+  // The crit sample is taken two sys_clk cycles before throttle_i rises, the later of the two
+  // figures the specification gives. From 16 cycles after it, every rising edge of every COMPUTE
+  // clock must follow the throttled pattern: it comes exactly two divided periods after the
+  // rise before it, whenever that one came.
+  localparam int unsigned SampleToThrottle = 2;
+  localparam int unsigned ThrottleLimit = 16;
+
+  bit      throttle_watch_en;
+  realtime throttle_deadline;
+  realtime throttle_period     [NUM_CLOCKS];
+  realtime throttle_prev_rise  [NUM_CLOCKS];
+  int      throttle_late_rises [NUM_CLOCKS];
+  int      throttle_escapes    [NUM_CLOCKS];
+
+  for (genvar c = C_CL0_CORE; c < C_NOC; c++) begin : g_throttle_watch
+    always @(posedge gen_clk[c]) begin
+      if (throttle_watch_en && $realtime > throttle_deadline) begin
+        throttle_late_rises[c]++;
+        if ($realtime - throttle_prev_rise[c] < 2.0 * throttle_period[c] - 0.01
+            || $realtime - throttle_prev_rise[c] > 2.0 * throttle_period[c] + 0.01) begin
+          throttle_escapes[c]++;
+          $error("clock %0d: rise at %0.3f ns, %0.3f ns after the one before, deadline %0.3f ns",
+                 c, $realtime, $realtime - throttle_prev_rise[c], throttle_deadline);
+        end
+      end
+      throttle_prev_rise[c] = $realtime;
+    end
+  end
+
+  task automatic test_throttle_applied();
+    int      dividers[6] = '{1, 2, 3, 7, 16, 64};
+    realtime halves[2] = '{1.111, 5.0};  // COMPUTE PLL at 450 MHz and at 100 MHz
+    string   names[2] = '{"450 MHz", "100 MHz"};
+    realtime sys_period;
+    realtime divided;
+    realtime sys_edge;
+    int      escapes;
+    int      thin;
+    int      cases;
+
+    // sys_clk at 450 MHz on PLL3, every COMPUTE clock on PLL0
+    @(posedge sys_clk);
+    throttle <= 1'b0;
+    pll_half[3] = 1.111;
+    write_cfg(C_SYS, SRC_PLL3, 1);
+    wait_idle(C_SYS, 2000.0, "throttle applied setup");
+    @(posedge sys_clk);
+    pll_sel <= 1'b0;
+    sys_period = src_period(SRC_PLL3);
+    cases      = 0;
+    escapes    = 0;
+    thin       = 0;
+    foreach (halves[h]) begin
+      pll_half[0] = halves[h];
+      foreach (dividers[d]) begin
+        for (int c = C_CL0_CORE; c < C_NOC; c++) write_cfg(c, SRC_PLL0, dividers[d]);
+        for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+          wait_idle(c, 5000.0, "throttle applied setup");
+          check(!slice_stat[c].gated, $sformatf("throttle applied: clock %0d runs", c));
+          throttle_period[c] = src_period(SRC_PLL0) * real'(dividers[d]);
+        end
+        divided = src_period(SRC_PLL0) * real'(dividers[d]);
+        // Eight crit phases across the divided period of CL0's core clock, each at a sys_clk edge
+        for (int phase = 0; phase < 8; phase++) begin
+          #(4.0 * divided);
+          @(posedge gen_clk[C_CL0_CORE]);
+          #((real'(phase) + 0.37) * divided / 8.0);
+          @(posedge sys_clk);
+          sys_edge = $realtime;
+          throttle <= 1'b1;
+          throttle_deadline = sys_edge + real'(ThrottleLimit - SampleToThrottle) * sys_period;
+          for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+            throttle_late_rises[c] = 0;
+            throttle_escapes[c]    = 0;
+          end
+          throttle_watch_en = 1'b1;
+          #(throttle_deadline - $realtime + 6.0 * divided + 1.0);
+          throttle_watch_en = 1'b0;
+          for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+            escapes += throttle_escapes[c];
+            if (throttle_late_rises[c] < 2) thin++;
+          end
+          cases++;
+          @(posedge sys_clk);
+          throttle <= 1'b0;
+        end
+      end
+      check(escapes == 0 && thin == 0, $sformatf(
+            "throttle applied at %s: %0d rises escaped the pattern, %0d clock cases with under two rises",
+            names[h], escapes, thin));
+      $display("FIGURE throttle_applied_%0s_escapes %0d 0", h == 0 ? "450mhz" : "100mhz", escapes);
+      escapes = 0;
+      thin    = 0;
+    end
+    check(cases == 2 * 6 * 8, $sformatf("throttle applied: %0d cases", cases));
+    pll_half[0] = 1.25;
+    pll_half[3] = 2.0;
+    #(4.0 * 64.0 * 10.0);
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -1118,6 +1244,10 @@ module shp_clkgen_tb;
     test_abandon_phases();
     announce("kill_resume");
     test_kill_resume();
+    announce("live_abandon");
+    test_live_abandon();
+    announce("throttle_applied");
+    test_throttle_applied();
 
     check(pulse_violations == 0, $sformatf("%0d pulse-width violations", pulse_violations));
     if (errors == 0 && checks > 0) begin
@@ -1130,7 +1260,7 @@ module shp_clkgen_tb;
 
   // WATCHDOG
   initial begin
-    #200us;
+    #400us;
     $error("watchdog: the test did not finish");
     $display("TEST FAILED clkgen (watchdog)");
     $finish;
