@@ -521,3 +521,72 @@ Merging the units and running them together found the faults below.
      - A waiver file with a reason per warning. The synthesis lint and the
        synthesis run fail on any race warning without one.
      - ``make elab``, ``make synth``
+
+Code review of the clock generation
+-----------------------------------
+
+A second code review of the clock generation, the DVFS rail and the thermal
+throttle found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - A divider target moves from 2 to 5 and back to 2 within about two
+       undivided periods. The slice reads the old 2 back, reads idle, and the
+       divider then takes the 5 it had sampled twice and runs one stale
+       period.
+     - medium
+     - The divider takes a value only after seven equal samples in its
+       synchronizer, so a value that moves away and back is replaced there
+       before it can be taken. This holds while four undivided periods
+       exceed three ``sys_clk`` periods. A tag on each target, echoed by the
+       divider, would close it at any ratio but needs a slice port.
+     - divider unit test ``test_change_back`` (450 and 100 MHz sources, 24
+       phases, 1 to 18 cycles), which failed 12 of 168 and 14 of 432 cases
+       before the fix
+   * - K2
+     - A switch to a running PLL is abandoned before its leg reads up, or a
+       loss flag comes for a source that still toggles out of range. The leg
+       clear reaches the synchronizer and the gate latch asynchronously and
+       can land just before a rising edge of that source.
+     - medium
+     - A clear is issued only on a leg whose source has read stopped. A leg
+       that has not come up is left only once the dead-source timer, now
+       also run for it, reaches its first timeout, and a live leg comes up
+       and drains through its synchronizer as in a normal switch. Loss flags
+       no longer clear a leg, because a source out of range still toggles.
+       We chose the timer over a synchronizer drain for the stopped case
+       because a stopped source cannot drain, and the kill timing is
+       unchanged because a stopped leg stays on until the kill in both
+       designs.
+     - ``ClearOnlyStopped_A`` in the mux (no clear meets a leg holding a
+       request whose source toggled in the last 40 ns), which fired in the
+       clock generator random test before the fix; clock generator
+       ``test_live_abandon`` (16 phases, no clear of the live leg);
+       ``ClearOnlyTimedOut_A`` in the sequencer; formal pulse-width proof
+       (``make formal``)
+   * - K3
+     - The DVFS rail named its states ST_IDLE and so on while every other
+       unit used CamelCase for local states (ModeActive, PStable).
+     - low
+     - The rail's states and OFF phases are CamelCase with the prefixes
+       ``Dvfs`` and ``Off``. The naming rule is stated under Tables in the
+       specification.
+     - ``make lint``; DVFS unit test
+   * - K4
+     - Crit sample to throttle applied, counted to the first cycle from
+       which every COMPUTE rising edge follows the throttled pattern, had no
+       check at the ports of the clock generator.
+     - medium
+     - None needed in the design. Only an edge within two undivided periods
+       of ``throttle_i`` can escape the pattern, at every divider.
+     - clock generator ``test_throttle_applied`` (dividers 1, 2, 3, 7, 16
+       and 64, PLL at 450 and 100 MHz, 8 crit phases each, all 16 COMPUTE
+       clocks); divider unit figures ``throttle_applied_*``

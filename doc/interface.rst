@@ -3708,29 +3708,39 @@ every case the target leg must read off or be cleared.
 
 - With no switch in flight, it is requested once no dropped leg is still
   on.
-- During a switch whose new leg has not been seen up, it is requested at
-  once and the switch is abandoned.
-- During a switch whose new leg is up, it waits for the switch to end.
+- During a switch whose new leg is up, or whose new leg has not come up
+  but whose source has not yet read stopped, it waits for the switch to
+  end. A live source therefore always comes up and is then dropped through
+  its synchronizer like any other.
+- During a switch whose new leg has not come up although no other leg is
+  on for the first timeout of the timer below, the source reads stopped.
+  The new target is then requested at once, the switch is abandoned and the
+  old leg is cleared in the same cycle, because its synchronizer may hold a
+  request that has not yet reached its output.
 
-A leg that is dropped before it has been seen up is cleared in the same
-cycle (see below), because its synchronizer may hold a request that has
-not yet reached its output. A leg that has been dropped is not requested
-again until it reads off, because a request that falls and rises again
-within two source edges can leave a hole in the synchronizer. A switch to a
-source that never starts leaves the output low until the target changes,
-normally by a failover.
+A leg that has been dropped is not requested again until it reads off,
+because a request that falls and rises again within two source edges can
+leave a hole in the synchronizer. A switch to a source that never starts
+leaves the output low until the target changes, normally by a failover,
+and is abandoned no earlier than the first timeout after the old leg went
+off.
 
 Leaving a dead source
 ---------------------
 
 A leg whose request has dropped but which still reads on is a lingering
 leg. While a leg lingers the sequencer runs a timer, which restarts
-whenever another leg starts to linger.
+whenever another leg starts to linger. With no leg lingering, the same timer
+runs for a requested leg that has not come up. Every legal source drains or
+raises its synchronizer well inside the first timeout, so a leg still
+lingering or still down at that timeout has a stopped source.
 
-- **Clear.** When the source's ``src_fail_i`` bit is 1 (for SYS, when the
-  source reads stopped, see `SYS sequencing`_), or at the first timeout, the
-  sequencer clears the leg: the leg's synchronizer is reset asynchronously,
-  so the leg reads down at once. The gate's enable falls with it. The latch
+- **Clear.** At the first timeout, and only then, the sequencer clears the
+  leg. A loss flag (``src_fail_i``, or for SYS a source that reads stopped,
+  see `SYS sequencing`_) clears no leg, because the monitors also flag a
+  source that still toggles out of range. The clear resets the leg's
+  synchronizer asynchronously, which is safe because the source has
+  stopped, and the leg reads down at once. The gate's enable falls with it. The latch
   takes the cleared enable only while the source is low, so a pulse that
   has started is never cut, and a source that has stopped low has its gate
   closed at once and passes no pulse if it resumes. The falling-edge copy
@@ -3884,8 +3894,8 @@ own duty cycle.
 
 - The sequencer's divider crosses into the undivided clock through two
   flops per bit. The divider takes it only at the reload point, the end of
-  its current output period, and only when it has been the same for two
-  cycles.
+  its current output period, and only when the synchronizer has held the
+  same value for seven undivided cycles in a row.
 - From N = 1 to N >= 2, the last undivided pulse still passes and the first
   divided period starts one undivided cycle later. From N >= 2 to N = 1, the
   output stays low for one extra undivided cycle after the divided period.
@@ -3903,10 +3913,21 @@ reached the synchronizer just before the pause is taken when the clock
 resumes, for one divided period, even if the target has moved on by then
 (a switch abandoned for a second target, say PLL3/2 then REF/1). The slice
 stays busy through that period. The unit testbench abandons such a switch
-at 24 phases of the second write. A target that changes and returns to its
-old value within about one undivided period can still be taken for one
-period after busy has fallen, because the first synchronizer flop is not
-read back.
+at 24 phases of the second write.
+
+The read-back cannot tell an old value from the same value written again.
+A target that moves from A to B and back to A before B has reached the
+read-back lets the slice read idle on the old A, and a B taken after that
+would run one stale period. The seven samples prevent this. B is taken only
+after it has been visible in the synchronizer for six undivided periods,
+and the return to A replaces it there within two, while the read-back is at
+most three ``sys_clk`` cycles old. Once the slice reads idle, every divided
+period is therefore the target's, as long as four undivided periods last
+longer than three ``sys_clk`` periods (an undivided clock up to 600 MHz with
+``sys_clk`` at 450 MHz). The divider testbench moves the target from 2 to 5
+and back after 1 to 7 ``sys_clk`` cycles at 450 MHz and after 1 to 18 at
+100 MHz, each at 24 phases of the divided period, and checks every period
+after the first idle cycle.
 
 Clock gate and clock-stop handshake
 -----------------------------------
@@ -3973,15 +3994,21 @@ takes priority over the throttle, and the throttle does not change the
 gated or running flags. After a restart the first pulse passes also under
 the throttle, and the pattern continues from there.
 
-The crit sample reaches ``throttle_i`` two ``sys_clk`` cycles after the
-sampling edge. With ``sys_clk`` at 450 MHz the figure from the sampling
-edge to the first removed pulse is therefore at most N + 4 cycles with the
-COMPUTE PLL at 450 MHz and 4.5 N + 11 cycles at 100 MHz. The 16-cycle
-target is met at divide 1 to 12 at the highest OPP and at divide 1 at the
-lowest. At larger dividers the divided period itself is longer than the
-target, and a throttle that arrives just after a divided rising edge can
-remove no pulse before the next one. Measured worst cases are listed
-under Reset-release enable and throttle figures.
+The throttle counts as applied from the first ``sys_clk`` cycle after which
+every rising edge of every COMPUTE clock follows the throttled pattern,
+that is, comes two divided periods after the rising edge before it. Every
+divided rising edge from two undivided periods after the first synchronizer
+edge on is decided under the throttle, so only an edge that rises within
+two undivided periods of ``throttle_i`` rising can still pass out of the
+pattern. The throttle is therefore applied in the ``sys_clk`` cycle after
+the one that holds those two undivided periods, whatever the divider. The
+crit sample reaches ``throttle_i`` one or two ``sys_clk`` cycles after the
+sampling edge (one from the raw compare, two from the filtered value). With ``sys_clk`` at 450
+MHz this is at most 2 + 2 + 1 = 5 cycles with the COMPUTE PLL at 450 MHz
+and 2 + 9 + 1 = 12 cycles at 100 MHz, within the 16-cycle target at every
+divider. The first removed pulse itself comes later at large dividers,
+because no pulse can be removed before the next divided rising edge. Both
+figures are listed under Reset-release enable and throttle figures.
 
 Reset-release enable
 --------------------
@@ -4018,13 +4045,20 @@ dividers 1, 2, 3, 7 and 64, across divider changes and with the gate
 closed. It also times a two-flop release model gated by ``rst_safe_o``, and
 places the throttle at every undivided cycle of the divided period with
 three ``sys_clk`` phases, checking that exactly the pulses named above are
-removed. The clock generator testbench runs the power-up order with a
+removed and that the throttle is applied within 16 cycles. The clock
+generator testbench (``test_throttle_applied``) runs every COMPUTE clock on
+PLL0 at 450 MHz and at 100 MHz with ``sys_clk`` at 450 MHz, at dividers 1,
+2, 3, 7, 16 and 64 and eight crit phases each, and checks that every rising
+edge later than 16 cycles after the crit sample comes two divided periods
+after the one before it. The clock generator testbench runs the power-up order with a
 retention restore on the three MEMCTL clocks at mixed sources and dividers:
 a run under reset that is stopped as soon as the domain reads running, a
 release with the clocks gated (within three undivided periods and with no
 pulse), one restart, and releases with the clocks running that never land
 on a divided rising edge. The figures are with ``sys_clk`` at 450 MHz and
-include the two ``sys_clk`` stages from the crit sample. The release figure is the worst of
+include two ``sys_clk`` stages from the crit sample, the later of the two
+cases. Both testbenches measured them (``make test-unit-clkdiv``,
+``make test-unit-clkgen``). The release figure is the worst of
 both simulators, whose random release times differ.
 
 .. list-table::
@@ -4035,36 +4069,41 @@ both simulators, whose random release times differ.
      - source at 450 MHz
      - source at 100 MHz
      - limit
+   * - crit sample to throttle applied, worst phase (cycles)
+     - 1, 2, 3, 7, 16, 64
+     - 4
+     - 11
+     - 16
    * - crit sample to first removed pulse, worst phase (cycles)
      - 1
      - 5
-     - 16
-     - 16
+     - 15
+     - none
    * -
      - 2
      - 6
      - 20
-     - 16
+     - none
    * -
      - 3
      - 7
      - 25
-     - 16
+     - none
    * -
      - 7
      - 11
      - 43
-     - 16
+     - none
    * -
      - 16
      - 20
      - 83
-     - 16
+     - none
    * -
      - 64
      - 68
      - 299
-     - 16
+     - none
    * - reset release, worst (source periods)
      - 1 to 64
      - 2.45
@@ -4221,13 +4260,12 @@ Known limitations
   which is faster than 450 MHz when RO_DIV is 1 or 2.
 - A second loss while SYS is failed over (the reference and the RO both
   lost) leaves SYS stopped until ``aon_rst_ni``.
-- A clear reaches a mux leg's gate latch asynchronously. If it lands within
-  the latch's setup window before a rising edge of a source that still
-  toggles (a leg dropped before it is seen up, or a loss flag on a live
-  source), the latch can resolve late. The falling-edge copy alone would
-  avoid that, but it leaves the gate of a source stopped low open until the
-  kill, and the kill then cuts the first pulse of a source that resumes
-  just before it.
+- A clear reaches a mux leg's gate latch asynchronously, and is issued
+  only once the leg's source has read stopped for the first timeout. A
+  source that resumes within the latch's setup window of that clear can
+  still make the latch resolve late. The simulation assertion
+  ``ClearOnlyStopped_A`` in the mux checks that no clear meets a leg that
+  holds a request while its source has toggled within the last 40 ns.
 - The monitors report a loss on ``sys_clk``, so they cannot move SYS off a
   source that has stopped. Only the stopped-source watch does, and a source
   that runs out of range but does not stop moves SYS only through the
@@ -4251,10 +4289,16 @@ Known limitations
   period-point logic before it and the gate latch after it each have half
   an undivided period. At 450 MHz that is 1.1 ns, and the logic is a few
   gates deep.
-- The crit-to-throttle target of 16 ``sys_clk`` cycles is not met at the
-  worst phase once the divided period approaches it (divide 13 and above at
-  450 MHz, divide 2 and above at 100 MHz), because no pulse can be removed
-  before the next divided rising edge after the throttle arrives.
+- The divider's seven-sample rule keeps idle final only while four
+  undivided periods exceed three ``sys_clk`` periods. With ``sys_clk`` on
+  RO/32 at boot or on the reference, a slice on a faster PLL can still read
+  idle on an old value for one divided period when its target moves away
+  and back within a few ``sys_clk`` cycles.
+- The first removed pulse comes later than 16 ``sys_clk`` cycles after the
+  crit sample once the divided period approaches that (divide 13 and above
+  at 450 MHz, divide 2 and above at 100 MHz), because no pulse can be
+  removed before the next divided rising edge. The throttle itself is
+  applied within the target at every divider.
 
 Clock monitor (shp_clkmon)
 ==========================
