@@ -566,12 +566,13 @@ throttle found the cases below.
        because a stopped source cannot drain, and the kill timing is
        unchanged because a stopped leg stays on until the kill in both
        designs.
-     - ``ClearOnlyStopped_A`` in the mux (no clear meets a leg holding a
-       request whose source toggled in the last 40 ns), which fired in the
-       clock generator random test before the fix; clock generator
-       ``test_live_abandon`` (16 phases, no clear of the live leg);
-       ``ClearOnlyTimedOut_A`` in the sequencer; formal pulse-width proof
-       (``make formal``)
+     - clock generator ``test_live_abandon`` (HOST from REF to a running
+       PLL3 and back after 0 to 39 ``sys_clk`` cycles at 450 MHz), which
+       cleared the live leg 10 times before the fix and none after;
+       ``ClearOnlyStopped_A`` in the mux (no clear meets a leg holding a
+       request whose source toggled in the last 40 ns), which also fired in
+       the random test before the fix; ``ClearOnlyTimedOut_A`` in the
+       sequencer; formal pulse-width proof (``make formal``)
    * - K3
      - The DVFS rail named its states ST_IDLE and so on while every other
        unit used CamelCase for local states (ModeActive, PStable).

@@ -3723,7 +3723,9 @@ because a request that falls and rises again within two source edges can
 leave a hole in the synchronizer. A switch to a source that never starts
 leaves the output low until the target changes, normally by a failover,
 and is abandoned no earlier than the first timeout after the old leg went
-off.
+off. The clock generator testbench sends HOST from REF to the running PLL3
+and back after 0 to 39 ``sys_clk`` cycles, and checks that the PLL3 leg
+is never cleared.
 
 Leaving a dead source
 ---------------------

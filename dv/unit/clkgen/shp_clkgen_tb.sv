@@ -1024,8 +1024,11 @@ module shp_clkgen_tb;
   always @(posedge u_dut.g_slice[C_HOST].u_slice.u_ctl.clear_q[SRC_PLL3]) live_clears++;
 
   task automatic test_live_abandon();
-    write_cfg(C_SYS, SRC_RO, 1);
-    wait_idle(C_SYS, 1000.0, "live abandon setup");
+    // sys_clk at 450 MHz on PLL3, so that the second write can land between the REF leg reading
+    // off and the PLL3 leg reading up
+    pll_half[3] = 1.111;
+    write_cfg(C_SYS, SRC_PLL3, 1);
+    wait_idle(C_SYS, 2000.0, "live abandon setup");
     write_cfg(C_HOST, SRC_REF, 1);
     wait_idle(C_HOST, 1000.0, "live abandon setup");
     live_clears = 0;
