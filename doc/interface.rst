@@ -3707,7 +3707,7 @@ A new target (a CLK_CFG write, a park, a failover or a change of
 every case the target leg must read off or be cleared.
 
 - With no switch in flight, it is requested once no dropped leg is still
-  on.
+  on and the requested leg is up or its source reads stopped.
 - During a switch whose new leg is up, or whose new leg has not come up
   but whose source has not yet read stopped, it waits for the switch to
   end. A live source therefore always comes up and is then dropped through
@@ -4248,8 +4248,11 @@ periods.
 Both assertions are proved unbounded by PDR. The monitor's level ages
 saturate at 3, which keeps every comparison exact (no threshold exceeds 3)
 and is what lets the proof converge. A bounded check to 60 steps and the
-cover runs remain: a switch to REF completes by step 50, a kill is reached
-by step 44 and a divided output by step 39. Each assertion fails when its
+cover runs remain: a switch to REF completes by step 54, a kill is reached
+by step 44 and a divide by 3 by step 59, the last of these close to the
+60-step depth because the divider waits for seven equal samples of its
+setting. Loss flags no longer act on the sequencer, so the free loss flags
+add no case. Each assertion fails when its
 threshold is raised to 3 steps, so neither holds vacuously. The same
 property runs in the simulator as concurrent assertions on every generated
 clock and every undivided clock of the unit testbench, and on the output of
