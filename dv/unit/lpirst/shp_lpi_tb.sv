@@ -7,14 +7,6 @@ module shp_lpi_tb;
   int errors;
   int checks;
 
-  task automatic check(input bit cond, input string msg);
-    checks++;
-    if (!cond) begin
-      errors++;
-      $error("check failed: %s", msg);
-    end
-  endtask
-
   // CLOCKS AND TICK
   localparam int unsigned TickCycles = 40;
 
@@ -191,12 +183,8 @@ module shp_lpi_tb;
   end
 
   // HELPERS
-  task automatic step(input int n);
-    repeat (n) @(posedge clk);
-    @(negedge clk);
-  endtask
-
-  // Cycles until cond(d) holds, or -1 after limit cycles.
+  // Steps are static methods of a class, because Verilator copies a module task into every call
+  // and compiles a method once
   localparam int SelQreqn = 0;
   localparam int SelRunning = 1;
   localparam int SelStopped = 2;
@@ -206,85 +194,126 @@ module shp_lpi_tb;
   localparam int SelIdleAck = 6;
   localparam int SelPreq = 7;
 
-  function automatic bit pick(input int sel, input int d);
-    case (sel)
-      SelQreqn:   return qreqn[d];
-      SelRunning: return running[d];
-      SelStopped: return stopped[d];
-      SelDenied:  return denied[d];
-      SelAcceptn: return qacceptn[d];
-      SelForced:  return forced_evt[d];
-      SelPreq:    return preq[d];
-      default:    return idle_ack[d];
-    endcase
-  endfunction
+  class lpi_steps;
+    static task check(input bit cond, input string msg);
+      checks++;
+      if (!cond) begin
+        errors++;
+        $error("check failed: %s", msg);
+      end
+    endtask
+
+    static task step(input int n);
+      repeat (n) @(posedge clk);
+      @(negedge clk);
+    endtask
+
+    static function bit pick(input int sel, input int d);
+      case (sel)
+        SelQreqn:   return qreqn[d];
+        SelRunning: return running[d];
+        SelStopped: return stopped[d];
+        SelDenied:  return denied[d];
+        SelAcceptn: return qacceptn[d];
+        SelForced:  return forced_evt[d];
+        SelPreq:    return preq[d];
+        default:    return idle_ack[d];
+      endcase
+    endfunction
+
+    // Cycles until cond(d) holds, or -1 after limit cycles.
+    static task wait_bit(input int sel, input int d, input bit value, input int limit,
+                         output int took);
+      took = -1;
+      for (int i = 0; i <= limit; i++) begin
+        if (pick(sel, d) == value) begin
+          took = i;
+          return;
+        end
+        step(1);
+      end
+    endtask
+
+    // Time from a device pin change to the report, in sys_clk edges
+    static task exit_to_run(input int d);
+      int took;
+      stop_req[d] = 1'b0;
+      rst_asserted[d] = 1'b0;
+      wait_bit(SelQreqn, d, 1'b1, 2, took);
+      check(took >= 0 && took <= 1, $sformatf("d%0d qreqn rises one edge after release", d));
+      wait_bit(SelRunning, d, 1'b1, 40, took);
+      check(took >= 0, $sformatf("d%0d reaches Q_RUN after exit", d));
+    endtask
+
+    // Cycles until p_done of cluster c is 1, or -1 after limit cycles.
+    static task wait_p_done(input int c, input int limit, output int took);
+      took = -1;
+      for (int i = 0; i <= limit; i++) begin
+        if (p_done[c]) begin
+          took = i;
+          return;
+        end
+        step(1);
+      end
+    endtask
+
+    static task p_move(input int c, input pstate_e target, input string what);
+      int took;
+      int preq_edges;
+      int expected;
+      expected = (pstate[c] == target) ? 1 : 2;
+      p_req_state[c] = target;
+      #0.01;
+      check(!p_done[c], $sformatf("c%0d p_done drops with a new target (%s)", c, what));
+      preq_edges = 0;
+      while (!preq[c] && preq_edges < 5) begin
+        @(posedge clk);
+        preq_edges++;
+        #0.01;
+      end
+      check(preq_edges == expected, $sformatf("c%0d PREQ rises %0d edges after the target (%s)", c,
+                                               preq_edges, what));
+      check(pstate[c] == target, $sformatf("c%0d PSTATE carries the target (%s)", c, what));
+      @(negedge clk);
+      wait_p_done(c, 60, took);
+      check(took > 0, $sformatf("c%0d handshake done (%s)", c, what));
+      check(!preq[c] && !p_denied[c], $sformatf("c%0d PREQ low and no deny when done (%s)", c, what));
+      check(pdev_state[c] == target, $sformatf("c%0d device in %s", c, what));
+      took = 0;
+      while (paccept[c] && took < 40) begin
+        step(1);
+        took++;
+      end
+      step(3);
+    endtask
+  endclass
+
+  task automatic check(input bit cond, input string msg);
+    lpi_steps::check(cond, msg);
+  endtask
+
+  task automatic step(input int n);
+    lpi_steps::step(n);
+  endtask
 
   task automatic wait_bit(input int sel, input int d, input bit value, input int limit,
                           output int took);
-    took = -1;
-    for (int i = 0; i <= limit; i++) begin
-      if (pick(sel, d) == value) begin
-        took = i;
-        return;
-      end
-      step(1);
-    end
+    lpi_steps::wait_bit(sel, d, value, limit, took);
   endtask
 
-  // Time from a device pin change to the report, in sys_clk edges
   task automatic exit_to_run(input int d);
-    int took;
-    stop_req[d] = 1'b0;
-    rst_asserted[d] = 1'b0;
-    wait_bit(SelQreqn, d, 1'b1, 2, took);
-    check(took >= 0 && took <= 1, $sformatf("d%0d qreqn rises one edge after release", d));
-    wait_bit(SelRunning, d, 1'b1, 40, took);
-    check(took >= 0, $sformatf("d%0d reaches Q_RUN after exit", d));
+    lpi_steps::exit_to_run(d);
   endtask
 
-  // P-CHANNEL TESTS
-  // Cycles until p_done of cluster c is 1, or -1 after limit cycles.
   task automatic wait_p_done(input int c, input int limit, output int took);
-    took = -1;
-    for (int i = 0; i <= limit; i++) begin
-      if (p_done[c]) begin
-        took = i;
-        return;
-      end
-      step(1);
-    end
+    lpi_steps::wait_p_done(c, limit, took);
   endtask
 
   task automatic p_move(input int c, input pstate_e target, input string what);
-    int took;
-    int preq_edges;
-    int expected;
-    expected = (pstate[c] == target) ? 1 : 2;
-    p_req_state[c] = target;
-    #0.01;
-    check(!p_done[c], $sformatf("c%0d p_done drops with a new target (%s)", c, what));
-    preq_edges = 0;
-    while (!preq[c] && preq_edges < 5) begin
-      @(posedge clk);
-      preq_edges++;
-      #0.01;
-    end
-    check(preq_edges == expected, $sformatf("c%0d PREQ rises %0d edges after the target (%s)", c,
-                                             preq_edges, what));
-    check(pstate[c] == target, $sformatf("c%0d PSTATE carries the target (%s)", c, what));
-    @(negedge clk);
-    wait_p_done(c, 60, took);
-    check(took > 0, $sformatf("c%0d handshake done (%s)", c, what));
-    check(!preq[c] && !p_denied[c], $sformatf("c%0d PREQ low and no deny when done (%s)", c, what));
-    check(pdev_state[c] == target, $sformatf("c%0d device in %s", c, what));
-    took = 0;
-    while (paccept[c] && took < 40) begin
-      step(1);
-      took++;
-    end
-    step(3);
+    lpi_steps::p_move(c, target, what);
   endtask
 
+  // P-CHANNEL TESTS
   task automatic run_pchannel_tests();
     int took;
     int edges;
