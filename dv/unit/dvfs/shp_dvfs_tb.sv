@@ -14,13 +14,21 @@ module shp_dvfs_tb;
   int checks;
   longint cycle;
 
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 30) $error("check failed at cycle %0d: %s", cycle, msg);
+  endtask
+
   task automatic check(input bit cond, input string msg);
     checks++;
-    if (!cond) begin
-      errors++;
-      if (errors < 30) $error("check failed at cycle %0d: %s", cycle, msg);
-    end
+    if (!cond) fail(msg);
   endtask
+
+  // The checks made every cycle count here and format their message only on a failure
+  function automatic bit failed(input bit cond);
+    checks++;
+    return !cond;
+  endfunction
 
   // CLOCK, RESET, MICROSECOND TICK
   logic clk;
@@ -140,8 +148,9 @@ module shp_dvfs_tb;
     pll_en_q <= pll_en;
     for (int p = 0; p < NUM_PLLS; p++) begin
       if (pll_en[p] && pll_en_q[p]) begin
-        check(pll_cfg[p] == cfg_at_en[p], $sformatf("PLL%0d configuration changed while enabled", p
-              ));
+        if (failed(pll_cfg[p] == cfg_at_en[p])) begin
+          fail($sformatf("PLL%0d configuration changed while enabled", p));
+        end
       end
       if (pll_en[p] && !pll_en_q[p]) begin
         en_rise_at[p] = cycle;
@@ -184,11 +193,14 @@ module shp_dvfs_tb;
     vreg_code_q <= vreg_code;
     for (int r = 0; r < NUM_RAILS; r++) begin
       if (vreg_req[r] && vreg_req_q[r]) begin
-        check(vreg_code[r] == vreg_code_q[r], $sformatf("rail %0d code changed with request high", r
-              ));
+        if (failed(vreg_code[r] == vreg_code_q[r])) begin
+          fail($sformatf("rail %0d code changed with request high", r));
+        end
       end
       if (vreg_req[r] && !vreg_req_q[r]) begin
-        check(!vreg_ack[r], $sformatf("rail %0d request raised before the acknowledge fell", r));
+        if (failed(!vreg_ack[r])) begin
+          fail($sformatf("rail %0d request raised before the acknowledge fell", r));
+        end
         requests[r]++;
         req_at[r]    = cycle;
         last_code[r] = int'(vreg_code[r]);
@@ -273,35 +285,33 @@ module shp_dvfs_tb;
         if (cur_src[c] >= SRC_PLL0 && busy_count[c] == 0) begin
           p = int'(cur_src[c]) - int'(SRC_PLL0);
           if (!allow_dead_pll) begin
-            check(pll_en[p] && pll_lock[p], $sformatf(
-                  "slice %0d runs on PLL%0d which is not locked", c, p));
+            if (failed(pll_en[p] && pll_lock[p])) begin
+              fail($sformatf("slice %0d runs on PLL%0d which is not locked", c, p));
+            end
           end
           if (CLK_RAIL[c] != RAIL_SOC) begin
-            check(cfg_freq(pll_cfg[p]) <= code_fmax(floor_code[CLK_RAIL[c]]), $sformatf(
-                  "slice %0d at %0d MHz above the rail voltage (code %0d)",
-                  c,
-                  cfg_freq(
-                      pll_cfg[p]
-                  ),
-                  floor_code[CLK_RAIL[c]]
-                  ));
+            if (failed(cfg_freq(pll_cfg[p]) <= code_fmax(floor_code[CLK_RAIL[c]]))) begin
+              fail($sformatf("slice %0d at %0d MHz above the rail voltage (code %0d)", c,
+                             cfg_freq(pll_cfg[p]), floor_code[CLK_RAIL[c]]));
+            end
           end
         end
         if (park[c] && !off_test) begin
-          check(CLK_RAIL[c] != RAIL_COMPUTE, $sformatf("COMPUTE slice %0d parked", c));
+          if (failed(CLK_RAIL[c] != RAIL_COMPUTE)) fail($sformatf("COMPUTE slice %0d parked", c));
         end
       end
       check(src_mask[SRC_RO] == 1'b0 && src_mask[SRC_REF] == 1'b0, "RO or REF meter masked");
       for (int p = 0; p < NUM_PLLS; p++) begin
-        if (!pll_en[p])
-          check(src_mask[SRC_PLL0+p], $sformatf("PLL%0d disabled but its meter unmasked", p));
+        if (!pll_en[p] && failed(src_mask[SRC_PLL0+p])) begin
+          fail($sformatf("PLL%0d disabled but its meter unmasked", p));
+        end
       end
       if (!off_test) check(aon_parked == 1'b0, "system OFF parking reported");
       // From the end of the OFF entry, a PLL stays masked until its rail's slices leave the park
       if (off_test && aon_parked) begin
         for (int p = 0; p < NUM_PLLS; p++) begin
           if (aon_park || (park & rail_clocks(p == 3 ? Soc : (p == 2 ? Noc : Compute))) != '0) begin
-            check(src_mask[SRC_PLL0+p], $sformatf("PLL%0d meter unmasked in OFF", p));
+            if (failed(src_mask[SRC_PLL0+p])) fail($sformatf("PLL%0d meter unmasked in OFF", p));
           end
         end
       end
