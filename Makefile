@@ -10,16 +10,17 @@ SEED     ?= 1
 
 include tools/tools.mk
 
-TEST_LISTS := $(wildcard dv/tests/random.list dv/tests/power.list dv/tests/clock.list \
-                          dv/tests/modes.list dv/tests/targets.list dv/tests/robust.list)
-# With fewer than four jobs the mode, target and robustness lists run in the
-# simulator only: on two cores they would add about 12 minutes to a CI run of
-# about 70.
-VERILATOR_LISTS := $(if $(filter 1 2 3,$(JOBS)),$(filter-out %/modes.list %/targets.list \
-                     %/robust.list,$(TEST_LISTS)),$(TEST_LISTS))
+# The lists with the longest runs come first, so that no long run starts last in a pool
+TEST_LISTS := $(wildcard dv/tests/robust.list dv/tests/random.list dv/tests/modes.list \
+                          dv/tests/targets.list dv/tests/clock.list dv/tests/power.list)
+VERILATOR_LISTS := $(TEST_LISTS)
 KNOWN      := dv/tests/known_issues.list
 
 VERILATOR       ?= verilator
+# Every Verilator build compiles the same runtime library, so the builds share it through the
+# compiler cache where one is installed
+export OBJCACHE   := $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR := $(BUILD)/ccache
 VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/shp_prcm.vlt -f $(RTL_F)
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb
@@ -37,9 +38,10 @@ lint:
 
 # TESTS
 # The Verilator build of the top-level testbench is the longest chain, so it
-# starts first and its runs follow it. The unit testbenches and every
-# simulator run go beside it at a lower priority, so that the conversion keeps
-# a core of its own. Every part runs even if another fails.
+# starts first and its runs follow it, the lists beside the random-start set so
+# that neither waits for the last runs of the other. The unit testbenches and
+# every simulator run go beside it at a lower priority, so that the conversion
+# keeps a core of its own. Every part runs even if another fails.
 TEST_SLOTS ?= 2
 
 test:
@@ -48,7 +50,7 @@ test:
 	@status=0; \
 	nice -n 10 $(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target test-sim-side \
 	  > $(BUILD)/test-side.out 2>&1 & side=$$!; \
-	$(MAKE) --no-print-directory -k --output-sync=target test-top-verilator test-top-verilator-start \
+	$(MAKE) --no-print-directory -k -j2 --output-sync=target test-top-verilator test-top-verilator-start \
 	  || status=1; \
 	wait $$side || status=1; \
 	cat $(BUILD)/test-side.out; \
@@ -85,7 +87,9 @@ test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 # RANDOM START
 # A named set of tests, each from a random start state on four seeds in both
 # simulators: the boot, reset and register tests, one test per unit path and
-# the random mix. Each run's seed also draws its start state.
+# the random mix. Each run's seed also draws its start state. The random mix
+# runs 16 operations here, as in Verilator, because this set checks the start
+# state. The simulator runs the random list at full length.
 RANDOM_START       := random_mix boot_blank clock_boot_ro32 reg_reset_values rst_por rst_sw_warm \
                       pd_cl3_down_up dvfs_compute_raise clock_noc_pll2_div3
 RANDOM_START_SEEDS := 1 2 3 4
@@ -96,7 +100,8 @@ test-top-random-start: test-top-sim-start test-top-verilator-start
 test-top-sim-start: TWO_STATE_SEED = {seed}
 test-top-sim-start:
 	python3 dv/run_tests.py --label sim-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
-	  --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
+	  --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb) \
+	  +RN_OPS=16
 
 test-top-verilator-start: $(BUILD)/top-verilator/Vshp_tb
 	python3 dv/run_tests.py --label verilator-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
