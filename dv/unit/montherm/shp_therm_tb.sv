@@ -11,13 +11,21 @@ module shp_therm_tb;
   int errors;
   int checks;
 
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("%t ERROR: check failed: %s", $realtime, msg);
+  endtask
+
   task automatic check(input bit cond, input string msg);
     checks++;
-    if (!cond) begin
-      errors++;
-      if (errors < 20) $display("%t ERROR: check failed: %s", $realtime, msg);
-    end
+    if (!cond) fail(msg);
   endtask
+
+  // The checks made every cycle count here and format their message only on a failure
+  function automatic bit failed(input bit cond);
+    checks++;
+    return !cond;
+  endfunction
 
   // CLOCK AND RESET
   logic clk;
@@ -223,24 +231,27 @@ module shp_therm_tb;
       if (!rst_n) model_reset();
       else
         for (int s = 0; s < NumS; s++) begin
-          check(stat.temp[s] == TEMP_W'(m_y[s]), $sformatf(
-                "c%0d temp[%0d] %0d model %0d", cycle, s, stat.temp[s], m_y[s]));
-          check(stat.warn[s] == m_warn[s], $sformatf("c%0d warn[%0d]", cycle, s));
-          check(stat.crit[s] == m_crit[s], $sformatf("c%0d crit[%0d]", cycle, s));
-          check(stat.fault[s] == m_fault[s], $sformatf(
-                "c%0d fault[%0d] model %0d", cycle, s, m_fault[s]));
+          if (failed(stat.temp[s] == TEMP_W'(m_y[s]))) begin
+            fail($sformatf("c%0d temp[%0d] %0d model %0d", cycle, s, stat.temp[s], m_y[s]));
+          end
+          if (failed(stat.warn[s] == m_warn[s])) fail($sformatf("c%0d warn[%0d]", cycle, s));
+          if (failed(stat.crit[s] == m_crit[s])) fail($sformatf("c%0d crit[%0d]", cycle, s));
+          if (failed(stat.fault[s] == m_fault[s])) begin
+            fail($sformatf("c%0d fault[%0d] model %0d", cycle, s, m_fault[s]));
+          end
         end
-      if (rst_n) check(stat.warn_evt == m_warn_evt, $sformatf("c%0d warn_evt", cycle));
-      if (rst_n) check(stat.crit_evt == m_crit_evt, $sformatf("c%0d crit_evt", cycle));
-      if (rst_n) check(stat.fault_evt == m_fault_evt, $sformatf("c%0d fault_evt", cycle));
-      if (rst_n) check(throttle == m_throttle, $sformatf("c%0d throttle", cycle));
-      if (rst_n) check(cool == m_cool, $sformatf("c%0d cool", cycle));
-      if (rst_n) check(hot_shutdown == m_hot, $sformatf("c%0d hot_shutdown", cycle));
-      if (rst_n) check(therm_rst == m_therm_rst, $sformatf("c%0d therm_rst", cycle));
+      if (rst_n && failed(stat.warn_evt == m_warn_evt)) fail($sformatf("c%0d warn_evt", cycle));
+      if (rst_n && failed(stat.crit_evt == m_crit_evt)) fail($sformatf("c%0d crit_evt", cycle));
+      if (rst_n && failed(stat.fault_evt == m_fault_evt)) fail($sformatf("c%0d fault_evt", cycle));
+      if (rst_n && failed(throttle == m_throttle)) fail($sformatf("c%0d throttle", cycle));
+      if (rst_n && failed(cool == m_cool)) fail($sformatf("c%0d cool", cycle));
+      if (rst_n && failed(hot_shutdown == m_hot)) fail($sformatf("c%0d hot_shutdown", cycle));
+      if (rst_n && failed(therm_rst == m_therm_rst)) fail($sformatf("c%0d therm_rst", cycle));
       if (rst_n)
         for (int r = 0; r < NumR; r++) begin
-          check(cap[r] == OPP_W'(m_cap[r]), $sformatf(
-                "c%0d cap[%0d] %0d model %0d", cycle, r, cap[r], m_cap[r]));
+          if (failed(cap[r] == OPP_W'(m_cap[r]))) begin
+            fail($sformatf("c%0d cap[%0d] %0d model %0d", cycle, r, cap[r], m_cap[r]));
+          end
         end
     end
   end
