@@ -655,7 +655,9 @@ task automatic test_rob_meter_window_too_long();
   // Settings of an enabled meter are refused
   robust_steps::rb_window_write(12, 32'd1000);
   robust_steps::rb_limit_write(12, 32'hFFFF_0000);
-  #(2.5 * longest * 10ns);
+
+  // The second window has ended and been judged 50 reference cycles after its end at the latest
+  #((2 * longest + 3 + 50) * 10ns);
   robust_steps::rb_check_count(12, mhz, "MGMT_CPU over the longest window");
   check(rb_model.meter_verdict(12, mhz) == shp_ref_clock::METER_GOOD, "model: MGMT_CPU out of its limits");
   robust_steps::check_reg(REG_CLK_FAIL, 32'(rb_model.clk_fail), 32'h3FFF, "MGMT_CPU in range");
