@@ -87,9 +87,7 @@ test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 # RANDOM START
 # A named set of tests, each from a random start state on four seeds in both
 # simulators: the boot, reset and register tests, one test per unit path and
-# the random mix. Each run's seed also draws its start state. The random mix
-# runs 16 operations here, as in Verilator, because this set checks the start
-# state. The simulator runs the random list at full length.
+# the random mix. Each run's seed also draws its start state.
 RANDOM_START       := random_mix boot_blank clock_boot_ro32 reg_reset_values rst_por rst_sw_warm \
                       pd_cl3_down_up dvfs_compute_raise clock_noc_pll2_div3
 RANDOM_START_SEEDS := 1 2 3 4
@@ -100,8 +98,7 @@ test-top-random-start: test-top-sim-start test-top-verilator-start
 test-top-sim-start: TWO_STATE_SEED = {seed}
 test-top-sim-start:
 	python3 dv/run_tests.py --label sim-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
-	  --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb) \
-	  +RN_OPS=16
+	  --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
 
 test-top-verilator-start: $(BUILD)/top-verilator/Vshp_tb
 	python3 dv/run_tests.py --label verilator-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
