@@ -679,12 +679,13 @@ task automatic test_rob_meter_window_too_long();
 endtask
 
 // A clock faster than any legal one saturates the count, which is out of range even under a
-// HI limit of 0xFFFF. The boot divider of 2 runs every slice at 500 MHz on the RO.
+// HI limit of 0xFFFF. An RO trimmed to 2.4 GHz, far above its range, runs every slice at
+// 600 MHz at the smallest legal boot divider of 4.
 task automatic test_rob_meter_saturated();
   real mhz;
   int  window;
   set_watchdog(2_000_000);
-  ck_boot(2);
+  ck_boot(4, shp_ref_clock::ro_trim_for(ck_untrimmed_ps, 2400.0));
   robust_steps::boot_model();
   mhz    = rb_model.clock_mhz(C_MGMT_CPU, shp_ref_clock::src_mhz(SRC_RO, ck_env));
   window = shp_ref_clock::meter_window_max(12);
