@@ -9,6 +9,7 @@ JOBS     ?= $(shell nproc)
 SEED     ?= 1
 
 include tools/tools.mk
+include tools/pnr.mk
 
 TEST_LISTS := $(wildcard dv/tests/random.list dv/tests/power.list dv/tests/clock.list \
                           dv/tests/modes.list dv/tests/targets.list dv/tests/robust.list)
@@ -26,7 +27,8 @@ VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint 
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
-        test-sim-side elab synth mutants clean
+        test-sim-side elab synth mutants clean \
+        pnr pnr-synth pnr-flow pnr-report equiv
 
 all: lint test elab
 
@@ -125,6 +127,42 @@ synth:
 	$(call synth_run,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
 	@$(call synth_check,$(BUILD)/synth/synth.log)
 	@cat $(BUILD)/synth/results.txt $(BUILD)/synth/clock_slack.txt
+
+# LAYOUT AND EQUIVALENCE (ASAP7, WC and BC corners, outside CI)
+# The layout runs the stock flow on the synthesized netlist with
+# syn/pnr/config.mk. Every step runs even if one before it fails, and the
+# target fails if any does.
+PNR_DIR     := $(BUILD)/pnr
+PNR_NETLIST := $(PNR_DIR)/synth/shp_prcm_top.v
+PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/shp_prcm_top/base
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-synth && $(MAKE) --no-print-directory pnr-flow || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	$(MAKE) --no-print-directory equiv || status=1; \
+	exit $$status
+
+pnr-synth:
+	@$(PNR_TOOLS_CHECK)
+	@for lib in $(SYN_LIBS); do [ -f $$lib ] || { echo "missing library: $$lib"; exit 1; }; done
+	@rm -rf $(PNR_DIR)/synth; mkdir -p $(PNR_DIR)/synth
+	$(call pnr_synth_run,$(PNR_DIR)/synth) > $(PNR_DIR)/synth/synth.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }
+	@$(call synth_check,$(PNR_DIR)/synth/synth.log)
+	@cat $(PNR_DIR)/synth/results.txt $(PNR_DIR)/synth/clock_slack.txt
+
+pnr-flow:
+	@[ -f $(PNR_NETLIST) ] || { echo "missing netlist: $(PNR_NETLIST)"; exit 1; }
+	@rm -rf $(PNR_DIR)/flow; mkdir -p $(PNR_DIR)/flow
+	nice $(call pnr_flow_run,$(PNR_NETLIST),$(PNR_DIR)/flow,finish) > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+
+pnr-report:
+	python3 scripts/pnr_report.py $(PNR_DIR)/flow
+
+equiv:
+	nice $(call pnr_equiv_run,$(PNR_DIR)/synth,$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/equiv)
 
 # FORMAL (outside CI until every unit runs at the top level)
 FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
