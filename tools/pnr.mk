@@ -11,7 +11,7 @@ pnr_synth_run = SHP_ROOT=$(SHP_ROOT) SYN_OUT=$(1) SYN_LIBS="$(SYN_LIBS)" SYN_KEE
                 SYN_THREADS=$(PNR_THREADS) $(SYNTH) $(SHP_ROOT)/tools/pnr_synth.tcl
 
 # pnr_flow_run NETLIST WORKDIR TARGET: the stock flow on the router, from the netlist to TARGET
-pnr_flow_run = SHP_PNR_NETLIST=$(1) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+pnr_flow_run = env SHP_PNR_NETLIST=$(1) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                DESIGN_CONFIG=$(SHP_ROOT)/syn/pnr/config.mk WORK_HOME=$(2) \
                OPENROAD_EXE=$(shell command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) $(3)
 
