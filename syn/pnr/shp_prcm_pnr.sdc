@@ -2,6 +2,38 @@
 
 source $::env(SHP_ROOT)/syn/shp_prcm.sdc
 
+# CLOCK STOPS AT THE MUX OUTPUTS
+# The layout keeps the wrapper hierarchy, and its timer does not act on a
+# set_sense at a pin of a module. The source clocks are therefore stopped
+# again at the leaf pin that drives each mux output, so that slice logic is
+# timed on its slice clock alone, as in synthesis.
+proc leaf_driver {pin_name} {
+  set name $pin_name
+  for {set depth 0} {$depth < 8} {incr depth} {
+    set driver ""
+    foreach pin [get_pins -of_objects [get_nets $name]] {
+      if {[get_property $pin direction] eq "output" && [get_full_name $pin] ne $name} {
+        set driver $pin
+      }
+    }
+    if {$driver eq ""} {
+      error "no driver below $pin_name"
+    }
+    if {![get_property $driver is_hierarchical]} {
+      return $driver
+    }
+    set name [get_full_name $driver]
+  }
+  error "no leaf driver below $pin_name"
+}
+
+set_sense -type clock -stop_propagation -clocks [get_clocks {ref_clk ro_div}] \
+  [leaf_driver u_clkgen.u_seq_clock.u_mux.u_gate/clk_o]
+for {set c 0} {$c < 40} {incr c} {
+  set_sense -type clock -stop_propagation -clocks $source_clocks \
+    [leaf_driver [format $mux_pin_fmt $c]]
+}
+
 # HOLD AT CROSSINGS
 # Each max_delay of the synthesis constraints bounds the setup side of a
 # crossing and leaves a hold check between two clocks that have no phase
