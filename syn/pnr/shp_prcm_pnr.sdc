@@ -34,6 +34,15 @@ for {set c 0} {$c < 40} {incr c} {
     [leaf_driver [format $mux_pin_fmt $c]]
 }
 
+# RESET SYNCHRONIZERS
+# The layout gives each kept module instance a module name of its own
+# (shp_rst_sync_u_...), so the filter of the synthesis constraints finds only
+# one reset synchronizer. The cut into the reset input of every other one is
+# made here, for the reason given there.
+foreach sync [get_cells -hier -filter {ref_name =~ shp_rst_sync* && ref_name !~ shp_rst_sync_en*} *] {
+  set_false_path -through [get_pins "[get_full_name $sync]/rst_ni"]
+}
+
 # HOLD AT CROSSINGS
 # Each max_delay of the synthesis constraints bounds the setup side of a
 # crossing and leaves a hold check between two clocks that have no phase
