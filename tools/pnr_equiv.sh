@@ -27,13 +27,6 @@ for lib in "$@"; do
   libs="$libs${libs:+, }'in/lib/$name'"
 done
 
-# The reference has x only where the design leaves a value free (findings
-# "x"), so the netlist may take any value there.
-golden_x=free
-if grep -q '^x ' "$synth_dir/ref.findings"; then
-  golden_x=dont_care
-fi
-
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -42,7 +35,7 @@ verilog_design1_top: 'shp_prcm_top'
 verilog_design2_top: 'shp_prcm_top'
 liberty_files: [$libs]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: [ref_clk_i, sys_clk_i, ro_clk_i, 'pll_clk_i[0]', 'pll_clk_i[1]', 'pll_clk_i[2]', 'pll_clk_i[3]']
 control_rule: off
