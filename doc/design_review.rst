@@ -521,3 +521,23 @@ Merging the units and running them together found the faults below.
      - A waiver file with a reason per warning. The synthesis lint and the
        synthesis run fail on any race warning without one.
      - ``make elab``, ``make synth``
+   * - L1
+     - The layout keeps the cell wrappers as modules, and its timer ignores
+       a ``set_sense`` at a pin of a module. The source clocks then pass
+       every slice mux, and each slice register is also timed against the
+       six source clocks, which have no phase relation with one another.
+     - medium
+     - The layout constraints stop the source clocks again at the leaf cell
+       that drives each mux output.
+     - ``make pnr``
+   * - L2
+     - The layout names each instance of a kept module apart
+       (``shp_rst_sync_u_...``), so the module-name filter of the reset
+       synchronizer cut finds one of 70. The always-on reset into the RO
+       pre-divider's synchronizer is then timed as a 5 ps recovery check
+       between ref_clk and ro_clk, and repair would load that path with
+       buffers.
+     - medium
+     - The layout constraints repeat the cut with a filter that takes the
+       layout's names.
+     - ``make pnr``
