@@ -7,7 +7,7 @@ EQUIV_WALL_S ?= 3000
 
 # pnr_synth_run OUTDIR: synthesis as make synth runs it, with polarity kept and with the stages and
 # reference that equivalence reads (pnr_synth.tcl)
-pnr_synth_run = SHP_ROOT=$(SHP_ROOT) SYN_OUT=$(1) SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP) $(SYN_KEEP_EXTRA)" \
+pnr_synth_run = env SHP_ROOT=$(SHP_ROOT) SYN_OUT=$(1) SYN_LIBS="$(SYN_LIBS)" SYN_KEEP="$(SYN_KEEP) $(SYN_KEEP_EXTRA)" \
                 SYN_THREADS=$(PNR_THREADS) $(SYNTH) $(SHP_ROOT)/tools/pnr_synth.tcl
 
 # pnr_flow_run NETLIST WORKDIR TARGET: the stock flow on the router, from the netlist to TARGET
