@@ -1,5 +1,3 @@
-# Commands of the layout flow and of equivalence, included by the Makefile.
-
 ROUTER       ?= laypnr
 EQUIV        ?= eqcheck
 PNR_THREADS  ?= 4

@@ -1,5 +1,4 @@
 #!/bin/sh
-# Equivalence of a routed netlist with the reference written by pnr_synth.tcl.
 # Usage: pnr_equiv.sh SYNTH_DIR NETLIST WORK_DIR THREADS WALL_SECONDS LIBERTY...
 set -eu
 

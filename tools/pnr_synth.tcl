@@ -1,6 +1,3 @@
-# Synthesis for the layout: synth.tcl as it stands, with the stages and the reference that equivalence reads.
-# Environment: as synth.tcl.
-
 set_design_rules -same_polarity
 
 # Registers keep their polarity and every stage is written, so that
