@@ -1,5 +1,3 @@
-# Figures of the routed design at each corner, read by scripts/pnr_report.py.
-
 set report_file $::env(REPORTS_DIR)/6_signoff.rpt
 set report [open $report_file w]
 

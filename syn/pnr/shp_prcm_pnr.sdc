@@ -1,5 +1,3 @@
-# Layout constraints of shp_prcm_top: the synthesis constraints and the lines that only placement, the clock tree and hold repair need.
-
 source $::env(SHP_ROOT)/syn/shp_prcm.sdc
 
 # CLOCK STOPS AT THE MUX OUTPUTS
