@@ -1,7 +1,7 @@
+# Registers keep their polarity, and the reference and every stage are
+# written, so that eqcheck can match the routed netlist against the RTL.
 set_design_rules -same_polarity
 
-# Registers keep their polarity and every stage is written, so that
-# eqcheck can pair the routed netlist with the reference.
 rename synthesize shp_synthesize_plain
 proc synthesize {args} {
   set out $::env(SYN_OUT)
