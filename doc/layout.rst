@@ -131,9 +131,11 @@ picoseconds, after detailed routing and extraction.
      - 0
 
 Hold repair after the clock tree added 2,444 buffers for 256 endpoints.
-On the shared eight-core build machine, with at most four threads,
-synthesis took about 5 minutes and the flow 18 minutes from floorplan to
-the merged GDS (detailed routing 2.5 minutes).
+On the shared eight-core build machine, with at most four threads, one
+whole ``make pnr`` took 20 minutes: synthesis about 4, the flow 12 from
+floorplan to the merged GDS (detailed routing 2.5), and equivalence 4. Two
+runs gave the same figures, and the flow took 18 minutes in the first,
+under a heavier load.
 
 Equivalence
 -----------
@@ -152,7 +154,7 @@ that synthesis as hints. The proof covers the whole design at once.
 - The reference has x where an index can pass the end of an array. The
   proof is made with the netlist held to every value that x can take.
 
-The routed netlist was proved equal in about 5 minutes on four threads. The
+The routed netlist was proved equal in 4 to 5 minutes on four threads. The
 synthesized netlist alone was also proved equal in 6 minutes on two
 threads. The wall-clock budget is 50 minutes, and a run that reaches it
 without a proof fails.
