@@ -521,6 +521,157 @@ Merging the units and running them together found the faults below.
      - A waiver file with a reason per warning. The synthesis lint and the
        synthesis run fail on any race warning without one.
      - ``make elab``, ``make synth``
+
+Synthesis review
+----------------
+
+A review of the synthesis results, of the conditions that synthesis times
+and of the timing of mode and power requests found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - An OTP boot divider or RO_DIV of 1 to 3 on an untrimmed RO (up to
+       1.5 GHz) runs the pre-divided RO, and SYS through its sequencer while
+       the reference is lost, at up to 1.5 GHz. Synthesis times that clock at
+       375 MHz (RO/4), so every slice on the RO and the SYS sequencer run
+       outside their timed conditions.
+     - high
+     - The always-on controller refuses an RO_DIV below 4 (PSLVERR) and
+       takes a boot divider below 4 as invalid (divider 4, DIV_INVALID), for
+       any trim. Timing the RO path at 1.5 GHz was not an option, because
+       the slices and the sequencer behind it are built for 450 MHz.
+     - always-on unit bench (RO_DIV 1 to 3 refused and 4 taken, boot
+       dividers 1 to 4); ``make synth`` (pre-divided RO at 375 MHz)
+   * - S2
+     - SYS_MODE = IDLE, then PD_REQ_SET with its setup phase in the next
+       cycle. The write is acknowledged one ``ref_clk`` cycle before the
+       mode FSM leaves ACTIVE, so the busy level reaches ``sys_clk`` about
+       one ``ref_clk`` cycle after the acknowledge. At 450 MHz the scheduler
+       can take the power request first, and the entry's snapshot may or
+       may not see it.
+     - medium
+     - The busy level rises with the acknowledge of an accepted entry write,
+       and shp_regs holds the refusal from that acknowledge until the level
+       is seen or a SYS_MODE event arrives. The outcome no longer depends on
+       the number of idle cycles.
+     - register unit bench ``test_mode_requests`` (offsets 0 to 4, busy
+       level 0 to 8 cycles late or never seen, refused writes, ACTIVE in
+       ACTIVE, the first request after the exit); always-on unit bench (busy
+       up in the cycle after every accepted entry write)
+   * - S3
+     - Synthesis reported 64 races at clocks and gates fed from
+       ``ref_clk_i`` (42 distinct places), listed only 20 and checked none,
+       so a new race would pass unnoticed.
+     - medium
+     - Every distinct place is listed by linking the design once per file,
+       with the other files moved down, and each has a waiver line with its
+       reason. ``make synth`` fails on a place without one and on a race in
+       a file that neither the log nor the waivers name.
+     - ``make synth``
+   * - S4
+     - 25 of the places are registers on the SYS sequencer clock (switch
+       control, stopped-source watch, the self-clocked slice's control, and
+       the synchronizers, handshake and reset release on that clock). The
+       clock is ``ref_clk_i`` through a leg of the sequencer mux, whose gate
+       also takes the leg's request synchronizer, hold flop and reset
+       release, all clocked by ``ref_clk_i``.
+     - low
+     - None needed. The synchronizer output reaches the gate enable after a
+       rising edge while the gate's latch is closed, the hold flop moves on
+       the falling edge while the clock is low, and the reset release rises
+       while the enable is still 0, so none can start or cut a pulse.
+     - ``make synth`` (waivers); clock generation unit bench and formal
+       pulse-width proof of the mux
+   * - S5
+     - 16 of the places are registers on slice clocks that run on the
+       reference (the divider, the output reset synchronizers, the meter
+       counters) and one is the library clock gate. The slice's mux leg
+       gate meets ``ref_clk_i`` with the leg's own flops and, for SYS, with
+       the sequencer's clear and kill.
+     - low
+     - None needed. A clear drops the leg's enable, which the gate's latch
+       takes only while the clock is low, and a kill acts only on a leg
+       already cleared whose source has stopped or stayed high.
+     - ``make synth`` (waivers); clock generation and divider unit benches,
+       formal pulse-width proof
+
+Code review of the clock generation
+-----------------------------------
+
+A second code review of the clock generation, the DVFS rail and the thermal
+throttle found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - A divider target moves from 2 to 5 and back to 2 within about two
+       undivided periods. The slice reads the old 2 back, reads idle, and the
+       divider then takes the 5 it had sampled twice and runs one stale
+       period.
+     - medium
+     - The divider takes a value only after seven equal samples in its
+       synchronizer, so a value that moves away and back is replaced there
+       before it can be taken. This holds while four undivided periods
+       exceed three ``sys_clk`` periods. A tag on each target, echoed by the
+       divider, would close it at any ratio but needs a slice port.
+     - divider unit test ``test_change_back`` (450 and 100 MHz sources, 24
+       phases, 1 to 18 cycles), which failed 12 of 168 and 14 of 432 cases
+       before the fix
+   * - K2
+     - A switch to a running PLL is abandoned before its leg reads up, or a
+       loss flag comes for a source that still toggles out of range. The leg
+       clear reaches the synchronizer and the gate latch asynchronously and
+       can land just before a rising edge of that source.
+     - medium
+     - A clear is issued only on a leg whose source has read stopped. A leg
+       that has not come up is left only once the dead-source timer, now
+       also run for it, reaches its first timeout, and a live leg comes up
+       and drains through its synchronizer as in a normal switch. Loss flags
+       no longer clear a leg, because a source out of range still toggles.
+       We chose the timer over a synchronizer drain for the stopped case
+       because a stopped source cannot drain, and the kill timing is
+       unchanged because a stopped leg stays on until the kill in both
+       designs.
+     - clock generator ``test_live_abandon`` (HOST from REF to a running
+       PLL3 and back after 0 to 39 ``sys_clk`` cycles at 450 MHz), which
+       cleared the live leg 10 times before the fix and none after;
+       ``ClearOnlyStopped_A`` in the mux (no clear meets a leg holding a
+       request whose source toggled in the last 40 ns), which also fired in
+       the random test before the fix; ``ClearOnlyTimedOut_A`` in the
+       sequencer; formal pulse-width proof (``make formal``)
+   * - K3
+     - The DVFS rail named its states ST_IDLE and so on while every other
+       unit used CamelCase for local states (ModeActive, PStable).
+     - low
+     - The rail's states and OFF phases are CamelCase with the prefixes
+       ``Dvfs`` and ``Off``. The naming rule is stated under Tables in the
+       specification.
+     - ``make lint``; DVFS unit test
+   * - K4
+     - Crit sample to throttle applied, counted to the first cycle from
+       which every COMPUTE rising edge follows the throttled pattern, had no
+       check at the ports of the clock generator.
+     - medium
+     - None needed in the design. Only an edge within two undivided periods
+       of ``throttle_i`` can escape the pattern, at every divider.
+     - clock generator ``test_throttle_applied`` (dividers 1, 2, 3, 7, 16
+       and 64, PLL at 450 and 100 MHz, 8 crit phases each, all 16 COMPUTE
+       clocks); divider unit figures ``throttle_applied_*``
    * - L1
      - The layout keeps the cell wrappers as modules, and its timer ignores
        a ``set_sense`` at a pin of a module. The source clocks then pass

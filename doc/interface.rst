@@ -442,6 +442,11 @@ power state rows are those of the architecture and are held as constants in
 NOC, MEMCTL, L2, HOST, MGMT, BOOTROM, DMA, PERIPH. Reset ``r`` below 24 belongs
 to domain ``r``, and resets 24 to 31 are the cluster cores of CL0 to CL7.
 
+Enumerations shared through ``shp_pkg`` whose values are register field codes
+(``PD_OFF``, ``MODE_ACTIVE``, ``SRC_RO`` and the like) keep upper-case names,
+while the states of a machine local to one module are CamelCase with a prefix
+of their own (``ModeActive``, ``QRun``, ``DvfsIdle``).
+
 .. list-table:: Valid power states (1 on, 0 off, X either)
    :header-rows: 1
 
@@ -530,6 +535,13 @@ state. The rules that span units are collected here.
      - OPP_REQ and a thermal cap change during a transition
      - the transition in flight ends first; then the lower of the newest
        OPP_REQ and the cap is taken
+   * - target vector
+     - SYS_MODE write of IDLE, SLEEP or OFF, then PD_REQ_SET or PD_REQ_CLR
+       0 or more idle cycles later
+     - the power request is refused (PD_ERR.STATE, SRC firmware) from the
+       acceptance of the SYS_MODE write until the mode FSM is back in
+       ACTIVE; a refused SYS_MODE write, or ACTIVE written in ACTIVE,
+       refuses nothing
    * - W1C flags
      - an event and a firmware clear of the same bit in one cycle
      - the event wins and the bit stays set
@@ -632,7 +644,7 @@ request, no window crossing). The cases are:
   * CLK_CFG with a DIV outside 1 to 64, or a SRC that the slice's rail does
     not own (a slice may take RO, REF or its own rail's PLL, and COMPUTE
     slices may name PLL0 or PLL1);
-  * FAILOVER_DIV or RO_DIV outside 1 to 64;
+  * FAILOVER_DIV outside 1 to 64, or RO_DIV outside 4 to 64;
   * RUSH_LIMIT above 4 (the whole 32-bit word compared);
   * OPP_REQ above 7 (the whole 32-bit word compared);
   * MON_WINDOW or MON_LIMIT of a meter whose CLKMON_EN bit is 1;
@@ -844,7 +856,7 @@ offset name              access reset     lock  fields
                                                 [6] DIV_INVALID, [7] LIST_REJECTED
 0x15C  OTP_PDLIST        RO     0x0       -     [23:0] boot power-down list in use
 0x160  RO_TRIM           RW     0x80      CLK   [7:0] ring oscillator trim code
-0x164  RO_DIV            RW     0x20      CLK   [6:0] RO pre-divider, 1 to 64
+0x164  RO_DIV            RW     0x20      CLK   [6:0] RO pre-divider, 4 to 64
 ====== ================= ====== ========= ===== ================================================
 
 RO_TRIM and RO_DIV show their reset value only until the boot sequence has
@@ -1023,7 +1035,7 @@ OTP words
 word      bits         use
 ========= ============ =========================================================
 0 CLOCK   [7:0]        RO trim code
-0 CLOCK   [14:8]       boot divider, valid 1 to 64
+0 CLOCK   [14:8]       boot divider, valid 4 to 64
 0 CLOCK   [31]         programmed flag, 0 means a blank part
 1 PDLIST  [23:0]       boot power-down list, 1 is a domain powered down
 ========= ============ =========================================================
@@ -1036,10 +1048,18 @@ case                           values used                                  OTP_
 word 0 read error              trim 0x80, divider 4                         CLOCK_ERR
 word 0 timeout (64 cycles)     trim 0x80, divider 4                         CLOCK_TIMEOUT
 word 0 bit 31 clear            trim 0x80, divider 4, empty list, no read    BLANK
-boot divider 0 or above 64     OTP trim, divider 4                          DIV_INVALID
+boot divider outside 4 to 64   OTP trim, divider 4                          DIV_INVALID
 word 1 read error              empty list                                   LIST_ERR
 word 1 timeout (64 cycles)     empty list                                   LIST_TIMEOUT
 ============================== ============================================ ===================
+
+The pre-divider output is timed at 375 MHz at most, the RO at 1.5 GHz
+divided by 4. We therefore refuse a divider below 4 from OTP and from
+RO_DIV, whatever the trim, rather than time the pre-divided RO at up to
+1.5 GHz. This also bounds the SYS sequencer, which runs on the pre-divided
+RO while the reference is lost. The trimmed RO runs at 1 GHz (250 MHz after
+the divider), and the ring oscillator must stay at or below 1.5 GHz at every
+trim code, because a trim code is not checked.
 
 OTP_STAT.DONE is set when the values have been applied (step 5).
 OTP_PDLIST reads the list in use, 0 when a default was taken. Reserved bits
@@ -1066,21 +1086,21 @@ Register window
 The window registers are listed with the rest of the map. Each access from
 shp_regs is answered in the ``ref_clk`` cycle in which it arrives from the
 crossing. shp_aon_ctl answers with an error for an unmapped offset, a
-write to a read-only register, RST_REQ = 3 and RO_DIV outside 1 to 64, and
+write to a read-only register, RST_REQ = 3 and RO_DIV outside 4 to 64, and
 in those cases changes nothing. shp_regs has already refused strobes, locked
 groups and read-only targets before the crossing.
 
-============== ==============================================================
-register       effect of a write
-============== ==============================================================
-RST_REQ        1 or 2 requests a cold or warm reset from shp_rst
-               (``sw_rst_req_o``, one-cycle ``sw_rst_req_valid_o``)
-RST_CFG        drives ``rst_wdog_cold_o`` and ``rst_dbg_cold_o``
+================ ==============================================================
+register         effect of a write
+================ ==============================================================
+RST_REQ          1 or 2 requests a cold or warm reset from shp_rst
+                 (``sw_rst_req_o``, one-cycle ``sw_rst_req_valid_o``)
+RST_CFG          drives ``rst_wdog_cold_o`` and ``rst_dbg_cold_o``
 RST_STAGE_CYCLES drives ``rst_stage_cycles_o``
-SYS_MODE       starts a mode change (next section)
-RO_TRIM        drives ``ro_trim_o`` from the next cycle
-RO_DIV         drives ``ro_div_o`` from the next cycle
-============== ==============================================================
+SYS_MODE         starts a mode change (next section)
+RO_TRIM          drives ``ro_trim_o`` from the next cycle
+RO_DIV           drives ``ro_div_o`` from the next cycle
+================ ==============================================================
 
 The reset request of RST_REQ is passed to shp_rst 32 ``ref_clk`` cycles after
 the write has been answered. A cold reset asserts ``core_rst_n``, and
@@ -1147,9 +1167,13 @@ was off in the pre-entry targets ramps for ALL_ON only if it is granted a
 rush token before OFF_RESTORE turns its target off again. Otherwise it
 stays OFF and moves no pin. Which of these domains ramp depends on the
 token order and is left free. ``mode_busy_o`` is 1 while the FSM is outside ACTIVE and
-the cold wait (the same states that record WAKE_CAUSE), and shp_pd_sched
-refuses PD_REQ_SET and PD_REQ_CLR while it is 1 (PD_ERR.STATE, SRC
-firmware). It crosses like the other levels below.
+the cold wait (the same states that record WAKE_CAUSE). It also rises with
+the acknowledge of an accepted SYS_MODE write of IDLE, SLEEP or OFF, one
+cycle before the FSM leaves ACTIVE, so it never drops between an exit and
+an entry written in the first cycle back in ACTIVE. It crosses like the
+other levels below. shp_regs ORs it with its own hold (see `SYS_MODE
+writes`_) into ``mode_busy_i`` of shp_pd_sched, which refuses PD_REQ_SET and
+PD_REQ_CLR while that is 1 (PD_ERR.STATE, SRC firmware).
 
 A domain of the IDLE set can still leave NORMAL during IDLE, for example
 through a hot shutdown. Such a domain keeps its clocks stopped and its
@@ -1340,6 +1364,23 @@ refused write ends with PSLVERR and changes nothing.
    * - IDLE, SLEEP or OFF entered
      - IDLE, SLEEP or OFF
      - refused
+
+Once an entry write has been accepted, every later firmware PD_REQ_SET or
+PD_REQ_CLR is refused (PD_ERR.STATE, SRC firmware, no target changes) until
+the FSM is back in ACTIVE. This holds however soon the power request
+follows, including a PD_REQ access whose setup phase is the first cycle
+after the SYS_MODE access, because shp_regs sets a hold in the cycle after
+the acknowledge reaches ``sys_clk``, one cycle before PREADY. The hold ends
+once the crossed ``mode_busy_o`` has been seen 1, after which the busy level
+alone decides. It also ends on a SYS_MODE event, for an entry aborted
+before its busy level could be seen on a slow ``sys_clk``. A refused
+SYS_MODE write, and ACTIVE written in ACTIVE, refuse nothing.
+
+A power request is taken again once the FSM is back in ACTIVE. The busy
+level falls on ``sys_clk`` before PREADY of a SYS_STAT read that shows
+ACTIVE with ENTRY and EXIT clear, and before ``irq_o`` rises for the
+SYS_MODE event of the exit or abort, so the first PD_REQ_SET or PD_REQ_CLR
+written after either is accepted.
 
 Wake sources
 ~~~~~~~~~~~~
@@ -1541,7 +1582,9 @@ Ports of shp_aon_ctl for the system mode. Domain vectors are ``dom_vec_t``.
    * - ``mode_busy_o``
      - out
      - sys_clk
-     - mode FSM outside ACTIVE, to ``mode_busy_i`` of shp_pd_sched
+     - mode FSM outside ACTIVE or an entry write accepted, to
+       ``mode_busy_i`` of shp_regs, which drives ``mode_busy_i`` of
+       shp_pd_sched
    * - ``hot_shutdown_i``, ``hot_shutdown_done_i``
      - in
      - sys_clk
@@ -1585,10 +1628,12 @@ Requests that meet
    * - any but the cold wait
      - hot shutdown and a wake or warm reset
      - the hot shutdown wins
-   * - any but ACTIVE and the cold wait
+   * - an accepted SYS_MODE write of IDLE, SLEEP or OFF, then any state
+       but ACTIVE and the cold wait
      - PD_REQ_SET or PD_REQ_CLR
      - refused by shp_pd_sched (PD_ERR.STATE, SRC firmware), no target
-       changes
+       changes, whatever the number of cycles between the two accesses
+       (`SYS_MODE writes`_)
 
 Power domains (shp_pd_ctl, shp_pd_sched)
 ========================================
@@ -3702,30 +3747,42 @@ A new target (a CLK_CFG write, a park, a failover or a change of
 every case the target leg must read off or be cleared.
 
 - With no switch in flight, it is requested once no dropped leg is still
-  on.
-- During a switch whose new leg has not been seen up, it is requested at
-  once and the switch is abandoned.
-- During a switch whose new leg is up, it waits for the switch to end.
+  on and the requested leg is up or its source reads stopped.
+- During a switch whose new leg is up, or whose new leg has not come up
+  but whose source has not yet read stopped, it waits for the switch to
+  end. A live source therefore always comes up and is then dropped through
+  its synchronizer like any other.
+- During a switch whose new leg has not come up although no other leg is
+  on for the first timeout of the timer below, the source reads stopped.
+  The new target is then requested at once, the switch is abandoned and the
+  old leg is cleared in the same cycle, because its synchronizer may hold a
+  request that has not yet reached its output.
 
-A leg that is dropped before it has been seen up is cleared in the same
-cycle (see below), because its synchronizer may hold a request that has
-not yet reached its output. A leg that has been dropped is not requested
-again until it reads off, because a request that falls and rises again
-within two source edges can leave a hole in the synchronizer. A switch to a
-source that never starts leaves the output low until the target changes,
-normally by a failover.
+A leg that has been dropped is not requested again until it reads off,
+because a request that falls and rises again within two source edges can
+leave a hole in the synchronizer. A switch to a source that never starts
+leaves the output low until the target changes, normally by a failover,
+and is abandoned no earlier than the first timeout after the old leg went
+off. The clock generator testbench sends HOST from REF to the running PLL3
+and back after 0 to 39 ``sys_clk`` cycles, and checks that the PLL3 leg
+is never cleared.
 
 Leaving a dead source
 ---------------------
 
 A leg whose request has dropped but which still reads on is a lingering
 leg. While a leg lingers the sequencer runs a timer, which restarts
-whenever another leg starts to linger.
+whenever another leg starts to linger. With no leg lingering, the same timer
+runs for a requested leg that has not come up. Every legal source drains or
+raises its synchronizer well inside the first timeout, so a leg still
+lingering or still down at that timeout has a stopped source.
 
-- **Clear.** When the source's ``src_fail_i`` bit is 1 (for SYS, when the
-  source reads stopped, see `SYS sequencing`_), or at the first timeout, the
-  sequencer clears the leg: the leg's synchronizer is reset asynchronously,
-  so the leg reads down at once. The gate's enable falls with it. The latch
+- **Clear.** At the first timeout, and only then, the sequencer clears the
+  leg. A loss flag (``src_fail_i``, or for SYS a source that reads stopped,
+  see `SYS sequencing`_) clears no leg, because the monitors also flag a
+  source that still toggles out of range. The clear resets the leg's
+  synchronizer asynchronously, which is safe because the source has
+  stopped, and the leg reads down at once. The gate's enable falls with it. The latch
   takes the cleared enable only while the source is low, so a pulse that
   has started is never cut, and a source that has stopped low has its gate
   closed at once and passes no pulse if it resumes. The falling-edge copy
@@ -3879,8 +3936,8 @@ own duty cycle.
 
 - The sequencer's divider crosses into the undivided clock through two
   flops per bit. The divider takes it only at the reload point, the end of
-  its current output period, and only when it has been the same for two
-  cycles.
+  its current output period, and only when the synchronizer has held the
+  same value for seven undivided cycles in a row.
 - From N = 1 to N >= 2, the last undivided pulse still passes and the first
   divided period starts one undivided cycle later. From N >= 2 to N = 1, the
   output stays low for one extra undivided cycle after the divided period.
@@ -3898,10 +3955,21 @@ reached the synchronizer just before the pause is taken when the clock
 resumes, for one divided period, even if the target has moved on by then
 (a switch abandoned for a second target, say PLL3/2 then REF/1). The slice
 stays busy through that period. The unit testbench abandons such a switch
-at 24 phases of the second write. A target that changes and returns to its
-old value within about one undivided period can still be taken for one
-period after busy has fallen, because the first synchronizer flop is not
-read back.
+at 24 phases of the second write.
+
+The read-back cannot tell an old value from the same value written again.
+A target that moves from A to B and back to A before B has reached the
+read-back lets the slice read idle on the old A, and a B taken after that
+would run one stale period. The seven samples prevent this. B is taken only
+after it has been visible in the synchronizer for six undivided periods,
+and the return to A replaces it there within two, while the read-back is at
+most three ``sys_clk`` cycles old. Once the slice reads idle, every divided
+period is therefore the target's, as long as four undivided periods last
+longer than three ``sys_clk`` periods (an undivided clock up to 600 MHz with
+``sys_clk`` at 450 MHz). The divider testbench moves the target from 2 to 5
+and back after 1 to 7 ``sys_clk`` cycles at 450 MHz and after 1 to 18 at
+100 MHz, each at 24 phases of the divided period, and checks every period
+after the first idle cycle.
 
 Clock gate and clock-stop handshake
 -----------------------------------
@@ -3968,15 +4036,21 @@ takes priority over the throttle, and the throttle does not change the
 gated or running flags. After a restart the first pulse passes also under
 the throttle, and the pattern continues from there.
 
-The crit sample reaches ``throttle_i`` two ``sys_clk`` cycles after the
-sampling edge. With ``sys_clk`` at 450 MHz the figure from the sampling
-edge to the first removed pulse is therefore at most N + 4 cycles with the
-COMPUTE PLL at 450 MHz and 4.5 N + 11 cycles at 100 MHz. The 16-cycle
-target is met at divide 1 to 12 at the highest OPP and at divide 1 at the
-lowest. At larger dividers the divided period itself is longer than the
-target, and a throttle that arrives just after a divided rising edge can
-remove no pulse before the next one. Measured worst cases are listed
-under Reset-release enable and throttle figures.
+The throttle counts as applied from the first ``sys_clk`` cycle after which
+every rising edge of every COMPUTE clock follows the throttled pattern,
+that is, comes two divided periods after the rising edge before it. Every
+divided rising edge from two undivided periods after the first synchronizer
+edge on is decided under the throttle, so only an edge that rises within
+two undivided periods of ``throttle_i`` rising can still pass out of the
+pattern. The throttle is therefore applied in the ``sys_clk`` cycle after
+the one that holds those two undivided periods, whatever the divider. The
+crit sample reaches ``throttle_i`` one or two ``sys_clk`` cycles after the
+sampling edge (one from the raw compare, two from the filtered value). With ``sys_clk`` at 450
+MHz this is at most 2 + 2 + 1 = 5 cycles with the COMPUTE PLL at 450 MHz
+and 2 + 9 + 1 = 12 cycles at 100 MHz, within the 16-cycle target at every
+divider. The first removed pulse itself comes later at large dividers,
+because no pulse can be removed before the next divided rising edge. Both
+figures are listed under Reset-release enable and throttle figures.
 
 Reset-release enable
 --------------------
@@ -4013,13 +4087,20 @@ dividers 1, 2, 3, 7 and 64, across divider changes and with the gate
 closed. It also times a two-flop release model gated by ``rst_safe_o``, and
 places the throttle at every undivided cycle of the divided period with
 three ``sys_clk`` phases, checking that exactly the pulses named above are
-removed. The clock generator testbench runs the power-up order with a
+removed and that the throttle is applied within 16 cycles. The clock
+generator testbench (``test_throttle_applied``) runs every COMPUTE clock on
+PLL0 at 450 MHz and at 100 MHz with ``sys_clk`` at 450 MHz, at dividers 1,
+2, 3, 7, 16 and 64 and eight crit phases each, and checks that every rising
+edge later than 16 cycles after the crit sample comes two divided periods
+after the one before it. The clock generator testbench runs the power-up order with a
 retention restore on the three MEMCTL clocks at mixed sources and dividers:
 a run under reset that is stopped as soon as the domain reads running, a
 release with the clocks gated (within three undivided periods and with no
 pulse), one restart, and releases with the clocks running that never land
 on a divided rising edge. The figures are with ``sys_clk`` at 450 MHz and
-include the two ``sys_clk`` stages from the crit sample. The release figure is the worst of
+include two ``sys_clk`` stages from the crit sample, the later of the two
+cases. Both testbenches measured them (``make test-unit-clkdiv``,
+``make test-unit-clkgen``). The release figure is the worst of
 both simulators, whose random release times differ.
 
 .. list-table::
@@ -4030,36 +4111,41 @@ both simulators, whose random release times differ.
      - source at 450 MHz
      - source at 100 MHz
      - limit
+   * - crit sample to throttle applied, worst phase (cycles)
+     - 1, 2, 3, 7, 16, 64
+     - 4
+     - 11
+     - 16
    * - crit sample to first removed pulse, worst phase (cycles)
      - 1
      - 5
-     - 16
-     - 16
+     - 15
+     - none
    * -
      - 2
      - 6
      - 20
-     - 16
+     - none
    * -
      - 3
      - 7
      - 25
-     - 16
+     - none
    * -
      - 7
      - 11
      - 43
-     - 16
+     - none
    * -
      - 16
      - 20
      - 83
-     - 16
+     - none
    * -
      - 64
      - 68
      - 299
-     - 16
+     - none
    * - reset release, worst (source periods)
      - 1 to 64
      - 2.45
@@ -4202,8 +4288,11 @@ periods.
 Both assertions are proved unbounded by PDR. The monitor's level ages
 saturate at 3, which keeps every comparison exact (no threshold exceeds 3)
 and is what lets the proof converge. A bounded check to 60 steps and the
-cover runs remain: a switch to REF completes by step 50, a kill is reached
-by step 44 and a divided output by step 39. Each assertion fails when its
+cover runs remain: a switch to REF completes by step 54, a kill is reached
+by step 44 and a divide by 3 by step 59, the last of these close to the
+60-step depth because the divider waits for seven equal samples of its
+setting. Loss flags no longer act on the sequencer, so the free loss flags
+add no case. Each assertion fails when its
 threshold is raised to 3 steps, so neither holds vacuously. The same
 property runs in the simulator as concurrent assertions on every generated
 clock and every undivided clock of the unit testbench, and on the output of
@@ -4216,13 +4305,12 @@ Known limitations
   which is faster than 450 MHz when RO_DIV is 1 or 2.
 - A second loss while SYS is failed over (the reference and the RO both
   lost) leaves SYS stopped until ``aon_rst_ni``.
-- A clear reaches a mux leg's gate latch asynchronously. If it lands within
-  the latch's setup window before a rising edge of a source that still
-  toggles (a leg dropped before it is seen up, or a loss flag on a live
-  source), the latch can resolve late. The falling-edge copy alone would
-  avoid that, but it leaves the gate of a source stopped low open until the
-  kill, and the kill then cuts the first pulse of a source that resumes
-  just before it.
+- A clear reaches a mux leg's gate latch asynchronously, and is issued
+  only once the leg's source has read stopped for the first timeout. A
+  source that resumes within the latch's setup window of that clear can
+  still make the latch resolve late. The simulation assertion
+  ``ClearOnlyStopped_A`` in the mux checks that no clear meets a leg that
+  holds a request while its source has toggled within the last 40 ns.
 - The monitors report a loss on ``sys_clk``, so they cannot move SYS off a
   source that has stopped. Only the stopped-source watch does, and a source
   that runs out of range but does not stop moves SYS only through the
@@ -4246,10 +4334,16 @@ Known limitations
   period-point logic before it and the gate latch after it each have half
   an undivided period. At 450 MHz that is 1.1 ns, and the logic is a few
   gates deep.
-- The crit-to-throttle target of 16 ``sys_clk`` cycles is not met at the
-  worst phase once the divided period approaches it (divide 13 and above at
-  450 MHz, divide 2 and above at 100 MHz), because no pulse can be removed
-  before the next divided rising edge after the throttle arrives.
+- The divider's seven-sample rule keeps idle final only while four
+  undivided periods exceed three ``sys_clk`` periods. With ``sys_clk`` on
+  RO/32 at boot or on the reference, a slice on a faster PLL can still read
+  idle on an old value for one divided period when its target moves away
+  and back within a few ``sys_clk`` cycles.
+- The first removed pulse comes later than 16 ``sys_clk`` cycles after the
+  crit sample once the divided period approaches that (divide 13 and above
+  at 450 MHz, divide 2 and above at 100 MHz), because no pulse can be
+  removed before the next divided rising edge. The throttle itself is
+  applied within the target at every divider.
 
 Clock monitor (shp_clkmon)
 ==========================

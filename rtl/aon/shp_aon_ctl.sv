@@ -65,6 +65,8 @@ module shp_aon_ctl
   localparam int unsigned RST_DELAY_W = 5;
   localparam logic [WAKE_SRC_NUM-1:0] WAKE_EN_RESET = 4'b0001;
   localparam int unsigned WAKE_CAUSE_LSB = 8;
+  // Pre-divided RO at most 375 MHz (RO at 1.5 GHz, divided by 4)
+  localparam logic [RO_DIV_W-1:0] DIV_MIN = 7'd4;
   localparam logic [RO_DIV_W-1:0] DIV_MAX = 7'd64;
 
   // SYS_STAT bits
@@ -247,7 +249,7 @@ module shp_aon_ctl
     case (win_req.addr)
       REG_RST_REQ: value_bad = win_req.wdata[1:0] == 2'd3;
       REG_RO_DIV:
-      value_bad = (win_req.wdata[RO_DIV_W-1:0] == '0) || (win_req.wdata > APB_DATA_W'(DIV_MAX));
+      value_bad = (win_req.wdata < APB_DATA_W'(DIV_MIN)) || (win_req.wdata > APB_DATA_W'(DIV_MAX));
       REG_SYS_MODE: value_bad = !mode_write_ok;
       REG_RST_CFG,
       REG_RST_STAGE_CYCLES,
@@ -376,6 +378,7 @@ module shp_aon_ctl
   );
 
   // SYSTEM MODE
+  logic                      entry_write;
   logic                      snap_want;
   logic                      snap_launch;
   logic                      snap_done;
@@ -457,6 +460,12 @@ module shp_aon_ctl
       .evt_o             (mode_evt)
   );
 
+  // The busy level rises with the acknowledge of an accepted entry write, one cycle ahead of
+  // the FSM, so it reaches sys_clk with the answer and never drops between an exit and the
+  // next entry.
+  assign entry_write = win_write && win_req.addr == REG_SYS_MODE
+                       && sys_mode_e'(win_req.wdata[1:0]) != MODE_ACTIVE;
+
   shp_aon_mode_cdc u_mode_cdc (
       .ref_clk_i          (ref_clk_i),
       .aon_rst_ni         (aon_rst_ni),
@@ -483,7 +492,7 @@ module shp_aon_ctl
       .idle_clk_stop_i    (idle_clk_stop),
       .sleep_ret_i        (sleep_ret),
       .pll_park_i         (pll_park),
-      .mode_busy_i        (record),
+      .mode_busy_i        (record || entry_write),
       .idle_req_o         (idle_req_o),
       .idle_clk_stop_o    (idle_clk_stop_o),
       .sleep_ret_o        (sleep_ret_o),
@@ -584,7 +593,7 @@ module shp_aon_ctl
   assign unused_inputs = ^{aon_por_ni, boot_req.valid, mode_req.valid};
 
   // ASSERTIONS
-  `SHP_ASSERT(RoDivLegal_A, ro_div_o != '0 && ro_div_o <= DIV_MAX, ref_clk_i, aon_rst_ni)
+  `SHP_ASSERT(RoDivLegal_A, ro_div_o >= DIV_MIN && ro_div_o <= DIV_MAX, ref_clk_i, aon_rst_ni)
   `SHP_ASSERT(SwResetOneCycle_A, sw_rst_req_valid_o |=> !sw_rst_req_valid_o, ref_clk_i, aon_rst_ni)
   `SHP_ASSERT(SwResetCodeLegal_A,
               sw_rst_req_valid_o |-> sw_rst_req_o inside {RST_REQ_COLD, RST_REQ_WARM}, ref_clk_i,
