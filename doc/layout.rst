@@ -7,8 +7,9 @@ about 106,500 cells, above the 40,000 at which a reduced size or a
 unit-by-unit layout would be allowed, and the router completes it whole, so
 no reduced or per-unit layout is made.
 
-``make pnr`` runs four steps. Each step runs even if one before it failed,
-and the target fails if any step fails.
+``make pnr`` runs four steps. The flow needs a new netlist, but the report
+and equivalence run even if a step before them failed, and the target
+fails if any step fails.
 
 1. Synthesis with ``syn/shp_prcm.sdc``, as ``make synth`` runs it, with two
    additions: every register keeps its polarity, and the intermediate
@@ -58,7 +59,8 @@ those of synthesis: sys_clk and each PLL at 450 MHz (2222 ps), ref_clk at
 behind it, one generated clock per slice at its mux output (timed at its
 rail's PLL) and one per slice output with the divider at 1. Every input
 and output port has a separate minimum and maximum delay, with the maximum
-at 30 % of its clock period and the minimum at 0. The generated clock
+at 30 % of its clock period (200 ps on the asynchronous inputs) and the
+minimum at 0. The generated clock
 outputs (gen_clk_o) carry clocks and take no port delay.
 
 ``syn/pnr/shp_prcm_pnr.sdc`` sources the synthesis constraints and adds
