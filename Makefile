@@ -146,7 +146,7 @@ pnr:
 pnr-synth:
 	@$(PNR_TOOLS_CHECK)
 	@for lib in $(SYN_LIBS); do [ -f $$lib ] || { echo "missing library: $$lib"; exit 1; }; done
-	@rm -rf $(PNR_DIR)/synth; mkdir -p $(PNR_DIR)/synth
+	@rm -rf $(PNR_DIR)/synth $(PNR_DIR)/flow $(PNR_DIR)/equiv; mkdir -p $(PNR_DIR)/synth
 	nice $(call pnr_synth_run,$(PNR_DIR)/synth) > $(PNR_DIR)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }
 	@$(call synth_check,$(PNR_DIR)/synth/synth.log)

@@ -7,9 +7,10 @@ about 106,500 cells, above the 40,000 at which a reduced size or a
 unit-by-unit layout would be allowed, and the router completes it whole, so
 no reduced or per-unit layout is made.
 
-``make pnr`` runs four steps. The flow needs a new netlist, but the report
-and equivalence run even if a step before them failed, and the target
-fails if any step fails.
+``make pnr`` runs four steps. Synthesis first removes the results of the
+last run. The flow needs the new netlist, but the report and equivalence
+run even if a step before them failed, so that a missing result is
+reported, and the target fails if any step fails.
 
 1. Synthesis with ``syn/shp_prcm.sdc``, as ``make synth`` runs it, with two
    additions: every register keeps its polarity, and the intermediate
