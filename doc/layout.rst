@@ -89,9 +89,10 @@ three groups of lines. None of them relaxes a clock.
 Results
 -------
 
-Figures of ``make pnr`` on the design as it stands, read by
-``scripts/pnr_report.py`` from the flow's reports. Slacks are in
-picoseconds, after detailed routing and extraction.
+Figures of the layout of the current RTL, read by ``scripts/pnr_report.py``
+from the flow's reports (``make pnr-flow pnr-report equiv`` on the netlist
+of the synthesis step, see below). Slacks are in picoseconds, after
+detailed routing and extraction.
 
 .. list-table::
    :header-rows: 1
@@ -100,11 +101,11 @@ picoseconds, after detailed routing and extraction.
      - WC
      - BC
    * - Worst setup slack
-     - 157.9
-     - 243.8
+     - 200.5
+     - 244.1
    * - Worst hold slack
-     - 37.2
-     - 20.5
+     - 35.6
+     - 19.5
    * - Endpoints failing setup or hold
      - 0
      - 0
@@ -115,15 +116,15 @@ picoseconds, after detailed routing and extraction.
    * - Figure
      - Value
    * - Cells, without fill, decap and tap cells
-     - 120,302 (106,518 after synthesis)
+     - 120,249 (107,464 after synthesis)
    * - Registers
-     - 25,455
+     - 25,576
    * - Clock tree buffers and inverters
-     - 2,410
+     - 1,737
    * - Repair buffers and inverters
-     - 8,501
+     - 8,063
    * - Cell area
-     - 18,426 um2
+     - 18,479 um2
    * - Core utilisation
      - 54 %
    * - Router DRC violations
@@ -133,12 +134,12 @@ picoseconds, after detailed routing and extraction.
    * - Antenna violations
      - 0
 
-Hold repair after the clock tree added 2,444 buffers for 256 endpoints.
-On the shared eight-core build machine, with at most four threads, one
-whole ``make pnr`` took 20 minutes: synthesis about 4, the flow 12 from
-floorplan to the merged GDS (detailed routing 2.5), and equivalence 4. Two
-runs gave the same figures, and the flow took 18 minutes in the first,
-under a heavier load.
+Hold repair after the clock tree added 2,137 buffers for 257 endpoints.
+On the shared eight-core build machine, with at most four threads,
+synthesis took about 3 minutes, the flow 8.5 minutes from floorplan to the
+merged GDS, and equivalence 2 minutes. An earlier RTL of 106,518 cells
+passed a whole ``make pnr`` in 20 minutes, with 157.9 and 20.5 ps as the
+worst setup (WC) and hold (BC) slacks.
 
 Equivalence
 -----------
@@ -157,15 +158,25 @@ that synthesis as hints. The proof covers the whole design at once.
 - The reference has x where an index can pass the end of an array. The
   proof is made with the netlist held to every value that x can take.
 
-The routed netlist was proved equal in 4 to 5 minutes on four threads. The
-synthesized netlist alone was also proved equal in 6 minutes on two
-threads. The wall-clock budget is 50 minutes, and a run that reaches it
+The routed netlist was proved equal in 2 minutes on four threads (5
+minutes for the earlier RTL). The synthesized netlist alone was also proved
+equal in 6 minutes on two threads. The wall-clock budget is 50 minutes, and a run that reaches it
 without a proof fails.
 
 Not met or not run
 ------------------
 
-Every release criterion of the layout is met on the design as it stands.
+Every release criterion of the layout is met on the design as it stands,
+but ``make pnr`` as a whole fails on the current RTL. Its synthesis step
+runs the race check of ``make synth``, which finds two races without a
+waiver, at ``stable_q`` of ``rtl/clk/shp_clk_div.sv`` and
+``watched_prev_q`` of ``rtl/clk/shp_clk_switch_ctl.sv``, so the flow does
+not start. The figures above come from the flow, the report and
+equivalence run by hand on the netlist that this synthesis wrote. Before
+layout, synthesis estimates ref_clk 3.2 ps and the slice clocks 2.4 ps
+short of their periods (a held-data crossing into the mode controller and
+the divider's half-cycle gate enable). The layout meets both.
+
 The following limits apply to the figures.
 
 - The timer finds no path from each slice clock's PLL to its mux output,
