@@ -31,6 +31,7 @@ module shp_clk_div
   logic [StableW-1:0] stable_q;
   logic             div_equal;
   logic             div_take;
+  logic             take_q;
   logic [DIV_W-1:0] next_div;
 
   logic             stop;
@@ -84,8 +85,10 @@ module shp_clk_div
     if (!rst_ni) begin
       div_prev_q <= DIV_W'(1);
       stable_q   <= StableW'(StableMax);
+      take_q     <= 1'b0;
     end else begin
       div_prev_q <= div_sync;
+      take_q     <= div_take;
       if (!div_equal) begin
         stable_q <= '0;
       end else if (stable_q != StableW'(StableMax)) begin
@@ -94,9 +97,11 @@ module shp_clk_div
     end
   end
 
+  // The take is registered, one cycle after the last equal sample, and the value comes from the
+  // sample register, to keep the synchronizer off the half-cycle path to the gate enable
   assign div_take = div_equal && (stable_q == StableW'(StableMax)) && (div_sync != '0)
                   && (div_sync <= DIV_W'(64));
-  assign next_div = div_take ? div_sync : cur_div_q;
+  assign next_div = take_q ? div_prev_q : cur_div_q;
 
   // STOP AND THROTTLE
   if (Gateable) begin : g_stop
