@@ -624,6 +624,7 @@ module shp_tb;
   `include "shp_tests_targets.svh"
   `include "shp_tests_robust.svh"
   `include "shp_tests_modes.svh"
+  `include "shp_tests_gate.svh"
 
   // RANDOM TESTS
   `include "shp_tests_random.svh"
@@ -654,6 +655,7 @@ module shp_tb;
     if (!known) run_targets_test(test_name, known);
     if (!known) run_robust_test(test_name, known);
     if (!known) run_modes_test(test_name, known);
+    if (!known) run_gate_test(test_name, known);
     if (!known) fail($sformatf("unknown test %s", test_name));
     tb_steps::report();
   end

@@ -800,8 +800,9 @@ task automatic test_clock_boot_ro32();
                                          c, early_rises[c]));
   end
   deadline = $realtime + 20us;
-  while (u_dut.core_rst_n !== 1'b1 && $realtime < deadline) @(posedge ref_clk);
-  check(u_dut.core_rst_n === 1'b1, "core reset never released");
+  // Every reset output is gated by the core reset, so the first one released shows it at the pins
+  while ((rst_n === '0 || $isunknown(rst_n)) && $realtime < deadline) @(posedge ref_clk);
+  check(rst_n !== '0 && !$isunknown(rst_n), "core reset never released");
   clock_steps::ck_clk_stat(C_CL0_CORE, stat);
   if (sw_trickle_en[D_CL0] === 1'b0) begin
     check(stat.gated, "CLK_STAT[CL0_CORE] not gated before CL0 powered up");
