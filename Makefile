@@ -9,6 +9,7 @@ JOBS     ?= $(shell nproc)
 SEED     ?= 1
 
 include tools/tools.mk
+include tools/gate.mk
 
 TEST_LISTS := $(wildcard dv/tests/random.list dv/tests/power.list dv/tests/clock.list \
                           dv/tests/modes.list dv/tests/targets.list dv/tests/robust.list)
@@ -26,7 +27,7 @@ VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint 
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
-        test-sim-side elab synth mutants clean
+        test-sim-side elab synth gate mutants clean
 
 all: lint test elab
 
@@ -125,6 +126,25 @@ synth:
 	$(call synth_run,$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
 	@$(call synth_check,$(BUILD)/synth/synth.log)
 	@cat $(BUILD)/synth/results.txt $(BUILD)/synth/clock_slack.txt
+
+# GATE LEVEL (outside CI, beside make pnr)
+# The synthesized netlist runs under the top-level testbench in place of the RTL, four-state
+# from unknown register state. Synthesis runs first when its netlist is missing; after an RTL
+# change run make synth again.
+GATE_F       := $(BUILD)/gate/netlist.f
+GATE_JOBS    ?= 2
+GATE_TIMEOUT ?= 7200
+
+$(GATE_NETLIST):
+	$(MAKE) --no-print-directory synth
+
+gate: $(GATE_NETLIST)
+	@for model in $(GATE_CELLS); do [ -f $$model ] || { echo "missing cell model: $$model"; exit 1; }; done
+	@mkdir -p $(BUILD)/gate
+	@printf '%s\n' '+incdir+$(SHP_ROOT)/rtl/pkg' $(SHP_ROOT)/rtl/pkg/shp_pkg.sv $(GATE_NETLIST) > $(GATE_F)
+	python3 dv/run_tests.py --label gate --lists dv/tests/gate.list --known $(KNOWN) \
+	  --logs $(BUILD)/gate/logs --jobs $(GATE_JOBS) --seed $(SEED) --timeout $(GATE_TIMEOUT) -- \
+	  $(call gate_run,$(GATE_F) $(TB_F),shp_tb) +EXPECT_X_START
 
 # FORMAL (outside CI until every unit runs at the top level)
 FORMAL_JOBS := power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
