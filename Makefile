@@ -12,12 +12,14 @@ include tools/tools.mk
 include tools/gate.mk
 
 TEST_LISTS := $(wildcard dv/tests/random.list dv/tests/power.list dv/tests/clock.list \
-                          dv/tests/modes.list dv/tests/targets.list dv/tests/robust.list)
+                          dv/tests/modes.list dv/tests/targets.list dv/tests/robust.list \
+                          dv/tests/gate.list)
 # With fewer than four jobs the mode, target and robustness lists run in the
 # simulator only: on two cores they would add about 12 minutes to a CI run of
-# about 70.
-VERILATOR_LISTS := $(if $(filter 1 2 3,$(JOBS)),$(filter-out %/modes.list %/targets.list \
-                     %/robust.list,$(TEST_LISTS)),$(TEST_LISTS))
+# about 70. The gate list checks unknown values, which Verilator does not have,
+# so it runs in the simulator only.
+VERILATOR_LISTS := $(filter-out %/gate.list,$(if $(filter 1 2 3,$(JOBS)),$(filter-out \
+                     %/modes.list %/targets.list %/robust.list,$(TEST_LISTS)),$(TEST_LISTS)))
 KNOWN      := dv/tests/known_issues.list
 
 VERILATOR       ?= verilator
