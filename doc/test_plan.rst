@@ -43,6 +43,10 @@ Lists
      - Clock and reset robustness (below)
    * - ``random.list``
      - The random mixed-traffic test on fixed seeds (below)
+   * - ``gate.list``
+     - Outputs known from an unknown start, and a boot, retention and
+       clock-change run, both also run on the synthesized netlist (below).
+       In the simulator only
 
 System modes and P-Channels
 ---------------------------
@@ -267,6 +271,72 @@ clock frequencies with the model's prediction.
    * - ``rob_cluster_core_after_fabric``
      - a cluster powered up alone releases its core after its fabric by more
        than RST_STAGE_CYCLES
+
+Gate level
+----------
+
+``make gate`` runs the tests of ``gate.list`` on the netlist of ``make
+synth`` in place of the RTL, under the same testbench, models and checks.
+It runs outside CI, beside ``make pnr``, and builds the netlist first when
+it is missing. The netlist runs four-state at zero delay with the kit's
+ASAP7 cell models, without their timing paths and checks. No register gets
+a random start value, so every flop and latch is X until POR. The top has no
+parameters, so the instance in the testbench is the one synthesis built.
+The testbench reads the top's ports only, because internal nets do not
+survive synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``gate_x_start``
+     - Boot with a blank OTP. ``rst_no`` and ``iso_en_o`` must read X
+       before the first POR (netlist runs only), which shows that the run
+       started from X. Every control output must then read 0 or 1, checked
+       with ``$isunknown`` on each port group and reported by port name:
+       while POR is held, once it is released, when the MGMT reset is
+       released at the end of the staged release, and once every domain is
+       up. The groups are the switch enables, isolation, retention, SRAM
+       pins, resets, Q-Channel and P-Channel requests and PSTATE, PLL enables
+       and configuration, regulator codes and requests, the generated
+       clocks, the OTP request, the RO enable and trim, and the interrupt.
+       For 2 us after boot each of the 40 generated clocks must rise at
+       least twice and never change to X or Z.
+   * - ``gate_boot_ret_clk``
+     - Boot at 450 MHz (SOC at OPP 7, SYS on PLL3), then CL3 powered down
+       and up with RET_EN set after a value was written into the retention
+       state of every domain. The mode model checks PD_STAT, PSTATE, the
+       SRAM pins, the ordered pin events, the save and restore counts and
+       values, and IRQ_STATUS, and the device models check bus traffic.
+       Then CLK_CFG[NOC] moves NOC to PLL2/3 on the fly. CLK_STAT, the
+       read-back and the frequencies of NOC and NOC_CFG are checked against
+       the clock rules.
+
+A missing cell model, a netlist that synthesis cannot build, a failed
+compile, an unknown output or any failed check fails the target. Both tests
+also run on the RTL in the simulator under ``make test``. Verilator has no
+unknown values, so the list is left out of its runs.
+
+We ran ``make gate`` once on the netlist of 106,518 cells, with two jobs on
+the shared build machine under a load of about 30. Both tests passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Wall time (s)
+     - CPU time (s)
+   * - ``gate_x_start``
+     - 328
+     - 178
+   * - ``gate_boot_ret_clk``
+     - 414
+     - 257
+
+Synthesis took 4 minutes before them. The compile of the netlist was
+already cached by an earlier run of ``gate_x_start``, which took 3 minutes
+40 seconds with its compile.
 
 Formal proofs
 -------------
