@@ -62,20 +62,24 @@ endclass
 // The design starts from X with a blank OTP. Every control output must be known while POR is
 // held, once it is released, once the staged release ends with MGMT, and after boot.
 task automatic test_gate_x_start();
+  bit held_checked;
   tb_steps::set_watchdog(400_000);
-  // The gate-level run starts every flop at X and says so, so that the check proves something
+  // The netlist run asks for unknown outputs before POR, which shows it has no start values
   if ($test$plusargs("EXPECT_X_START")) begin
     check($isunknown(rst_n) && $isunknown(iso_en), "rst_no and iso_en_o known before the first reset");
   end
   model.reset_cold();
+  held_checked = 1'b0;
   fork
     begin
       @(negedge por_n);
       tb_steps::wait_ref(16);
       gate_steps::check_known("POR held");
+      held_checked = 1'b1;
     end
   join_none
   tb_steps::power_on_reset();
+  check(held_checked, "outputs not checked while POR was held");
   gate_steps::check_known("POR released");
   tb_steps::wait_mgmt_released();
   gate_steps::check_known("MGMT released");
