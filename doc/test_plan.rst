@@ -318,8 +318,11 @@ compile, an unknown output or any failed check fails the target. Both tests
 also run on the RTL in the simulator under ``make test``. Verilator has no
 unknown values, so the list is left out of its runs.
 
-We ran ``make gate`` once on the netlist of 106,518 cells, with two jobs on
-the shared build machine under a load of about 30. Both tests passed.
+We ran ``make gate`` on the netlist of 106,518 cells with two jobs, on the
+shared build machine under a load of about 30, starting with an empty
+compile cache. Both tests passed, and the whole target took 5 minutes 16
+seconds after the 4 minutes of synthesis. Each time below includes the
+compile of the netlist and testbench.
 
 .. list-table::
    :header-rows: 1
@@ -328,15 +331,16 @@ the shared build machine under a load of about 30. Both tests passed.
      - Wall time (s)
      - CPU time (s)
    * - ``gate_x_start``
-     - 328
-     - 178
+     - 245
+     - 172
    * - ``gate_boot_ret_clk``
-     - 414
-     - 257
+     - 316
+     - 242
 
-Synthesis took 4 minutes before them. The compile of the netlist was
-already cached by an earlier run of ``gate_x_start``, which took 3 minutes
-40 seconds with its compile.
+To see that the unknown-start check can fail, we tied the reset of one flop
+of the COMPUTE PLL enable high in a copy of the netlist. ``gate_x_start``
+then failed with ``pll_en_o`` unknown while POR was held, and with the X
+spread into ``pll_cfg_o``, ``vreg_req_o`` and ``vreg_code_o`` after boot.
 
 Formal proofs
 -------------
