@@ -10,11 +10,15 @@ SEED     ?= 1
 
 include tools/tools.mk
 include tools/pnr.mk
+include tools/gate.mk
 
-# The lists with the longest runs come first, so that no long run starts last in a pool
+# The lists with the longest runs come first, so that no long run starts last in a pool.
+# The gate list checks unknown values, which Verilator does not have, so it runs in the
+# simulator only.
 TEST_LISTS := $(wildcard dv/tests/robust.list dv/tests/random.list dv/tests/modes.list \
-                          dv/tests/targets.list dv/tests/clock.list dv/tests/power.list)
-VERILATOR_LISTS := $(TEST_LISTS)
+                          dv/tests/targets.list dv/tests/clock.list dv/tests/power.list \
+                          dv/tests/gate.list)
+VERILATOR_LISTS := $(filter-out %/gate.list,$(TEST_LISTS))
 KNOWN      := dv/tests/known_issues.list
 
 VERILATOR       ?= verilator
@@ -28,7 +32,7 @@ VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint 
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
-        test-sim-side elab synth mutants clean \
+        test-sim-side elab synth gate mutants clean \
         pnr pnr-synth pnr-flow pnr-report equiv
 
 all: lint test elab
@@ -165,6 +169,25 @@ pnr-report:
 
 equiv:
 	nice $(call pnr_equiv_run,$(PNR_DIR)/synth,$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/equiv)
+
+# GATE LEVEL (outside CI, beside make pnr)
+# The synthesized netlist runs under the top-level testbench in place of the RTL, four-state
+# from unknown register state. Synthesis runs first when its netlist is missing; after an RTL
+# change run make synth again.
+GATE_F       := $(BUILD)/gate/netlist.f
+GATE_JOBS    ?= 2
+GATE_TIMEOUT ?= 7200
+
+$(GATE_NETLIST):
+	$(MAKE) --no-print-directory synth
+
+gate: $(GATE_NETLIST)
+	@for model in $(GATE_CELLS); do [ -f $$model ] || { echo "missing cell model: $$model"; exit 1; }; done
+	@mkdir -p $(BUILD)/gate
+	@printf '%s\n' '+incdir+$(SHP_ROOT)/rtl/pkg' $(SHP_ROOT)/rtl/pkg/shp_pkg.sv $(GATE_NETLIST) > $(GATE_F)
+	python3 dv/run_tests.py --label gate --lists dv/tests/gate.list --known $(KNOWN) \
+	  --logs $(BUILD)/gate/logs --jobs $(GATE_JOBS) --seed $(SEED) --timeout $(GATE_TIMEOUT) -- \
+	  $(call gate_run,$(GATE_F) $(TB_F),shp_tb) +EXPECT_X_START
 
 # FORMAL
 # One line per job with its result and depth. Jobs run side by side up to
