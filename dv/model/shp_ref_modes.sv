@@ -317,7 +317,31 @@ package shp_ref_modes;
         entry     = 1'b1;
         return 1'b1;
       end
-      return value == MODE_ACTIVE;
+      if (value != MODE_ACTIVE) return 1'b0;
+      // a firmware wake: the exit starts, with no WAKE_CAUSE bit
+      exit_busy = 1'b1;
+      requested = MODE_ACTIVE;
+      return 1'b1;
+    endfunction
+
+    // FIRMWARE POWER REQUESTS
+    // From the acceptance of a SYS_MODE write that starts an entry until the FSM is back in
+    // ACTIVE, and during a hot shutdown, PD_REQ_SET and PD_REQ_CLR are refused with PD_ERR
+    // STATE. Otherwise the power rules decide, and an accepted request moves the domains whose
+    // target changed.
+    function verdict_e fw_request(bit power_off, dom_vec_t mask);
+      dom_vec_t previous;
+      verdict_e verdict;
+      if (entry || exit_busy || mode != MODE_ACTIVE || hot) begin
+        irq[IRQ_PD_ERR] = 1'b1;
+        return VERDICT_STATE;
+      end
+      previous = power.target;
+      verdict = power.apply(power_off, mask);
+      if (verdict != VERDICT_ACCEPT) irq[IRQ_PD_ERR] = 1'b1;
+      if (power_off) down_mask(previous & ~power.target, 1'b0);
+      else up_mask(power.target & ~previous);
+      return verdict;
     endfunction
 
     // ENTRY

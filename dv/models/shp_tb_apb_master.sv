@@ -78,6 +78,17 @@ module shp_tb_apb_master
     busy  = 1'b0;
   endtask
 
+  // FOLLOW-ON WRITE
+  // Armed before a transfer, so that a write can follow it back to back or after a set number
+  // of idle cycles
+  bit                    follow_armed = 1'b0;
+  int unsigned           follow_gap;
+  logic [APB_ADDR_W-1:0] follow_addr;
+  logic [APB_DATA_W-1:0] follow_wdata;
+  bit                    follow_err;
+  longint                follow_setup_cycle;
+  int unsigned           follow_done = 0;
+
   // BUS PROCESS
   initial begin
     forever begin
@@ -112,6 +123,28 @@ module shp_tb_apb_master
       transfers++;
       req_pending <= 1'b0;
       done_seq    <= req_seq;
+
+      // a queued follow-on write starts follow_gap cycles after this access phase, at 0 with
+      // PSEL kept high
+      if (follow_armed) begin
+        follow_armed = 1'b0;
+        repeat (follow_gap) @(posedge pclk_i);
+        psel_o    <= 1'b1;
+        penable_o <= 1'b0;
+        pwrite_o  <= 1'b1;
+        paddr_o   <= follow_addr;
+        pwdata_o  <= follow_wdata;
+        pstrb_o   <= 4'hF;
+        follow_setup_cycle = shp_tb_pkg::sys_cycles;
+        @(posedge pclk_i);
+        penable_o <= 1'b1;
+        do @(posedge pclk_i); while (pready_i !== 1'b1);
+        follow_err = pslverr_i;
+        psel_o    <= 1'b0;
+        penable_o <= 1'b0;
+        transfers++;
+        follow_done++;
+      end
     end
   end
 

@@ -624,6 +624,7 @@ module shp_tb;
   `include "shp_tests_targets.svh"
   `include "shp_tests_robust.svh"
   `include "shp_tests_modes.svh"
+  `include "shp_tests_meet.svh"
 
   // RANDOM TESTS
   `include "shp_tests_random.svh"
