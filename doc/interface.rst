@@ -3978,6 +3978,20 @@ target, and a throttle that arrives just after a divided rising edge can
 remove no pulse before the next one. Measured worst cases are listed
 under Reset-release enable and throttle figures.
 
+The requirement's crit sample to throttle applied is measured at the
+ports. The sample is the sys_clk edge that takes the crit code (E0 of the
+thermal monitor). The throttle is applied from the first sys_clk cycle
+after which every rising edge of every COMPUTE cluster clock (slices 1 to
+16) follows the throttled pattern above, one divided pulse of every two
+removed. A rising edge that passes where the pattern would have removed it
+is an unthrottled edge. The limit is 16 sys_clk cycles at every divider and
+OPP, so no unthrottled edge may come later than 16 cycles after the sample.
+The figure is the largest distance from the sample to an unthrottled edge,
+rounded up to whole cycles, over sample phases that place a cluster edge in
+every cycle of the 16-cycle window. The time to the first removed pulse is
+a second figure without a limit, because at a large divider the next
+divided edge can itself be more than 16 cycles away.
+
 Reset-release enable
 --------------------
 

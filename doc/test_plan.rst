@@ -168,7 +168,9 @@ Targets at 450 MHz
 ------------------
 
 SYS runs on PLL3 at 450 MHz, and its frequency is checked before each
-measurement. Each figure is printed as a ``FIGURE`` line.
+measurement. Each figure is printed as a ``FIGURE`` line with its limit, and
+a figure without a limit prints ``none``. Each test boots once and sweeps
+its phases without a new reset.
 
 .. list-table::
    :header-rows: 1
@@ -180,14 +182,71 @@ measurement. Each figure is printed as a ``FIGURE`` line.
        trickle-enable fall, less the Q-Channel and P-Channel device time)
        against 32, and power-up overhead (PD_REQ_CLR setup cycle to NORMAL,
        less chain acks and PWRGOOD_CNT) against 48, at dividers 1, 2, 3, 7
-       and 64, without and with retention
+       and 64, without and with retention; the worst of a phase sweep at
+       each point
    * - ``tgt_compute_raise_450``, ``_0_7``, ``_div3``
      - COMPUTE raise beyond regulator settle and PLL lock against 200
        cycles, and the longest stop of each of the 16 cluster clocks
        against 4 periods of the slower clock
    * - ``tgt_crit_opp{0,7}_div{1,2,3,7,16,64}``
-     - crit sampling edge to the first swallowed pulse on every COMPUTE
-       slice, against 16 cycles
+     - crit sample to throttle applied on every COMPUTE slice against 16
+       cycles, as defined in the thermal throttle notes of the interface
+       specification, and crit sample to the first removed pulse without a
+       limit; the worst of a phase sweep
+
+The power-overhead tests sweep the request's setup cycle across one divided
+period of the domain clock at each point. The offsets are every sys_clk
+cycle of the period, and nine evenly spread offsets where the period is
+longer than nine cycles. REF/2 (nine cycles) is therefore swept at every
+cycle, which is where the cluster budget in the interface specification
+puts the worst case. A power-down request follows a rising edge of the
+running domain clock. The domain clock is gated while the domain is off,
+so a power-up request follows a rising edge of the undivided source
+instead. The switch acks are shortened to 20 ns for the sweep, because the
+figures exclude them. Each phase also checks the pin log against the model,
+the P-Channel order of a cluster, the retention save and restore, and the
+SRAM pins.
+
+The throttle tests place each crit sample by setting the sensor model's
+sample interval, so that a cluster edge falls in a cycle of the window
+(cycles 0 to 16 after the sample) that no earlier sample covered. The sweep
+ends when every cycle of the window has held an edge of a COMPUTE clock. In
+each phase the crit is held until the first removed pulse and the kept
+pulse after it are seen, then a cool sample ends it, and the next crit
+waits until the pattern has stopped. An edge that follows the one before it
+by one divided period passed unthrottled, and every interval after the
+first removed pulse must be two divided periods. The thermal model predicts
+the throttle from each sample. Sensor 0 maps to no rail, so the crit caps
+no OPP during the sweep.
+
+PD_REQ after a SYS_MODE write
+-----------------------------
+
+A PD_REQ_SET or PD_REQ_CLR write follows a SYS_MODE write after 0 to 4 idle
+cycles, where 0 is a setup phase in the first cycle after the SYS_MODE
+access phase ends. The mode model (``fw_request``) predicts the outcome:
+once an entry is accepted, every firmware request is refused with
+PD_ERR.STATE, SRC firmware and DOMAIN 31 until the FSM is back in ACTIVE,
+and otherwise the power rules decide. Each case compares PD_ERR, then
+SYS_STAT, IRQ_STATUS, PD_TARGET, every PD_STAT and the pin logs of every
+domain once the step has settled. The requests name BOOTROM (on) and CL6
+(off), so an accepted request would move a domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``meet_idle``, ``meet_sleep``, ``meet_off``
+     - an accepted entry with each request at each offset, the mode left
+       by a firmware write of ACTIVE, and in the entered mode a refused
+       second mode with the opposite request after it
+   * - ``meet_active``
+     - ACTIVE written in ACTIVE with each request at each offset; the
+       request is taken, and a second one undoes it
+   * - ``meet_refused``
+     - IDLE written with PSTRB 4'h1, refused on the bus; the requests are
+       taken as in ACTIVE
 
 Clock and reset robustness
 --------------------------

@@ -6,6 +6,27 @@ localparam int         TG_PD_BUDGET   = 32;
 localparam int         TG_RAISE_EXTRA = 200;
 localparam int         TG_THROTTLE    = 16;
 localparam int         TG_DIVIDERS[5] = '{1, 2, 3, 7, 64};
+localparam int         TG_CRIT_PHASES = 60;
+localparam int         TG_PHASES_MAX  = 9;
+
+// SOURCE EDGES
+realtime tg_ref_rise;
+realtime tg_ro_rise;
+realtime tg_pll_rise[NUM_PLLS];
+
+always @(posedge ref_clk) tg_ref_rise = $realtime;
+always @(posedge ro_clk) tg_ro_rise = $realtime;
+for (genvar p = 0; p < NUM_PLLS; p++) begin : g_tg_pll
+  always @(posedge pll_clk[p]) tg_pll_rise[p] = $realtime;
+end
+
+// CLUSTER EDGES AFTER A CRIT SAMPLE
+bit      tg_record_on;
+realtime tg_edges[NUM_CLOCKS][$];
+
+for (genvar c = C_CL0_CORE; c < C_NOC; c++) begin : g_tg_edge
+  always @(posedge gen_clk[c]) if (tg_record_on) tg_edges[c].push_back($realtime);
+end
 
 // TARGET STEPS
 class target_steps;
@@ -59,9 +80,30 @@ class target_steps;
   endtask
 
   // POWER OVERHEAD
+  // The request's setup cycle is placed a number of sys_clk cycles after a rising edge of a
+  // reference clock, so that the phase can be swept
+  static function realtime tg_source_rise(clk_src_e src);
+    case (src)
+      SRC_REF:  return tg_ref_rise;
+      SRC_RO:   return tg_ro_rise;
+      SRC_PLL0: return tg_pll_rise[0];
+      SRC_PLL1: return tg_pll_rise[1];
+      SRC_PLL2: return tg_pll_rise[2];
+      default:  return tg_pll_rise[3];
+    endcase
+  endfunction
+
+  static task tg_align(int clock, clk_src_e src, int offset);
+    realtime previous;
+    previous = clock > 0 ? ck_last_rise[clock] : tg_source_rise(src);
+    do @(posedge sys_clk); while ((clock > 0 ? ck_last_rise[clock] : tg_source_rise(src)) == previous);
+    repeat (offset) @(posedge sys_clk);
+  endtask
+
   // Power-down from the setup cycle of PD_REQ_SET to the trickle enable fall, less the device
-  // time of the Q-Channel and of any P-Channel handshake
-  static task tg_power_down(int d, string label);
+  // time of the Q-Channel and of any P-Channel handshake; the request follows a rising edge of
+  // the running domain clock by the given offset
+  static task tg_power_down(int d, string label, int clock, int offset, output longint overhead);
     longint  setup;
     longint  total;
     longint  quiesce;
@@ -70,28 +112,31 @@ class target_steps;
     power_steps::wait_exits_done(d, label);
     clear_log(d);
     if (d < NUM_CLUSTERS) u_pdev.clear_log(d);
+    tg_align(clock, SRC_REF, offset);
     power_steps::pd_set(dom_vec_t'(1) << d);
     setup      = request_setup_cycle;
     power_steps::wait_pd_state(d, PD_OFF);
     void'(compare_log(d, model.power_down(d), {label, " power-down"}));
     model.power_down_done(d);
     check(event_cycle(d, EV_TRICKLE_OFF) > 0, $sformatf("%s power-down not seen at the pins", label));
-    total   = event_cycle(d, EV_TRICKLE_OFF) - setup;
-    quiesce = cycles_between(d, EV_QREQ_LO, EV_QACCEPT);
-    p_time  = power_steps::tg_p_only_cycles(d, setup, quiesce);
-    info($sformatf("%s power-down: %0d cycles, Q-Channel device %0d, P-Channel device %0d", label,
-                   total, quiesce, p_time));
-    figure({"power_down_", label}, total - quiesce - p_time, TG_PD_BUDGET);
+    total    = event_cycle(d, EV_TRICKLE_OFF) - setup;
+    quiesce  = cycles_between(d, EV_QREQ_LO, EV_QACCEPT);
+    p_time   = power_steps::tg_p_only_cycles(d, setup, quiesce);
+    overhead = total - quiesce - p_time;
+    info($sformatf("%s power-down: %0d cycles, Q-Channel device %0d, P-Channel device %0d, overhead %0d",
+                   label, total, quiesce, p_time, overhead));
   endtask
 
   // Power-up from the setup cycle of PD_REQ_CLR to NORMAL (one cycle before the QREQn rise),
-  // less the chain acks and PWRGOOD_CNT
-  static task tg_power_up(int d, string label);
+  // less the chain acks and PWRGOOD_CNT. The domain clock is gated while the domain is off, so
+  // the request follows a rising edge of the undivided source by the given offset.
+  static task tg_power_up(int d, string label, clk_src_e src, int offset, output longint overhead);
     longint setup;
     longint total;
     longint acks;
     clear_log(d);
     if (d < NUM_CLUSTERS) u_pdev.clear_log(d);
+    tg_align(0, src, offset);
     power_steps::pd_clr(dom_vec_t'(1) << d);
     setup = request_setup_cycle;
     power_steps::wait_pd_state(d, PD_NORMAL);
@@ -99,11 +144,11 @@ class target_steps;
     void'(compare_log(d, model.power_up(d), {label, " power-up"}));
     model.power_up_done(d);
     check(event_cycle(d, EV_QREQ_HI) > 0, $sformatf("%s power-up not seen at the pins", label));
-    total = event_cycle(d, EV_QREQ_HI) - 1 - setup;
-    acks  = cycles_between(d, EV_TRICKLE_ON, EV_TRICKLE_ACK) + cycles_between(d, EV_MAIN_ON, EV_MAIN_ACK);
-    info($sformatf("%s power-up: %0d cycles, chain acks %0d, PWRGOOD_CNT %0d", label, total, acks,
-                   pwrgood_cnt_tb));
-    figure({"power_up_", label}, total - acks - pwrgood_cnt_tb, TG_PU_BUDGET);
+    total    = event_cycle(d, EV_QREQ_HI) - 1 - setup;
+    acks     = cycles_between(d, EV_TRICKLE_ON, EV_TRICKLE_ACK) + cycles_between(d, EV_MAIN_ON, EV_MAIN_ACK);
+    overhead = total - acks - pwrgood_cnt_tb;
+    info($sformatf("%s power-up: %0d cycles, chain acks %0d, PWRGOOD_CNT %0d, overhead %0d", label,
+                   total, acks, pwrgood_cnt_tb, overhead));
   endtask
 
   static function string tg_src_name(clk_src_e src);
@@ -134,10 +179,21 @@ class target_steps;
     end
   endtask
 
-  // One domain down and up with its clocks on a source at each divider of the matrix
+  // Phases of a sweep over one divided period of the given length in sys_clk cycles: every
+  // cycle of a short period, else nine offsets spread evenly
+  static function int tg_phase_count(real period_cycles);
+    int count;
+    count = int'($ceil(period_cycles - 0.001));
+    if (count < 1) count = 1;
+    return count > TG_PHASES_MAX ? TG_PHASES_MAX : count;
+  endfunction
+
+  // One domain down and up with its clocks on a source at each divider of the matrix, the
+  // request swept across the divided period at each divider; each point reports its worst
   static task tg_overhead(int d, string dname, clk_src_e kind, bit retention);
     clk_src_e src;
     string    label;
+    int       clock;
     tb_steps::set_watchdog(3_000_000);
     tg_boot_450();
     clock_steps::ck_write_ladder(RAIL_COMPUTE);
@@ -147,6 +203,12 @@ class target_steps;
     clock_steps::ck_move_rail(RAIL_NOC, 7, "NOC to OPP 7");
     clock_steps::ck_set_rail_pll(RAIL_NOC, 7);
     src = kind == SRC_PLL0 ? tg_own_pll(d) : kind;
+    clock = 0;
+    for (int c = NUM_CLOCKS - 1; c > 0; c--) if (clk_domain(c) == d) clock = c;
+
+    // Short switch acks keep the sweep cheap; the figures exclude the ack times
+    sw_trickle_delay_ns[d] = 20;
+    sw_main_delay_ns[d]    = 20;
 
     // MEMCTL goes down only under clusters that are off, a cluster memory under its cluster
     if (d == D_MEMCTL) begin
@@ -164,38 +226,71 @@ class target_steps;
     end
 
     foreach (TG_DIVIDERS[i]) begin
-      logic [31:0] value;
+      real    period_cycles;
+      int     phases;
+      longint worst_down;
+      longint worst_up;
+      int     worst_down_offset;
+      int     worst_up_offset;
       label = $sformatf("%s_%s_div%0d%s", dname, tg_src_name(src), TG_DIVIDERS[i],
                         retention ? "_ret" : "");
       power_steps::domain_clocks(d, src, TG_DIVIDERS[i]);
-      value = {8'(d), 8'(i), 16'hA5C3};
-      check(u_ret.write_state(d, value, ~value), $sformatf("%s: domain state not writable", label));
-      u_ret.clear_counts(d);
+      period_cycles = 1000.0 / clock_steps::ck_expect(clock, src, TG_DIVIDERS[i]) * 1ns / tg_sys_period();
+      phases        = tg_phase_count(period_cycles);
+      worst_down    = -1;
+      worst_up      = -1;
+      worst_down_offset = 0;
+      worst_up_offset   = 0;
 
-      tg_power_down(d, label);
-      if (d < NUM_CLUSTERS) tg_check_p_down(d, retention, label);
-      check(u_ret.saves[d] == (retention ? 1 : 0),
-            $sformatf("%s: %0d save pulses", label, u_ret.saves[d]));
-      if (retention) begin
-        check(sram_pm[d] == SRAM_RET, $sformatf("%s: SRAM pins %0d in OFF", label, sram_pm[d]));
-      end
+      for (int j = 0; j < phases; j++) begin
+        logic [31:0] value;
+        longint      down;
+        longint      up;
+        int          offset;
+        string       what;
+        offset = int'($floor(j * period_cycles / phases));
+        what   = $sformatf("%s phase %0d", label, offset);
+        value  = {8'(d), 8'(i), 8'(j), 8'hC3};
+        check(u_ret.write_state(d, value, ~value), $sformatf("%s: domain state not writable", what));
+        u_ret.clear_counts(d);
 
-      // nothing else pending when the power-up is timed
-      tb_steps::wait_sys(600);
-      tg_power_up(d, label);
-      tg_check_contents(d, retention, value, label);
-      // a domain left short of NORMAL would only repeat the failure at the next points
-      if (event_cycle(d, EV_QREQ_HI) < 0) tb_steps::report();
-      if (retention) begin
-        check(u_ret.sram_valid[d] && u_ret.sram[d] === ~value,
-              $sformatf("%s: SRAM contents lost across the retention cycle", label));
+        tg_power_down(d, what, clock, offset, down);
+        if (d < NUM_CLUSTERS) tg_check_p_down(d, retention, what);
+        check(u_ret.saves[d] == (retention ? 1 : 0),
+              $sformatf("%s: %0d save pulses", what, u_ret.saves[d]));
+        if (retention) begin
+          check(sram_pm[d] == SRAM_RET, $sformatf("%s: SRAM pins %0d in OFF", what, sram_pm[d]));
+        end
+
+        // nothing else pending when the power-up is timed
+        tb_steps::wait_sys(64);
+        tg_power_up(d, what, src, offset, up);
+        tg_check_contents(d, retention, value, what);
+        // a domain left short of NORMAL would only repeat the failure at the next points
+        if (event_cycle(d, EV_QREQ_HI) < 0) tb_steps::report();
+        if (retention) begin
+          check(u_ret.sram_valid[d] && u_ret.sram[d] === ~value,
+                $sformatf("%s: SRAM contents lost across the retention cycle", what));
+        end
+        if (d < NUM_CLUSTERS) begin
+          tg_check_p_up(d, what);
+          check(pstate[d] == PST_ON && u_pdev.state[d] == PST_ON,
+                $sformatf("%s: PSTATE 'h%0h, device state 'h%0h after power-up, expected ON", what,
+                          pstate[d], u_pdev.state[d]));
+        end
+        if (down > worst_down) begin
+          worst_down        = down;
+          worst_down_offset = offset;
+        end
+        if (up > worst_up) begin
+          worst_up        = up;
+          worst_up_offset = offset;
+        end
       end
-      if (d < NUM_CLUSTERS) begin
-        tg_check_p_up(d, label);
-        check(pstate[d] == PST_ON && u_pdev.state[d] == PST_ON,
-              $sformatf("%s: PSTATE 'h%0h, device state 'h%0h after power-up, expected ON", label,
-                        pstate[d], u_pdev.state[d]));
-      end
+      info($sformatf("%s: %0d phases over %0.1f cycles, worst power-down at offset %0d, worst power-up at offset %0d",
+                     label, phases, period_cycles, worst_down_offset, worst_up_offset));
+      figure({"power_down_", label}, worst_down, TG_PD_BUDGET);
+      figure({"power_up_", label}, worst_up, TG_PU_BUDGET);
     end
   endtask
 
@@ -269,15 +364,147 @@ class target_steps;
   endtask
 
   // CRIT SAMPLE TO THROTTLE
-  // The clusters stall their quiesce so that the hot shutdown that follows the crit cannot stop
-  // their clocks while the throttle is measured
+  // One crit sample on sensor 0 at a chosen phase against the cluster clocks. The sensor's
+  // pacing is set so that its next sample lands where the first nominal cluster edges fill
+  // window bins not yet seen, the crit is held until the pattern can be judged, and a cool
+  // sample ends it. Returns the latest unthrottled edge and the first removed pulse after the
+  // sample, and marks the cycles of the window that a nominal edge of any cluster clock fell in.
+  static task tg_crit_phase(realtime period, realtime undivided, int min_wait, bit long_hold,
+                            ref bit covered[TG_THROTTLE+1], output realtime late,
+                            output realtime first_removed, output realtime phase);
+    realtime sys_period;
+    realtime sample_time;
+    realtime crit_time;
+    int      wait_cycles;
+    int      hold_cycles;
+    sys_period = tg_sys_period();
+
+    // Next sample placed so that an edge falls in a cycle of the window not yet covered
+    tg_next_sample(sample_time);
+    wait_cycles = -1;
+    for (int q = min_wait; q < min_wait + int'(period / sys_period) + 2 && wait_cycles < 0; q++) begin
+      for (int c = C_CL0_CORE; c < C_NOC && wait_cycles < 0; c++) begin
+        for (int b = 0; b <= TG_THROTTLE; b++) begin
+          if (!covered[b] && tg_edge_in_bin(ck_last_rise[c], period, sample_time + q * sys_period, b)) begin
+            wait_cycles = q;
+            break;
+          end
+        end
+      end
+    end
+    if (wait_cycles < 0) wait_cycles = min_wait;
+    tg_sensor_period(wait_cycles);
+    clock_steps::ck_set_sensor(0, 'hB40);
+    for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+      tg_edges[c].delete();
+      tg_edges[c].push_back(ck_last_rise[c]);
+    end
+    tg_record_on = 1'b1;
+
+    // Crit sample
+    tg_next_sample(crit_time);
+    check(g_tsens[0].u_tsens.last_valid_code == 'hB40, "crit code not sampled at the chosen edge");
+    ck_therm.sample(0, 12'hB40);
+    check(ck_therm.throttle(), "model does not throttle at crit");
+    for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+      for (int b = 0; b <= TG_THROTTLE; b++) begin
+        if (tg_edge_in_bin(tg_edges[c][0], period, crit_time, b)) covered[b] = 1'b1;
+      end
+    end
+
+    // The crit is held long enough for the first removed pulse and the kept one after it, and
+    // for two throttled periods or more on the long hold
+    hold_cycles = int'((2.0 * period + 3.0 * undivided) / sys_period) + TG_THROTTLE + 8;
+    if (long_hold) hold_cycles += int'(4.0 * period / sys_period) + 1;
+    tg_sensor_period(hold_cycles);
+    clock_steps::ck_set_sensor(0, 'h200);
+    tg_next_sample(sample_time);
+    tg_record_on = 1'b0;
+    ck_therm.sample(0, 12'h200);
+    check(!ck_therm.throttle(), "model still throttles after the cool sample");
+
+    // Edges up to the cool sample, as the throttle cannot fall before it
+    late          = 0;
+    first_removed = 0;
+    phase         = 0;
+    for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+      realtime removed;
+      int      throttled_intervals;
+      removed             = 0;
+      throttled_intervals = 0;
+      // from the last edge a period before the sample, when the last crit had long ended
+      for (int i = 1; i < tg_edges[c].size(); i++) begin
+        realtime interval;
+        if (c == C_CL0_CORE && tg_edges[c][i-1] <= crit_time) phase = crit_time - tg_edges[c][i-1];
+        if (tg_edges[c][i] <= crit_time - period) continue;
+        interval = tg_edges[c][i] - tg_edges[c][i-1];
+        if (removed == 0) begin
+          if (interval < 1.5 * period) begin
+            check(shp_ref_clock::close(interval, period, 0.02),
+                  $sformatf("clock %0d: interval %0t before the throttle, period %0t", c, interval, period));
+            if (tg_edges[c][i] - crit_time > late) late = tg_edges[c][i] - crit_time;
+          end else begin
+            removed = tg_edges[c][i-1] + period;
+            check(removed > crit_time,
+                  $sformatf("clock %0d: pulse at %0t removed before the crit sample at %0t", c, removed,
+                            crit_time));
+          end
+        end else begin
+          check(shp_ref_clock::close(interval, 2.0 * period, 0.02),
+                $sformatf("clock %0d: interval %0t under the throttle at %0t, expected %0t", c, interval,
+                          tg_edges[c][i], 2.0 * period));
+          throttled_intervals++;
+        end
+      end
+      check(removed != 0, $sformatf("clock %0d: no pulse removed %0t after the crit sample", c,
+                                    sample_time - crit_time));
+      check(!long_hold || throttled_intervals >= 2,
+            $sformatf("clock %0d: %0d throttled periods seen", c, throttled_intervals));
+      if (removed - crit_time > first_removed) first_removed = removed - crit_time;
+    end
+    check(late <= TG_THROTTLE * sys_period,
+          $sformatf("an unthrottled cluster edge %0t after the crit sample at %0t, beyond %0d cycles",
+                    late, crit_time, TG_THROTTLE));
+  endtask
+
+  // The sensor's next sample after the given number of sys_clk cycles. Called at a falling edge
+  // just after a sample edge, where the model's count is 1.
+  static task tg_sensor_period(int cycles);
+    g_tsens[0].u_tsens.set_period_cycles(cycles);
+  endtask
+
+  // Wait for the next sample edge of sensor 0 and stop at the falling edge after it
+  static task tg_next_sample(output realtime sample_time);
+    realtime previous;
+    previous = clock_steps::ck_sensor_sample_time(0);
+    do @(negedge sys_clk); while (clock_steps::ck_sensor_sample_time(0) == previous);
+    sample_time = clock_steps::ck_sensor_sample_time(0);
+  endtask
+
+  // A nominal edge of a clock with the given last rise and period falls in bin b after the time
+  static function bit tg_edge_in_bin(realtime last_rise, realtime period, realtime from, int b);
+    realtime nominal;
+    realtime low;
+    low  = from + b * tg_sys_period();
+    nominal = last_rise + $ceil((low - last_rise) / period) * period;
+    return nominal >= low && nominal < low + tg_sys_period();
+  endfunction
+
+  // Throttle applied at one OPP and divider: crit samples swept across the divided period of
+  // the cluster clocks after a single boot. The clusters stall their quiesce so that the hot
+  // shutdown that follows the first crit cannot stop their clocks, and sensor 0 caps no rail
+  // so that the OPP holds through the sweep.
   static task tg_crit_throttle(int opp, int div);
     string   name;
-    realtime sample_time;
     realtime period;
-    realtime worst;
-    int      worst_clock;
-    real     throttled;
+    realtime undivided;
+    realtime worst_late;
+    realtime worst_removed;
+    realtime worst_phase;
+    int      phases;
+    int      min_wait;
+    bit      covered[TG_THROTTLE+1];
+    bit      complete;
     name = $sformatf("crit_throttle_450_opp%0d_div%0d", opp, div);
     tb_steps::set_watchdog(2_000_000);
     clock_steps::ck_therm_boot(opp);
@@ -294,44 +521,47 @@ class target_steps;
       u_pdev.mode[d]               = u_pdev.PDEV_STALL;
       u_pdev.allow_forced[d]       = 1'b1;
     end
+    tb_steps::reg_write(REG_THERM_MAP, 32'hFF_FFF8);
+    ck_therm.map[0] = '0;
     clock_steps::ck_trip(0, 'hA00, 'hB00, 'h20);
-    period = 1000.0 / clock_steps::ck_expect(C_CL0_CORE, SRC_PLL0, div) * 1ns;
+    period    = 1000.0 / clock_steps::ck_expect(C_CL0_CORE, SRC_PLL0, div) * 1ns;
+    undivided = period / div;
     for (int c = C_CL0_CORE; c < C_NOC; c++) begin
-      ck_nominal_period[c] = period;
-      ck_swallow_time[c]   = 0;
-      ck_swallow_arm[c]    = 1'b1;
+      check(shp_ref_clock::close(1000.0 / clock_steps::ck_expect(c, SRC_PLL0, div) * 1ns, period, 0.001),
+            $sformatf("%s: clock %0d not at the rate of CL0_CORE", name, c));
     end
+    for (int b = 0; b <= TG_THROTTLE; b++) covered[b] = 1'b0;
 
-    // The sampling edge is the first sys_clk edge that takes the crit code
-    sample_time = clock_steps::ck_sensor_sample_time(0);
-    clock_steps::ck_set_sensor(0, 'hB40);
-    while (clock_steps::ck_sensor_sample_time(0) == sample_time || g_tsens[0].u_tsens.last_valid_code != 'hB40) begin
-      @(posedge sys_clk);
-    end
-    sample_time = clock_steps::ck_sensor_sample_time(0);
-    #(2us + 6 * period);
-    worst       = 0;
-    worst_clock = C_CL0_CORE;
-    for (int c = C_CL0_CORE; c < C_NOC; c++) begin
-      check(!ck_swallow_arm[c], $sformatf("%s: clock %0d never swallowed a pulse", name, c));
-      if (!ck_swallow_arm[c] && ck_swallow_time[c] - sample_time > worst) begin
-        worst       = ck_swallow_time[c] - sample_time;
-        worst_clock = c;
+    // PHASE SWEEP
+    // After a cool sample the throttle falls within a few cycles and the pattern stops at the
+    // next decision, so the next crit waits two divided periods and some undivided ones
+    min_wait      = int'((2.0 * period + 4.0 * undivided) / tg_sys_period()) + 12;
+    worst_late    = 0;
+    worst_removed = 0;
+    worst_phase   = 0;
+    phases        = 0;
+    complete      = 1'b0;
+    while (!complete && phases < TG_CRIT_PHASES) begin
+      realtime late;
+      realtime removed;
+      realtime phase;
+      tg_crit_phase(period, undivided, min_wait, phases == 0, covered, late, removed, phase);
+      phases++;
+      if (late > worst_late) begin
+        worst_late  = late;
+        worst_phase = phase;
       end
-      ck_swallow_arm[c] = 1'b0;
+      if (removed > worst_removed) worst_removed = removed;
+      complete = 1'b1;
+      for (int b = 0; b <= TG_THROTTLE; b++) complete &= covered[b];
     end
-    info($sformatf("%s: latest first swallowed pulse on clock %0d, %0t after the sample", name,
-                   worst_clock, worst));
-    figure({name, "_cycles"}, longint'(worst / tg_sys_period() + 0.999), TG_THROTTLE);
-
-    // One pulse in two is swallowed
-    ck_therm.sample(0, 12'hB40);
-    check(ck_therm.throttle(), "model does not throttle at crit");
-    clock_steps::ck_check_compute_opp({name, ": rail under the crit cap"});
-    clock_steps::ck_measure(C_CL0_CORE, 40 * period > CK_WINDOW ? 40 * period : CK_WINDOW, throttled);
-    check(shp_ref_clock::close(throttled, clock_steps::ck_expect(C_CL0_CORE, SRC_PLL0, div) / 2.0, 0.03),
-          $sformatf("%s: throttled CL0_CORE at %0.3f MHz, expected half of %0.3f", name, throttled,
-                    clock_steps::ck_expect(C_CL0_CORE, SRC_PLL0, div)));
+    check(complete, $sformatf("%s: %0d crit phases left window cycles without a cluster edge", name,
+                              phases));
+    info($sformatf("%s: %0d phases, latest unthrottled edge %0t after the sample (sample %0t after a CL0_CORE rise), latest first removed pulse %0t",
+                   name, phases, worst_late, worst_phase, worst_removed));
+    figure({name, "_cycles"}, longint'($ceil(worst_late / tg_sys_period())), TG_THROTTLE);
+    $display("FIGURE crit_first_removed_450_opp%0d_div%0d_cycles %0d none", opp, div,
+             longint'($ceil(worst_removed / tg_sys_period())));
   endtask
 endclass
 
@@ -386,6 +616,6 @@ task automatic run_targets_test(input string name, output bit known);
     "tgt_crit_opp7_div7":        fork target_steps::tg_crit_throttle(7, 7); join
     "tgt_crit_opp7_div16":       fork target_steps::tg_crit_throttle(7, 16); join
     "tgt_crit_opp7_div64":       fork target_steps::tg_crit_throttle(7, 64); join
-    default: known = 1'b0;
+    default: run_meet_test(name, known);
   endcase
 endtask
