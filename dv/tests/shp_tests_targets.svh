@@ -192,6 +192,7 @@ class target_steps;
   // request swept across the divided period at each divider; each point reports its worst
   static task tg_overhead(int d, string dname, clk_src_e kind, bit retention);
     clk_src_e src;
+    clk_src_e running;
     string    label;
     int       clock;
     tb_steps::set_watchdog(3_000_000);
@@ -202,9 +203,16 @@ class target_steps;
     clock_steps::ck_set_rail_pll(RAIL_COMPUTE, 7);
     clock_steps::ck_move_rail(RAIL_NOC, 7, "NOC to OPP 7");
     clock_steps::ck_set_rail_pll(RAIL_NOC, 7);
+    begin
+      ck_opp_stat_t stat;
+      clock_steps::ck_opp_stat(RAIL_COMPUTE, stat);
+      ck_env.compute_pll_sel = stat.active_pll;
+    end
     src = kind == SRC_PLL0 ? tg_own_pll(d) : kind;
     clock = 0;
     for (int c = NUM_CLOCKS - 1; c > 0; c--) if (clk_domain(c) == d) clock = c;
+    // a COMPUTE slice's PLL0 is the pair's active PLL
+    running = shp_ref_clock::resolve_src(clock, src, ck_env);
 
     // Short switch acks keep the sweep cheap; the figures exclude the ack times
     sw_trickle_delay_ns[d] = 20;
@@ -264,7 +272,7 @@ class target_steps;
 
         // nothing else pending when the power-up is timed
         tb_steps::wait_sys(64);
-        tg_power_up(d, what, src, offset, up);
+        tg_power_up(d, what, running, offset, up);
         tg_check_contents(d, retention, value, what);
         // a domain left short of NORMAL would only repeat the failure at the next points
         if (event_cycle(d, EV_QREQ_HI) < 0) tb_steps::report();
