@@ -38,7 +38,8 @@ Lists
      - System modes, wake sources, entry aborts, hot shutdown and the
        P-Channels (below)
    * - ``targets.list``
-     - The requirements' targets with sys_clk at 450 MHz (below)
+     - The requirements' targets with sys_clk at 450 MHz, and PD_REQ
+       writes that follow a SYS_MODE write (below)
    * - ``robust.list``
      - Clock and reset robustness (below)
    * - ``random.list``
@@ -218,6 +219,175 @@ by one divided period passed unthrottled, and every interval after the
 first removed pulse must be two divided periods. The thermal model predicts
 the throttle from each sample. Sensor 0 maps to no rail, so the crit caps
 no OPP during the sweep.
+
+Target results
+~~~~~~~~~~~~~~
+
+These are the figures of the targets list in the simulator (``make
+test-top-sim``), each the worst phase of its point. The power-down limit is
+32 cycles and the power-up limit 48. CL3 on REF with retention misses the
+power-down limit by one cycle at dividers 2 to 64 and is a known issue.
+Every other point meets both limits.
+
+.. list-table:: Power overhead, worst phase, down / up (cycles)
+   :header-rows: 1
+
+   * - Domain, source
+     - div 1
+     - div 2
+     - div 3
+     - div 7
+     - div 64
+   * - CL3, PLL
+     - 21 / 28
+     - 21 / 29
+     - 21 / 29
+     - 21 / 28
+     - 21 / 28
+   * - CL3, REF
+     - 31 / 39
+     - 32 / 47
+     - 32 / 42
+     - 32 / 37
+     - 32 / 38
+   * - CL3, RO
+     - 23 / 30
+     - 24 / 32
+     - 24 / 31
+     - 24 / 31
+     - 24 / 31
+   * - CL3, PLL, retention
+     - 22 / 30
+     - 22 / 30
+     - 22 / 30
+     - 22 / 30
+     - 22 / 30
+   * - CL3, REF, retention
+     - 32 / 39
+     - 33 (over) / 41
+     - 33 (over) / 40
+     - 33 (over) / 40
+     - 33 (over) / 41
+   * - CL3, RO, retention
+     - 24 / 32
+     - 25 / 33
+     - 25 / 33
+     - 25 / 33
+     - 25 / 33
+   * - CL3_MEM, PLL
+     - 20 / 18
+     - 20 / 19
+     - 20 / 18
+     - 20 / 18
+     - 20 / 18
+   * - CL3_MEM, REF
+     - 31 / 25
+     - 31 / 28
+     - 31 / 29
+     - 31 / 25
+     - 31 / 25
+   * - CL3_MEM, RO
+     - 22 / 19
+     - 23 / 22
+     - 23 / 21
+     - 23 / 20
+     - 23 / 20
+   * - CL3_MEM, PLL, retention
+     - 21 / 20
+     - 21 / 20
+     - 21 / 20
+     - 21 / 20
+     - 21 / 20
+   * - CL3_MEM, REF, retention
+     - 32 / 26
+     - 32 / 27
+     - 32 / 27
+     - 32 / 27
+     - 32 / 27
+   * - CL3_MEM, RO, retention
+     - 24 / 22
+     - 24 / 22
+     - 24 / 22
+     - 24 / 22
+     - 24 / 22
+   * - MEMCTL, PLL
+     - 20 / 18
+     - 20 / 19
+     - 20 / 18
+     - 20 / 18
+     - 20 / 18
+   * - MEMCTL, REF
+     - 31 / 24
+     - 31 / 28
+     - 31 / 29
+     - 31 / 24
+     - 31 / 25
+   * - MEMCTL, RO
+     - 22 / 20
+     - 23 / 22
+     - 22 / 21
+     - 23 / 20
+     - 23 / 20
+   * - MEMCTL, PLL, retention
+     - 21 / 20
+     - 21 / 20
+     - 21 / 20
+     - 21 / 20
+     - 21 / 20
+   * - MEMCTL, REF, retention
+     - 32 / 27
+     - 32 / 27
+     - 32 / 27
+     - 32 / 27
+     - 32 / 27
+   * - MEMCTL, RO, retention
+     - 23 / 22
+     - 24 / 22
+     - 24 / 22
+     - 24 / 22
+     - 24 / 22
+
+Crit sample to throttle applied meets the 16-cycle limit at every point.
+The first removed pulse has no limit.
+
+.. list-table:: Crit sample to throttle, worst phase (cycles)
+   :header-rows: 1
+
+   * - COMPUTE OPP, figure
+     - div 1
+     - div 2
+     - div 3
+     - div 7
+     - div 16
+     - div 64
+   * - OPP 0 (100 MHz), throttle applied
+     - 10
+     - 10
+     - 10
+     - 10
+     - 10
+     - 10
+   * - OPP 0, first removed pulse
+     - 15
+     - 19
+     - 23
+     - 41
+     - 82
+     - 298
+   * - OPP 7 (450 MHz), throttle applied
+     - 3
+     - 3
+     - 3
+     - 3
+     - 3
+     - 3
+   * - OPP 7, first removed pulse
+     - 4
+     - 5
+     - 6
+     - 10
+     - 19
+     - 67
 
 PD_REQ after a SYS_MODE write
 -----------------------------
