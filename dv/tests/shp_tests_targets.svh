@@ -478,7 +478,11 @@ class target_steps;
   // The sensor's next sample after the given number of sys_clk cycles. Called at a falling edge
   // just after a sample edge, where the model's count is 1.
   static task tg_sensor_period(int cycles);
-    g_tsens[0].u_tsens.set_period_cycles(cycles);
+    // written directly, because the model's setter also resets the count and Verilator
+    // refuses that blocking write beside the model's own nonblocking one
+    check(g_tsens[0].u_tsens.count < cycles,
+          $sformatf("sensor count %0d not below its new interval %0d", g_tsens[0].u_tsens.count, cycles));
+    g_tsens[0].u_tsens.period_cycles = cycles;
   endtask
 
   // Wait for the next sample edge of sensor 0 and stop at the falling edge after it
