@@ -625,6 +625,7 @@ module shp_tb;
   `include "shp_tests_robust.svh"
   `include "shp_tests_modes.svh"
   `include "shp_tests_gate.svh"
+  `include "shp_tests_meet.svh"
 
   // RANDOM TESTS
   `include "shp_tests_random.svh"
