@@ -16,4 +16,15 @@ ${SHP_ROOT}/dv/models/shp_tb_otp_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_qdev_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_pdev_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_ret_model.sv
+${SHP_ROOT}/dv/cover/shp_cover_pd.sv
+${SHP_ROOT}/dv/cover/shp_cover_sched.sv
+${SHP_ROOT}/dv/cover/shp_cover_mode.sv
+${SHP_ROOT}/dv/cover/shp_cover_reset.sv
+${SHP_ROOT}/dv/cover/shp_cover_dvfs.sv
+${SHP_ROOT}/dv/cover/shp_cover_clk.sv
+${SHP_ROOT}/dv/cover/shp_cover_div.sv
+${SHP_ROOT}/dv/cover/shp_cover_therm.sv
+${SHP_ROOT}/dv/cover/shp_cover_lpi.sv
+${SHP_ROOT}/dv/cover/shp_cover_meter.sv
+${SHP_ROOT}/dv/cover/shp_cover_bind.sv
 ${SHP_ROOT}/dv/tb/shp_tb.sv

@@ -1,0 +1,131 @@
+// Binds the cover point modules into the design.
+
+bind shp_pd_ctl shp_cover_pd u_cover_pd (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .state_q    (state_q),
+    .state_d    (state_d),
+    .live_q     (live_q),
+    .target_on_i(target_on_i)
+);
+
+bind shp_pd_sched shp_cover_sched u_cover_sched (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .fw_picked_i   (pick_fw),
+    .any_picked_i  (pick_fw || pick_aon),
+    .mode_busy_i   (mode_busy_i),
+    .hot_shutdown_i(hot_shutdown_i),
+    .reject_i      (reject),
+    .refuse_i      (s2_refuse_q),
+    .dep_fail_i    (s2_dep_fail_q),
+    .aon_port_i    (s2_port_q == PORT_AON),
+    .held_report_i (err_evt_o && err_o.dep && |held_pend_q)
+);
+
+bind shp_aon_mode shp_cover_mode u_cover_mode (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .kind_i    (kind_q),
+    .mode_i    (mode_q),
+    .abort_i   (abort_q),
+    .hot_i     (hot_q),
+    .hot_idle_i(state_q == ModeHotIdle),
+    .hot_off_i (state_q == ModeHotOff),
+    .hot_boot_i(state_q == ModeHotBoot)
+);
+
+bind shp_prcm_top shp_cover_reset u_cover_reset (
+    .ref_clk_i      (ref_clk_i),
+    .sys_clk_i      (sys_clk_i),
+    .por_ni         (por_ni),
+    .aon_rst_ni     (aon_rst_n),
+    .core_rst_ni    (core_rst_n),
+    .cause_q_i      (u_rst.u_src.cause_q),
+    .cause_d_i      (u_rst.u_src.cause_d),
+    .core_release_i (u_rst.u_src.core_release_o),
+    .cold_rst_i     (u_rst.u_src.cold_rst_o),
+    .warm_req_i     (u_rst.u_src.warm_req_o),
+    .wake_counted_i (u_aon_ctl.u_wake.counted),
+    .wake_record_i  (u_aon_ctl.u_wake.record_i),
+    .apb_sel_i      (psel_i),
+    .aon_bus_valid_i(aon_bus_valid)
+);
+
+bind shp_dvfs_rail shp_cover_dvfs u_cover_dvfs (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rail_i   (Rail),
+    .finish_i (state_q == ST_DONE && off_mode_q == OFF_NONE && !aborting_q && !refused_q),
+    .dst_i    (dst_q),
+    .cur_i    (cur_q),
+    .err_evt_i(err_evt_o),
+    .err_i    (err_o)
+);
+
+bind shp_clk_switch_ctl shp_cover_clk u_cover_clk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .switch_i       (start_switch || abort),
+    .from_i         (req_q),
+    .to_i           (tgt_i),
+    .linger_i       (linger),
+    .fail_i         (src_fail_i),
+    .timeout_first_i(timeout_first),
+    .kill_i         (kill_q)
+);
+
+bind shp_clk_div shp_cover_div u_cover_div (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .div_q_i   (cur_div_q),
+    .div_d_i   (cur_div_d),
+    .stop_i    (stop),
+    .throttle_i(throttle)
+);
+
+bind shp_therm shp_cover_therm u_cover_therm (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .warn_i        (|warn),
+    .crit_i        (|crit),
+    .fault_i       (|fault),
+    .capped_i      (cap_q != {NUM_RAILS{NoCap}}),
+    .throttle_i    (throttle_q),
+    .cool_i        (cool_q),
+    .hot_shutdown_i(hot_shutdown_q)
+);
+
+bind shp_qch_ctl shp_cover_lpi u_cover_lpi (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .p_channel_i  (1'b0),
+    .denied_i     (denied_o),
+    .wake_i       (wake_o),
+    .timeout_evt_i(timeout_evt_o),
+    .forced_evt_i (forced_evt_o)
+);
+
+bind shp_pch_ctl shp_cover_lpi u_cover_lpi (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .p_channel_i  (1'b1),
+    .denied_i     (denied_o),
+    .wake_i       (wake_o),
+    .timeout_evt_i(timeout_evt_o),
+    .forced_evt_i (forced_evt_o)
+);
+
+bind shp_clkmon_eval shp_cover_meter u_cover_meter (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .result_i      (valid3_q),
+    .enable_i      (enable_i),
+    .masked_i      (masked3_q),
+    .zero_i        (zero3_q),
+    .saturated_i   (full3_q),
+    .out_of_range_i(out_of_range),
+    .range_prev_i  (range_prev_q),
+    .fail_evt_i    (fail_evt_o),
+    .fail_clr_i    (fail_clr_i && fail_q)
+);
