@@ -21,12 +21,16 @@ KNOWN      := dv/tests/known_issues.list
 
 VERILATOR       ?= verilator
 VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/shp_prcm.vlt -f $(RTL_F)
+# Every Verilator run counts lines, branches and cover points into a data file of its own
+COVERAGE_DIR    := $(BUILD)/coverage
+VERILATOR_COV   := --coverage-line --coverage-user
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb
+                   --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb \
+                   $(VERILATOR_COV)
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
-        test-sim-side elab synth mutants clean
+        test-sim-side elab synth mutants coverage clean
 
 all: lint test elab
 
@@ -57,7 +61,8 @@ test:
 
 test-sim-side: test-top-sim test-top-sim-start test-unit
 
-VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2
+VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+                   $(VERILATOR_COV)
 
 include dv/unit/units.mk
 $(foreach u,$(UNIT_TBS),$(eval $(call unit_rules,$(u))))
@@ -77,10 +82,11 @@ $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -
 verilator-top: $(BUILD)/top-verilator/Vshp_tb
 
 test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
+	@rm -rf $(COVERAGE_DIR)/verilator; mkdir -p $(COVERAGE_DIR)/verilator
 	python3 dv/run_tests.py --label verilator --lists $(VERILATOR_LISTS) --known $(KNOWN) \
 	  --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test} \
-	  +RN_OPS=16
+	  +RN_OPS=16 +verilator+coverage+file+$(COVERAGE_DIR)/verilator/{test}_seed{seed}.dat
 
 # RANDOM START
 # A named set of tests, each from a random start state on four seeds in both
@@ -99,10 +105,23 @@ test-top-sim-start:
 	  --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
 
 test-top-verilator-start: $(BUILD)/top-verilator/Vshp_tb
+	@rm -rf $(COVERAGE_DIR)/verilator-random-start; mkdir -p $(COVERAGE_DIR)/verilator-random-start
 	python3 dv/run_tests.py --label verilator-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
 	  --logs $(BUILD)/top-verilator/random-start --jobs $(JOBS) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+rand+reset+2 +verilator+seed+{seed} \
-	  +verilator+error+limit+1000 +TEST={test} +RN_OPS=16
+	  +verilator+error+limit+1000 +TEST={test} +RN_OPS=16 \
+	  +verilator+coverage+file+$(COVERAGE_DIR)/verilator-random-start/{test}_seed{seed}.dat
+
+# COVERAGE
+# Merges the data files of the last make test and reports. It runs no simulation, and it fails
+# on a missing data file, a unit without points, a figure under target or a cover point not hit.
+VERILATOR_COVERAGE ?= verilator_coverage
+
+coverage:
+	python3 scripts/coverage.py --data $(COVERAGE_DIR) --lists $(TEST_LISTS) \
+	  --random-start $(RANDOM_START_RUNS) --units $(UNIT_TBS) --seed $(SEED) --filelist $(RTL_F) \
+	  --cover-dir dv/cover --exclusions dv/cover/exclusions.txt --known-unhit dv/cover/known_unhit.txt \
+	  --merge $(VERILATOR_COVERAGE) --out $(COVERAGE_DIR)/merged.dat
 
 # SYNTHESIS LINT
 elab:

@@ -79,7 +79,9 @@ test-unit-$(1)-verilator:
 	@mkdir -p $(BUILD)/unit/$(1)
 	$(VERILATOR_UNIT) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $(BUILD)/unit/$(1)/obj > $(BUILD)/unit/$(1)/verilator-build.log 2>&1 \
 	  || { echo FAIL > $(BUILD)/unit/$(1)/verilator.verdict; tail -n 30 $(BUILD)/unit/$(1)/verilator-build.log; exit 1; }
-	$(BUILD)/unit/$(1)/obj/V$($(1)_TOP) +verilator+seed+$(SEED) > $(BUILD)/unit/$(1)/verilator.log 2>&1; \
+	@mkdir -p $(COVERAGE_DIR)/unit; rm -f $(COVERAGE_DIR)/unit/$(1).dat
+	$(BUILD)/unit/$(1)/obj/V$($(1)_TOP) +verilator+seed+$(SEED) \
+	  +verilator+coverage+file+$(COVERAGE_DIR)/unit/$(1).dat > $(BUILD)/unit/$(1)/verilator.log 2>&1; \
 	  status=$$$$?; tail -n 3 $(BUILD)/unit/$(1)/verilator.log; \
 	  $(call unit_verdict,$(1),verilator,$(BUILD)/unit/$(1)/verilator.log,$$$$status)
 endef

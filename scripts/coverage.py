@@ -1,0 +1,355 @@
+#!/usr/bin/env python3
+"""Merge the Verilator coverage data of the test runs and report lines, branches and cover points."""
+import argparse
+import collections
+import os
+import re
+import shlex
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+# Verilator 5.052 writes one record per point. Statement blocks are t=line with o=block, and the
+# arms of if, else and case are t=line as well, with o naming the arm. Only the arms of ?: are
+# t=branch. Cover properties are t=user. Toggle points are t=toggle and are not counted here.
+BLOCK_KINDS = {"block"}
+ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+LINES_FIELD = re.compile(r"^\d+(-\d+)?(,\d+(-\d+)?)*$")
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+
+
+def fail(message):
+    print(f"coverage: FAIL {message}")
+    sys.exit(1)
+
+
+def read_list(path, seed):
+    """Test names and seeds of a top-level list, in the runner's format."""
+    runs = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                runs.append(parse_run(line, seed, path))
+    return runs
+
+
+def parse_run(line, seed, where):
+    words = line.split()
+    for word in words[1:]:
+        match = re.fullmatch(r"seed=(\d+)", word)
+        if not match:
+            fail(f"{where}: cannot parse '{line}'")
+        seed = int(match.group(1))
+    return words[0], seed
+
+
+def expected_files(args):
+    files = []
+    runs = []
+    for path in args.lists:
+        runs += read_list(path, args.seed)
+    for name, seed in sorted(set(runs)):
+        files.append(os.path.join(args.data, "verilator", f"{name}_seed{seed}.dat"))
+    for line in args.random_start:
+        name, seed = parse_run(line, args.seed, "--random-start")
+        files.append(os.path.join(args.data, "verilator-random-start", f"{name}_seed{seed}.dat"))
+    for unit in args.units:
+        files.append(os.path.join(args.data, "unit", f"{unit}.dat"))
+    return files
+
+
+def parse_lines(text):
+    lines = set()
+    for part in text.split(","):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_points(path):
+    """Sums the merged points over instances, keyed by file, line, column, type and kind."""
+    points = collections.Counter()
+    with open(path, errors="replace") as handle:
+        header = handle.readline()
+        if not header.startswith("# SystemC::Coverage"):
+            fail(f"{path}: not a coverage data file")
+        for number, line in enumerate(handle, 2):
+            line = line.rstrip("\n")
+            match = RECORD.match(line)
+            if not match:
+                fail(f"{path}:{number}: cannot parse '{line[:80]}'")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, sep, value = item.partition("\x02")
+                if not sep:
+                    fail(f"{path}:{number}: cannot parse field '{item[:40]}'")
+                fields[key] = value
+            try:
+                key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], fields["o"],
+                       fields.get("S", fields["l"]))
+            except (KeyError, ValueError):
+                fail(f"{path}:{number}: a point without file, line, type or kind")
+            points[key] += int(match.group(2))
+    return points
+
+
+def shipped_files(filelist):
+    files = {}
+    with open(filelist) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("+") or line.startswith("//"):
+                continue
+            rel = os.path.relpath(line.replace("${SHP_ROOT}", ROOT), ROOT)
+            parts = rel.split(os.sep)
+            if parts[0] != "rtl" or len(parts) < 3:
+                fail(f"{filelist}: '{line}' is not in a unit folder under rtl/")
+            files[rel] = parts[1]
+    return files
+
+
+def source(rel, cache={}):
+    if rel not in cache:
+        with open(os.path.join(ROOT, rel)) as handle:
+            cache[rel] = [line.rstrip("\n") for line in handle]
+    return cache[rel]
+
+
+def macro_lines(text, name):
+    """Lines of every invocation of a macro, continuation lines included."""
+    found = set()
+    pattern = re.compile(r"^\s*`" + re.escape(name) + r"\s*\(")
+    for index, line in enumerate(text):
+        if pattern.match(line):
+            depth = 0
+            for follow in range(index, len(text)):
+                found.add(follow + 1)
+                depth += text[follow].count("(") - text[follow].count(")")
+                if depth <= 0:
+                    break
+    return found
+
+
+def region_lines(text, directive):
+    """Lines from each `DIRECTIVE to its `endif, nesting counted."""
+    found = set()
+    depth = 0
+    for index, line in enumerate(text):
+        stripped = line.strip()
+        if depth == 0 and stripped == "`" + directive:
+            depth = 1
+            found.add(index + 1)
+            continue
+        if depth:
+            found.add(index + 1)
+            if stripped.startswith("`ifdef") or stripped.startswith("`ifndef"):
+                depth += 1
+            elif stripped.startswith("`endif"):
+                depth -= 1
+    return found
+
+
+def read_exclusions(path, files):
+    """Each rule gives the excluded lines per file and its reason."""
+    rules = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            try:
+                words = shlex.split(line)
+            except ValueError:
+                fail(f"{path}:{number}: cannot parse")
+            if len(words) < 4:
+                fail(f"{path}:{number}: a rule needs a kind, a place, a match and a reason")
+            kind, place, match, reason = words[0], words[1], words[2], " ".join(words[3:])
+            lines = {}
+            if kind in ("macro", "region"):
+                targets = files if place == "*" else [place]
+                for rel in targets:
+                    if rel not in files:
+                        fail(f"{path}:{number}: {rel} is not a shipped file")
+                    text = source(rel)
+                    found = macro_lines(text, match) if kind == "macro" else region_lines(text, match)
+                    if found:
+                        lines[rel] = found
+            elif kind == "line":
+                rel, _, at = place.rpartition(":")
+                if rel not in files or not at.isdigit():
+                    fail(f"{path}:{number}: '{place}' is not a line of a shipped file")
+                text = source(rel)
+                at = int(at)
+                if at > len(text) or text[at - 1].strip() != match:
+                    fail(f"{path}:{number}: {place} no longer reads '{match}'")
+                lines[rel] = {at}
+            else:
+                fail(f"{path}:{number}: unknown kind '{kind}'")
+            rules.append({"text": f"{kind} {place} {match}", "reason": reason, "lines": lines,
+                          "first_only": kind == "line", "points": 0})
+    return rules
+
+
+def read_known_unhit(path):
+    known = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            words = line.split(None, 1)
+            if len(words) < 2:
+                fail(f"{path}:{number}: a cover point needs its reason")
+            known[words[0]] = words[1].strip()
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True, help="folder of the runs' data files")
+    parser.add_argument("--lists", nargs="*", default=[])
+    parser.add_argument("--random-start", nargs="*", default=[])
+    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--filelist", required=True)
+    parser.add_argument("--cover-dir", required=True, help="folder of the bound cover modules")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known-unhit", required=True)
+    parser.add_argument("--merge", required=True, help="command that merges data files")
+    parser.add_argument("--out", required=True, help="merged data file")
+    args = parser.parse_args()
+
+    files = shipped_files(args.filelist)
+    units = sorted(set(files.values()))
+    expected = expected_files(args)
+    missing = [path for path in expected if not os.path.isfile(path)]
+    if missing:
+        for path in missing:
+            print(f"coverage: missing data file {os.path.relpath(path, ROOT)}")
+        fail(f"{len(missing)} of {len(expected)} data files missing")
+    extra = sorted(set(os.path.join(dirpath, name) for dirpath, _, names in os.walk(args.data)
+                       for name in names if name.endswith(".dat")) - set(expected)
+                   - {os.path.abspath(args.out)})
+    for path in extra:
+        print(f"coverage: not merged, no run lists it: {os.path.relpath(path, ROOT)}")
+
+    proc = subprocess.run(shlex.split(args.merge) + ["--write", args.out] + expected,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if proc.returncode != 0 or not os.path.isfile(args.out):
+        print(proc.stdout)
+        fail("merging the data files failed")
+    points = read_points(args.out)
+    print(f"coverage: merged {len(expected)} data files, {len(points)} points")
+
+    rules = read_exclusions(args.exclusions, files)
+    known = read_known_unhit(args.known_unhit)
+    cover_dir = os.path.relpath(os.path.abspath(args.cover_dir), ROOT)
+
+    # LINES AND BRANCHES
+    line_hits = collections.defaultdict(dict)   # file -> line -> count
+    arms = collections.defaultdict(list)        # file -> [count]
+    covers = collections.Counter()
+    kinds_seen = collections.Counter()
+    for (path, line, column, kind, name, spans), count in points.items():
+        rel = os.path.relpath(path if os.path.isabs(path) else os.path.join(ROOT, path), ROOT)
+        if kind == "user":
+            if rel in files or rel.startswith(cover_dir + os.sep):
+                covers[f"{os.path.splitext(os.path.basename(rel))[0]}.{name}"] += count
+            continue
+        if rel not in files:
+            continue
+        if kind == "toggle":
+            continue
+        if kind not in ("line", "branch") or name not in BLOCK_KINDS | ARM_KINDS:
+            fail(f"{rel}:{line}: point of type {kind} and kind {name} not understood")
+        if not LINES_FIELD.match(spans):
+            fail(f"{rel}:{line}: cannot parse its lines '{spans}'")
+        lines = parse_lines(spans) | {line}
+        # A line rule takes the points that start on its line, the others every point they touch
+        rule = next((r for r in rules
+                     if ({line} if r["first_only"] else lines) & r["lines"].get(rel, set())), None)
+        if rule:
+            rule["points"] += 1
+            continue
+        kinds_seen[name] += 1
+        if name in ARM_KINDS:
+            arms[rel].append(count)
+        for number in parse_lines(spans):
+            line_hits[rel][number] = max(line_hits[rel].get(number, 0), count)
+
+    table = {unit: [0, 0, 0, 0] for unit in units}
+    for rel, unit in files.items():
+        entry = table[unit]
+        entry[0] += sum(1 for c in line_hits[rel].values() if c)
+        entry[1] += len(line_hits[rel])
+        entry[2] += sum(1 for c in arms[rel] if c)
+        entry[3] += len(arms[rel])
+
+    status = 0
+    print()
+    print(f"{'unit':10} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}")
+    totals = [0, 0, 0, 0]
+    for unit in units:
+        hit, total, arm_hit, arm_total = table[unit]
+        if total == 0:
+            print(f"coverage: unit {unit} has no points in the data")
+            status = 1
+            continue
+        totals = [a + b for a, b in zip(totals, table[unit])]
+        print(f"{unit:10} {hit:>7}/{total:<7} {100.0 * hit / total:>6.1f}% "
+              f"{arm_hit:>7}/{arm_total:<7} {100.0 * arm_hit / max(arm_total, 1):>7.1f}%")
+    line_pct = 100.0 * totals[0] / max(totals[1], 1)
+    branch_pct = 100.0 * totals[2] / max(totals[3], 1)
+    print(f"{'design':10} {totals[0]:>7}/{totals[1]:<7} {line_pct:>6.1f}% "
+          f"{totals[2]:>7}/{totals[3]:<7} {branch_pct:>7.1f}%")
+    for rel in sorted(files):
+        if not line_hits[rel] and rel.endswith(".sv"):
+            print(f"coverage: note {rel} has no line points")
+
+    # EXCLUSIONS
+    print()
+    print("exclusions applied (points removed, rule, reason):")
+    for rule in rules:
+        print(f"  {rule['points']:6} {rule['text']}: {rule['reason']}")
+        if rule["points"] == 0:
+            print(f"coverage: exclusion '{rule['text']}' matches no point")
+            status = 1
+
+    # COVER POINTS
+    print()
+    print("cover points (hits, point):")
+    unhit = []
+    for name in sorted(covers):
+        tag = ""
+        if covers[name] == 0:
+            tag = "  KNOWN " + known[name] if name in known else "  NOT HIT"
+            if name not in known:
+                unhit.append(name)
+        print(f"  {covers[name]:10} {name}{tag}")
+    for name in sorted(set(known) - set(covers)):
+        print(f"coverage: known unhit point {name} is not in the data")
+        status = 1
+    for name in sorted(n for n in known if covers.get(n, 0) > 0):
+        print(f"coverage: known unhit point {name} is hit now, take it off the list")
+        status = 1
+    if not covers:
+        print("coverage: no cover points in the data")
+        status = 1
+
+    print()
+    print(f"coverage: design lines {line_pct:.1f}% (target {LINE_TARGET:.0f}%), "
+          f"branches {branch_pct:.1f}% (target {BRANCH_TARGET:.0f}%)")
+    print(f"coverage: {len(covers)} cover points, {sum(1 for c in covers.values() if c)} hit, "
+          f"{len([n for n in known if n in covers])} known unhit, {len(unhit)} not hit")
+    if line_pct < LINE_TARGET or branch_pct < BRANCH_TARGET:
+        status = 1
+    if unhit:
+        status = 1
+    print(f"coverage: {'PASS' if status == 0 else 'FAIL'}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
