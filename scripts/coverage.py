@@ -10,9 +10,13 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-# Verilator 5.052 writes one record per point. Statement blocks are t=line with o=block, and the
-# arms of if, else and case are t=line as well, with o naming the arm. Only the arms of ?: are
-# t=branch. Cover properties are t=user. Toggle points are t=toggle and are not counted here.
+# Verilator 5.052 writes one record per point, with its type (t), kind (o) and the lines it
+# spans (S). Statement blocks are t=line with o=block. The arms of an if that has an else, and
+# case items, are t=line too, with o=if, elsif, else or case. An if without an else gives a
+# t=branch pair, o=if and an o=else that spans no line, and ?: gives t=branch cond_then and
+# cond_else. Every arm counts as a branch, and every point that spans lines counts for those
+# lines. Cover properties are t=user. Its lcov export is not used, because it reports as branches
+# only the points that share a line, and it counts cover properties as lines.
 BLOCK_KINDS = {"block"}
 ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
@@ -90,7 +94,7 @@ def read_points(path):
                 fields[key] = value
             try:
                 key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"], fields["o"],
-                       fields.get("S", fields["l"]))
+                       fields.get("S", ""))
             except (KeyError, ValueError):
                 fail(f"{path}:{number}: a point without file, line, type or kind")
             points[key] += int(match.group(2))
@@ -177,6 +181,10 @@ def read_exclusions(path, files):
                     found = macro_lines(text, match) if kind == "macro" else region_lines(text, match)
                     if found:
                         lines[rel] = found
+            elif kind == "nocode":
+                if place not in files:
+                    fail(f"{path}:{number}: {place} is not a shipped file")
+                lines[place] = set()
             elif kind == "line":
                 rel, _, at = place.rpartition(":")
                 if rel not in files or not at.isdigit():
@@ -264,9 +272,12 @@ def main():
             continue
         if kind not in ("line", "branch") or name not in BLOCK_KINDS | ARM_KINDS:
             fail(f"{rel}:{line}: point of type {kind} and kind {name} not understood")
-        if not LINES_FIELD.match(spans):
+        if spans and not LINES_FIELD.match(spans):
             fail(f"{rel}:{line}: cannot parse its lines '{spans}'")
-        lines = parse_lines(spans) | {line}
+        if not spans and not (kind == "branch" and name == "else"):
+            fail(f"{rel}:{line}: a {kind} point of kind {name} that spans no line")
+        spanned = parse_lines(spans) if spans else set()
+        lines = spanned | {line}
         # A line rule takes the points that start on its line, the others every point they touch
         rule = next((r for r in rules
                      if ({line} if r["first_only"] else lines) & r["lines"].get(rel, set())), None)
@@ -276,7 +287,7 @@ def main():
         kinds_seen[name] += 1
         if name in ARM_KINDS:
             arms[rel].append(count)
-        for number in parse_lines(spans):
+        for number in spanned:
             line_hits[rel][number] = max(line_hits[rel].get(number, 0), count)
 
     table = {unit: [0, 0, 0, 0] for unit in units}
@@ -291,8 +302,16 @@ def main():
     print()
     print(f"{'unit':10} {'lines':>15} {'line %':>7} {'branches':>15} {'branch %':>8}")
     totals = [0, 0, 0, 0]
+    nocode = {rel for r in rules if r["text"].startswith("nocode ") for rel in r["lines"]}
+    for rule in rules:
+        if rule["text"].startswith("nocode "):
+            rel = next(iter(rule["lines"]))
+            rule["points"] = -1 if line_hits[rel] or arms[rel] else 0
     for unit in units:
         hit, total, arm_hit, arm_total = table[unit]
+        if total == 0 and all(rel in nocode for rel, u in files.items() if u == unit):
+            print(f"{unit:10} no statements (types and constants only)")
+            continue
         if total == 0:
             print(f"coverage: unit {unit} has no points in the data")
             status = 1
@@ -304,14 +323,17 @@ def main():
     branch_pct = 100.0 * totals[2] / max(totals[3], 1)
     print(f"{'design':10} {totals[0]:>7}/{totals[1]:<7} {line_pct:>6.1f}% "
           f"{totals[2]:>7}/{totals[3]:<7} {branch_pct:>7.1f}%")
-    for rel in sorted(files):
-        if not line_hits[rel] and rel.endswith(".sv"):
-            print(f"coverage: note {rel} has no line points")
 
     # EXCLUSIONS
     print()
     print("exclusions applied (points removed, rule, reason):")
     for rule in rules:
+        if rule["text"].startswith("nocode "):
+            print(f"  {'-':>6} {rule['text']}: {rule['reason']}")
+            if rule["points"] < 0:
+                print(f"coverage: '{rule['text']}' has points in the data")
+                status = 1
+            continue
         print(f"  {rule['points']:6} {rule['text']}: {rule['reason']}")
         if rule["points"] == 0:
             print(f"coverage: exclusion '{rule['text']}' matches no point")
