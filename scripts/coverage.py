@@ -51,18 +51,36 @@ def parse_run(line, seed, where):
     return words[0], seed
 
 
+def read_known(path):
+    """Test names of the known-issues list, whatever run label or seed they carry."""
+    names = set()
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words and words[0].endswith(":"):
+                words = words[1:]
+            if words:
+                names.add(words[0])
+    return names
+
+
 def expected_files(args):
+    """Each data file with the known issue that may leave it unwritten, or None."""
+    known = read_known(args.known) if args.known else set()
     files = []
     runs = []
     for path in args.lists:
         runs += read_list(path, args.seed)
     for name, seed in sorted(set(runs)):
-        files.append(os.path.join(args.data, "verilator", f"{name}_seed{seed}.dat"))
+        files.append((os.path.join(args.data, "verilator", f"{name}_seed{seed}.dat"),
+                      name if name in known else None))
     for line in args.random_start:
         name, seed = parse_run(line, args.seed, "--random-start")
-        files.append(os.path.join(args.data, "verilator-random-start", f"{name}_seed{seed}.dat"))
+        files.append((os.path.join(args.data, "verilator-random-start", f"{name}_seed{seed}.dat"),
+                      name if name in known else None))
     for unit in args.units:
-        files.append(os.path.join(args.data, "unit", f"{unit}.dat"))
+        files.append((os.path.join(args.data, "unit", f"{unit}.dat"),
+                      unit if unit in args.known_units else None))
     return files
 
 
@@ -221,6 +239,8 @@ def main():
     parser.add_argument("--random-start", nargs="*", default=[])
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--known", default=None, help="known-issues list of the top-level tests")
+    parser.add_argument("--known-units", nargs="*", default=[])
     parser.add_argument("--filelist", required=True)
     parser.add_argument("--cover-dir", required=True, help="folder of the bound cover modules")
     parser.add_argument("--exclusions", required=True)
@@ -231,14 +251,20 @@ def main():
 
     files = shipped_files(args.filelist)
     units = sorted(set(files.values()))
-    expected = expected_files(args)
-    missing = [path for path in expected if not os.path.isfile(path)]
+    listed = expected_files(args)
+    missing = [path for path, known in listed if not known and not os.path.isfile(path)]
     if missing:
         for path in missing:
             print(f"coverage: missing data file {os.path.relpath(path, ROOT)}")
-        fail(f"{len(missing)} of {len(expected)} data files missing")
+        fail(f"{len(missing)} of {len(listed)} data files missing")
+    # A run that stops at its first error writes no data. Only a listed known issue may do that.
+    for path, known in listed:
+        if known and not os.path.isfile(path):
+            print(f"coverage: not merged, {known} is a known issue and stopped before writing "
+                  f"{os.path.relpath(path, ROOT)}")
+    expected = [path for path, _ in listed if os.path.isfile(path)]
     extra = sorted(set(os.path.join(dirpath, name) for dirpath, _, names in os.walk(args.data)
-                       for name in names if name.endswith(".dat")) - set(expected)
+                       for name in names if name.endswith(".dat")) - set(p for p, _ in listed)
                    - {os.path.abspath(args.out)})
     for path in extra:
         print(f"coverage: not merged, no run lists it: {os.path.relpath(path, ROOT)}")
