@@ -13,9 +13,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 # Verilator 5.052 writes one record per point, with its type (t), kind (o) and the lines it
 # spans (S). Statement blocks are t=line with o=block. The arms of an if that has an else, and
 # case items, are t=line too, with o=if, elsif, else or case. An if without an else gives a
-# t=branch pair, o=if and an o=else that spans no line, and ?: gives t=branch cond_then and
-# cond_else. Every arm counts as a branch, and every point that spans lines counts for those
-# lines. Cover properties are t=user. Its lcov export is not used, because it reports as branches
+# t=branch pair, o=if and o=else, and ?: gives t=branch cond_then and cond_else. A branch point
+# may span no line. Every arm counts as a branch, and every point that spans lines counts for
+# those lines. Cover properties are t=user. Its lcov export is not used, because it reports as branches
 # only the points that share a line, and it counts cover properties as lines.
 BLOCK_KINDS = {"block"}
 ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
@@ -300,7 +300,7 @@ def main():
             fail(f"{rel}:{line}: point of type {kind} and kind {name} not understood")
         if spans and not LINES_FIELD.match(spans):
             fail(f"{rel}:{line}: cannot parse its lines '{spans}'")
-        if not spans and not (kind == "branch" and name == "else"):
+        if not spans and kind != "branch":
             fail(f"{rel}:{line}: a {kind} point of kind {name} that spans no line")
         spanned = parse_lines(spans) if spans else set()
         lines = spanned | {line}
@@ -343,8 +343,9 @@ def main():
             status = 1
             continue
         totals = [a + b for a, b in zip(totals, table[unit])]
+        arm_pct = f"{100.0 * arm_hit / arm_total:>7.1f}%" if arm_total else f"{'-':>8}"
         print(f"{unit:10} {hit:>7}/{total:<7} {100.0 * hit / total:>6.1f}% "
-              f"{arm_hit:>7}/{arm_total:<7} {100.0 * arm_hit / max(arm_total, 1):>7.1f}%")
+              f"{arm_hit:>7}/{arm_total:<7} {arm_pct}")
     line_pct = 100.0 * totals[0] / max(totals[1], 1)
     branch_pct = 100.0 * totals[2] / max(totals[3], 1)
     print(f"{'design':10} {totals[0]:>7}/{totals[1]:<7} {line_pct:>6.1f}% "
