@@ -175,6 +175,19 @@ def region_lines(text, directive):
     return found
 
 
+def function_lines(text, name):
+    """Lines of a function, from its header to its endfunction."""
+    found = set()
+    pattern = re.compile(r"^\s*function\b.*\b" + re.escape(name) + r"\s*\(")
+    for index, line in enumerate(text):
+        if pattern.match(line):
+            for follow in range(index, len(text)):
+                found.add(follow + 1)
+                if text[follow].strip().startswith("endfunction"):
+                    break
+    return found
+
+
 def read_exclusions(path, files):
     """Each rule gives the excluded lines per file and its reason."""
     rules = []
@@ -190,13 +203,14 @@ def read_exclusions(path, files):
                 fail(f"{path}:{number}: a rule needs a kind, a place, a match and a reason")
             kind, place, match, reason = words[0], words[1], words[2], " ".join(words[3:])
             lines = {}
-            if kind in ("macro", "region"):
+            if kind in ("macro", "region", "function"):
                 targets = files if place == "*" else [place]
+                finder = {"macro": macro_lines, "region": region_lines,
+                          "function": function_lines}[kind]
                 for rel in targets:
                     if rel not in files:
                         fail(f"{path}:{number}: {rel} is not a shipped file")
-                    text = source(rel)
-                    found = macro_lines(text, match) if kind == "macro" else region_lines(text, match)
+                    found = finder(source(rel), match)
                     if found:
                         lines[rel] = found
             elif kind == "nocode":
@@ -214,8 +228,11 @@ def read_exclusions(path, files):
                 lines[rel] = {at}
             else:
                 fail(f"{path}:{number}: unknown kind '{kind}'")
+            # Code under a function or line rule must never run; macro and region rules take
+            # simulation-only processes that do.
             rules.append({"text": f"{kind} {place} {match}", "reason": reason, "lines": lines,
-                          "first_only": kind == "line", "points": 0})
+                          "first_only": kind == "line", "never_runs": kind in ("function", "line"),
+                          "points": 0, "hits": 0})
     return rules
 
 
@@ -247,6 +264,7 @@ def main():
     parser.add_argument("--known-unhit", required=True)
     parser.add_argument("--merge", required=True, help="command that merges data files")
     parser.add_argument("--out", required=True, help="merged data file")
+    parser.add_argument("--uncovered", action="store_true", help="list uncovered lines and arms")
     args = parser.parse_args()
 
     files = shipped_files(args.filelist)
@@ -285,6 +303,7 @@ def main():
     line_hits = collections.defaultdict(dict)   # file -> line -> count
     arms = collections.defaultdict(list)        # file -> [count]
     covers = collections.Counter()
+    missed_arms = collections.defaultdict(set)
     kinds_seen = collections.Counter()
     for (path, line, column, kind, name, spans), count in points.items():
         rel = os.path.relpath(path if os.path.isabs(path) else os.path.join(ROOT, path), ROOT)
@@ -309,10 +328,13 @@ def main():
                      if ({line} if r["first_only"] else lines) & r["lines"].get(rel, set())), None)
         if rule:
             rule["points"] += 1
+            rule["hits"] += count
             continue
         kinds_seen[name] += 1
         if name in ARM_KINDS:
             arms[rel].append(count)
+            if not count:
+                missed_arms[rel].add((line, name))
         for number in spanned:
             line_hits[rel][number] = max(line_hits[rel].get(number, 0), count)
 
@@ -351,6 +373,16 @@ def main():
     print(f"{'design':10} {totals[0]:>7}/{totals[1]:<7} {line_pct:>6.1f}% "
           f"{totals[2]:>7}/{totals[3]:<7} {branch_pct:>7.1f}%")
 
+    if args.uncovered:
+        print()
+        print("uncovered lines (L) and arms (B):")
+        for rel in sorted(files):
+            text = source(rel)
+            marks = [(n, "L") for n, c in line_hits[rel].items() if not c]
+            marks += [(n, f"B {kind}") for n, kind in missed_arms[rel]]
+            for number, mark in sorted(marks):
+                print(f"  {rel}:{number} {mark:12} {text[number - 1].strip()[:90]}")
+
     # EXCLUSIONS
     print()
     print("exclusions applied (points removed, rule, reason):")
@@ -362,6 +394,9 @@ def main():
                 status = 1
             continue
         print(f"  {rule['points']:6} {rule['text']}: {rule['reason']}")
+        if rule["never_runs"] and rule["hits"]:
+            print(f"coverage: '{rule['text']}' excludes code that ran {rule['hits']} times")
+            status = 1
         if rule["points"] == 0:
             print(f"coverage: exclusion '{rule['text']}' matches no point")
             status = 1
