@@ -268,6 +268,122 @@ clock frequencies with the model's prediction.
      - a cluster powered up alone releases its core after its fabric by more
        than RST_STAGE_CYCLES
 
+Coverage
+--------
+
+Every Verilator run of ``make test`` counts the lines, branches and cover
+points of the design and writes a data file of its own under
+``build/coverage/``: ``verilator/`` and ``verilator-random-start/`` hold one
+file per top-level run, named after the test and its seed, and ``unit/`` one
+per unit testbench. One build of the top-level testbench serves both the
+tests and the coverage. ``make coverage`` runs no simulation. It merges the
+files of the last ``make test`` with ``verilator_coverage`` and
+``scripts/coverage.py`` prints a table of lines and branches per unit (the
+folders under ``rtl/``), the design total, the exclusions applied with the
+points each removed, and every cover point with its hit count. It fails if
+a data file that a list names is missing, if a unit has no points, if a line
+of the data cannot be parsed, if an exclusion matches nothing, if the design
+is under 90% of its lines or of its branches, or if a cover point is not hit
+and is not listed in ``dv/cover/known_unhit.txt``.
+
+Verilator's data has a point for each block of statements and one for each
+arm of an if, an else, a case item and a ``?:``. An if without an else has an
+arm for the missing else too. A line is covered once a point that spans it
+has been hit, and each arm is a branch. We read the data file itself rather
+than Verilator's lcov export, because the export names as branches only the
+arms that share a line and counts cover properties as lines. The counts of
+one source line are summed over every instance of its module, in the unit
+testbenches and the top level alike.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cover/exclusions.txt`` lists each exclusion with its reason. A rule
+names the lines of an assertion or cover macro, a region that synthesis does
+not read, a single line checked against its text, or a file without
+statements. Code that can be reached is covered by a test, not excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Reason
+   * - the ``SHP_ASSERT``, ``SHP_ASSERT_NEG``, ``SHP_ASSERT_KNOWN`` and
+       ``SHP_COVER`` macro lines
+     - the process that waits for the first reset runs in simulation only;
+       the cover points are reported as cover points
+   * - ```ifndef SYNTHESIS`` regions
+     - checks and their helper registers, which synthesis never sees
+   * - ``rtl/pkg/shp_pkg.sv``
+     - types, constants and constant functions, evaluated at elaboration
+   * - the constant functions of ``shp_pd_sched`` (the parent, ancestor and
+       rank tables), ``shp_dvfs_rail`` (the rail and fixed-rate masks) and
+       ``shp_rst_chain`` (the stage and domain tables)
+     - they compute localparams, so only elaboration evaluates them; the
+       report fails if one of them runs
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SVA cover properties in bind modules under
+``dv/cover/``, compiled into the top-level testbench by ``dv/shp_tb.f``. No
+RTL file is edited for them. The design's own ``SHP_COVER`` points are
+reported with them, from the unit testbenches as well. Each point is named
+by its file and label, for example ``shp_cover_pd.CancelSave_C``, and counts
+the cycles in which it held, summed over every instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module (bound into)
+     - Points
+   * - ``shp_cover_pd`` (every ``shp_pd_ctl``)
+     - each of the 14 controller states, and each cancel point: TRICKLE and
+       MAIN to POWEROFF, WTGOOD to CLK_STOP, QUIESCE back to NORMAL on a
+       new target, CLK_STOP, ISO_EN and SAVE to ISO_OFF, FAULT to OFF, and
+       the cancelled power-up passing from CLK_STOP to ISO_EN
+   * - ``shp_cover_sched`` (``shp_pd_sched``)
+     - a firmware request while the mode FSM owns the targets, any request
+       in a hot shutdown, a parent check failed on the firmware and on the
+       always-on port, no valid power state on either port, and the report
+       of a domain held off by a faulted parent
+   * - ``shp_cover_mode`` (``shp_aon_mode``)
+     - entry to and exit from IDLE, SLEEP and OFF, each abort cause of each
+       mode (wake, deny and warm reset for all three, refused for SLEEP and
+       OFF), and the hot shutdown from IDLE, in OFF and at its boot
+   * - ``shp_cover_reset`` (``shp_prcm_top``)
+     - each RST_CAUSE value taken, a cold and a warm reset, each wake source
+       counted while the mode FSM records, and for the always-on and
+       sys_clk domains a reset asserted while a transfer is in flight and a
+       transfer in the first cycle after the reset ends
+   * - ``shp_cover_dvfs`` (``shp_dvfs_rail``)
+     - a completed raise and lower of each rail, and each DVFS_ERR cause
+   * - ``shp_cover_clk`` (``shp_clk_switch_ctl``)
+     - switches between the source classes RO, REF and PLL in both
+       directions and from one PLL to another, a lingering leg cleared by
+       its failed meter, by the timeout of a stopped RO, REF or PLL, and a
+       leg killed after the second timeout
+   * - ``shp_cover_div`` (``shp_clk_div``)
+     - a divider change into divide 1, out of it, up, down and while the
+       slice is stopped, and a throttled cycle
+   * - ``shp_cover_therm`` (``shp_therm``)
+     - warn and crit set and cleared, a sensor fault, an OPP cap, the
+       throttle and the cool-down after a hot shutdown
+   * - ``shp_cover_lpi`` (``shp_qch_ctl``, ``shp_pch_ctl``)
+     - deny, wake request, timeout and forced handshake of the Q-Channel
+       and of the P-Channel
+   * - ``shp_cover_meter`` (``shp_clkmon_eval``)
+     - each verdict of a window: in range, out of range once, out of range
+       twice (failed), saturated, lost and masked, and a failure raised and
+       cleared
+
+Mux source pairs are counted by class because the four PLL legs differ
+only in their clock.
+
+Results
+~~~~~~~
+
+@@RESULTS@@
+
 Formal proofs
 -------------
 

@@ -157,21 +157,28 @@ def macro_lines(text, name):
 
 
 def region_lines(text, directive):
-    """Lines from each `DIRECTIVE to its `endif, nesting counted."""
+    """Lines that simulation compiles and synthesis does not: from each `ifndef to its `endif,
+    or from the `else of each `ifdef to its `endif, nesting counted."""
     found = set()
     depth = 0
+    taking = False
     for index, line in enumerate(text):
         stripped = line.strip()
-        if depth == 0 and stripped == "`" + directive:
-            depth = 1
-            found.add(index + 1)
+        if depth == 0:
+            if stripped == "`" + directive:
+                depth = 1
+                taking = directive.startswith("ifndef")
+                if taking:
+                    found.add(index + 1)
             continue
-        if depth:
+        if stripped.startswith("`ifdef") or stripped.startswith("`ifndef"):
+            depth += 1
+        elif stripped.startswith("`endif"):
+            depth -= 1
+        elif depth == 1 and stripped.startswith("`else"):
+            taking = not taking
+        if taking or (depth == 1 and stripped.startswith("`else")):
             found.add(index + 1)
-            if stripped.startswith("`ifdef") or stripped.startswith("`ifndef"):
-                depth += 1
-            elif stripped.startswith("`endif"):
-                depth -= 1
     return found
 
 
