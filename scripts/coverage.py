@@ -195,6 +195,20 @@ def function_lines(text, name):
     return found
 
 
+def function_body_lines(text):
+    found = set()
+    inside = False
+    for index, line in enumerate(text):
+        stripped = line.strip()
+        if re.match(r"^function\b", stripped):
+            inside = True
+        elif stripped.startswith("endfunction"):
+            inside = False
+        elif inside:
+            found.add(index + 1)
+    return found
+
+
 def read_exclusions(path, files):
     """Each rule gives the excluded lines per file and its reason."""
     rules = []
@@ -220,6 +234,15 @@ def read_exclusions(path, files):
                     found = finder(source(rel), match)
                     if found:
                         lines[rel] = found
+            elif kind == "return-arm":
+                targets = files if place == "*" else [place]
+                pattern = re.compile(match)
+                for rel in targets:
+                    text = source(rel)
+                    inside = function_body_lines(text)
+                    found = {n for n in inside if pattern.search(text[n - 1])}
+                    if found:
+                        lines[rel] = found
             elif kind == "nocode":
                 if place not in files:
                     fail(f"{path}:{number}: {place} is not a shipped file")
@@ -238,7 +261,9 @@ def read_exclusions(path, files):
             # Code under a function or line rule must never run; macro and region rules take
             # simulation-only processes that do.
             rules.append({"text": f"{kind} {place} {match}", "reason": reason, "lines": lines,
-                          "first_only": kind == "line", "never_runs": kind in ("function", "line"),
+                          "first_only": kind in ("line", "return-arm"),
+                          "only_if_arm": kind == "return-arm",
+                          "never_runs": kind in ("function", "line", "return-arm"),
                           "points": 0, "hits": 0})
     return rules
 
@@ -332,7 +357,8 @@ def main():
         lines = spanned | {line}
         # A line rule takes the points that start on its line, the others every point they touch
         rule = next((r for r in rules
-                     if ({line} if r["first_only"] else lines) & r["lines"].get(rel, set())), None)
+                     if ({line} if r["first_only"] else lines) & r["lines"].get(rel, set())
+                     and (not r["only_if_arm"] or (kind == "branch" and name == "if"))), None)
         if rule:
             rule["points"] += 1
             rule["hits"] += count
