@@ -321,6 +321,17 @@ statements. Code that can be reached is covered by a test, not excluded.
        ``shp_rst_chain`` (the stage and domain tables)
      - they compute localparams, so only elaboration evaluates them; the
        report fails if one of them runs
+   * - the ``default`` arm of the release chain state in ``shp_rst_chain``
+     - its enum uses all four codes of the register and each has an arm.
+       The other state machines reach their default arms from the random
+       start state before the first reset, so those arms are counted
+   * - the simulation side (```else``) of ```ifdef SYNTHESIS`` in the reset
+       wrappers
+     - it models the reset edge at time zero and on a fall to X
+   * - the arm of an ``if`` that returns from a function (9 arms)
+     - Verilator 5.052 never counts it. On a small example the arm read 0
+       while the function returned through it. Its else arm is counted
+       correctly and stays in. The report fails if one of them counts
 Cover points
 ~~~~~~~~~~~~
 
@@ -382,7 +393,78 @@ only in their clock.
 Results
 ~~~~~~~
 
-@@RESULTS@@
+We ran the six top-level lists and the random-start set in Verilator with
+``JOBS=3`` (``make test-top-verilator test-top-verilator-start``, with every
+list in ``VERILATOR_LISTS``), the Verilator unit testbenches
+(``make test-unit-<name>-verilator``), and then ``make coverage``. The
+simulator runs were not made, because the simulator counts no coverage. The
+top-level lists gave 153 passes and 7 known issues, the random-start set 36
+passes. The 7 known issues and the ``pdbench`` unit stop at their first
+failure and write no data, so 201 data files were merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - aon
+     - 642 of 686 (93.6%)
+     - 288 of 308 (93.5%)
+   * - cells
+     - 98 of 98 (100%)
+     - 43 of 43 (100%)
+   * - clk
+     - 582 of 582 (100%)
+     - 214 of 214 (100%)
+   * - dvfs
+     - 346 of 356 (97.2%)
+     - 182 of 195 (93.3%)
+   * - lpi
+     - 194 of 194 (100%)
+     - 68 of 69 (98.6%)
+   * - pkg
+     - no statements
+     - no statements
+   * - power
+     - 467 of 474 (98.5%)
+     - 187 of 190 (98.4%)
+   * - regs
+     - 536 of 536 (100%)
+     - 194 of 194 (100%)
+   * - rst
+     - 276 of 278 (99.3%)
+     - 96 of 100 (96.0%)
+   * - therm
+     - 94 of 94 (100%)
+     - 35 of 37 (94.6%)
+   * - top
+     - 10 of 10 (100%)
+     - none
+   * - design
+     - 3245 of 3308 (98.1%)
+     - 1307 of 1350 (96.8%)
+
+Of 147 cover points, 135 were hit. The 12 others are listed with their
+reasons in ``dv/cover/known_unhit.txt``. Two of them cannot be hit as
+written (an OFF entry refused, and the DVFS rail's own point for an error
+event without a flag), and the rest wait for tests: a warm reset in an IDLE
+or OFF entry, a cancel in MAIN or SAVE, a reset of the always-on or sys_clk
+domain with a transfer in flight, an always-on access in the first cycle
+after its reset, a held-off report and a PD_REQ write during a hot
+shutdown. Most of the uncovered lines are in the hot-shutdown arms of the
+mode FSM (``shp_aon_mode``).
+
+Coverage costs CPU time in every Verilator run. Four top-level tests
+(``pd_cl3_down_up``, ``clock_noc_pll2_div3``, ``dvfs_compute_raise`` and
+``mode_off_wake_pin``) took 31 CPU seconds without it and 49 with it, about
+3.5 seconds more per run and a further third on the longer ones. The C++
+build of three unit testbenches took 19% to 57% more CPU time, and their
+runs changed little. The 160 top-level list runs took 72 CPU minutes and the
+random-start set 12, both with coverage. ``make coverage`` took 28 CPU
+seconds. The build of the top-level testbench without coverage took 14 CPU
+minutes on one job; the same build with coverage was not timed. Toggle
+coverage is not collected.
 
 Formal proofs
 -------------
