@@ -546,9 +546,11 @@ module shp_clk_slice
     end
   end
 
+  // The domain handshakes take the gated flag straight from its synchronizer, a cycle ahead of
+  // the status register.
   assign stat_o     = stat_q;
   assign mon_mask_o = mon_mask_q;
-  assign gated_o    = stat_q.gated;
+  assign gated_o    = gated_sync;
   assign at_boot_o  = at_boot_q;
 
   // ASSERTIONS
