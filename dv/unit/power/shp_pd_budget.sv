@@ -48,11 +48,23 @@ module shp_pd_budget;
     forever #(RefPeriod / 2) ref_clk = ~ref_clk;
   end
 
+  // The source can be held low once for a while, which moves its phase against sys_clk and
+  // against the request.
+  realtime src_stall;
+
   initial begin
     src_clk    = 1'b0;
     src_period = PllPeriod;
+    src_stall  = 0.0;
     #0.71;
-    forever #(src_period / 2) src_clk = ~src_clk;
+    forever begin
+      if (src_stall > 0.0) begin
+        #(src_stall);
+        src_stall = 0.0;
+      end
+      #(src_period / 2) src_clk = 1'b1;
+      #(src_period / 2) src_clk = 1'b0;
+    end
   end
 
   initial cycle = 0;
@@ -228,14 +240,16 @@ module shp_pd_budget;
 
   // SLICE MODEL
   // The stop request crosses into the undivided clock through two flops and
-  // the gate moves one period later, on an edge that does not raise the
-  // divided clock. The gated flag crosses back into sys_clk through two
-  // flops. The divided clock rises at the edge that takes the count from
-  // div-1 to 0, and rst_safe is 0 in the cycle that ends with that edge.
+  // the gate closes at the next edge. It opens again on an edge that does
+  // not raise the divided clock. The gated flag crosses back into sys_clk
+  // through two flops. The divided clock rises at the edge that takes the
+  // count from div-1 to 0, and rst_safe is 0 in the cycle that ends with
+  // that edge while the gate is open.
   int div_n;
   int div_count;
   logic [1:0] stop_sync;
   logic gate_en;
+  logic gate_was;  // gate before the last edge
   logic div_rise;
   logic rst_safe;
   logic [1:0] gated_sync;
@@ -247,16 +261,22 @@ module shp_pd_budget;
       div_count <= 0;
       stop_sync <= 2'b11;
       gate_en   <= 1'b0;
+      gate_was  <= 1'b0;
       div_rise  <= 1'b0;
       rst_safe  <= 1'b1;
     end else begin
       int next;
+      logic gate_next;
       next = (div_count + 1 >= div_n) ? 0 : div_count + 1;
+      gate_next = gate_en;
+      if (stop_sync[1]) gate_next = 1'b0;
+      else if (div_n <= 1 || next != 0) gate_next = 1'b1;
       div_count <= next;
       div_rise  <= (div_n > 1) && (next == 0);
-      rst_safe  <= (div_n <= 1) || (((next + 1 >= div_n) ? 0 : next + 1) != 0);
+      rst_safe  <= (div_n <= 1) || (((next + 1 >= div_n) ? 0 : next + 1) != 0) || !gate_next;
       stop_sync <= {stop_sync[0], clk_stop_req || (clk_stop_arm && q_stopped)};
-      if (div_n <= 1 || next != 0) gate_en <= !stop_sync[1];
+      gate_en   <= gate_next;
+      gate_was  <= gate_en;
     end
   end
 
@@ -395,21 +415,24 @@ module shp_pd_budget;
   assign p_denied = 1'b0;
 
   // CHECKS
-  // Each cluster reset leaves on an edge that does not raise the divided
-  // clock, and the core leaves a stage after the fabric.
+  // Each cluster reset leaves on an edge that raises no divided clock edge
+  // through the gate, and the core leaves a stage after the fabric.
   realtime fabric_rise;
   realtime core_rise;
   int restarts;
   logic clk_stop_req_q;
 
+  // The slice model's flops of the same edge are read once they have all moved.
   always @(posedge rst_n[R_CL0_FABRIC+Cl]) begin
     fabric_rise = $realtime;
-    if (div_n > 1) check(div_count != 0, "fabric released on a divided edge");
+    #0.001;
+    if (div_n > 1) check(div_count != 0 || !gate_was, "fabric released on a divided edge");
   end
 
   always @(posedge rst_n[R_CL0_CORE+Cl]) begin
     core_rise = $realtime;
-    if (div_n > 1) check(div_count != 0, "core released on a divided edge");
+    #0.001;
+    if (div_n > 1) check(div_count != 0 || !gate_was, "core released on a divided edge");
     check(core_rise - fabric_rise >= 8 * SysPeriod, $sformatf(
           "core %0.2f ns after the fabric", core_rise - fabric_rise));
   end
@@ -488,11 +511,13 @@ module shp_pd_budget;
     if (retention) begin
       check(restarts == 1, $sformatf("%0d clock restarts after the release", restarts));
     end
-    $display("FIGURE cluster_%s_div%0d_%s power_up_overhead %0d (budget %0d) power_down_overhead %0d",
-             label, div, retention ? "ret" : "noret", up_over, UpBudget, down_over);
     check(up_over <= UpBudget, $sformatf("%s div %0d ret %0b: power-up overhead %0d", label, div,
                                          retention, up_over));
   endtask
+
+  // Each point is measured at Phases source phases, spread over two source periods and shifted
+  // against sys_clk.
+  localparam int Phases = 12;
 
   int divs[5] = '{1, 2, 3, 7, 64};
   int worst_up[2][2];
@@ -527,10 +552,24 @@ module shp_pd_budget;
         worst_up[s][r]   = 0;
         worst_down[s][r] = 0;
         foreach (divs[i]) begin
-          measure(s == 0 ? "pll" : "ref", s == 0 ? PllPeriod : RefPeriod, divs[i], r[0], up_over,
-                  down_over);
-          if (up_over > worst_up[s][r]) worst_up[s][r] = up_over;
-          if (down_over > worst_down[s][r]) worst_down[s][r] = down_over;
+          int div_up;
+          int div_down;
+          realtime period;
+          div_up   = 0;
+          div_down = 0;
+          period   = s == 0 ? PllPeriod : RefPeriod;
+          for (int p = 0; p < Phases; p++) begin
+            @(negedge sys_clk);
+            src_stall = 2.0 * period / Phases + 0.131;
+            measure(s == 0 ? "pll" : "ref", period, divs[i], r[0], up_over, down_over);
+            if (up_over > div_up) div_up = up_over;
+            if (down_over > div_down) div_down = down_over;
+          end
+          $display("FIGURE cluster_%s_div%0d_%s worst power_up_overhead %0d (budget %0d) power_down_overhead %0d",
+                   s == 0 ? "pll" : "ref", divs[i], r == 0 ? "noret" : "ret", div_up, UpBudget,
+                   div_down);
+          if (div_up > worst_up[s][r]) worst_up[s][r] = div_up;
+          if (div_down > worst_down[s][r]) worst_down[s][r] = div_down;
         end
       end
     end
@@ -550,7 +589,7 @@ module shp_pd_budget;
   end
 
   initial begin
-    #2ms;
+    #20ms;
     $display("TEST FAILED shp_pd_budget (watchdog)");
     $finish;
   end
