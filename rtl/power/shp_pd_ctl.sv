@@ -77,7 +77,7 @@ module shp_pd_ctl
   logic ret_d, ret_q;
   logic sram_off_d, sram_off_q;
   logic save_valid_d, save_valid_q;
-  logic rerun_stop_d, rerun_stop_q;  // clocks gated again in WTGOOD for a restore
+  logic rerun_stop_d, rerun_stop_q;  // clocks gated again in WTGOOD for the release
   logic p_step_d, p_step_q;  // P-Channel move before the Q-Channel quiesce
   logic p_seen_q;  // P request unchanged for a cycle, answers are current
   logic p_denied_q;
@@ -203,13 +203,15 @@ module shp_pd_ctl
         end
       end
 
-      // The clocks run under reset during the count. Before a restore they
-      // are gated again, so that the release and the restore pulse need no
-      // second stop. Isolation and the reset hold then drop together, since
-      // the release itself takes at least one slice clock edge. A cancel
-      // stops the clocks before the switches open.
+      // The clocks run under reset during the count and are then gated
+      // again. The resets leave on any slice edge while the gate is closed,
+      // where a running divided clock would make each release wait for an
+      // edge that raises no divided edge, and a restore needs no second stop.
+      // Isolation and the reset hold then drop together, since the release
+      // itself takes at least one slice clock edge. A cancel stops the clocks
+      // before the switches open.
       PD_WTGOOD: begin
-        if (restore_pending && clk_running_i) begin
+        if (clk_running_i) begin
           rerun_stop_d = 1'b1;
         end
         if (cancel_up) begin
@@ -217,8 +219,7 @@ module shp_pd_ctl
           live_d  = 1'b0;
         end else if (good_q || count_last) begin
           good_d = 1'b1;
-          if (parents_normal_i &&
-              (restore_pending ? (rerun_stop_q && clk_stopped_i) : clk_running_i)) begin
+          if (parents_normal_i && rerun_stop_q && clk_stopped_i) begin
             state_d = PD_RESET;
           end
         end else begin
@@ -350,6 +351,9 @@ module shp_pd_ctl
     if (state_d == PD_FAULT) begin
       save_valid_d = 1'b0;
     end
+    if (state_d == PD_NORMAL) begin
+      rerun_stop_d = 1'b0;
+    end
     if (state_d != PD_QUIESCE) begin
       p_step_d = 1'b0;
     end
@@ -387,7 +391,8 @@ module shp_pd_ctl
 
     unique case (state_d)
       PD_WTGOOD: clk_stop_req_d = rerun_stop_d;
-      PD_ISO_OFF, PD_RESET: clk_stop_req_d = HasRetention && save_valid_d;
+      PD_ISO_OFF: clk_stop_req_d = HasRetention && save_valid_d;
+      PD_RESET: clk_stop_req_d = rerun_stop_d || (HasRetention && save_valid_d);
       PD_NORMAL, PD_QUIESCE: clk_stop_req_d = 1'b0;
       default: clk_stop_req_d = 1'b1;
     endcase
@@ -529,8 +534,8 @@ module shp_pd_ctl
   `SHP_ASSERT(ResetReleaseNeedsPowerGood_A, !soft_rst_hold_o |-> power_good_q && sw_main_en_o,
               clk_i, rst_ni)
   `SHP_ASSERT(ResetReleaseAfterIsoAndClocks_A,
-              $fell(soft_rst_hold_o)
-              && powering_up_o |-> !iso_en_o && (!clk_stop_req_o || restore_pending), clk_i, rst_ni)
+              $fell(soft_rst_hold_o) && powering_up_o |-> !iso_en_o && clk_stop_req_o
+                                                          && $past(clk_stopped_i), clk_i, rst_ni)
   `SHP_ASSERT(RestoreReleasedGated_A, $fell(soft_rst_hold_o) && restore_pending |-> clk_stop_req_o,
               clk_i, rst_ni)
   `SHP_ASSERT(PChannelOnInNormal_A, state_o == PD_NORMAL |-> p_req_state_o == PST_ON, clk_i, rst_ni)

@@ -465,7 +465,8 @@ module shp_pd_budget;
   endtask
 
   task automatic measure(input string label, input realtime period, input int div,
-                         input bit retention, output int up_over, output int down_over);
+                         input bit retention, input realtime shift, output int up_over,
+                         output int down_over);
     longint start;
     longint trickle_at;
     longint trickle_time;
@@ -479,6 +480,8 @@ module shp_pd_budget;
     repeat (200) @(negedge sys_clk);
 
     // power-down
+    src_stall = shift;
+    repeat (20) @(negedge sys_clk);
     start = cycle;
     request(1'b1);
     wait_state(PD_OFF);
@@ -487,6 +490,8 @@ module shp_pd_budget;
     repeat (300) @(negedge sys_clk);
 
     // power-up
+    src_stall = shift;
+    repeat (20) @(negedge sys_clk);
     restarts = 0;
     start = cycle;
     fork
@@ -508,15 +513,13 @@ module shp_pd_budget;
     check(rst_released[Cl] && !clk_stop_req, "NORMAL with the resets released and clocks started");
     repeat (30) @(negedge sys_clk);
     check(clk_running, "clocks running after NORMAL");
-    if (retention) begin
-      check(restarts == 1, $sformatf("%0d clock restarts after the release", restarts));
-    end
+    check(restarts == 1, $sformatf("%0d clock restarts after the release", restarts));
     check(up_over <= UpBudget, $sformatf("%s div %0d ret %0b: power-up overhead %0d", label, div,
                                          retention, up_over));
   endtask
 
-  // Each point is measured at Phases source phases, spread over two source periods and shifted
-  // against sys_clk.
+  // Each point is measured at Phases source phases. The source is moved against sys_clk before
+  // each request, because the end of the sequence before sets the phase of the next request.
   localparam int Phases = 12;
 
   int divs[5] = '{1, 2, 3, 7, 64};
@@ -559,9 +562,8 @@ module shp_pd_budget;
           div_down = 0;
           period   = s == 0 ? PllPeriod : RefPeriod;
           for (int p = 0; p < Phases; p++) begin
-            @(negedge sys_clk);
-            src_stall = 2.0 * period / Phases + 0.131;
-            measure(s == 0 ? "pll" : "ref", period, divs[i], r[0], up_over, down_over);
+            measure(s == 0 ? "pll" : "ref", period, divs[i], r[0],
+                    real'(p) * 2.0 * period / Phases + 0.131, up_over, down_over);
             if (up_over > div_up) div_up = up_over;
             if (down_over > div_down) div_down = down_over;
           end

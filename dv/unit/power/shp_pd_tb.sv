@@ -323,7 +323,6 @@ module shp_pd_tb;
   pd_state_e [N-1:0] state_q;
   longint main_ack_rise[N];
   bit gated_release[N];
-  bit restore_seen[N];
   int restarts[N];
   int max_ramping;
   int max_tokens;
@@ -354,24 +353,25 @@ module shp_pd_tb;
             end
           end
         end
-        // A release with the clocks gated is allowed only ahead of a restore,
-        // which must then come before NORMAL with exactly one restart.
+        // A power-up releases its reset with the clocks gated again after
+        // their run under reset, and restarts them exactly once before NORMAL,
+        // after the restore when there is one.
         if (!soft_rst_hold[d] && soft_rst_hold_q[d]) begin
-          check(!iso_en[d] && (clk_running[d] || (clk_stopped[d] && clk_stop_req[d])), $sformatf(
-                "domain %0d: reset released while isolated or clocks stopped", d));
-          gated_release[d] = !clk_running[d];
+          check(!iso_en[d] && clk_stopped[d] && clk_stop_req[d], $sformatf(
+                "domain %0d: reset released while isolated or with the clocks not gated", d));
+          gated_release[d] = 1'b1;
           restarts[d]      = 0;
         end
         if (gated_release[d] && !clk_stop_req[d] && clk_stop_req_q[d]) restarts[d]++;
-        if (ret_restore[d]) restore_seen[d] = 1'b1;
+        if (ret_restore[d]) begin
+          check(restarts[d] == 0, $sformatf("domain %0d: restore after the clock restart", d));
+        end
         if (state[d] == PD_NORMAL && state_q[d] != PD_NORMAL) begin
           if (gated_release[d]) begin
-            check(restore_seen[d], $sformatf("domain %0d: gated release without a restore", d));
             check(restarts[d] == 1, $sformatf(
                   "domain %0d: %0d clock restarts after the release", d, restarts[d]));
           end
           gated_release[d] = 1'b0;
-          restore_seen[d]  = 1'b0;
         end
         // A cluster quiesces its Q-Channel only with its P-Channel out of ON
         if (d < NUM_CLUSTERS && q_stop_req[d] && !q_stop_req_q[d] && state[d] == PD_QUIESCE) begin
