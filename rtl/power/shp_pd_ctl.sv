@@ -204,9 +204,8 @@ module shp_pd_ctl
       end
 
       // The clocks run under reset during the count and are then gated
-      // again. The resets leave on any slice edge while the gate is closed,
-      // where a running divided clock would make each release wait for an
-      // edge that raises no divided edge, and a restore needs no second stop.
+      // again, so the resets leave on any slice edge instead of waiting for
+      // one that raises no divided edge, and a restore needs no second stop.
       // Isolation and the reset hold then drop together, since the release
       // itself takes at least one slice clock edge. A cancel stops the clocks
       // before the switches open.
@@ -534,8 +533,8 @@ module shp_pd_ctl
   `SHP_ASSERT(ResetReleaseNeedsPowerGood_A, !soft_rst_hold_o |-> power_good_q && sw_main_en_o,
               clk_i, rst_ni)
   `SHP_ASSERT(ResetReleaseAfterIsoAndClocks_A,
-              $fell(soft_rst_hold_o) && powering_up_o |-> !iso_en_o && clk_stop_req_o
-                                                          && $past(clk_stopped_i), clk_i, rst_ni)
+              $fell(soft_rst_hold_o) && powering_up_o |-> !iso_en_o && clk_stop_req_o && $past
+              (clk_stopped_i), clk_i, rst_ni)
   `SHP_ASSERT(RestoreReleasedGated_A, $fell(soft_rst_hold_o) && restore_pending |-> clk_stop_req_o,
               clk_i, rst_ni)
   `SHP_ASSERT(PChannelOnInNormal_A, state_o == PD_NORMAL |-> p_req_state_o == PST_ON, clk_i, rst_ni)
