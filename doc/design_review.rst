@@ -521,3 +521,58 @@ Merging the units and running them together found the faults below.
      - A waiver file with a reason per warning. The synthesis lint and the
        synthesis run fail on any race warning without one.
      - ``make elab``, ``make synth``
+
+Power budgets
+-------------
+
+Timing the power-down and the lone-cluster power-up at every phase of the
+slice source against sys_clk found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Power-down of CL3 on the reference divided by 2 with a retention
+       save: 33 cycles against 32. After the slice closes its gate, the
+       gated flag passed the slice's two-flop synchronizer, the slice status
+       register and shp_clkgen's domain register before the controller could
+       isolate, and the device's QACCEPTn leaves three reference periods
+       (13 or 14 cycles) for the rest.
+     - high
+     - The domain handshake takes the gated flag straight from its
+       synchronizer. The status register keeps it for firmware and the
+       monitors.
+     - ``tgt_ovh_cl3_ref_ret`` and the whole ``tgt_ovh_*`` matrix
+       (31 at every divider on the reference); clock generator unit test
+   * - P2
+     - CL3 powered up alone on the reference divided by 2 without a restore:
+       48 cycles at the worst phase. The clocks run during the release, so
+       the fabric and the core synchronizers each wait up to a reference
+       period for an edge that raises no divided edge, in series with the
+       extender.
+     - high
+     - Every power-up gates the clocks again after their run under reset,
+       within the power-good count. The fabric and the core leave on the
+       closed gate at any edge, and the clocks restart once, at NORMAL.
+     - overhead bench ``pdbench`` (39 at the worst phase); power unit test
+       (every release gated, one restart, the restore before it);
+       ``tgt_ovh_*``
+   * - P3
+     - The overhead bench reported 49 for CL3 on the reference divided by 2
+       with a restore. Its slice model closed the gate only on an edge that
+       raises no divided edge and kept the release enable low before a
+       divided edge also while gated, unlike the divider. Each point ran at
+       one phase, because the end of the sequence before fixes the phase of
+       the next request.
+     - medium (testbench)
+     - The model closes the gate at the next edge and allows a release at
+       any edge while gated, as the divider does. The source is moved
+       against sys_clk before every request, and each point runs at 12
+       phases.
+     - overhead bench ``pdbench`` (41 at the worst phase with a restore)

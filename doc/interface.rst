@@ -2187,68 +2187,118 @@ Budgets
 
 Power-up is counted from the setup cycle of the PD_REQ_CLR write (cycle 0,
 PSEL 1 and PENABLE 0) to the first cycle PD_STAT reads NORMAL, for one
-domain with nothing else pending and its parents NORMAL. Figures for
-shp_regs, shp_rst and shp_clkgen are those of their own sections. REF is a
-slice on the 100 MHz reference with ``sys_clk`` at 450 MHz (4.5 cycles a
-period), PLL is a slice on its PLL at about the ``sys_clk`` rate. The slice
-divider does not enter, because the clock handshakes and the reset release
-run on the undivided clock.
+domain with nothing else pending and its parents NORMAL. The switch ack
+times (enable rise to ack rise) and PWRGOOD_CNT are not counted. Figures
+for shp_regs, shp_rst and shp_clkgen are those of their own sections. REF
+is a slice on the 100 MHz reference with ``sys_clk`` at 450 MHz, 4.5 cycles
+a period. PLL is a slice on its PLL at about the ``sys_clk`` rate. Each
+step is counted at its worst phase of the source against ``sys_clk`` and
+against the request.
+
+Power-up
+~~~~~~~~
+
+The clocks run under reset while the power-good count runs and are gated
+again before it ends, so every release of the power-up happens on a closed
+gate. A synchronizer on the undivided slice clock may then release on any
+edge, and the slice divider does not enter. The run and the stop take
+about 6 cycles each on PLL and 17 each on REF, which PWRGOOD_CNT at its
+reset value of 64 covers.
+
+A cluster releases its fabric first and its core more than
+RST_STAGE_CYCLES (8) cycles later, as the chain would (see the release of
+a single domain). The steps of a cluster powered up alone:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
+     - Clock
      - PLL
      - REF
    * - APB setup and access, request to the scheduler
+     - sys_clk
      - 3
      - 3
-   * - scheduler pipeline to ``target_o``
+   * - scheduler pipeline to ``target_o``, token with the target
+     - sys_clk
      - 3
      - 3
-   * - token grant (with the target)
-     - 0
-     - 0
    * - controller to TRICKLE, trickle enable high
+     - sys_clk
      - 1
      - 1
    * - trickle ack synchronizer and step to MAIN
+     - sys_clk
      - 3
      - 3
    * - main ack synchronizer, to its first cycle read as 1
+     - sys_clk
      - 2
      - 2
-   * - power-good count, then isolation and reset hold off
+   * - power-good count, clock run and stop, then isolation and reset
+       hold off
+     - sys_clk
      - PWRGOOD_CNT
      - PWRGOOD_CNT
-   * - reset release of a single domain (shp_rst)
-     - 4 to 6
-     - 7 to 17
-   * - a cluster instead: fabric, extender, core (shp_rst)
-     - 13 to 17
-     - 20 to 40
+   * - fabric release enable at the first ready sample
+     - sys_clk
+     - 1
+     - 1
+   * - fabric synchronizer, two edges on a closed gate
+     - slice, undivided
+     - 1 to 2
+     - 4.5 to 9
+   * - fabric read back into sys_clk
+     - sys_clk
+     - 1 to 2
+     - 1 to 2
+   * - extender to the core release enable
+     - sys_clk
+     - 7
+     - 7
+   * - core synchronizer, two edges on a closed gate
+     - slice, undivided
+     - 1 to 2
+     - 4.5 to 9
+   * - core read back into sys_clk, ``rst_released_i``
+     - sys_clk
+     - 1 to 2
+     - 1 to 2
    * - RESTORE, only with a valid save
+     - sys_clk
      - 2
      - 2
    * - step to NORMAL
+     - sys_clk
      - 1
      - 1
+   * - overhead by count, with a restore
+     - 
+     - 31
+     - 45
+   * - overhead by count, without a restore
+     - 
+     - 29
+     - 43
 
-The switch ack times are counted from the enable rise to the ack rise. The
-clock run under reset, and with a valid save the stop that follows it,
-overlap the power-good count (about 6 cycles each on PLL and 17 on REF, so
-PWRGOOD_CNT at its reset value of 64 covers both). A single-reset domain
-therefore closes at about 17 to 19 cycles on PLL and at most 32 on REF,
-restore included. A cluster closes at about 28 to 31 on PLL. On REF it
-closes in the typical case, but its worst case comes to about 56 cycles,
-over the 48-cycle budget, because two releases on a 10 ns clock and the
-extender between them are in series. The cluster overhead bench (unit testbench ``pdbench``)
-measures, with its slice model and one clock phase per case:
+The count adds the worst of every step. The fabric and core synchronizers
+run on the same slice clock, a fixed number of ``sys_clk`` cycles apart, so
+they do not both take their worst at the same phase, and the bench below
+measures at most 41. A domain with one release stage leaves out the
+extender, the second synchronizer and its read-back, and closes in at most
+20 cycles on PLL and 27 on REF with a restore.
+
+The overhead bench (``make test-unit-pdbench-sim``) runs the scheduler,
+the domain controller and shp_rst around a slice model for CL3 alone, with
+the switch acks 8 and 12 cycles after the enables. Each point is measured
+at 12 source phases spread over two source periods. It reports the worst
+phase of each point:
 
 .. list-table::
    :header-rows: 1
 
-   * - Cluster CL3, overhead in cycles
+   * - Cluster CL3, power-up overhead in cycles
      - div 1
      - div 2
      - div 3
@@ -2257,67 +2307,130 @@ measures, with its slice model and one clock phase per case:
    * - PLL, no save
      - 28
      - 28
-     - 30
+     - 28
      - 28
      - 28
    * - PLL, restore
      - 30
-     - 31
-     - 31
+     - 30
+     - 30
      - 30
      - 30
    * - REF, no save
-     - 35
-     - 48
-     - 35
+     - 38
+     - 39
+     - 39
      - 39
      - 39
    * - REF, restore
-     - 40
-     - 49 (over)
-     - 40
-     - 40
-     - 40
+     - 41
+     - 41
+     - 41
+     - 41
+     - 41
+
+Power-down
+~~~~~~~~~~
 
 Power-down is counted from the setup cycle of the PD_REQ_SET write to the
-first cycle PD_STAT reads OFF, children already OFF. The quiesce time is
-from the fall of QREQn to the fall of QACCEPTn at the device.
+first cycle PD_STAT reads OFF, which is the cycle the trickle enable drops,
+children already OFF. The device time is not counted. It is the Q-Channel
+quiesce time (QREQn fall to QACCEPTn fall) and, for a cluster, the
+P-Channel handshake from the PREQ rise to the QREQn fall.
+
+The slice closes its gate from the device's QACCEPTn on its own undivided
+clock, so only the gated flag has to come back into ``sys_clk``. It comes
+straight from its synchronizer into shp_clkgen's domain register. The steps
+of CL3 on REF divided by 2 with a retention save, at the worst phase:
 
 .. list-table::
    :header-rows: 1
 
    * - Step
+     - Clock
      - PLL
      - REF
    * - APB and scheduler, to ``target_o``
+     - sys_clk
      - 6
      - 6
-   * - controller to QUIESCE
-     - 1
-     - 1
-   * - cluster only: P-Channel handshake (device time), then one cycle
-     - P + 1
-     - P + 1
-   * - shp_lpi drops QREQn
-     - 1
-     - 1
+   * - controller to QUIESCE, P-Channel request, PSTATE and then PREQ from
+       shp_lpi
+     - sys_clk
+     - 4
+     - 4
+   * - P-Channel handshake and the QREQn fall (device time)
+     - 
+     - P
+     - P
    * - device quiesce time
+     - 
      - Q
      - Q
-   * - slices gated from QACCEPTn, ``clk_stopped_i`` (shp_clkgen), step to
-       ISO_EN
-     - 7
-     - 18
-   * - ISO_EN, SAVE with a retention save, POWEROFF
-     - 4
-     - 4
+   * - QACCEPTn through two flops, gate closed at the next falling edge,
+       gated flag at the third edge
+     - slice, undivided
+     - 3 to 4
+     - 14
+   * - gated flag into ``sys_clk`` (two flops) and the ``clk_stopped_o``
+       register
+     - sys_clk
+     - 3
+     - 3
+   * - CLK_STOP to ISO_EN, isolation on
+     - sys_clk
+     - 1
+     - 1
+   * - SAVE, the 2-cycle retention pulse (1 cycle without a save)
+     - sys_clk
+     - 2
+     - 2
+   * - POWEROFF, main enable off, then OFF with the trickle enable off
+     - sys_clk
+     - 1
+     - 1
    * - overhead, budget 32
-     - 19
-     - 30
+     - 
+     - 21
+     - 31
 
+The slice step is counted from the first ``sys_clk`` edge that reads
+QACCEPTn low. The device drives QACCEPTn from its divided clock, just after
+a reference edge, so the gated flag follows three reference periods (13.5
+cycles) later, which counts as 13 or 14 cycles by phase. Without a save the
+overhead is one cycle less. A domain without a P-Channel counts to its
+QREQn fall instead of the PREQ rise, which comes one cycle earlier.
 ``q_stopped_i`` arrives 2 to 3 cycles after QACCEPTn falls and overlaps the
-clock stop. The figures assume the gate closes within 3 periods of the slice
-source after QACCEPTn falls, as shp_clkgen specifies.
+clock stop.
+
+The target matrix (``make test-top-sim``, tests ``tgt_ovh_*``) measures
+both directions for CL3, CL3_MEM and MEMCTL on their own PLL, REF and the
+RO, at dividers 1, 2, 3, 7 and 64, with and without retention, at one phase
+per point. Its worst points:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Overhead in cycles
+     - PLL
+     - REF
+     - RO
+   * - power-up, CL3
+     - 30
+     - 40
+     - 32
+   * - power-up, CL3_MEM and MEMCTL
+     - 20
+     - 27
+     - 22
+   * - power-down, CL3
+     - 21
+     - 31
+     - 24
+   * - power-down, CL3_MEM and MEMCTL
+     - 20
+     - 31
+     - 23
 
 Ports
 -----
@@ -3161,10 +3274,10 @@ asynchronous reset input of the output synchronizer. It is cleared by
 - It is set by the release chain, or by the domain's own extender, as
   below. A domain is ready when ``soft_rst_hold_i[d]`` is 0 and either
   ``powering_up_i[d]`` or ``clk_running_i[d]`` is 1. A domain that powers up
-  may be released with its clocks gated (before a retention restore),
-  because the synchronizers run on the undivided clock. A domain in a warm
-  reset waits for its clocks. No path sets the enable of a domain that is
-  not ready.
+  is released with its clocks gated, because shp_pd_ctl gates them again
+  after their run under reset and the synchronizers run on the undivided
+  clock. A domain in a warm reset waits for its clocks. No path sets the
+  enable of a domain that is not ready.
 
 Every ``rst_no[r]`` comes back into sys_clk through a two-flop
 synchronizer.
@@ -3199,16 +3312,17 @@ shp_pd_ctl drops ``soft_rst_hold_o`` the path is:
    * - enable set at the first ready sample
      - 1 sys_clk
    * - output synchronizer on the undivided slice clock
-     - 1 to 3 periods of that clock (the last edge waits for ``rst_safe_i``)
+     - 1 to 2 periods of that clock on a closed gate, 1 to 3 on a running
+       divided clock (the last edge waits for ``rst_safe_i``)
    * - synchronizer back into sys_clk
      - 1 to 2 sys_clk
    * - ``rst_released_o`` decode
      - 0
 
-That is at most 3 sys_clk cycles plus three periods of the slice's source,
-whatever its divider: about 6 cycles with the slice on a PLL at the sys_clk
-rate, and at most 17 cycles with the slice on the 100 MHz reference and
-sys_clk at 450 MHz.
+A power-up releases on a closed gate, which takes at most 3 sys_clk cycles
+plus two periods of the slice's source, whatever its divider: about 5
+cycles with the slice on a PLL at the sys_clk rate, and at most 12 cycles
+with the slice on the 100 MHz reference and sys_clk at 450 MHz.
 
 One sample is enough because the long hold already happened: the domain's
 reset was asserted through POWEROFF, the switch ramp and the whole
@@ -3217,14 +3331,17 @@ staged extender of the chain, RST_STAGE_CYCLES, spreads many domains apart
 and is not needed for one.
 
 A cluster has resets in two stages, its fabric (stage 2) and its core, a
-bus master (stage 3). Alone it releases the fabric first. A counter starts
+bus master (stage 3). Alone it releases the fabric first. Both leave on the
+closed gate of the same slice, so neither waits for a divided edge. A
+counter starts
 when the fabric reads released in sys_clk, and the core's enable is set
 when it reaches RST_STAGE_CYCLES - 2 (at once for a value of 2 or less).
 The fabric left its synchronizer more than one cycle before it reads
 released, and the core needs one more cycle and at least one slice edge to
 leave its own, so the core leaves more than RST_STAGE_CYCLES sys_clk cycles
 after the fabric, as it would in the chain. ``rst_released_o`` of the
-cluster rises with the core.
+cluster rises with the core. The whole release takes at most about 30
+cycles on the reference (see Budgets).
 
 Staged release chain
 --------------------

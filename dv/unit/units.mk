@@ -54,7 +54,7 @@ progress_F   := formal/progress/progress_sim.f
 progress_TOP := shp_progress_sim
 
 # Unit testbenches that fail on the design as it stands; each is listed in the README's known issues.
-UNIT_KNOWN := pdbench
+UNIT_KNOWN :=
 
 # unit_verdict NAME SIM LOG STATUS: writes PASS, FAIL or KNOWN beside the log; only FAIL fails.
 unit_verdict = if grep -q '^TEST PASSED' $(3) && ! grep -q '^TEST FAILED' $(3) && [ $(4) = 0 ]; then \
