@@ -523,6 +523,8 @@ module shp_pd_budget;
   localparam int Phases = 12;
 
   int divs[5] = '{1, 2, 3, 7, 64};
+  string src_names[2] = '{"pll", "ref"};
+  string save_names[2] = '{"noret", "ret"};
   int worst_up[2][2];
   int worst_down[2][2];
 
@@ -562,14 +564,13 @@ module shp_pd_budget;
           div_down = 0;
           period   = s == 0 ? PllPeriod : RefPeriod;
           for (int p = 0; p < Phases; p++) begin
-            measure(s == 0 ? "pll" : "ref", period, divs[i], r[0],
+            measure(src_names[s], period, divs[i], r[0],
                     real'(p) * 2.0 * period / Phases + 0.131, up_over, down_over);
             if (up_over > div_up) div_up = up_over;
             if (down_over > div_down) div_down = down_over;
           end
           $display("FIGURE cluster_%s_div%0d_%s worst power_up_overhead %0d (budget %0d) power_down_overhead %0d",
-                   s == 0 ? "pll" : "ref", divs[i], r == 0 ? "noret" : "ret", div_up, UpBudget,
-                   div_down);
+                   src_names[s], divs[i], save_names[r], div_up, UpBudget, div_down);
           if (div_up > worst_up[s][r]) worst_up[s][r] = div_up;
           if (div_down > worst_down[s][r]) worst_down[s][r] = div_down;
         end
@@ -578,8 +579,7 @@ module shp_pd_budget;
     for (int s = 0; s < 2; s++) begin
       for (int r = 0; r < 2; r++) begin
         $display("FIGURE cluster_%s_%s worst power_up_overhead %0d power_down_overhead %0d",
-                 s == 0 ? "pll" : "ref", r == 0 ? "noret" : "ret", worst_up[s][r],
-                 worst_down[s][r]);
+                 src_names[s], save_names[r], worst_up[s][r], worst_down[s][r]);
       end
     end
     if (errors == 0 && checks > 0) begin
