@@ -48,11 +48,23 @@ module shp_pd_budget;
     forever #(RefPeriod / 2) ref_clk = ~ref_clk;
   end
 
+  // The source can be held low once for a while, which moves its phase against sys_clk and
+  // against the request.
+  realtime src_stall;
+
   initial begin
     src_clk    = 1'b0;
     src_period = PllPeriod;
+    src_stall  = 0.0;
     #0.71;
-    forever #(src_period / 2) src_clk = ~src_clk;
+    forever begin
+      if (src_stall > 0.0) begin
+        #(src_stall);
+        src_stall = 0.0;
+      end
+      #(src_period / 2) src_clk = 1'b1;
+      #(src_period / 2) src_clk = 1'b0;
+    end
   end
 
   initial cycle = 0;
@@ -228,14 +240,16 @@ module shp_pd_budget;
 
   // SLICE MODEL
   // The stop request crosses into the undivided clock through two flops and
-  // the gate moves one period later, on an edge that does not raise the
-  // divided clock. The gated flag crosses back into sys_clk through two
-  // flops. The divided clock rises at the edge that takes the count from
-  // div-1 to 0, and rst_safe is 0 in the cycle that ends with that edge.
+  // the gate closes at the next edge. It opens again on an edge that does
+  // not raise the divided clock. The gated flag crosses back into sys_clk
+  // through two flops. The divided clock rises at the edge that takes the
+  // count from div-1 to 0, and rst_safe is 0 in the cycle that ends with
+  // that edge while the gate is open.
   int div_n;
   int div_count;
   logic [1:0] stop_sync;
   logic gate_en;
+  logic gate_was;  // gate before the last edge
   logic div_rise;
   logic rst_safe;
   logic [1:0] gated_sync;
@@ -247,16 +261,22 @@ module shp_pd_budget;
       div_count <= 0;
       stop_sync <= 2'b11;
       gate_en   <= 1'b0;
+      gate_was  <= 1'b0;
       div_rise  <= 1'b0;
       rst_safe  <= 1'b1;
     end else begin
       int next;
+      logic gate_next;
       next = (div_count + 1 >= div_n) ? 0 : div_count + 1;
+      gate_next = gate_en;
+      if (stop_sync[1]) gate_next = 1'b0;
+      else if (div_n <= 1 || next != 0) gate_next = 1'b1;
       div_count <= next;
       div_rise  <= (div_n > 1) && (next == 0);
-      rst_safe  <= (div_n <= 1) || (((next + 1 >= div_n) ? 0 : next + 1) != 0);
+      rst_safe  <= (div_n <= 1) || (((next + 1 >= div_n) ? 0 : next + 1) != 0) || !gate_next;
       stop_sync <= {stop_sync[0], clk_stop_req || (clk_stop_arm && q_stopped)};
-      if (div_n <= 1 || next != 0) gate_en <= !stop_sync[1];
+      gate_en   <= gate_next;
+      gate_was  <= gate_en;
     end
   end
 
@@ -395,21 +415,24 @@ module shp_pd_budget;
   assign p_denied = 1'b0;
 
   // CHECKS
-  // Each cluster reset leaves on an edge that does not raise the divided
-  // clock, and the core leaves a stage after the fabric.
+  // Each cluster reset leaves on an edge that raises no divided clock edge
+  // through the gate, and the core leaves a stage after the fabric.
   realtime fabric_rise;
   realtime core_rise;
   int restarts;
   logic clk_stop_req_q;
 
+  // The slice model's flops of the same edge are read once they have all moved.
   always @(posedge rst_n[R_CL0_FABRIC+Cl]) begin
     fabric_rise = $realtime;
-    if (div_n > 1) check(div_count != 0, "fabric released on a divided edge");
+    #0.001;
+    if (div_n > 1) check(div_count != 0 || !gate_was, "fabric released on a divided edge");
   end
 
   always @(posedge rst_n[R_CL0_CORE+Cl]) begin
     core_rise = $realtime;
-    if (div_n > 1) check(div_count != 0, "core released on a divided edge");
+    #0.001;
+    if (div_n > 1) check(div_count != 0 || !gate_was, "core released on a divided edge");
     check(core_rise - fabric_rise >= 8 * SysPeriod, $sformatf(
           "core %0.2f ns after the fabric", core_rise - fabric_rise));
   end
@@ -442,7 +465,8 @@ module shp_pd_budget;
   endtask
 
   task automatic measure(input string label, input realtime period, input int div,
-                         input bit retention, output int up_over, output int down_over);
+                         input bit retention, input realtime shift, output int up_over,
+                         output int down_over);
     longint start;
     longint trickle_at;
     longint trickle_time;
@@ -456,6 +480,8 @@ module shp_pd_budget;
     repeat (200) @(negedge sys_clk);
 
     // power-down
+    src_stall = shift;
+    repeat (20) @(negedge sys_clk);
     start = cycle;
     request(1'b1);
     wait_state(PD_OFF);
@@ -464,6 +490,8 @@ module shp_pd_budget;
     repeat (300) @(negedge sys_clk);
 
     // power-up
+    src_stall = shift;
+    repeat (20) @(negedge sys_clk);
     restarts = 0;
     start = cycle;
     fork
@@ -485,16 +513,18 @@ module shp_pd_budget;
     check(rst_released[Cl] && !clk_stop_req, "NORMAL with the resets released and clocks started");
     repeat (30) @(negedge sys_clk);
     check(clk_running, "clocks running after NORMAL");
-    if (retention) begin
-      check(restarts == 1, $sformatf("%0d clock restarts after the release", restarts));
-    end
-    $display("FIGURE cluster_%s_div%0d_%s power_up_overhead %0d (budget %0d) power_down_overhead %0d",
-             label, div, retention ? "ret" : "noret", up_over, UpBudget, down_over);
+    check(restarts == 1, $sformatf("%0d clock restarts after the release", restarts));
     check(up_over <= UpBudget, $sformatf("%s div %0d ret %0b: power-up overhead %0d", label, div,
                                          retention, up_over));
   endtask
 
+  // Each point is measured at Phases source phases. The source is moved against sys_clk before
+  // each request, because the end of the sequence before sets the phase of the next request.
+  localparam int Phases = 12;
+
   int divs[5] = '{1, 2, 3, 7, 64};
+  string src_names[2] = '{"pll", "ref"};
+  string save_names[2] = '{"noret", "ret"};
   int worst_up[2][2];
   int worst_down[2][2];
 
@@ -527,18 +557,29 @@ module shp_pd_budget;
         worst_up[s][r]   = 0;
         worst_down[s][r] = 0;
         foreach (divs[i]) begin
-          measure(s == 0 ? "pll" : "ref", s == 0 ? PllPeriod : RefPeriod, divs[i], r[0], up_over,
-                  down_over);
-          if (up_over > worst_up[s][r]) worst_up[s][r] = up_over;
-          if (down_over > worst_down[s][r]) worst_down[s][r] = down_over;
+          int div_up;
+          int div_down;
+          realtime period;
+          div_up   = 0;
+          div_down = 0;
+          period   = s == 0 ? PllPeriod : RefPeriod;
+          for (int p = 0; p < Phases; p++) begin
+            measure(src_names[s], period, divs[i], r[0],
+                    real'(p) * 2.0 * period / Phases + 0.131, up_over, down_over);
+            if (up_over > div_up) div_up = up_over;
+            if (down_over > div_down) div_down = down_over;
+          end
+          $display("FIGURE cluster_%s_div%0d_%s worst power_up_overhead %0d (budget %0d) power_down_overhead %0d",
+                   src_names[s], divs[i], save_names[r], div_up, UpBudget, div_down);
+          if (div_up > worst_up[s][r]) worst_up[s][r] = div_up;
+          if (div_down > worst_down[s][r]) worst_down[s][r] = div_down;
         end
       end
     end
     for (int s = 0; s < 2; s++) begin
       for (int r = 0; r < 2; r++) begin
         $display("FIGURE cluster_%s_%s worst power_up_overhead %0d power_down_overhead %0d",
-                 s == 0 ? "pll" : "ref", r == 0 ? "noret" : "ret", worst_up[s][r],
-                 worst_down[s][r]);
+                 src_names[s], save_names[r], worst_up[s][r], worst_down[s][r]);
       end
     end
     if (errors == 0 && checks > 0) begin
@@ -550,7 +591,7 @@ module shp_pd_budget;
   end
 
   initial begin
-    #2ms;
+    #20ms;
     $display("TEST FAILED shp_pd_budget (watchdog)");
     $finish;
   end
