@@ -672,6 +672,21 @@ throttle found the cases below.
      - clock generator ``test_throttle_applied`` (dividers 1, 2, 3, 7, 16
        and 64, PLL at 450 and 100 MHz, 8 crit phases each, all 16 COMPUTE
        clocks); divider unit figures ``throttle_applied_*``
+
+Layout
+------
+
+Laying out the whole design found the constraint cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - L1
      - The layout keeps the cell wrappers as modules, and its timer ignores
        a ``set_sense`` at a pin of a module. The source clocks then pass
