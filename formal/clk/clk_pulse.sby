@@ -9,7 +9,7 @@ bmc: depth 60
 prove: mode prove
 prove: depth 60
 cover: mode cover
-cover: depth 60
+cover: depth 72
 multiclock on
 
 [engines]

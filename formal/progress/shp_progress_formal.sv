@@ -363,7 +363,8 @@ module shp_progress_formal
     always_comb begin
       unique case (ctl_state)
         PD_WTGOOD: ctl_clock_stop = u_ctl.rerun_stop_q;
-        PD_ISO_OFF, PD_RESET: ctl_clock_stop = u_ctl.save_valid_q;
+        PD_ISO_OFF: ctl_clock_stop = u_ctl.save_valid_q;
+        PD_RESET: ctl_clock_stop = u_ctl.save_valid_q || u_ctl.rerun_stop_q;
         PD_NORMAL, PD_QUIESCE: ctl_clock_stop = 1'b0;
         default: ctl_clock_stop = 1'b1;
       endcase
@@ -375,8 +376,7 @@ module shp_progress_formal
                      && (!u_ctl.p_step_q || (d == Cluster && ctl_state == PD_QUIESCE))
                      && (!u_ctl.drain_q || ctl_state == PD_OFF)
                      && !(u_ctl.save_valid_q && (ctl_state inside {PD_ISO_OFF, PD_NORMAL,
-                                                                   PD_QUIESCE}))
-                     && !(ctl_state == PD_WTGOOD && u_ctl.rerun_stop_q && !u_ctl.save_valid_q);
+                                                                   PD_QUIESCE}));
     // registered outputs follow the state
     assign fact[1] = trickle_en[d] == !(ctl_state == PD_OFF)
                      && main_en[d] == !(ctl_state inside {PD_OFF, PD_TRICKLE, PD_POWEROFF})
