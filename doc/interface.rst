@@ -1732,7 +1732,7 @@ together at the entry to RESET.
      - 1
      - 0
      - 0
-     - 1 with a valid save, else 0
+     - 1
      - 0
      - 1
      - ``rst_released_i``: RESTORE if a save is valid, else NORMAL
@@ -1822,12 +1822,12 @@ Notes on the table:
 - WTGOOD drops ``clk_stop_req_o`` at its entry, which is after the main
   chain ack, so the clocks run under reset during the power-good count. The
   domain is still isolated and its resets are held, so a running clock
-  changes no state there. Without a valid save the state leaves once
-  ``clk_running_i`` is 1. With a valid save ``clk_stop_req_o`` rises again
-  once ``clk_running_i`` has read 1, and the state leaves once
-  ``clk_stopped_i`` is 1, so the reset release and the restore pulse run
-  with the clocks gated and the clocks restart once, at the end of the
-  restore. PWRGOOD_CNT at its reset value of 64 covers both handshakes on
+  changes no state there. ``clk_stop_req_o`` rises again once
+  ``clk_running_i`` has read 1, and the state leaves once ``clk_stopped_i``
+  is 1, with or without a valid save. The reset release, and the restore
+  pulse where there is one, then run with the clocks gated, the resets leave
+  on any edge of the undivided source, and the clocks restart once, at
+  NORMAL. PWRGOOD_CNT at its reset value of 64 covers both handshakes on
   the reference.
 - ``clk_stop_arm_o`` is 1 in QUIESCE and stays 1 in CLK_STOP, so that it
   overlaps ``clk_stop_req_o``. The two are synchronized separately in each
@@ -1861,8 +1861,7 @@ ack is still 1 the controller stays in OFF (or FAULT) with ``token_hold_o``
 1. TRICKLE: trickle enable 1, ``token_hold_o`` 1. Wait for the trickle
    chain ack.
 2. MAIN: main enable 1. Wait for the main chain ack.
-3. WTGOOD: ``clk_stop_req_o`` 0, and with a valid save 1 again once the
-   clocks have run. The count covers PWRGOOD_CNT cycles from the first
+3. WTGOOD: ``clk_stop_req_o`` 0, and 1 again once the clocks have run. The count covers PWRGOOD_CNT cycles from the first
    cycle in which the synchronized main ack reads 1, the cycle before
    WTGOOD, so the state lasts PWRGOOD_CNT - 1 cycles (1 if PWRGOOD_CNT is 0
    or 1) when the parents are already NORMAL and the clocks ready.
