@@ -126,7 +126,7 @@ test-top-verilator-start: $(BUILD)/top-verilator/Vshp_tb
 VERILATOR_COVERAGE ?= verilator_coverage
 
 coverage:
-	python3 scripts/coverage.py --data $(COVERAGE_DIR) --lists $(TEST_LISTS) \
+	python3 scripts/coverage.py --data $(COVERAGE_DIR) --lists $(VERILATOR_LISTS) \
 	  --random-start $(RANDOM_START_RUNS) --units $(UNIT_TBS) --seed $(SEED) --known $(KNOWN) \
 	  --known-units $(UNIT_KNOWN) --filelist $(RTL_F) \
 	  --cover-dir dv/cover --exclusions dv/cover/exclusions.txt --known-unhit dv/cover/known_unhit.txt \
