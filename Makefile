@@ -14,11 +14,12 @@ include tools/gate.mk
 
 # The lists with the longest runs come first, so that no long run starts last in a pool.
 # The gate list checks unknown values, which Verilator does not have, so it runs in the
-# simulator only.
+# simulator only. So does the meet list, whose runs stop advancing under Verilator (a known
+# issue).
 TEST_LISTS := $(wildcard dv/tests/robust.list dv/tests/random.list dv/tests/modes.list \
                           dv/tests/targets.list dv/tests/clock.list dv/tests/power.list \
-                          dv/tests/gate.list)
-VERILATOR_LISTS := $(filter-out %/gate.list,$(TEST_LISTS))
+                          dv/tests/meet.list dv/tests/gate.list)
+VERILATOR_LISTS := $(filter-out %/gate.list %/meet.list,$(TEST_LISTS))
 KNOWN      := dv/tests/known_issues.list
 
 VERILATOR       ?= verilator
