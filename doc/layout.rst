@@ -3,7 +3,7 @@ Layout
 
 We lay out the whole design as one block for ASAP7 with the stock
 OpenROAD flow scripts, starting from the synthesized netlist. The design is
-about 106,500 cells, above the 40,000 at which a reduced size or a
+about 108,600 cells, above the 40,000 at which a reduced size or a
 unit-by-unit layout would be allowed, and the router completes it whole, so
 no reduced or per-unit layout is made.
 
@@ -89,10 +89,9 @@ three groups of lines. None of them relaxes a clock.
 Results
 -------
 
-Figures of the layout of the current RTL, read by ``scripts/pnr_report.py``
-from the flow's reports (``make pnr-flow pnr-report equiv`` on the netlist
-of the synthesis step, see below). Slacks are in picoseconds, after
-detailed routing and extraction.
+Figures of one whole ``make pnr`` on the RTL of this release, read by
+``scripts/pnr_report.py`` from the flow's reports. Slacks are in
+picoseconds, after detailed routing and extraction.
 
 .. list-table::
    :header-rows: 1
@@ -101,11 +100,11 @@ detailed routing and extraction.
      - WC
      - BC
    * - Worst setup slack
-     - 200.5
-     - 244.1
+     - 145.5
+     - 242.9
    * - Worst hold slack
-     - 35.6
-     - 19.5
+     - 34.3
+     - 19.1
    * - Endpoints failing setup or hold
      - 0
      - 0
@@ -116,30 +115,25 @@ detailed routing and extraction.
    * - Figure
      - Value
    * - Cells, without fill, decap and tap cells
-     - 120,249 (107,464 after synthesis)
-   * - Registers
-     - 25,576
-   * - Clock tree buffers and inverters
-     - 1,737
-   * - Repair buffers and inverters
-     - 8,063
+     - 121,249 (108,617 after synthesis)
+   * - Registers, after synthesis
+     - 25,599
+   * - Fill, decap and tap cells
+     - 137,875
    * - Cell area
-     - 18,479 um2
+     - 18,545 um2
    * - Core utilisation
      - 54 %
    * - Router DRC violations
      - 0
    * - Unrouted nets
      - 0
-   * - Antenna violations
-     - 0
 
-Hold repair after the clock tree added 2,137 buffers for 257 endpoints.
-On the shared eight-core build machine, with at most four threads,
-synthesis took about 3 minutes, the flow 8.5 minutes from floorplan to the
-merged GDS, and equivalence 2 minutes. An earlier RTL of 106,518 cells
-passed a whole ``make pnr`` in 20 minutes, with 157.9 and 20.5 ps as the
-worst setup (WC) and hold (BC) slacks.
+Hold repair after global routing added 843 buffers. On the shared
+eight-core build machine, with four threads and later two, the whole
+``make pnr`` (synthesis, flow, report and equivalence) took 12 minutes. An
+earlier RTL passed with 200.5 and 19.5 ps as the worst setup (WC) and hold
+(BC) slacks.
 
 Equivalence
 -----------
@@ -158,24 +152,15 @@ that synthesis as hints. The proof covers the whole design at once.
 - The reference has x where an index can pass the end of an array. The
   proof is made with the netlist held to every value that x can take.
 
-The routed netlist was proved equal in 2 minutes on four threads (5
-minutes for the earlier RTL). The synthesized netlist alone was also proved
+The routed netlist was proved equal in about 2 minutes on four threads. The synthesized netlist alone was also proved
 equal in 6 minutes on two threads. The wall-clock budget is 50 minutes, and a run that reaches it
 without a proof fails.
 
 Not met or not run
 ------------------
 
-Every release criterion of the layout is met on the design as it stands,
-but ``make pnr`` as a whole fails on the current RTL. Its synthesis step
-runs the race check of ``make synth``, which finds two races without a
-waiver, at ``stable_q`` of ``rtl/clk/shp_clk_div.sv`` and
-``watched_prev_q`` of ``rtl/clk/shp_clk_switch_ctl.sv``, so the flow does
-not start. The figures above come from the flow, the report and
-equivalence run by hand on the netlist that this synthesis wrote. Before
-layout, synthesis estimates ref_clk 3.2 ps and the slice clocks 2.4 ps
-short of their periods (a held-data crossing into the mode controller and
-the divider's half-cycle gate enable). The layout meets both.
+Every release criterion of the layout is met by one whole ``make pnr`` on
+the RTL of this release.
 
 The following limits apply to the figures.
 

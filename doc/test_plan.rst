@@ -38,8 +38,10 @@ Lists
      - System modes, wake sources, entry aborts, hot shutdown and the
        P-Channels (below)
    * - ``targets.list``
-     - The requirements' targets with sys_clk at 450 MHz, and PD_REQ
-       writes that follow a SYS_MODE write (below)
+     - The requirements' targets with sys_clk at 450 MHz (below)
+   * - ``meet.list``
+     - PD_REQ writes that follow a SYS_MODE write (below), in the
+       simulator only while their Verilator runs stall
    * - ``robust.list``
      - Clock and reset robustness (below)
    * - ``random.list``
