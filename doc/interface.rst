@@ -2564,7 +2564,8 @@ only the low ``NumDomains`` bits of a request mask are used.
      - hot shutdown level and its completion
    * - ``mode_busy_i``
      - in
-     - shp_aon_ctl ``mode_busy_o``, the mode FSM is outside ACTIVE
+     - shp_regs ``mode_busy_o``: the crossed mode-busy level of shp_aon_ctl,
+       or the hold that follows an accepted entry write
    * - ``rush_limit_i``
      - in
      - RUSH_LIMIT
@@ -3150,14 +3151,17 @@ reports the release after ``soft_rst_hold_o`` drops, and the Q device
 follows QREQn with QACCEPTn and never denies. A model may answer earlier.
 The microsecond tick is held low, so no switch or LPI timeout can fire.
 Requests on both ports are free but held until answered, hot shutdown is
-free and RUSH_LIMIT is free from 1 to 4. The harness has no P-Channel step.
+free and RUSH_LIMIT is free from 1 to 4. One of the four domains is a
+cluster, with its P-Channel controller and a P-Channel device that answers
+within 4 cycles and never denies, so the power-down of that domain takes the
+P-Channel step.
 
 We state the bound on the cycles after the last change of the target
-vector: 144 cycles later every domain is NORMAL if its target bit is 1 and
-OFF if it is 0. The figure was chosen with a third of margin over random
-simulation of the same harness (53 runs of 2 million cycles, every model
-answering at exactly 4 cycles for a quarter of each run), whose longest
-wait was 106 cycles. A traced case of 105 cycles is a request for the
+vector: 182 cycles later every domain is NORMAL if its target bit is 1 and
+OFF if it is 0. The figure is the sum of the five proof windows below, the
+second of which holds the cluster's power-down with its P-Channel step. The
+windows also close at 164 cycles, and random simulation of the same harness
+waits at most 88 cycles. A traced case of 105 cycles is a request for the
 root, one child and the grandchild while the root is still finishing a
 power-down, with RUSH_LIMIT 1: the child and the grandchild take the token
 first (about 20 cycles each), the root ramps last, and the child and then
@@ -3182,8 +3186,8 @@ down).
        outputs matching states, parent edges kept, strict arrival order)
      - PDR
      - proved, unbounded
-   * - every domain at its target 144 cycles after the last target change
-     - bmc3, five windows from the facts (depths 34, 24, 24, 24, 48)
+   * - every domain at its target 182 cycles after the last target change
+     - bmc3, five windows from the facts (depths 34, 62, 24, 24, 48)
      - proved, unbounded together with the facts
    * - a rush token held for at most 24 consecutive cycles, every domain
      - bmc3, one window from the facts (depth 26)
@@ -4168,12 +4172,10 @@ divider. The first removed pulse itself comes later at large dividers,
 because no pulse can be removed before the next divided rising edge. Both
 figures are listed under Reset-release enable and throttle figures.
 
-The requirement's crit sample to throttle applied is measured at the
-ports. The sample is the sys_clk edge that takes the crit code (E0 of the
-thermal monitor). The throttle is applied from the first sys_clk cycle
-after which every rising edge of every COMPUTE cluster clock (slices 1 to
-16) follows the throttled pattern above, one divided pulse of every two
-removed. A rising edge that passes where the pattern would have removed it
+At the ports, the crit sample is the sys_clk edge that takes the crit code
+(E0 of the thermal monitor), and the COMPUTE cluster clocks are slices 1 to
+16, whose throttled pattern removes one divided pulse of every two. A rising
+edge that passes where the pattern would have removed it
 is an unthrottled edge. The limit is 16 sys_clk cycles at every divider and
 OPP, so no unthrottled edge may come later than 16 cycles after the sample.
 The figure is the largest distance from the sample to an unthrottled edge,
@@ -4534,7 +4536,7 @@ can saturate with a legal clock:
    * - meters
      - fastest legal clock
      - longest window (``ref_clk`` cycles)
-   * - 0 (RO after its pre-divider, RO_DIV may be 1)
+   * - 0 (RO after its pre-divider; the limit predates the RO_DIV floor of 4)
      - 1.5 GHz
      - 4368
    * - 1..12 (PLLs and generated clocks)
