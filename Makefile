@@ -196,6 +196,7 @@ equiv:
 # from unknown register state. Synthesis runs first when its netlist is missing; after an RTL
 # change run make synth again.
 GATE_F       := $(BUILD)/gate/netlist.f
+GATE_TB_F    := $(BUILD)/gate/tb.f
 GATE_JOBS    ?= 2
 GATE_TIMEOUT ?= 7200
 
@@ -206,9 +207,11 @@ gate: $(GATE_NETLIST)
 	@for model in $(GATE_CELLS); do [ -f $$model ] || { echo "missing cell model: $$model"; exit 1; }; done
 	@mkdir -p $(BUILD)/gate
 	@printf '%s\n' '+incdir+$(SHP_ROOT)/rtl/pkg' $(SHP_ROOT)/rtl/pkg/shp_pkg.sv $(GATE_NETLIST) > $(GATE_F)
+	@# The cover points bind into the RTL hierarchy, which the netlist does not keep
+	@grep -v '/dv/cover/' $(TB_F) > $(GATE_TB_F)
 	python3 dv/run_tests.py --label gate --lists dv/tests/gate.list --known $(KNOWN) \
 	  --logs $(BUILD)/gate/logs --jobs $(GATE_JOBS) --seed $(SEED) --timeout $(GATE_TIMEOUT) -- \
-	  $(call gate_run,$(GATE_F) $(TB_F),shp_tb) +EXPECT_X_START
+	  $(call gate_run,$(GATE_F) $(GATE_TB_F),shp_tb) +EXPECT_X_START
 
 # FORMAL
 # One line per job with its result and depth. Jobs run side by side up to
