@@ -56,7 +56,7 @@ bind shp_dvfs_rail shp_cover_dvfs u_cover_dvfs (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .rail_i   (Rail),
-    .finish_i (state_q == ST_DONE && off_mode_q == OFF_NONE && !aborting_q && !refused_q),
+    .finish_i (state_q == DvfsDone && off_mode_q == OffNone && !aborting_q && !refused_q),
     .dst_i    (dst_q),
     .cur_i    (cur_q),
     .err_evt_i(err_evt_o),
