@@ -156,8 +156,9 @@ def total(build):
     """Adds up the unit verdicts and the top-level summaries found below the build folder."""
     passed = failed = known = 0
     for dirpath, dirs, files in os.walk(build):
-        # the mutant copies hold verdicts of their own
-        dirs[:] = [d for d in dirs if d != "mutants"]
+        # the mutant copies hold verdicts of their own, and the formal jobs a summary that make
+        # formal reports
+        dirs[:] = [d for d in dirs if d not in ("mutants", "formal")]
         for fname in files:
             path = os.path.join(dirpath, fname)
             if fname.endswith(".verdict"):
