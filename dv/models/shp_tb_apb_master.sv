@@ -92,8 +92,10 @@ module shp_tb_apb_master
   // BUS PROCESS
   initial begin
     forever begin
-      // polled on the clock, because a level wait across scopes is not seen by every simulator
-      @(posedge pclk_i iff req_pending);
+      // Polled on the clock, because a level wait across scopes is not seen by every simulator.
+      // No iff here, because Verilator would then commit the nonblocking assignments of this
+      // process only on edges with req_pending high, and the follow-on write runs with it low.
+      do @(posedge pclk_i); while (!req_pending);
       repeat (req_idle) @(posedge pclk_i);
       psel_o    <= 1'b1;
       penable_o <= 1'b0;
