@@ -626,6 +626,7 @@ module shp_tb;
   `include "shp_tests_modes.svh"
   `include "shp_tests_gate.svh"
   `include "shp_tests_meet.svh"
+  `include "shp_tests_reset.svh"
 
   // RANDOM TESTS
   `include "shp_tests_random.svh"
@@ -657,6 +658,7 @@ module shp_tb;
     if (!known) run_robust_test(test_name, known);
     if (!known) run_modes_test(test_name, known);
     if (!known) run_gate_test(test_name, known);
+    if (!known) run_reset_test(test_name, known);
     if (!known) fail($sformatf("unknown test %s", test_name));
     tb_steps::report();
   end
