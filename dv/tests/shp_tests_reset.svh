@@ -413,7 +413,6 @@ class rt_steps;
   // COLD RESET IN A TRANSFER
   // A watchdog request, cold through RST_CFG, at a ref edge. Returns when the core reset falls.
   static task cold_request(output realtime pulse_at, output realtime reset_at);
-    realtime deadline;
     @(posedge ref_clk);
     #1ns;
     wdog_req = 1'b1;
