@@ -281,6 +281,237 @@ package shp_ref_model;
 
   endclass
 
+  // CANCEL PATHS
+  // Pin-level steps of one domain controller. A movement starts from rest and each later
+  // target change may land at any point of the sequence running then, so the checker keeps
+  // every step the controller could be at and lets a target change happen between any two
+  // events. A step names the last ordered pin event seen.
+  typedef enum int {
+    PATH_NORMAL,
+    PATH_QREQ,        // QREQn low, waiting for the device
+    PATH_QSTOP,       // accepted: CLK_STOP, or back to NORMAL once the exit is asked for
+    PATH_ISO,         // ISO_EN or SAVE without a save
+    PATH_SAVED,       // SAVE with a save
+    PATH_POWEROFF,    // main switch open, OFF follows
+    PATH_OFF,
+    PATH_TRICKLE,
+    PATH_TRICKLE_ACK,
+    PATH_MAIN,
+    PATH_MAIN_ACK,
+    PATH_UNWIND,      // ISO_OFF of an unwound power-down
+    PATH_UP,          // ISO_OFF of a power-up, RESET
+    PATH_RESTORED
+  } path_step_e;
+
+  typedef struct packed {
+    path_step_e  step;
+    logic [7:0]  change;   // target changes applied so far, less one
+    logic [7:0]  budget;   // denies the device still gives
+    logic        saved;    // a valid retention save
+    logic [7:0]  denies;
+  } path_config_t;
+
+  class shp_cancel_path;
+
+    bit          start_on;      // domain at rest in NORMAL (1) or OFF (0) before the movement
+    bit          targets[$];    // target after the movement and after each overtaking request
+    bit          ret_en;
+    bit          saved;         // a save is valid at the start
+    int unsigned deny_budget;   // denies the device gives before it accepts
+
+    int unsigned denies;        // deny handshakes on the matched path
+
+    function new(bit start, bit target, bit retention, bit save_valid, int unsigned budget);
+      start_on    = start;
+      targets     = '{target};
+      ret_en      = retention;
+      saved       = save_valid;
+      deny_budget = budget;
+      denies      = 0;
+    endfunction
+
+    function void overtake(bit target);
+      targets.push_back(target);
+    endfunction
+
+    function int unsigned overtakes();
+      return targets.size() - 1;
+    endfunction
+
+    // Steps reached from one configuration by one event under the current target
+    function void advance(path_config_t from, pin_event_e kind, ref path_config_t next[$]);
+      path_config_t to;
+      bit           on;
+      on = targets[from.change];
+      to = from;
+      case (from.step)
+        PATH_NORMAL: begin
+          if (!on && kind == EV_QREQ_LO) begin
+            to.step = PATH_QREQ;
+            next.push_back(to);
+          end
+        end
+        PATH_QREQ: begin
+          // The device answers whatever the target, because a request is never withdrawn
+          if (from.budget != 0 && kind == EV_QREQ_HI) begin
+            to.step   = PATH_NORMAL;
+            to.budget = from.budget - 1;
+            to.denies = from.denies + 1;
+            next.push_back(to);
+          end else if (from.budget == 0 && kind == EV_QACCEPT) begin
+            to.step = PATH_QSTOP;
+            next.push_back(to);
+          end
+        end
+        PATH_QSTOP: begin
+          if (on && kind == EV_QREQ_HI) begin
+            to.step = PATH_NORMAL;
+            next.push_back(to);
+          end else if (!on && kind == EV_ISO_ON) begin
+            to.step = PATH_ISO;
+            next.push_back(to);
+          end
+        end
+        PATH_ISO, PATH_SAVED: begin
+          if (on && kind == EV_ISO_OFF) begin
+            to.step  = PATH_UNWIND;
+            to.saved = 1'b0;
+            next.push_back(to);
+          end else if (!on && from.step == PATH_ISO && ret_en && kind == EV_SAVE) begin
+            to.step  = PATH_SAVED;
+            to.saved = 1'b1;
+            next.push_back(to);
+          end else if (!on && (from.step == PATH_SAVED || !ret_en) && kind == EV_MAIN_OFF) begin
+            to.step  = PATH_POWEROFF;
+            to.saved = from.step == PATH_SAVED;
+            next.push_back(to);
+          end
+        end
+        PATH_POWEROFF: begin
+          if (kind == EV_TRICKLE_OFF) begin
+            to.step = PATH_OFF;
+            next.push_back(to);
+          end
+        end
+        PATH_OFF: begin
+          if (on && kind == EV_TRICKLE_ON) begin
+            to.step = PATH_TRICKLE;
+            next.push_back(to);
+          end
+        end
+        PATH_TRICKLE, PATH_TRICKLE_ACK: begin
+          // An ack already on its way may still be logged after the cancel opens the switch
+          if (from.step == PATH_TRICKLE && kind == EV_TRICKLE_ACK) begin
+            to.step = PATH_TRICKLE_ACK;
+            next.push_back(to);
+          end else if (on && from.step == PATH_TRICKLE_ACK && kind == EV_MAIN_ON) begin
+            to.step = PATH_MAIN;
+            next.push_back(to);
+          end else if (!on && kind == EV_TRICKLE_OFF) begin
+            to.step = PATH_OFF;
+            next.push_back(to);
+          end
+        end
+        PATH_MAIN, PATH_MAIN_ACK: begin
+          if (from.step == PATH_MAIN && kind == EV_MAIN_ACK) begin
+            to.step = PATH_MAIN_ACK;
+            next.push_back(to);
+          end else if (on && from.step == PATH_MAIN_ACK && kind == EV_ISO_OFF) begin
+            to.step = PATH_UP;
+            next.push_back(to);
+          end else if (!on && kind == EV_MAIN_OFF) begin
+            // a cancelled power-up keeps an earlier save
+            to.step = PATH_POWEROFF;
+            next.push_back(to);
+          end
+        end
+        PATH_UNWIND: begin
+          if (kind == EV_QREQ_HI) begin
+            to.step = PATH_NORMAL;
+            next.push_back(to);
+          end
+        end
+        PATH_UP, PATH_RESTORED: begin
+          // past ISO_OFF the power-up completes whatever the target
+          if (from.step == PATH_UP && from.saved && kind == EV_RESTORE) begin
+            to.step  = PATH_RESTORED;
+            to.saved = 1'b0;
+            next.push_back(to);
+          end else if ((from.step == PATH_RESTORED || !from.saved) && kind == EV_QREQ_HI) begin
+            to.step = PATH_NORMAL;
+            next.push_back(to);
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Every later target change can come before the next event
+    function void close_changes(ref path_config_t set[$]);
+      path_config_t more;
+      int unsigned  n;
+      n = set.size();
+      for (int i = 0; i < n; i++) begin
+        more = set[i];
+        while (int'(more.change) + 1 < targets.size()) begin
+          more.change++;
+          set.push_back(more);
+        end
+      end
+    endfunction
+
+    function void dedupe(ref path_config_t set[$]);
+      bit           seen_key[path_config_t];
+      path_config_t kept[$];
+      foreach (set[i]) begin
+        if (!seen_key.exists(set[i])) begin
+          seen_key[set[i]] = 1'b1;
+          kept.push_back(set[i]);
+        end
+      end
+      set = kept;
+    endfunction
+
+    // Returns 1 when the events are one path of the cancel rules that ends at rest for the
+    // last target; denies then holds the deny handshakes of that path
+    function bit fits(event_list_t seen);
+      path_config_t set[$];
+      path_config_t next[$];
+      path_config_t start;
+      start.step   = start_on ? PATH_NORMAL : PATH_OFF;
+      start.change = '0;
+      start.budget = 8'(deny_budget);
+      start.saved  = saved;
+      start.denies = '0;
+      set.push_back(start);
+      close_changes(set);
+      foreach (seen[i]) begin
+        next.delete();
+        foreach (set[j]) advance(set[j], seen[i], next);
+        close_changes(next);
+        dedupe(next);
+        set = next;
+        if (set.size() == 0) return 1'b0;
+      end
+      foreach (set[j]) begin
+        if (int'(set[j].change) == targets.size() - 1
+            && set[j].step == (targets[targets.size() - 1] ? PATH_NORMAL : PATH_OFF)) begin
+          denies = set[j].denies;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function string describe();
+      string text;
+      text = $sformatf("from %s, targets", start_on ? "NORMAL" : "OFF");
+      foreach (targets[i]) text = {text, targets[i] ? " on" : " off"};
+      return $sformatf("%s, %0d denies, retention %0d", text, deny_budget, ret_en);
+    endfunction
+
+  endclass
+
   // Time between two logged events in sys cycles, or -1 when either is missing
   function automatic longint cycles_between(int d, pin_event_e first, pin_event_e last);
     longint a;

@@ -32,6 +32,68 @@ package shp_ref_modes;
     int unsigned p_steps;      // P-Channel events of the predicted move seen, in order
   } reach_t;
 
+  // ABORT SOURCES AT THE PINS
+  // Edges that can abort an entry, logged by shp_ref_abort_watch from time zero
+  typedef enum int {
+    SRC_WAKE_PIN,
+    SRC_HOST_WAKE,
+    SRC_QDENY,
+    SRC_QACTIVE,
+    SRC_PACTIVE
+  } abort_src_e;
+
+  typedef struct {
+    abort_src_e  kind;
+    int unsigned index;
+    logic [3:0]  level;
+    realtime     time_ns;
+    longint      sys_cycle;
+  } abort_src_t;
+
+  abort_src_t source_log[$];
+
+  function automatic void log_source(abort_src_e kind, int unsigned index, logic [3:0] level);
+    abort_src_t entry;
+    entry.kind      = kind;
+    entry.index     = index;
+    entry.level     = level;
+    entry.time_ns   = $realtime;
+    entry.sys_cycle = sys_cycles;
+    source_log.push_back(entry);
+  endfunction
+
+  // Level of an activity input at a time, from its last logged change
+  function automatic logic [3:0] source_level(abort_src_e kind, int unsigned index, realtime at);
+    logic [3:0] level;
+    level = '0;
+    foreach (source_log[i]) begin
+      if (source_log[i].time_ns > at) break;
+      if (source_log[i].kind == kind && source_log[i].index == index) level = source_log[i].level;
+    end
+    return level;
+  endfunction
+
+  // ABORT WINDOW
+  // The exit target of an aborted SLEEP or OFF entry reaches the domain controllers between
+  // these bounds after the abort's source edge at the pins (see the model notes)
+  localparam int unsigned ABORT_MIN_REF = 1;
+  localparam int unsigned ABORT_MIN_SYS = 7;
+  localparam int unsigned ABORT_MAX_REF = 8;
+  localparam int unsigned ABORT_MAX_SYS = 48;
+  localparam real         REF_PERIOD_NS = 10.0;
+
+  // QREQn and the P-Channel pins follow the controller's state through shp_lpi
+  localparam int unsigned LPI_PIN_SYS = 3;
+
+  // Latest time a controller may still take a forward step, earliest a step back
+  typedef struct {
+    realtime source;
+    realtime earliest;
+    realtime latest;
+    real     sys_ns;
+    string   cause;
+  } abort_window_t;
+
   class shp_mode_model;
 
     shp_power_model power;
@@ -58,6 +120,11 @@ package shp_ref_modes;
     dom_vec_t    pre_target;
     dom_vec_t    set;
     sys_mode_e   entered;      // mode of the entry in progress or last entered
+    realtime     entry_time;   // acceptance of the entry write
+    longint      entry_cycle;
+
+    // Abort stop points checked against the window, for the summary
+    int unsigned windows_checked;
 
     // IRQ_STATUS bits raised since the test last cleared them
     logic [9:0]  irq;
@@ -85,6 +152,7 @@ package shp_ref_modes;
     function new(shp_power_model power_model);
       power = power_model;
       cause = CAUSE_POR;
+      windows_checked = 0;
       reset_always_on();
       reset_cold();
     endfunction
@@ -313,8 +381,10 @@ package shp_ref_modes;
           MODE_SLEEP: set = sleep_mask & pre_target;
           default:    set = pre_target;
         endcase
-        requested = value;
-        entry     = 1'b1;
+        requested   = value;
+        entry       = 1'b1;
+        entry_time  = $realtime;
+        entry_cycle = sys_cycles;
         return 1'b1;
       end
       if (value != MODE_ACTIVE) return 1'b0;
@@ -384,9 +454,8 @@ package shp_ref_modes;
       return 1'b1;
     endfunction
 
-    // A domain off before an OFF entry ramps for ALL_ON only if it gets a rush token before
-    // the pre-entry targets turn it off again, which the specification leaves to timing, so
-    // the test says which ones started
+    // started names the domains that moved a pin; in an OFF exit it must hold every domain
+    // that was off before the entry
     function void exit_done(dom_vec_t started = DOM_ALL);
       case (mode)
         MODE_IDLE: begin
@@ -397,11 +466,15 @@ package shp_ref_modes;
           up_mask(set);
         end
         MODE_OFF: begin
-          // ALL_ON, then the pre-entry targets as a power-down request once MGMT is out
+          // NOC powers up, so the release chain runs and waits for every domain with its
+          // target on. Each one ramps before MGMT is released and OFF_RESTORE is sent.
+          check((started & ~pre_target) == (DOM_ALL & ~pre_target),
+                $sformatf("OFF exit: domains off before the entry that ramped 'h%06h, expected 'h%06h",
+                          started & ~pre_target, DOM_ALL & ~pre_target));
           power.target = DOM_ALL;
-          up_mask(pre_target | started);
+          up_mask(DOM_ALL);
           power.target = pre_target;
-          down_mask(~pre_target & started, 1'b0);
+          down_mask(~pre_target, 1'b0);
         end
         default: ;
       endcase
@@ -409,6 +482,185 @@ package shp_ref_modes;
       requested = MODE_ACTIVE;
       exit_busy = 1'b0;
       irq[IRQ_SYS_MODE] = 1'b1;
+    endfunction
+
+    // ABORT WINDOW
+    function realtime first_event(int d, pin_event_e kind, realtime after);
+      for (int i = 0; i < event_log[d].size(); i++) begin
+        if (event_log[d][i].kind == kind && event_log[d][i].time_ns >= after) return event_log[d][i].time_ns;
+      end
+      return -1.0;
+    endfunction
+
+    // Source edge of an abort at the pins: the first wake edge after the entry write, or the
+    // first channel that stopped with its device active; for a deny, the device's answer.
+    // Returns 0 when no edge explains the abort.
+    function bit abort_source(int unsigned why, int unsigned domain, bit p_deny, output realtime at,
+                              output string cause);
+      realtime    stopped;
+      logic [3:0] active;
+      at    = -1.0;
+      cause = "";
+      if (why == ABORT_DENY) begin
+        if (p_deny) begin
+          at    = first_event(domain, EV_PDENY, entry_time);
+          cause = $sformatf("PDENY of CL%0d", domain);
+        end else begin
+          foreach (source_log[i]) begin
+            if (source_log[i].kind == SRC_QDENY && source_log[i].index == domain
+                && source_log[i].level != 0 && source_log[i].time_ns >= entry_time) begin
+              at    = source_log[i].time_ns;
+              cause = $sformatf("QDENY of %s", dom_name(domain));
+              break;
+            end
+          end
+        end
+        return at >= 0.0;
+      end
+      foreach (source_log[i]) begin
+        if ((source_log[i].kind == SRC_WAKE_PIN || source_log[i].kind == SRC_HOST_WAKE)
+            && source_log[i].level != 0 && source_log[i].time_ns >= entry_time) begin
+          at    = source_log[i].time_ns;
+          cause = source_log[i].kind.name();
+          break;
+        end
+      end
+
+      // Device activity counts once the domain's channel has stopped
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (!set[d]) continue;
+        stopped = first_event(d, EV_QACCEPT, entry_time);
+        if (stopped >= 0.0) begin
+          foreach (source_log[i]) begin
+            if (source_log[i].kind == SRC_QACTIVE && source_log[i].index == d && source_log[i].level != 0
+                && source_log[i].time_ns > stopped) begin
+              if (at < 0.0 || source_log[i].time_ns < at) begin
+                at    = source_log[i].time_ns;
+                cause = $sformatf("QACTIVE of %s", dom_name(d));
+              end
+              break;
+            end
+          end
+          if (source_level(SRC_QACTIVE, d, stopped) != 0 && (at < 0.0 || stopped < at)) begin
+            at    = stopped;
+            cause = $sformatf("QACCEPT of %s with QACTIVE high", dom_name(d));
+          end
+        end
+        if (d < NUM_CLUSTERS) begin
+          stopped = first_event(d, EV_PACCEPT, entry_time);
+          active  = source_level(SRC_PACTIVE, d, stopped);
+          if (stopped >= 0.0 && active[3] && (at < 0.0 || stopped < at)) begin
+            at    = stopped;
+            cause = $sformatf("PACCEPT of CL%0d with PACTIVE high", d);
+          end
+        end
+      end
+      return at >= 0.0;
+    endfunction
+
+    function abort_window_t window_from(realtime source, string cause);
+      abort_window_t window;
+      window.source   = source;
+      window.cause    = cause;
+      window.sys_ns   = ($realtime - entry_time) / real'(sys_cycles - entry_cycle);
+      window.earliest = source + (ABORT_MIN_REF * REF_PERIOD_NS + ABORT_MIN_SYS * window.sys_ns) * 1ns;
+      window.latest   = source + (ABORT_MAX_REF * REF_PERIOD_NS + ABORT_MAX_SYS * window.sys_ns) * 1ns;
+      return window;
+    endfunction
+
+    static function bit quiesce_kind(pin_event_e kind);
+      return kind == EV_QREQ_LO || kind == EV_PSTATE_OFF || kind == EV_PSTATE_RET || kind == EV_PREQ_HI;
+    endfunction
+
+    static function bit back_kind(pin_event_e kind);
+      return kind == EV_ISO_OFF || kind == EV_TRICKLE_ON || kind == EV_QREQ_HI || kind == EV_PSTATE_ON;
+    endfunction
+
+    // Stop points of the domains of an aborted SLEEP or OFF entry. A controller takes a
+    // forward step only before the exit target reaches it and a step back only after, and one
+    // that stopped in ISO_EN or SAVE must still have been there when the target came, since
+    // both states last a fixed number of cycles.
+    function bit check_stop_points(int unsigned why, int unsigned domain, bit p_deny,
+                                   output abort_window_t window);
+      realtime       at;
+      string         cause;
+      string         what;
+      realtime       quiesce_t;
+      realtime       iso_t;
+      realtime       save_t;
+      realtime       off_t;
+      realtime       back_t;
+      pin_event_e    back;
+      int unsigned   save_cycles;
+      realtime       slack;
+      if (entered == MODE_IDLE || (why != ABORT_WAKE && why != ABORT_DENY)) return 1'b0;
+      if (!abort_source(why, domain, p_deny, at, cause)) begin
+        check(1'b0, $sformatf("%s entry aborted (ABORT %0d): no source edge at the pins explains it",
+                              entered.name(), why));
+        return 1'b0;
+      end
+      window = window_from(at, cause);
+      slack  = 0.5 * window.sys_ns * 1ns;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (!set[d] || (why == ABORT_DENY && d == domain)) continue;
+        what      = $sformatf("%s entry aborted by %s at %0t: %s", entered.name(), cause, at, dom_name(d));
+        quiesce_t = -1.0;
+        iso_t     = -1.0;
+        save_t    = -1.0;
+        off_t     = -1.0;
+        back_t    = -1.0;
+        for (int i = 0; i < event_log[d].size() && back_t < 0.0; i++) begin
+          pin_event_e kind;
+          realtime    t;
+          kind = event_log[d][i].kind;
+          t    = event_log[d][i].time_ns;
+          if (quiesce_t < 0.0 && quiesce_kind(kind)) quiesce_t = t;
+          else if (quiesce_t >= 0.0 && back_kind(kind)) begin
+            back_t = t;
+            back   = kind;
+          end else if (kind == EV_ISO_ON && iso_t < 0.0) iso_t = t;
+          else if (kind == EV_SAVE && save_t < 0.0) save_t = t;
+          else if (kind == EV_MAIN_OFF && off_t < 0.0) off_t = t;
+        end
+        if (quiesce_t < 0.0) continue;
+        windows_checked++;
+
+        // Forward steps
+        check(quiesce_t <= window.latest + LPI_PIN_SYS * window.sys_ns * 1ns + slack,
+              $sformatf("%s: quiesce started at %0t, after the exit target had reached it by %0t", what,
+                        quiesce_t, window.latest));
+        if (iso_t >= 0.0) begin
+          check(iso_t <= window.latest + slack,
+                $sformatf("%s: ISO_EN at %0t, after the exit target had reached it by %0t", what, iso_t,
+                          window.latest));
+        end
+        if (save_t >= 0.0) begin
+          check(save_t <= window.latest + slack,
+                $sformatf("%s: SAVE at %0t, after the exit target had reached it by %0t", what, save_t,
+                          window.latest));
+        end
+        if (off_t >= 0.0) begin
+          check(off_t <= window.latest + slack,
+                $sformatf("%s: POWEROFF at %0t, after the exit target had reached it by %0t", what, off_t,
+                          window.latest));
+        end
+
+        // Step back
+        if (back_t >= 0.0) begin
+          check(back_t + slack >= window.earliest,
+                $sformatf("%s: %s at %0t, before the exit target could reach it at %0t", what, back.name(),
+                          back_t, window.earliest));
+        end
+
+        // Fixed-length states
+        if (iso_t >= 0.0 && off_t < 0.0) begin
+          save_cycles = (entered == MODE_SLEEP || power.ret_en[d]) ? 2 : 1;
+          check(iso_t + (1 + save_cycles) * window.sys_ns * 1ns + slack >= window.earliest,
+                $sformatf("%s: unwound from ISO_EN or SAVE entered at %0t, but it reaches POWEROFF %0d cycles later, before the exit target could reach it at %0t",
+                          what, iso_t, 1 + save_cycles, window.earliest));
+        end
+      end
+      return 1'b1;
     endfunction
 
     // ABORT
@@ -521,12 +773,86 @@ package shp_ref_modes;
       add(d, EV_QREQ_HI);
     endfunction
 
+    // Domains off before an aborted OFF entry. ALL_ON gives each a token in arrival order,
+    // level then index among those in OFF, until OFF_RESTORE turns its target off again. So
+    // the domains that ramp are the first ones in that order, and the first RUSH_LIMIT
+    // domains in OFF when the target comes back always do, because OFF_RESTORE cannot be
+    // written within RUSH_LIMIT cycles of ALL_ON. Each one that ramps follows a cancel path
+    // of a power-up overtaken by a power-down.
+    function dom_vec_t pre_off_after_abort(bit timed, abort_window_t window);
+      dom_vec_t    ramped_set;
+      int unsigned order[$];
+      int unsigned ahead;
+      bit          stopped_ramps;
+      realtime     off_time;
+      shp_cancel_path path;
+      event_list_t seen;
+      bit          ramped;
+      bit          fits;
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        for (int d = 0; d < NUM_DOMAINS; d++) if (dom_level(d) == level && !set[d]) order.push_back(d);
+      end
+      stopped_ramps = 1'b0;
+      ramped_set    = '0;
+      foreach (order[k]) begin
+        int unsigned d;
+        d = order[k];
+        seen.delete();
+        for (int i = 0; i < event_log[d].size(); i++) begin
+          if (ordered_kind(event_log[d][i].kind)) seen.push_back(event_log[d][i].kind);
+        end
+        path = new(1'b0, 1'b1, power.ret_en[d], save_valid[d], 0);
+        path.overtake(1'b0);
+        fits   = path.fits(seen);
+        ramped = seen.size() != 0;
+        check(fits, $sformatf("aborted OFF entry: %s, off before the entry, events [%s ] fit no path of the cancel rules",
+                              dom_name(d), log_string(d)));
+        check(!ramped || !stopped_ramps,
+              $sformatf("aborted OFF entry: %s ramped after a domain ahead of it in the token order did not",
+                        dom_name(d)));
+        if (!ramped) stopped_ramps = 1'b1;
+        ramped_set[d] = ramped;
+
+        // Domains that may already be in OFF when the target comes back, ahead in the order
+        if (timed) begin
+          ahead = 0;
+          for (int e = 0; e < NUM_DOMAINS; e++) begin
+            if (e == d || !(dom_level(e) < dom_level(d) || (dom_level(e) == dom_level(d) && e < d))) continue;
+            off_time = first_event(e, EV_TRICKLE_OFF, entry_time);
+            if (!set[e] || (off_time >= 0.0 && off_time <= window.latest)) ahead++;
+          end
+          check(ramped || ahead >= power.rush_limit,
+                $sformatf("aborted OFF entry: %s did not ramp with %0d domains ahead of it for a token", dom_name(d),
+                          ahead));
+        end
+
+        if (!fits || first_event(d, EV_ISO_OFF, entry_time) >= 0.0) begin
+          up(d);
+          down(d, power.ret_en[d]);
+          irq[IRQ_PD_DONE] = 1'b1;
+        end else if (ramped) begin
+          foreach (seen[i]) add(d, seen[i]);
+          irq[IRQ_PD_DONE] = 1'b1;
+        end
+      end
+      return ramped_set;
+    endfunction
+
     // An entry aborted by a wake, a deny or a warm reset. reach gives, per domain of the
-    // set, how far its power-down had got when the pre-entry targets returned. A domain off
-    // before an OFF entry powers up and down again when the OFF exit path has time to
-    // start it, which started says.
+    // set, how far its power-down had got when the pre-entry targets returned, which the
+    // window of the abort bounds. started names the domains outside the set that moved a pin.
     function void abort(int unsigned why, int unsigned domain, reach_t reach[NUM_DOMAINS],
                         dom_vec_t started, bit p_deny = 1'b0);
+      abort_window_t window;
+      bit            timed;
+      dom_vec_t      ramped;
+      timed = check_stop_points(why, domain, p_deny, window);
+      if (why == ABORT_REFUSED) begin
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          check(reach[d].main_steps == 0 && reach[d].p_steps == 0,
+                $sformatf("refused %s entry: %s moved", entered.name(), dom_name(d)));
+        end
+      end
       if (abort_cause == ABORT_NONE) begin
         abort_cause  = why;
         abort_domain = why == ABORT_DENY ? domain : 0;
@@ -560,12 +886,12 @@ package shp_ref_modes;
               q_denied(d);
             end else if (set[d]) begin
               cancelled_down(d, power.ret_en[d], reach[d]);
-            end else if (started[d]) begin
-              up(d);
-              down(d, power.ret_en[d]);
-              irq[IRQ_PD_DONE] = 1'b1;
             end
           end
+          ramped = pre_off_after_abort(timed, window);
+          check((started & ~set) == ramped,
+                $sformatf("aborted OFF entry: domains off before it that moved a pin 'h%06h, that ramped 'h%06h",
+                          started & ~set, ramped));
         end
       endcase
       power.target = pre_target;
@@ -697,3 +1023,36 @@ package shp_ref_modes;
   endclass
 
 endpackage
+
+// Logs the pin edges that can abort a mode entry, for the mode model's abort window
+module shp_ref_abort_watch
+  import shp_pkg::*;
+(
+  input logic                                   wake_pin_i,
+  input logic                                   host_wake_i,
+  input dom_vec_t                               qdeny_i,
+  input dom_vec_t                               qactive_i,
+  input logic [NUM_CLUSTERS-1:0][PACTIVE_W-1:0] pactive_i
+);
+
+  always @(posedge wake_pin_i) shp_ref_modes::log_source(shp_ref_modes::SRC_WAKE_PIN, 0, 4'd1);
+  always @(posedge host_wake_i) shp_ref_modes::log_source(shp_ref_modes::SRC_HOST_WAKE, 0, 4'd1);
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
+    always @(posedge qdeny_i[d]) shp_ref_modes::log_source(shp_ref_modes::SRC_QDENY, d, 4'd1);
+    always @(qactive_i[d]) shp_ref_modes::log_source(shp_ref_modes::SRC_QACTIVE, d, {3'd0, qactive_i[d] === 1'b1});
+  end
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+    always @(pactive_i[c]) shp_ref_modes::log_source(shp_ref_modes::SRC_PACTIVE, c, pactive_i[c]);
+  end
+
+endmodule
+
+bind shp_tb shp_ref_abort_watch u_abort_watch (
+    .wake_pin_i (wake_pin),
+    .host_wake_i(host_wake),
+    .qdeny_i    (qdeny),
+    .qactive_i  (qactive),
+    .pactive_i  (pactive)
+);

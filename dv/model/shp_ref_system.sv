@@ -315,6 +315,19 @@ package shp_ref_system;
       pd_error(PD_ERR_DENY, d, dom_src[d]);
     endfunction
 
+    // A request that overtook a denying power-down may come before some of its denies
+    function void withdraw_denies(int d, int unsigned count);
+      pd_err_event_t kept[$];
+      foreach (pd_err_log[i]) begin
+        if (count != 0 && pd_err_log[i].flag == PD_ERR_DENY && pd_err_log[i].domain == d) count--;
+        else kept.push_back(pd_err_log[i]);
+      end
+      pd_err_log = kept;
+      pd_err     = '0;
+      foreach (pd_err_log[i]) pd_err |= pd_err_log[i].flag;
+      irq_status[IRQ_PD_ERR] = pd_err_log.size() != 0;
+    endfunction
+
     // PD_ERR EVENTS
     // Each event sets its flag and writes DOMAIN and SRC; a domain controller event and a chain
     // timeout take the source that last changed the domain's target bit

@@ -21,12 +21,23 @@ dom_vec_t    rn_otp_list;         // boot power-down list in the OTP
 int unsigned rn_overlaps;
 bit          rn_last_power_off;
 
-// Overtaken requests: the first movement of a domain and the one that overtook it end on one
-// of the paths of the cancel rules, which take the place of the first movement's events
-int unsigned rn_move_start[NUM_DOMAINS];  // index in rn_expected where the last movement began
-int unsigned rn_alt_dir[NUM_DOMAINS];     // 0 none, 1 power-down overtaken, 2 power-up overtaken
+// Overtaken requests: a movement of a domain and the requests that overtook it, once or more,
+// end on a path of the cancel rules, which takes the place of the movement's events
+int unsigned rn_move_start[NUM_DOMAINS];   // index in rn_expected where the last movement began
+int unsigned rn_move_budget[NUM_DOMAINS];  // denies the device gives in that movement
+int unsigned rn_move_denied[NUM_DOMAINS];  // device denies counted when it began
 int unsigned rn_alt_at[NUM_DOMAINS];
+shp_ref_model::shp_cancel_path rn_path[NUM_DOMAINS];
+bit          rn_path_after_deny[NUM_DOMAINS];
+bit          rn_path_ok[NUM_DOMAINS];
+bit          rn_paths_resolved;
 int unsigned rn_overtaken_checked;
+int unsigned rn_overtaken_once;
+int unsigned rn_overtaken_twice;
+int unsigned rn_overtaken_after_deny;
+bit          rn_overtake_required;   // the run fails without each kind of overtake
+int unsigned rn_power_percent;       // share of power requests among the operations
+int unsigned rn_deny_percent;        // domains going down whose device denies first
 
 // Late Q-Channel answers of the timeout seeds
 dom_vec_t    rn_lpi_stalled;
@@ -130,7 +141,7 @@ class random_steps;
     rn_trace($sformatf("boot with OTP list 'h%06h, model %s", rn_otp_list, verdict.name()));
     for (int s = 0; s < NUM_SENSORS; s++) void'(rn_model.sensor_settled(s, rn_code[s]));
     for (int d = 0; d < NUM_DOMAINS; d++) begin
-      rn_alt_dir[d]    = 0;
+      rn_path[d]       = null;
       rn_move_start[d] = 0;
       rn_expected[d]   = rn_model.up_events(d);
       if (!rn_model.power.target[d]) begin
@@ -208,94 +219,71 @@ class random_steps;
   endtask
 
   // OVERTAKEN REQUESTS AND SHARED CHECKS
-
-  // Paths of the cancel rules for a first movement overtaken by the opposite target: a
-  // power-down caught in QUIESCE, CLK_STOP, ISO_EN or SAVE unwinds to NORMAL, and after
-  // POWEROFF a full power-up follows; a power-up caught in TRICKLE, MAIN or WTGOOD opens its
-  // switches, and after ISO_OFF it completes before the power-down
-  static function int unsigned alt_count(int unsigned dir);
-    return (dir == 1) ? 5 : 6;
-  endfunction
-
-  static function shp_ref_model::event_list_t alt_events(int d, int unsigned dir, int unsigned k);
-    shp_ref_model::event_list_t events;
-    shp_ref_model::event_list_t tail;
-    if (dir == 1) begin
-      case (k)
-        0: ;
-        1: events = '{EV_QREQ_LO, EV_QACCEPT, EV_QREQ_HI};
-        2: events = '{EV_QREQ_LO, EV_QACCEPT, EV_ISO_ON, EV_ISO_OFF, EV_QREQ_HI};
-        3: if (rn_model.power.ret_en[d]) events = '{EV_QREQ_LO, EV_QACCEPT, EV_ISO_ON, EV_SAVE, EV_ISO_OFF, EV_QREQ_HI};
-        default: begin
-          events = rn_model.power.power_down(d);
-          tail   = rn_model.power.power_up(d);
-          foreach (tail[i]) events.push_back(tail[i]);
-        end
-      endcase
-    end else begin
-      case (k)
-        0: ;
-        1: events = '{EV_TRICKLE_ON, EV_TRICKLE_OFF};
-        2: events = '{EV_TRICKLE_ON, EV_TRICKLE_ACK, EV_TRICKLE_OFF};
-        3: events = '{EV_TRICKLE_ON, EV_TRICKLE_ACK, EV_MAIN_ON, EV_MAIN_OFF, EV_TRICKLE_OFF};
-        4: events = '{EV_TRICKLE_ON, EV_TRICKLE_ACK, EV_MAIN_ON, EV_MAIN_ACK, EV_MAIN_OFF, EV_TRICKLE_OFF};
-        default: begin
-          events = rn_model.power.power_up(d);
-          tail   = rn_model.power.power_down(d);
-          foreach (tail[i]) events.push_back(tail[i]);
-        end
-      endcase
-    end
-    return events;
-  endfunction
-
-  // Expected log with alternative k of an overtaken movement in its place
-  static function shp_ref_model::event_list_t with_alt(int d, int unsigned k);
-    shp_ref_model::event_list_t events;
-    shp_ref_model::event_list_t middle;
-    middle = alt_events(d, rn_alt_dir[d], k);
-    for (int i = 0; i < int'(rn_alt_at[d]) && i < rn_expected[d].size(); i++) events.push_back(rn_expected[d][i]);
-    foreach (middle[i]) events.push_back(middle[i]);
-    for (int i = rn_alt_at[d]; i < rn_expected[d].size(); i++) events.push_back(rn_expected[d][i]);
-    return events;
-  endfunction
-
-  static function bit log_matches(int d, shp_ref_model::event_list_t expected);
-    int unsigned n;
-    n = 0;
+  // Ordered pin events of a domain's log
+  static function shp_ref_model::event_list_t seen_events(int d);
+    shp_ref_model::event_list_t seen;
     for (int i = 0; i < event_log[d].size(); i++) begin
-      if (shp_ref_model::ordered_kind(event_log[d][i].kind)) begin
-        if (n >= expected.size() || event_log[d][i].kind != expected[n]) return 1'b0;
-        n++;
-      end
+      if (shp_ref_model::ordered_kind(event_log[d][i].kind)) seen.push_back(event_log[d][i].kind);
     end
-    return n == expected.size();
+    return seen;
+  endfunction
+
+  // The log of an overtaken domain is the prediction before the movement, a path of the cancel
+  // rules, then the prediction of what followed once it had settled
+  static function bit path_matches(int d);
+    shp_ref_model::event_list_t seen;
+    shp_ref_model::event_list_t middle;
+    int unsigned                tail;
+    seen = seen_events(d);
+    tail = rn_expected[d].size() - rn_alt_at[d];
+    if (seen.size() < rn_alt_at[d] + tail) return 1'b0;
+    for (int i = 0; i < int'(rn_alt_at[d]); i++) if (seen[i] != rn_expected[d][i]) return 1'b0;
+    for (int i = 0; i < int'(tail); i++) begin
+      if (seen[seen.size() - tail + i] != rn_expected[d][rn_alt_at[d] + i]) return 1'b0;
+    end
+    for (int i = rn_alt_at[d]; i < int'(seen.size() - tail); i++) middle.push_back(seen[i]);
+    return rn_path[d].fits(middle);
+  endfunction
+
+  // Paths are matched before the registers are read, because a request that overtook a
+  // denying device may have come before some of the denies the model counted
+  static function void resolve_paths();
+    if (rn_paths_resolved) return;
+    rn_paths_resolved = 1'b1;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      rn_path_ok[d] = 1'b0;
+      if (rn_path[d] == null || rn_log_unsure[d]) continue;
+      rn_path_ok[d] = path_matches(d);
+      if (!rn_path_ok[d]) continue;
+      if (rn_path[d].denies < rn_move_budget[d]) rn_model.withdraw_denies(d, rn_move_budget[d] - rn_path[d].denies);
+      rn_overtaken_checked++;
+      if (rn_path[d].overtakes() == 1) rn_overtaken_once++;
+      else rn_overtaken_twice++;
+      if (rn_path_after_deny[d]) rn_overtaken_after_deny++;
+      rn_trace($sformatf("%s overtaken %0d times%s, path of the cancel rules: %s", dom_name(d),
+                         rn_path[d].overtakes(), rn_path_after_deny[d] ? " after a deny" : "",
+                         log_string(d)));
+    end
   endfunction
 
   // Every domain's log against the model, then a fresh start for the next window
   static function void compare_logs(string what);
-    bit found;
+    resolve_paths();
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       if (rn_log_unsure[d]) begin
-      end else if (rn_alt_dir[d] != 0) begin
-        found = 1'b0;
-        for (int k = 0; k < alt_count(rn_alt_dir[d]) && !found; k++) found = log_matches(d, with_alt(d, k));
-        if (!found) begin
-          void'(shp_ref_model::compare_log(d, with_alt(d, alt_count(rn_alt_dir[d]) - 1),
-                                           $sformatf("%s, overtaken %s, no path of the cancel rules fits; the full path",
-                                                     what, rn_alt_dir[d] == 1 ? "power-down" : "power-up")));
-        end else begin
-          rn_overtaken_checked++;
-        end
+      end else if (rn_path[d] != null) begin
+        check(rn_path_ok[d], $sformatf("%s: %s overtaken, %s: events [%s ] fit no path of the cancel rules",
+                                       what, dom_name(d), rn_path[d].describe(), log_string(d)));
       end else begin
         void'(shp_ref_model::compare_log(d, rn_expected[d], what));
       end
       rn_expected[d].delete();
-      rn_alt_dir[d]    = 0;
+      rn_path[d]       = null;
       rn_move_start[d] = 0;
     end
     clear_all_logs();
-    rn_log_unsure = '0;
+    rn_log_unsure     = '0;
+    rn_paths_resolved = 1'b0;
     // Every domain has settled before a comparison, so nothing is still moving
     rn_moving = '0;
   endfunction
@@ -345,6 +333,7 @@ class random_steps;
     logic [31:0] unsure;
     rn_checks_done++;
     rn_trace($sformatf("checkpoint %s", what));
+    resolve_paths();
     rn_check_reg(REG_PD_TARGET, 32'(rn_model.power.target), 32'hFF_FFFF, what);
     rn_check_reg(REG_PD_FAULT, 32'(rn_model.faulted), 32'hFF_FFFF, what);
     rn_check_reg(REG_RST_CAUSE, 32'(rn_model.cause), 32'h7, what);
@@ -491,22 +480,37 @@ class random_steps;
         rn_model.pd_done_unsure[d] = 1'b1;
         rn_model.irq_unsure[IRQ_PD_DONE] = 1'b1;
         rn_overlaps++;
-        if (rn_alt_dir[d] != 0 || rn_model.faulted[d] || qdev_mode[d] == QDEV_DENY) begin
-          // Overtaken twice: only the final state is predicted
+        if (rn_model.faulted[d] || rn_log_unsure[d]
+            || (rn_path[d] != null && rn_expected[d].size() > rn_alt_at[d])) begin
+          // A switch fault has no cancel path, and a second overtaken movement in one window
+          // has no place for its path, so only the final state is predicted
           rn_log_unsure[d] = 1'b1;
         end else begin
-          rn_alt_dir[d] = previous[d] ? 2 : 1;
-          rn_alt_at[d]  = rn_move_start[d];
-          while (rn_expected[d].size() > rn_alt_at[d]) void'(rn_expected[d].pop_back());
+          if (rn_path[d] == null) begin
+            rn_path[d] = new(!previous[d], previous[d], rn_model.power.ret_en[d],
+                             rn_model.power.saved[d], rn_move_budget[d]);
+            rn_path_after_deny[d] = 1'b0;
+            rn_alt_at[d] = rn_move_start[d];
+            while (rn_expected[d].size() > rn_alt_at[d]) void'(rn_expected[d].pop_back());
+          end
+          rn_path[d].overtake(rn_model.power.target[d]);
+          if (qdev_denies[d] > rn_move_denied[d]) rn_path_after_deny[d] = 1'b1;
           rn_moving[d] = 1'b1;
           continue;
         end
       end
+      if (previous[d] != rn_model.power.target[d]
+          || (previous[d] && rn_faulted_before[d] && !power_off && mask[d])) begin
+        rn_move_start[d]  = rn_expected[d].size();
+        rn_move_budget[d] = 0;
+        rn_move_denied[d] = qdev_denies[d];
+      end
       if (previous[d] && !rn_model.power.target[d]) begin
         // Some devices deny a few times before they accept
-        if (!overlap && !rn_faulted_before[d] && rn_chance(15)) begin
+        if (!overlap && !rn_faulted_before[d] && rn_chance(rn_deny_percent)) begin
           qdev_mode[d]        = QDEV_DENY;
           qdev_deny_budget[d] = rn_pick(1, 3);
+          rn_move_budget[d]   = qdev_deny_budget[d];
           for (int i = 0; i < qdev_deny_budget[d]; i++) begin
             shp_ref_model::event_list_t denial;
             denial = rn_model.power.denied(d);
@@ -519,12 +523,10 @@ class random_steps;
         if (!overlap && rn_slow && !rn_faulted_before[d] && qdev_mode[d] == QDEV_ACCEPT && rn_chance(20)) begin
           rn_stall_quiesce(d);
         end
-        rn_moving[d]     = 1'b1;
-        rn_move_start[d] = rn_expected[d].size();
+        rn_moving[d] = 1'b1;
       end else if (rn_model.power.target[d] && (!previous[d] || (rn_faulted_before[d] && !power_off && mask[d]))) begin
         events = rn_model.up_events(d);
-        rn_moving[d]     = 1'b1;
-        rn_move_start[d] = rn_expected[d].size();
+        rn_moving[d] = 1'b1;
       end
       foreach (events[i]) rn_expected[d].push_back(events[i]);
     end
@@ -1027,12 +1029,18 @@ endclass
 // Every operation, and every checkpoint, ends within its own budget, so a hang fails quickly.
 // The longest are a cold reset with its boot and a checkpoint (under 100 us each).
 
-task automatic test_random_mix(bit crit, bit slow, int unsigned overlap_percent = 25);
+task automatic test_random_mix(bit crit, bit slow, int unsigned overlap_percent = 25,
+                               int unsigned power_percent = 28, int unsigned deny_percent = 15,
+                               int unsigned ops = 0);
   int unsigned pick;
   rn_crit            = crit;
   rn_slow            = slow;
   rn_overlap_percent = overlap_percent;
-  if (!$value$plusargs("RN_OPS=%d", rn_ops)) rn_ops = 60;
+  rn_power_percent   = power_percent;
+  rn_deny_percent    = deny_percent;
+  rn_overtake_required = ops != 0;
+  if (ops != 0) rn_ops = ops;
+  else if (!$value$plusargs("RN_OPS=%d", rn_ops)) rn_ops = 60;
   rn_check_every = 8;
   rn_checks_done = 0;
   rn_denies      = 0;
@@ -1041,7 +1049,11 @@ task automatic test_random_mix(bit crit, bit slow, int unsigned overlap_percent 
   foreach (rn_op_count[i]) rn_op_count[i] = 0;
   for (int s = 0; s < NUM_SENSORS; s++) rn_code[s] = 12'h200;
   rn_overlaps = 0;
-  rn_overtaken_checked = 0;
+  rn_overtaken_checked    = 0;
+  rn_overtaken_once       = 0;
+  rn_overtaken_twice      = 0;
+  rn_overtaken_after_deny = 0;
+  rn_paths_resolved       = 1'b0;
   rn_lpi_stalled = '0;
   rn_otp_list = '0;
   if (random_steps::rn_chance(50)) rn_otp_list = random_steps::rn_mask();
@@ -1063,7 +1075,10 @@ task automatic test_random_mix(bit crit, bit slow, int unsigned overlap_percent 
 
   for (int unsigned op = 0; op < rn_ops; op++) begin
     set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
+    // Past the power share the other operations keep their proportions
     pick = random_steps::rn_pick(0, 99);
+    if (pick >= rn_power_percent) pick = 28 + (pick - rn_power_percent) * 72 / (100 - rn_power_percent);
+    else pick = 0;
     if (rn_model.hot) random_steps::rn_op_reset();
     else if (pick < 28) random_steps::rn_op_power();
     else if (pick < 45) random_steps::rn_op_opp();
@@ -1090,6 +1105,13 @@ task automatic test_random_mix(bit crit, bit slow, int unsigned overlap_percent 
   info($sformatf("random: model saw %0d accepted and %0d rejected power requests, %0d overtaken domains (%0d logs checked on a cancel path), %0d denies, %0d switch faults, %0d OPP transitions, %0d aborts, %0d refusals",
                  rn_model.accepted, rn_model.rejected, rn_overlaps, rn_overtaken_checked, rn_denies,
                  rn_model.faults, rn_model.transitions, rn_model.aborts, rn_model.refusals));
+  info($sformatf("random: overtaken once %0d, twice or more %0d, after a deny %0d, each on a path of the cancel rules",
+                 rn_overtaken_once, rn_overtaken_twice, rn_overtaken_after_deny));
+  if (rn_overtake_required) begin
+    check(rn_overtaken_once > 0, "random: no domain overtaken once");
+    check(rn_overtaken_twice > 0, "random: no domain overtaken twice");
+    check(rn_overtaken_after_deny > 0, "random: no domain overtaken after a deny");
+  end
 endtask
 
 // DISPATCH
@@ -1099,7 +1121,7 @@ task automatic run_random_test(input string name, output bit known);
     "random_mix":     fork test_random_mix(1'b0, 1'b0); join
     "random_crit":    fork test_random_mix(1'b1, 1'b0); join
     "random_timeout": fork test_random_mix(1'b0, 1'b1); join
-    "random_overtake": fork test_random_mix(1'b0, 1'b0, 80); join
+    "random_overtake": fork test_random_mix(1'b0, 1'b0, 80, 70, 50, 24); join
     default: known = 1'b0;
   endcase
 endtask
