@@ -781,6 +781,7 @@ package shp_ref_modes;
     // of a power-up overtaken by a power-down.
     function dom_vec_t pre_off_after_abort(bit timed, abort_window_t window);
       dom_vec_t    ramped_set;
+      bit          entry_moved;
       int unsigned order[$];
       int unsigned ahead;
       bit          stopped_ramps;
@@ -792,6 +793,10 @@ package shp_ref_modes;
       for (int level = 0; level < NUM_LEVELS; level++) begin
         for (int d = 0; d < NUM_DOMAINS; d++) if (dom_level(d) == level && !set[d]) order.push_back(d);
       end
+      // An entry aborted before its request was raised writes no exit target, so nothing is
+      // sure to ramp unless a domain of the set had moved
+      entry_moved = 1'b0;
+      for (int d = 0; d < NUM_DOMAINS; d++) if (set[d] && event_log[d].size() != 0) entry_moved = 1'b1;
       stopped_ramps = 1'b0;
       ramped_set    = '0;
       foreach (order[k]) begin
@@ -814,7 +819,7 @@ package shp_ref_modes;
         ramped_set[d] = ramped;
 
         // Domains that may already be in OFF when the target comes back, ahead in the order
-        if (timed) begin
+        if (timed && entry_moved) begin
           ahead = 0;
           for (int e = 0; e < NUM_DOMAINS; e++) begin
             if (e == d || !(dom_level(e) < dom_level(d) || (dom_level(e) == dom_level(d) && e < d))) continue;
