@@ -601,6 +601,7 @@ package shp_ref_modes;
       end
       window = window_from(at, cause);
       slack  = 0.5 * window.sys_ns * 1ns;
+      windows_checked = 0;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         if (!set[d] || (why == ABORT_DENY && d == domain)) continue;
         what      = $sformatf("%s entry aborted by %s at %0t: %s", entered.name(), cause, at, dom_name(d));
@@ -660,6 +661,8 @@ package shp_ref_modes;
                           what, iso_t, 1 + save_cycles, window.earliest));
         end
       end
+      info($sformatf("%s entry aborted by %s at %0t: exit target due between %0t and %0t, %0d stop points checked",
+                     entered.name(), cause, at, window.earliest, window.latest, windows_checked));
       return 1'b1;
     endfunction
 

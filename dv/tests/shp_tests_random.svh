@@ -1121,7 +1121,7 @@ task automatic run_random_test(input string name, output bit known);
     "random_mix":     fork test_random_mix(1'b0, 1'b0); join
     "random_crit":    fork test_random_mix(1'b1, 1'b0); join
     "random_timeout": fork test_random_mix(1'b0, 1'b1); join
-    "random_overtake": fork test_random_mix(1'b0, 1'b0, 80, 70, 50, 24); join
+    "random_overtake": fork test_random_mix(1'b0, 1'b0, 70, 75, 60, 16); join
     default: known = 1'b0;
   endcase
 endtask
