@@ -438,8 +438,37 @@ class random_steps;
   // Some requests overtake the one before (a quarter, most in random_overtake). A domain that
   // both move ends at its target; its PD_DONE depends on where the second request caught it,
   // and its events must follow one of the cancel rules' paths
+  // A mask that the power rules accept, built one domain at a time
+  static function dom_vec_t rn_valid_mask(bit power_off);
+    dom_vec_t mask;
+    dom_vec_t candidate;
+    int unsigned d;
+    mask = '0;
+    for (int i = 0; i < 4; i++) begin
+      d = rn_chance(80) ? rn_pick(0, 15) : rn_pick(16, 23);
+      candidate = power_off ? rn_model.power.target & ~(mask | (dom_vec_t'(1) << d))
+                            : rn_model.power.target | mask | (dom_vec_t'(1) << d);
+      if (rn_model.power.judge(candidate) == shp_ref_model::VERDICT_ACCEPT) mask[d] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // A settled request overtaken by its reverse, and half the time by a second reverse
+  static task rn_op_overtake_burst();
+    bit power_off;
+    power_off = rn_chance(50);
+    rn_power_request(rn_valid_mask(power_off), power_off);
+    if (rn_moving == '0) return;
+    rn_power_request(rn_moving, !power_off, 1'b1);
+    if (rn_chance(50)) rn_power_request(rn_moving, power_off, 1'b1);
+  endtask
+
   static task rn_op_power();
     bit overlap;
+    if (rn_overtake_required && !rn_slow && rn_chance(50)) begin
+      rn_op_overtake_burst();
+      return;
+    end
     overlap = rn_chance(rn_overlap_percent) && !rn_slow;
     if (overlap && rn_moving != '0 && rn_chance(60)) begin
       rn_power_request(rn_moving, !rn_last_power_off, 1'b1);
