@@ -453,14 +453,24 @@ class random_steps;
     return mask;
   endfunction
 
-  // A settled request overtaken by its reverse, and half the time by a second reverse
+  // A settled request overtaken by its reverse, then part of it by a second reverse, so that
+  // some domains are overtaken once and some twice
   static task rn_op_overtake_burst();
-    bit power_off;
+    bit       power_off;
+    dom_vec_t part;
+    dom_vec_t candidate;
     power_off = rn_chance(50);
     rn_power_request(rn_valid_mask(power_off), power_off);
     if (rn_moving == '0) return;
     rn_power_request(rn_moving, !power_off, 1'b1);
-    if (rn_chance(50)) rn_power_request(rn_moving, power_off, 1'b1);
+    part = '0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (!rn_moving[d] || !rn_chance(50)) continue;
+      candidate = power_off ? rn_model.power.target & ~(part | (dom_vec_t'(1) << d))
+                            : rn_model.power.target | part | (dom_vec_t'(1) << d);
+      if (rn_model.power.judge(candidate) == shp_ref_model::VERDICT_ACCEPT) part[d] = 1'b1;
+    end
+    if (part != '0) rn_power_request(part, power_off, 1'b1);
   endtask
 
   static task rn_op_power();
