@@ -13,13 +13,22 @@ include tools/pnr.mk
 include tools/gate.mk
 
 # The lists with the longest runs come first, so that no long run starts last in a pool.
-# The gate list checks unknown values, which Verilator does not have, so it runs in the
-# simulator only. So does the meet list, whose runs stop advancing under Verilator (a known
-# issue).
 TEST_LISTS := $(wildcard dv/tests/robust.list dv/tests/random.list dv/tests/modes.list \
                           dv/tests/targets.list dv/tests/clock.list dv/tests/power.list \
                           dv/tests/meet.list dv/tests/gate.list)
-VERILATOR_LISTS := $(filter-out %/gate.list %/meet.list,$(TEST_LISTS))
+
+# Lists that run in the simulator only. The gate list checks unknown values, which Verilator does
+# not have, and the meet list stops advancing under Verilator (a known issue). Every other list
+# runs under Verilator, which also writes the coverage data.
+SIM_ONLY_LISTS  := dv/tests/gate.list dv/tests/meet.list
+VERILATOR_LISTS := $(filter-out $(SIM_ONLY_LISTS),$(TEST_LISTS))
+
+# In CI the simulator runs its own lists, the random list and the tests of SIM_TESTS. SIM_TESTS
+# names the top-level tests of every property that uses a sequence operator Verilator accepts
+# without checking (or, within and [->N]). No property in rtl/ or dv/ uses one, so it is empty.
+# make test-full runs every list in the simulator as well.
+SIM_TESTS  :=
+SIM_LISTS  ?= $(SIM_ONLY_LISTS) dv/tests/random.list
 KNOWN      := dv/tests/known_issues.list
 
 VERILATOR       ?= verilator
@@ -37,7 +46,7 @@ VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint 
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
-        test-sim-side elab synth gate mutants coverage clean \
+        test-sim-side test-full elab synth gate mutants coverage clean \
         pnr pnr-synth pnr-flow pnr-report equiv
 
 all: lint test elab
@@ -70,6 +79,10 @@ test:
 
 test-sim-side: test-top-sim test-top-sim-start test-unit
 
+# Every list in the simulator as well, outside CI
+test-full:
+	$(MAKE) --no-print-directory test SIM_LISTS='$(TEST_LISTS)'
+
 VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
                    $(VERILATOR_COV)
 
@@ -79,7 +92,7 @@ $(foreach u,$(UNIT_TBS),$(eval $(call unit_rules,$(u))))
 test-top: test-top-sim test-top-verilator
 
 test-top-sim:
-	python3 dv/run_tests.py --label sim --lists $(TEST_LISTS) --known $(KNOWN) \
+	python3 dv/run_tests.py --label sim --lists $(SIM_LISTS) --tests $(SIM_TESTS) --known $(KNOWN) \
 	  --logs $(BUILD)/top-sim --jobs $(JOBS) --seed $(SEED) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
 
 $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -e 's|$${SHP_ROOT}|$(SHP_ROOT)|' | grep -v '^+') \

@@ -97,7 +97,7 @@ def main():
         return total(sys.argv[2])
     parser = argparse.ArgumentParser()
     parser.add_argument("--lists", nargs="+", default=[])
-    parser.add_argument("--tests", nargs="+", default=[], help="list lines given directly")
+    parser.add_argument("--tests", nargs="*", default=[], help="list lines given directly")
     parser.add_argument("--known", default=None, help="tests listed as known issues")
     parser.add_argument("--logs", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
