@@ -31,6 +31,10 @@ SIM_TESTS  :=
 SIM_LISTS  ?= $(SIM_ONLY_LISTS) dv/tests/random.list
 KNOWN      := dv/tests/known_issues.list
 
+# CPU seconds of each run as last measured, so that each pool starts its longest runs first
+CPU_VERILATOR := dv/tests/cpu_verilator.txt
+CPU_SIM       := dv/tests/cpu_sim.txt
+
 VERILATOR       ?= verilator
 # Every Verilator build compiles the same runtime library, so the builds share it through the
 # compiler cache where one is installed
@@ -93,7 +97,7 @@ test-top: test-top-sim test-top-verilator
 
 test-top-sim:
 	python3 dv/run_tests.py --label sim --lists $(SIM_LISTS) --tests $(SIM_TESTS) --known $(KNOWN) \
-	  --logs $(BUILD)/top-sim --jobs $(JOBS) --seed $(SEED) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
+	  --cpu-table $(CPU_SIM) --logs $(BUILD)/top-sim --jobs $(JOBS) --seed $(SEED) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
 
 $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -e 's|$${SHP_ROOT}|$(SHP_ROOT)|' | grep -v '^+') \
                                 $(wildcard dv/tests/*.svh)
@@ -106,7 +110,7 @@ verilator-top: $(BUILD)/top-verilator/Vshp_tb
 test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 	@rm -rf $(COVERAGE_DIR)/verilator; mkdir -p $(COVERAGE_DIR)/verilator
 	python3 dv/run_tests.py --label verilator --lists $(VERILATOR_LISTS) --known $(KNOWN) \
-	  --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
+	  --cpu-table $(CPU_VERILATOR) --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test} \
 	  +RN_OPS=16 +verilator+coverage+file+$(COVERAGE_DIR)/verilator/{test}_seed{seed}.dat
 
@@ -124,12 +128,12 @@ test-top-random-start: test-top-sim-start test-top-verilator-start
 test-top-sim-start: TWO_STATE_SEED = {seed}
 test-top-sim-start:
 	python3 dv/run_tests.py --label sim-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
-	  --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
+	  --cpu-table $(CPU_SIM) --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
 
 test-top-verilator-start: $(BUILD)/top-verilator/Vshp_tb
 	@rm -rf $(COVERAGE_DIR)/verilator-random-start; mkdir -p $(COVERAGE_DIR)/verilator-random-start
 	python3 dv/run_tests.py --label verilator-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
-	  --logs $(BUILD)/top-verilator/random-start --jobs $(JOBS) -- \
+	  --cpu-table $(CPU_VERILATOR) --logs $(BUILD)/top-verilator/random-start --jobs $(JOBS) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+rand+reset+2 +verilator+seed+{seed} \
 	  +verilator+error+limit+1000 +TEST={test} +RN_OPS=16 \
 	  +verilator+coverage+file+$(COVERAGE_DIR)/verilator-random-start/{test}_seed{seed}.dat

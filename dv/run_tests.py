@@ -60,6 +60,20 @@ def label_of(name, seed):
     return name if seed is None else f"{name} seed={seed}"
 
 
+def longest_first(entries, path):
+    """Runs in the order of their CPU time in the table, longest first. A run that the table does
+    not name starts first, because nothing says that it is short."""
+    if not path or not os.path.exists(path):
+        return entries
+    seconds = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words:
+                seconds[" ".join(words[:-1])] = float(words[-1])
+    return sorted(entries, key=lambda entry: -seconds.get(label_of(*entry), float("inf")))
+
+
 def run_one(command, name, seed, log_dir, timeout, seeded):
     log_path = os.path.join(log_dir, f"{name}_seed{seed}.log" if seeded else f"{name}.log")
     argv = [part.replace("{test}", name).replace("{seed}", str(seed)) for part in command]
@@ -104,6 +118,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=900, help="CPU seconds a run")
     parser.add_argument("--label", default="sim")
+    parser.add_argument("--cpu-table", default=None, help="CPU seconds of earlier runs, to start the longest first")
     parser.add_argument("command", nargs=argparse.REMAINDER)
     args = parser.parse_args()
 
@@ -116,6 +131,7 @@ def main():
     if args.known and os.path.exists(args.known):
         known = read_known(args.known, args.label)
     os.makedirs(args.logs, exist_ok=True)
+    entries = longest_first(entries, args.cpu_table)
     if not entries:
         print(f"{args.label}: no tests listed")
         return 1
