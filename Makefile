@@ -64,15 +64,16 @@ lint:
 # The Verilator build of the top-level testbench is the longest chain, so it
 # starts first and its runs follow it, the lists beside the random-start set so
 # that neither waits for the last runs of the other. The unit testbenches and
-# every simulator run go beside it at a lower priority, so that the conversion
-# keeps a core of its own. Every part runs even if another fails.
+# the simulator runs go beside it at the same priority. A lower one starved
+# them on two cores while the Verilator runs filled both, and a starved run
+# can reach the runner's wall-clock limit. Every part runs even if another fails.
 TEST_SLOTS ?= 2
 
 test:
 	@mkdir -p $(BUILD); find $(BUILD) -path $(BUILD)/mutants -prune -o \
 	  \( -name '*.verdict' -o -name summary.txt \) -exec rm -f {} +
 	@status=0; \
-	nice -n 10 $(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target test-sim-side \
+	$(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target test-sim-side \
 	  > $(BUILD)/test-side.out 2>&1 & side=$$!; \
 	$(MAKE) --no-print-directory -k -j2 --output-sync=target test-top-verilator test-top-verilator-start \
 	  || status=1; \
