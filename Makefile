@@ -64,9 +64,9 @@ lint:
 # The Verilator build of the top-level testbench is the longest chain, so it
 # starts first and its runs follow it, the lists beside the random-start set so
 # that neither waits for the last runs of the other. The unit testbenches and
-# the simulator runs go beside it at the same priority. A lower one starved
-# them on two cores while the Verilator runs filled both, and a starved run
-# can reach the runner's wall-clock limit. Every part runs even if another fails.
+# the simulator runs go beside it at the same priority, because at a lower one
+# the Verilator runs can starve them on two cores until they reach the runner's
+# wall-clock limit. Every part runs even if another fails.
 TEST_SLOTS ?= 2
 
 test:
