@@ -44,9 +44,12 @@ VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/s
 # Every Verilator run counts lines, branches and cover points into a data file of its own
 COVERAGE_DIR    := $(BUILD)/coverage
 VERILATOR_COV   := --coverage-line --coverage-user
+# The runtime library is compiled at -O2 instead of -Os. Every evaluation of an assertion asks it
+# whether assertions are on, and at -Os that query took a quarter of a top-level run.
+VERILATOR_OPT   := -MAKEFLAGS OPT_GLOBAL=-O2
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb \
-                   $(VERILATOR_COV)
+                   $(VERILATOR_COV) $(VERILATOR_OPT)
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
@@ -89,7 +92,7 @@ test-full:
 	$(MAKE) --no-print-directory test SIM_LISTS='$(TEST_LISTS)'
 
 VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
-                   $(VERILATOR_COV)
+                   $(VERILATOR_COV) $(VERILATOR_OPT)
 
 include dv/unit/units.mk
 $(foreach u,$(UNIT_TBS),$(eval $(call unit_rules,$(u))))
