@@ -12,7 +12,7 @@ include tools/tools.mk
 include tools/pnr.mk
 include tools/gate.mk
 
-# The lists with the longest runs come first, so that no long run starts last in a pool.
+# TOP-LEVEL LISTS
 TEST_LISTS := $(wildcard dv/tests/robust.list dv/tests/random.list dv/tests/modes.list \
                           dv/tests/targets.list dv/tests/clock.list dv/tests/power.list \
                           dv/tests/meet.list dv/tests/gate.list)
@@ -28,7 +28,7 @@ VERILATOR_LISTS := $(filter-out $(SIM_ONLY_LISTS),$(TEST_LISTS))
 # without checking (or, within and [->N]). No property in rtl/ or dv/ uses one, so it is empty.
 # make test-full runs every list in the simulator as well.
 SIM_TESTS  :=
-SIM_LISTS  ?= $(SIM_ONLY_LISTS) dv/tests/random.list
+SIM_LISTS  := $(SIM_ONLY_LISTS) dv/tests/random.list
 KNOWN      := dv/tests/known_issues.list
 
 # CPU seconds of each run as last measured, so that each pool starts its longest runs first
