@@ -12,15 +12,28 @@ include tools/tools.mk
 include tools/pnr.mk
 include tools/gate.mk
 
-# The lists with the longest runs come first, so that no long run starts last in a pool.
-# The gate list checks unknown values, which Verilator does not have, so it runs in the
-# simulator only. So does the meet list, whose runs stop advancing under Verilator (a known
-# issue).
+# TOP-LEVEL LISTS
 TEST_LISTS := $(wildcard dv/tests/robust.list dv/tests/random.list dv/tests/modes.list \
                           dv/tests/targets.list dv/tests/clock.list dv/tests/power.list \
                           dv/tests/meet.list dv/tests/gate.list)
-VERILATOR_LISTS := $(filter-out %/gate.list %/meet.list,$(TEST_LISTS))
+
+# Lists that run in the simulator only. The gate list checks unknown values, which Verilator does
+# not have, and the meet list stops advancing under Verilator (a known issue). Every other list
+# runs under Verilator, which also writes the coverage data.
+SIM_ONLY_LISTS  := dv/tests/gate.list dv/tests/meet.list
+VERILATOR_LISTS := $(filter-out $(SIM_ONLY_LISTS),$(TEST_LISTS))
+
+# In CI the simulator runs its own lists, the random list and the tests of SIM_TESTS. SIM_TESTS
+# names the top-level tests of every property that uses a sequence operator Verilator accepts
+# without checking (or, within and [->N]). No property in rtl/ or dv/ uses one, so it is empty.
+# make test-full runs every list in the simulator as well.
+SIM_TESTS  :=
+SIM_LISTS  := $(SIM_ONLY_LISTS) dv/tests/random.list
 KNOWN      := dv/tests/known_issues.list
+
+# CPU seconds of each run as last measured, so that each pool starts its longest runs first
+CPU_VERILATOR := dv/tests/cpu_verilator.txt
+CPU_SIM       := dv/tests/cpu_sim.txt
 
 VERILATOR       ?= verilator
 # Every Verilator build compiles the same runtime library, so the builds share it through the
@@ -31,13 +44,16 @@ VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/s
 # Every Verilator run counts lines, branches and cover points into a data file of its own
 COVERAGE_DIR    := $(BUILD)/coverage
 VERILATOR_COV   := --coverage-line --coverage-user
+# The runtime library is compiled at -O2 instead of -Os. Every evaluation of an assertion asks it
+# whether assertions are on, and at -Os that query took a quarter of a top-level run.
+VERILATOR_OPT   := -MAKEFLAGS OPT_GLOBAL=-O2
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb \
-                   $(VERILATOR_COV)
+                   $(VERILATOR_COV) $(VERILATOR_OPT)
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
-        test-sim-side elab synth gate mutants coverage clean \
+        test-sim-side test-full elab synth gate mutants coverage clean \
         pnr pnr-synth pnr-flow pnr-report equiv
 
 all: lint test elab
@@ -51,15 +67,16 @@ lint:
 # The Verilator build of the top-level testbench is the longest chain, so it
 # starts first and its runs follow it, the lists beside the random-start set so
 # that neither waits for the last runs of the other. The unit testbenches and
-# every simulator run go beside it at a lower priority, so that the conversion
-# keeps a core of its own. Every part runs even if another fails.
+# the simulator runs go beside it at the same priority, because at a lower one
+# the Verilator runs can starve them on two cores until they reach the runner's
+# wall-clock limit. Every part runs even if another fails.
 TEST_SLOTS ?= 2
 
 test:
 	@mkdir -p $(BUILD); find $(BUILD) -path $(BUILD)/mutants -prune -o \
 	  \( -name '*.verdict' -o -name summary.txt \) -exec rm -f {} +
 	@status=0; \
-	nice -n 10 $(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target test-sim-side \
+	$(MAKE) --no-print-directory -k -j$(TEST_SLOTS) --output-sync=target test-sim-side \
 	  > $(BUILD)/test-side.out 2>&1 & side=$$!; \
 	$(MAKE) --no-print-directory -k -j2 --output-sync=target test-top-verilator test-top-verilator-start \
 	  || status=1; \
@@ -70,8 +87,12 @@ test:
 
 test-sim-side: test-top-sim test-top-sim-start test-unit
 
+# Every list in the simulator as well, outside CI
+test-full:
+	$(MAKE) --no-print-directory test SIM_LISTS='$(TEST_LISTS)'
+
 VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
-                   $(VERILATOR_COV)
+                   $(VERILATOR_COV) $(VERILATOR_OPT)
 
 include dv/unit/units.mk
 $(foreach u,$(UNIT_TBS),$(eval $(call unit_rules,$(u))))
@@ -79,8 +100,8 @@ $(foreach u,$(UNIT_TBS),$(eval $(call unit_rules,$(u))))
 test-top: test-top-sim test-top-verilator
 
 test-top-sim:
-	python3 dv/run_tests.py --label sim --lists $(TEST_LISTS) --known $(KNOWN) \
-	  --logs $(BUILD)/top-sim --jobs $(JOBS) --seed $(SEED) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
+	python3 dv/run_tests.py --label sim --lists $(SIM_LISTS) --tests $(SIM_TESTS) --known $(KNOWN) \
+	  --cpu-table $(CPU_SIM) --logs $(BUILD)/top-sim --jobs $(JOBS) --seed $(SEED) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
 
 $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -e 's|$${SHP_ROOT}|$(SHP_ROOT)|' | grep -v '^+') \
                                 $(wildcard dv/tests/*.svh)
@@ -93,7 +114,7 @@ verilator-top: $(BUILD)/top-verilator/Vshp_tb
 test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 	@rm -rf $(COVERAGE_DIR)/verilator; mkdir -p $(COVERAGE_DIR)/verilator
 	python3 dv/run_tests.py --label verilator --lists $(VERILATOR_LISTS) --known $(KNOWN) \
-	  --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
+	  --cpu-table $(CPU_VERILATOR) --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test} \
 	  +RN_OPS=16 +verilator+coverage+file+$(COVERAGE_DIR)/verilator/{test}_seed{seed}.dat
 
@@ -111,12 +132,12 @@ test-top-random-start: test-top-sim-start test-top-verilator-start
 test-top-sim-start: TWO_STATE_SEED = {seed}
 test-top-sim-start:
 	python3 dv/run_tests.py --label sim-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
-	  --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
+	  --cpu-table $(CPU_SIM) --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
 
 test-top-verilator-start: $(BUILD)/top-verilator/Vshp_tb
 	@rm -rf $(COVERAGE_DIR)/verilator-random-start; mkdir -p $(COVERAGE_DIR)/verilator-random-start
 	python3 dv/run_tests.py --label verilator-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
-	  --logs $(BUILD)/top-verilator/random-start --jobs $(JOBS) -- \
+	  --cpu-table $(CPU_VERILATOR) --logs $(BUILD)/top-verilator/random-start --jobs $(JOBS) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+rand+reset+2 +verilator+seed+{seed} \
 	  +verilator+error+limit+1000 +TEST={test} +RN_OPS=16 \
 	  +verilator+coverage+file+$(COVERAGE_DIR)/verilator-random-start/{test}_seed{seed}.dat
