@@ -15,12 +15,11 @@ include tools/gate.mk
 # TOP-LEVEL LISTS
 TEST_LISTS := $(wildcard dv/tests/robust.list dv/tests/random.list dv/tests/modes.list \
                           dv/tests/targets.list dv/tests/clock.list dv/tests/power.list \
-                          dv/tests/meet.list dv/tests/gate.list)
+                          dv/tests/meet.list dv/tests/reset.list dv/tests/gate.list)
 
 # Lists that run in the simulator only. The gate list checks unknown values, which Verilator does
-# not have, and the meet list stops advancing under Verilator (a known issue). Every other list
-# runs under Verilator, which also writes the coverage data.
-SIM_ONLY_LISTS  := dv/tests/gate.list dv/tests/meet.list
+# not have. Every other list runs under Verilator, which also writes the coverage data.
+SIM_ONLY_LISTS  := dv/tests/gate.list
 VERILATOR_LISTS := $(filter-out $(SIM_ONLY_LISTS),$(TEST_LISTS))
 
 # In CI the simulator runs its own lists, the random list and the tests of SIM_TESTS. SIM_TESTS
