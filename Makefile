@@ -30,6 +30,10 @@ SIM_TESTS  :=
 SIM_LISTS  := $(SIM_ONLY_LISTS) dv/tests/random.list
 KNOWN      := dv/tests/known_issues.list
 
+# Operations of a random run. CI runs 16 in both simulators; the full length runs in make test-full.
+RN_OPS      ?= 16
+RN_OPS_FULL ?= 60
+
 # CPU seconds of each run as last measured, so that each pool starts its longest runs first
 CPU_VERILATOR := dv/tests/cpu_verilator.txt
 CPU_SIM       := dv/tests/cpu_sim.txt
@@ -86,9 +90,9 @@ test:
 
 test-sim-side: test-top-sim test-top-sim-start test-unit
 
-# Every list in the simulator as well, outside CI
+# Every list in the simulator as well, and the random runs at their full length, outside CI
 test-full:
-	$(MAKE) --no-print-directory test SIM_LISTS='$(TEST_LISTS)'
+	$(MAKE) --no-print-directory test SIM_LISTS='$(TEST_LISTS)' RN_OPS=$(RN_OPS_FULL)
 
 VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
                    $(VERILATOR_COV) $(VERILATOR_OPT)
@@ -100,7 +104,8 @@ test-top: test-top-sim test-top-verilator
 
 test-top-sim:
 	python3 dv/run_tests.py --label sim --lists $(SIM_LISTS) --tests $(SIM_TESTS) --known $(KNOWN) \
-	  --cpu-table $(CPU_SIM) --logs $(BUILD)/top-sim --jobs $(JOBS) --seed $(SEED) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
+	  --cpu-table $(CPU_SIM) --logs $(BUILD)/top-sim --jobs $(JOBS) --seed $(SEED) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb) \
+	  +RN_OPS=$(RN_OPS)
 
 $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -e 's|$${SHP_ROOT}|$(SHP_ROOT)|' | grep -v '^+') \
                                 $(wildcard dv/tests/*.svh)
@@ -115,7 +120,7 @@ test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 	python3 dv/run_tests.py --label verilator --lists $(VERILATOR_LISTS) --known $(KNOWN) \
 	  --cpu-table $(CPU_VERILATOR) --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test} \
-	  +RN_OPS=16 +verilator+coverage+file+$(COVERAGE_DIR)/verilator/{test}_seed{seed}.dat
+	  +RN_OPS=$(RN_OPS) +verilator+coverage+file+$(COVERAGE_DIR)/verilator/{test}_seed{seed}.dat
 
 # RANDOM START
 # A named set of tests, each from a random start state on four seeds in both
@@ -131,14 +136,15 @@ test-top-random-start: test-top-sim-start test-top-verilator-start
 test-top-sim-start: TWO_STATE_SEED = {seed}
 test-top-sim-start:
 	python3 dv/run_tests.py --label sim-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
-	  --cpu-table $(CPU_SIM) --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb)
+	  --cpu-table $(CPU_SIM) --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb) \
+	  +RN_OPS=$(RN_OPS)
 
 test-top-verilator-start: $(BUILD)/top-verilator/Vshp_tb
 	@rm -rf $(COVERAGE_DIR)/verilator-random-start; mkdir -p $(COVERAGE_DIR)/verilator-random-start
 	python3 dv/run_tests.py --label verilator-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
 	  --cpu-table $(CPU_VERILATOR) --logs $(BUILD)/top-verilator/random-start --jobs $(JOBS) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+rand+reset+2 +verilator+seed+{seed} \
-	  +verilator+error+limit+1000 +TEST={test} +RN_OPS=16 \
+	  +verilator+error+limit+1000 +TEST={test} +RN_OPS=$(RN_OPS) \
 	  +verilator+coverage+file+$(COVERAGE_DIR)/verilator-random-start/{test}_seed{seed}.dat
 
 # COVERAGE
