@@ -660,12 +660,44 @@ and PD_ERR reports the outcome.
 Reset
 ~~~~~
 
-PREADY is low while ``core_rst_n`` is asserted. A transfer whose access phase
-begins during reset waits, and it is decoded and completed after release
-like any other transfer. A reset asserted during a transfer abandons it. The
-transfer starts again from the first step after release, so a master that
-keeps PSEL and PENABLE high across a cold reset sees its access performed
-once after the release.
+PREADY is low while ``core_rst_n`` is asserted, whatever asserted it (POR,
+brownout or a cold reset). A transfer whose access phase begins during reset
+waits, and it is decoded and completed after release like any other
+transfer. A reset asserted during a transfer abandons it, in any cycle from
+the setup phase to the cycle of PREADY. The transfer starts again from the
+first step after release, so a master that keeps PSEL and PENABLE high
+across the reset sees its access completed once after the release, with
+PSLVERR only where the access itself is refused. A transfer that completed
+before the reset is not repeated.
+
+For an access to the always-on window this means:
+
+- POR and brownout reset the window together with ``core_rst_n``. A write
+  cut by either leaves the window at its reset values, and the write is
+  performed after the release. A read cut by either returns the value after
+  the release (RST_CAUSE reads the new cause).
+- A cold reset does not reset the window. The always-on side may already
+  have taken a write cut by a cold reset, and it is then performed a second
+  time after the release. Firmware must not count on such a write taking
+  effect exactly once. This matters for RST_REQ, the W1C bits of WAKE_EN and
+  SYS_MODE. A master of the chip is itself reset by a cold reset, so only a
+  master outside the cold-reset group can hold a transfer across it.
+- At every ``ref_clk`` edge a window register holds either its value before
+  the access or the written value, never a mix and never a value taken from
+  a request that was being withdrawn. The same holds for the outputs a
+  window register drives (``ro_trim_o``).
+- ``aon_rst_n`` holds the clock datapath, so SYS has no edge while it is
+  asserted, and ``core_rst_n`` stays asserted until the boot releases it
+  (at least the first extender of 8 ``ref_clk`` cycles after ``aon_rst_n``
+  ends). No window access can therefore reach the always-on side in the
+  first ``ref_clk`` cycle after ``aon_rst_n`` ends. An access set up on the
+  first ``sys_clk`` edge after it waits with PREADY low and is served after
+  the core release.
+- A window access set up in the first ``sys_clk`` cycle after ``core_rst_n``
+  ends, or held across the release, is served normally. The sys_clk side of
+  the crossing starts from idle, and the always-on side has dropped any
+  acknowledge of an access cut by the reset before the release, because the
+  cold sequence holds the core for at least 16 ``ref_clk`` cycles.
 
 Power requests
 ~~~~~~~~~~~~~~
