@@ -626,6 +626,7 @@ module shp_tb;
   `include "shp_tests_modes.svh"
   `include "shp_tests_gate.svh"
   `include "shp_tests_meet.svh"
+  `include "shp_tests_corner.svh"
 
   // RANDOM TESTS
   `include "shp_tests_random.svh"
