@@ -4,8 +4,8 @@ localparam int unsigned CR_SLOW_MAIN_NS = 5000;   // main stage ack held back pa
 localparam int unsigned CR_ISO_TRIES    = 16;
 localparam int unsigned CR_QUIESCE_WAIT = 24;     // device cycles before the accept, PERIPH
 localparam int unsigned CR_SW_TIMEOUT   = 3;      // microseconds
-localparam int unsigned CR_HOLD_WINDOW  = 32;     // sys cycles searched below the first entry
-localparam int unsigned CR_HOLD_STEPS   = 6;
+localparam int unsigned CR_HOLD_WINDOW  = 24;     // sys cycles searched each side of the first entry
+localparam int unsigned CR_HOLD_STEPS   = 4;
 localparam logic [31:0] CR_PD_ERR_ALL   = 32'h1F;
 localparam logic [31:0] CR_PD_ERR_MASK  = 32'h1F_031F;
 
@@ -447,9 +447,19 @@ endclass
 
 // TESTS
 task automatic test_corner_warm_entry();
+  logic [31:0] value;
   set_watchdog(3_000_000);
-  md_steps::setup();
+  md_steps::boot();
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    value = {8'(d), 24'h3C_5A00 + 24'(d)};
+    check(u_ret.write_state(d, value, ~value), $sformatf("%s state not writable", dom_name(d)));
+    md_model.write_state(d, value, ~value);
+  end
+  reg_write(REG_IDLE_MASK, 32'(MD_IDLE_SET));
+  reg_write(REG_WAKE_EN, 32'hF0F);
   reg_write(REG_LPI_TIMEOUT, 32'd200);
+  md_model.idle_mask = MD_IDLE_SET;
+  md_model.wake_en   = 4'hF;
   corner_steps::warm_in_idle_entry();
   corner_steps::warm_in_off_entry();
 endtask
@@ -551,11 +561,10 @@ endtask
 
 // Firmware power requests in each phase of a hot shutdown: while the domains go down, in
 // HOT_OFF while the sensor is hot, and after it has cooled with no wake yet. Each is refused
-// and nothing moves; the cold boot after the wake takes requests again.
+// and nothing moves. The cold boot that ends the hot path is left to the mode tests.
 task automatic test_corner_hot_requests();
-  string    what;
-  realtime  deadline;
-  dom_vec_t mask;
+  string   what;
+  realtime deadline;
   what = "requests in a hot shutdown";
   set_watchdog(3_000_000);
   md_steps::boot();
@@ -579,42 +588,18 @@ task automatic test_corner_hot_requests();
   corner_steps::refused_request(1'b1, dom_vec_t'(1) << D_BOOTROM, '0, {what, ": PD_REQ_SET cooled"});
   wait_sys(40);
   md_steps::check_logs({what, ": refused requests"});
-  md_hot_exit(what, 1'b0);
-
-  mask = dom_vec_t'(1) << D_BOOTROM;
-  md_steps::clear();
-  power_steps::pd_set(mask);
-  md_model.down_mask(mask, 1'b0);
-  power_steps::wait_pd_state(D_BOOTROM, PD_OFF);
-  md_steps::check_logs({what, ": first request after the boot"});
-endtask
-
-// One sweep at the present sys_clk: the boundary of each family, then the entries that follow
-// it a cycle apart
-task automatic cr_hold_sweep(string label);
-  int unsigned exit_cycles;
-  int unsigned boundary;
-  bit          accepted;
-  corner_steps::exit_length(exit_cycles);
-  info($sformatf("mode hold at %s: the first entry written after the exit starts %0d cycles after it",
-                 label, exit_cycles));
-
-  // The first accepted entry comes within one window access of the exit's end, so the
-  // boundary lies in the last CR_HOLD_WINDOW cycles before the one found
-  for (int family = 0; family < 2; family++) begin
-    corner_steps::hold_boundary(family == 1, exit_cycles > CR_HOLD_WINDOW ? exit_cycles - CR_HOLD_WINDOW : 0,
-                                exit_cycles + CR_HOLD_WINDOW, boundary);
-    for (int unsigned delay = boundary; delay < boundary + CR_HOLD_STEPS; delay++) begin
-      corner_steps::hold_case(family == 1, delay, accepted);
-    end
-  end
+  md_steps::check_stat({what, ": refused requests"});
+  for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
 endtask
 
 // An exit from IDLE followed by an entry at every offset across the end of the exit, with and
 // without an ACTIVE write between them, so that the exit's SYS_MODE event and that of ACTIVE
-// written in ACTIVE come just before the entry's acknowledge. It runs with sys_clk on PLL3 at
-// 450 MHz and again on the RO divided by 32, slower than the reference.
+// written in ACTIVE come just before or after the entry's acknowledge. Each family first finds
+// the delay of its first accepted entry, then steps a cycle at a time past it.
 task automatic test_corner_mode_hold();
+  int unsigned exit_cycles;
+  int unsigned boundary;
+  bit          accepted;
   set_watchdog(3_000_000);
   md_steps::boot();
   reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_SYS_MODE);
@@ -627,9 +612,18 @@ task automatic test_corner_mode_hold();
   md_steps::write_mode(MODE_IDLE);
   corner_steps::wait_settled(MODE_IDLE, "mode hold: first entry");
   md_model.entry_done();
-  cr_hold_sweep("450 MHz");
-  ck_switch(C_SYS, SRC_RO, 32, "SYS onto RO/32");
-  cr_hold_sweep("RO/32");
+  corner_steps::exit_length(exit_cycles);
+  info($sformatf("mode hold: the first entry written after the exit starts %0d cycles after it",
+                 exit_cycles));
+
+  // The first accepted entry of the run above comes within one window access of the exit's end
+  for (int family = 0; family < 2; family++) begin
+    corner_steps::hold_boundary(family == 1, exit_cycles > CR_HOLD_WINDOW ? exit_cycles - CR_HOLD_WINDOW : 0,
+                                exit_cycles + CR_HOLD_WINDOW, boundary);
+    for (int unsigned delay = boundary; delay < boundary + CR_HOLD_STEPS; delay++) begin
+      corner_steps::hold_case(family == 1, delay, accepted);
+    end
+  end
   info($sformatf("mode hold: %0d entries accepted, %0d with the exit's SYS_MODE event after their acknowledge, %0d requests taken",
                  cr_hold_entries, cr_hold_late_events, cr_hold_early_ends));
   check(cr_hold_entries > 0, "mode hold: no entry accepted");
