@@ -559,6 +559,88 @@ task automatic test_corner_held_off();
   reg_read_check(REG_PD_ERR, 32'h0, CR_PD_ERR_ALL);
 endtask
 
+// MEMCTL's main stage never acks while CL2 and CL3 wait in WTGOOD for it: both are held off
+// and reported once each, lowest index first, so PD_ERR ends with CL3. A retry of MEMCTL then
+// brings all three up.
+task automatic test_corner_held_off_shared();
+  string       what;
+  dom_vec_t    down;
+  dom_vec_t    held;
+  dom_vec_t    parent;
+  logic [31:0] word;
+  realtime     deadline;
+  event_list_t plan;
+  what   = "MEMCTL fault under waiting CL2 and CL3";
+  parent = dom_vec_t'(1) << D_MEMCTL;
+  held   = dom_vec_t'((1 << 2) | (1 << 3));
+  down   = dom_vec_t'(8'hFF) | parent;
+  set_watchdog(2_000_000);
+  md_steps::boot();
+  reg_write(REG_SW_TIMEOUT, CR_SW_TIMEOUT);
+  md_steps::clear();
+  power_steps::pd_set(down);
+  md_model.down_mask(down, 1'b0);
+  power_steps::wait_targets(down, model.target);
+  md_steps::check_logs({what, ": power-down"});
+  md_steps::check_irq({what, ": power-down"});
+
+  // FAULT
+  while ((sw_trickle_ack & down) !== '0 || (sw_main_ack & down) !== '0) @(posedge sys_clk);
+  md_steps::clear();
+  reg_write(REG_PD_ERR, CR_PD_ERR_ALL);
+  reg_write(REG_PD_DONE, 32'hFF_FFFF);
+  sw_main_no_ack[D_MEMCTL] = 1'b1;
+  power_steps::pd_clr(held | parent);
+  deadline = $realtime + 20us;
+  while ((event_time(2, EV_MAIN_ACK) < 0 || event_time(3, EV_MAIN_ACK) < 0) && $realtime < deadline) begin
+    @(posedge sys_clk);
+  end
+  check(event_time(2, EV_MAIN_ACK) >= 0 && event_time(3, EV_MAIN_ACK) >= 0
+        && sw_main_en[D_MEMCTL] === 1'b1 && sw_main_ack[D_MEMCTL] === 1'b0,
+        $sformatf("%s: CL2 and CL3 not ramped beside their waiting parent; CL2:%s; CL3:%s; MEMCTL:%s", what,
+                  log_string(2), log_string(3), log_string(D_MEMCTL)));
+  power_steps::wait_pd_state(D_MEMCTL, PD_FAULT);
+  power_steps::wait_pd_state(2, PD_OFF);
+  power_steps::wait_pd_state(3, PD_OFF);
+  wait_sys(40);
+
+  rb_model.fault_stage[D_MEMCTL] = 2;
+  plan = rb_model.up_events(D_MEMCTL);
+  rb_model.fault_stage[D_MEMCTL] = 0;
+  foreach (plan[i]) md_model.add(D_MEMCTL, plan[i]);
+  corner_steps::cancelled_up(2, EV_MAIN_ACK);
+  corner_steps::cancelled_up(3, EV_MAIN_ACK);
+  md_steps::check_logs(what);
+  reg_read_check(REG_PD_TARGET, 32'(model.target), 32'hFF_FFFF);
+  reg_read_check(power_steps::pd_stat_addr(2), 32'h100 | 32'(PD_OFF), 32'h10F);
+  reg_read_check(power_steps::pd_stat_addr(3), 32'h100 | 32'(PD_OFF), 32'h10F);
+  reg_read_check(power_steps::pd_stat_addr(D_MEMCTL), 32'h100 | 32'(PD_FAULT), 32'h10F);
+  reg_read_check(REG_PD_FAULT, 32'(parent), 32'hFF_FFFF);
+  reg_read_check(REG_PD_DONE, 32'(held), 32'(held | parent));
+  reg_read(REG_PD_ERR, word);
+  check((word & CR_PD_ERR_MASK) == (PD_ERR_DEP | PD_ERR_TIMEOUT | (32'(REQ_FW) << 8) | (32'd3 << 16)),
+        $sformatf("%s: PD_ERR 'h%08h, expected DEP and TIMEOUT with the report of CL3 last (SRC firmware, DOMAIN 3)",
+                  what, word));
+  md_model.irq[IRQ_PD_ERR] = 1'b1;
+  md_steps::check_irq(what);
+  reg_write(REG_PD_ERR, CR_PD_ERR_ALL);
+  wait_sys(2000);
+  reg_read_check(REG_PD_ERR, 32'h0, CR_PD_ERR_ALL);
+
+  // RETRY
+  md_steps::clear();
+  sw_main_no_ack[D_MEMCTL] = 1'b0;
+  power_steps::pd_clr(parent);
+  md_model.up_mask(held | parent);
+  power_steps::wait_targets(held | parent, model.target);
+  wait_sys(40);
+  md_steps::check_logs({what, ": retry"});
+  md_steps::check_domains({what, ": retry"});
+  md_steps::check_irq({what, ": retry"});
+  reg_read_check(REG_PD_FAULT, 32'h0, 32'hFF_FFFF);
+  reg_read_check(REG_PD_ERR, 32'h0, CR_PD_ERR_ALL);
+endtask
+
 // Firmware power requests in each phase of a hot shutdown: while the domains go down, in
 // HOT_OFF while the sensor is hot, and after it has cooled with no wake yet. Each is refused
 // and nothing moves. The cold boot that ends the hot path is left to the mode tests.
@@ -641,6 +723,7 @@ task automatic run_corner_test(input string name, output bit known);
     "corner_warm_entry":   fork test_corner_warm_entry(); join
     "corner_cancel":       fork test_corner_cancel(); join
     "corner_held_off":     fork test_corner_held_off(); join
+    "corner_held_off_shared": fork test_corner_held_off_shared(); join
     "corner_hot_requests": fork test_corner_hot_requests(); join
     "corner_mode_hold":    fork test_corner_mode_hold(); join
     default: known = 1'b0;
