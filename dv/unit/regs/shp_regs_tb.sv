@@ -236,6 +236,7 @@ module shp_regs_tb;
   endfunction
 
   int          busy_lag_set[] = '{0, 1, 2, 8, -1};
+  int          stale_evt_lag = -1;  // SYS_MODE event of an earlier transition after the acknowledge
   logic [31:0] model_value[int];  // expected contents of RW registers outside the window
   logic [ 3:0] model_lock;
 
@@ -338,6 +339,16 @@ module shp_regs_tb;
               begin
                 repeat (busy_lag) @(negedge clk);
                 mode_busy_in = 1'b1;
+              end
+            join_none
+          end
+          if (!mode_refuse && aon_req.wdata[1:0] != 2'd0 && stale_evt_lag >= 0) begin
+            fork
+              begin
+                repeat (stale_evt_lag + 1) @(negedge clk);
+                aon_irq_evt = 1'b1;
+                @(negedge clk);
+                aon_irq_evt = 1'b0;
               end
             join_none
           end
@@ -808,6 +819,29 @@ module shp_regs_tb;
     aon_irq_evt = 1'b1;
     @(negedge clk);
     aon_irq_evt = 1'b0;
+
+    // An event of an earlier transition that crosses after the acknowledge keeps the hold until
+    // the busy level of the new entry is seen
+    busy_lag = 6;
+    for (int lag = 0; lag <= 2; lag++) begin
+      stale_evt_lag = lag;
+      mode_then_request(2'd1, 0, mode_err, busy_all, busy_any);
+      check(!mode_err && busy_all, $sformatf(
+            "event %0d cycles after the acknowledge: request seen while busy", lag));
+      stale_evt_lag = -1;
+      mode_back_to_active();
+      check(!mode_busy_out, "hold ends in ACTIVE after an early event");
+    end
+
+    // An entry whose busy level is never seen ends its hold on its own event
+    busy_lag = -1;
+    mode_then_request(2'd2, 0, mode_err, busy_all, busy_any);
+    check(!mode_err && busy_all, "unseen busy level: request refused");
+    aon_irq_evt = 1'b1;
+    @(negedge clk);
+    aon_irq_evt = 1'b0;
+    repeat (2) @(negedge clk);
+    check(!mode_busy_out, "unseen busy level: hold ends on the event");
     pd_delay = 5;
   endtask
 
