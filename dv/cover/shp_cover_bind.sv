@@ -20,7 +20,7 @@ bind shp_pd_sched shp_cover_sched u_cover_sched (
     .refuse_i      (s2_refuse_q),
     .dep_fail_i    (s2_dep_fail_q),
     .aon_port_i    (s2_port_q == PORT_AON),
-    .held_report_i (err_evt_o && err_o.dep && |held_pend_q)
+    .held_report_i (|held_send)
 );
 
 bind shp_aon_mode shp_cover_mode u_cover_mode (

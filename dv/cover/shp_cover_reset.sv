@@ -46,14 +46,34 @@ module shp_cover_reset
 
   // CLOCK DOMAIN RESETS IN TRAFFIC
   // The always-on domain is watched from the POR pin, the sys_clk domain from the always-on reset.
+  // The window request is a sys_clk flop under the core reset, which the always-on reset clears
+  // at once, so the request is taken from the reference edge before the reset.
   logic aon_rst_q;
   logic core_rst_q;
+  logic aon_valid_q;
 
   always_ff @(posedge ref_clk_i) aon_rst_q <= aon_rst_ni;
+  always_ff @(posedge ref_clk_i) aon_valid_q <= aon_bus_valid_i;
   always_ff @(posedge sys_clk_i) core_rst_q <= core_rst_ni;
 
-  `SHP_COVER(AonResetInTraffic_C, aon_rst_q && !aon_rst_ni && aon_bus_valid_i, ref_clk_i, por_ni)
-  `SHP_COVER(AonAccessAfterReset_C, !aon_rst_q && aon_rst_ni && aon_bus_valid_i, ref_clk_i, por_ni)
+  // No window access can cross while the core is held after the always-on reset, so the first
+  // access after it is the first window request of a transfer presented at the core release.
+  logic aon_first_q;
+  logic sel_at_release_q;
+
+  always_ff @(posedge sys_clk_i or negedge aon_rst_ni) begin
+    if (!aon_rst_ni) begin
+      aon_first_q      <= 1'b1;
+      sel_at_release_q <= 1'b0;
+    end else begin
+      if (!core_rst_q && core_rst_ni) sel_at_release_q <= apb_sel_i;
+      if (aon_bus_valid_i) aon_first_q <= 1'b0;
+    end
+  end
+
+  `SHP_COVER(AonResetInTraffic_C, aon_rst_q && !aon_rst_ni && aon_valid_q, ref_clk_i, por_ni)
+  `SHP_COVER(AonAccessAfterReset_C, aon_first_q && sel_at_release_q && aon_bus_valid_i, sys_clk_i,
+             aon_rst_ni)
   `SHP_COVER(CoreResetInTraffic_C, core_rst_q && !core_rst_ni && apb_sel_i, sys_clk_i, aon_rst_ni)
   `SHP_COVER(CoreAccessAfterReset_C, !core_rst_q && core_rst_ni && apb_sel_i, sys_clk_i,
              aon_rst_ni)

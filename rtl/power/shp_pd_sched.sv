@@ -562,6 +562,6 @@ module shp_pd_sched
   `SHP_ASSERT_KNOWN(ResponseKnown_A, {fw_rsp_o, aon_rsp_o, err_evt_o}, clk_i, rst_ni)
   `SHP_COVER(FullBudget_C, count_ones(token_q) == CountW'(RUSH_LIMIT_MAX), clk_i, rst_ni)
   `SHP_COVER(RequestRejected_C, reject, clk_i, rst_ni)
-  `SHP_COVER(HeldOffReported_C, err_evt_o && err_o.dep && |held_pend_q, clk_i, rst_ni)
+  `SHP_COVER(HeldOffReported_C, |held_send, clk_i, rst_ni)
 
 endmodule
