@@ -13,6 +13,7 @@ module shp_clk_pulse_fv
   input logic       clk_s,
   input logic       tgt_sel,
   input logic [1:0] div_sel,
+  input logic       tag_sel,
   input logic [1:0] fail_sel,
   input logic       stop_req,
   input logic       throttle
@@ -57,6 +58,7 @@ module shp_clk_pulse_fv
   logic              sys_rst_n;
   logic [NumSrc-1:0] tgt_q;
   logic [ DIV_W-1:0] div_q;
+  logic              tag_q;
   logic [NumSrc-1:0] fail_q;
 
   shp_rst_sync u_sys_rst (
@@ -69,10 +71,12 @@ module shp_clk_pulse_fv
     if (!sys_rst_n) begin
       tgt_q  <= 2'b01;
       div_q  <= DIV_W'(1);
+      tag_q  <= 1'b0;
       fail_q <= '0;
     end else begin
       tgt_q  <= tgt_sel ? 2'b10 : 2'b01;
       div_q  <= (div_sel == 2'd0) ? DIV_W'(1) : DIV_W'(div_sel);
+      tag_q  <= tag_sel;
       fail_q <= fail_sel;
     end
   end
@@ -174,6 +178,7 @@ module shp_clk_pulse_fv
 
   logic             mux_rst_n;
   logic [DIV_W-1:0] div_run;
+  logic             tag_run;
   logic             gated;
 
   shp_rst_sync u_mux_rst (
@@ -189,7 +194,9 @@ module shp_clk_pulse_fv
     .clk_i     (mux_clk),
     .rst_ni    (mux_rst_n),
     .div_i     (div_q),
+    .div_tag_i (tag_q),
     .div_o     (div_run),
+    .div_tag_o (tag_run),
     .stop_req_i(stop_req),
     .stop_arm_i(1'b0),
     .qacceptn_i(1'b1),
@@ -219,6 +226,6 @@ module shp_clk_pulse_fv
   end
 
   logic unused;
-  assign unused = busy ^ gated ^ (|div_run);
+  assign unused = busy ^ gated ^ (|div_run) ^ tag_run;
 
 endmodule

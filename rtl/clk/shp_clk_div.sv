@@ -4,15 +4,15 @@
 module shp_clk_div
   import shp_pkg::*;
 #(
-  parameter bit          Gateable    = 1'b1,
-  parameter bit          Throttled   = 1'b0,
-  parameter int unsigned TakeSamples = 7      // equal synchronizer samples before a value is taken
+  parameter bit Gateable  = 1'b1,
+  parameter bit Throttled = 1'b0
 ) (
   input  logic             clk_i,          // undivided
   input  logic             rst_ni,         // aon reset released in clk_i
-  input  logic [DIV_W-1:0] div_i,          // sequencer clock, 1..64
+  input  logic [DIV_W-1:0] div_i,          // sequencer clock, 1..64, held until echoed
+  input  logic             div_tag_i,      // sequencer clock, flips with each new value
   output logic [DIV_W-1:0] div_o,          // running value
-  output logic [DIV_W-1:0] div_seen_o,     // value in the synchronizer, read back with div_o
+  output logic             div_tag_o,      // tag taken with the running value
   input  logic             stop_req_i,     // sys_clk
   input  logic             stop_arm_i,     // sys_clk
   input  logic             qacceptn_i,     // device
@@ -23,22 +23,23 @@ module shp_clk_div
 );
 
   localparam int unsigned CntW = DIV_W - 1;
-  localparam int unsigned StableMax = TakeSamples - 2;
-  localparam int unsigned StableW = $clog2(StableMax + 1);
 
   logic [DIV_W-1:0] div_sync;
+  logic             tag_sync;
   logic [DIV_W-1:0] div_prev_q;
-  logic [StableW-1:0] stable_q;
-  logic             div_equal;
+  logic             tag_prev_q;
   logic             div_take;
   logic             take_q;
   logic [DIV_W-1:0] next_div;
+  logic             next_tag;
 
   logic             stop;
   logic             throttle;
 
   logic [DIV_W-1:0] cur_div_d;
   logic [DIV_W-1:0] cur_div_q;
+  logic             cur_tag_d;
+  logic             cur_tag_q;
   logic [ CntW-1:0] cnt_d;
   logic [ CntW-1:0] cnt_q;
   logic [ CntW-1:0] last_d;
@@ -66,42 +67,35 @@ module shp_clk_div
 
   // DIVIDER VALUE
   shp_sync_2ff #(
-    .Width     (DIV_W),
-    .ResetValue(DIV_W'(1))
+    .Width     (DIV_W + 1),
+    .ResetValue({DIV_W'(1), 1'b0})
   ) u_div_sync (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .d_i   (div_i),
-    .q_o   (div_sync)
+    .d_i   ({div_i, div_tag_i}),
+    .q_o   ({div_sync, tag_sync})
   );
-
-  // A value is taken only after TakeSamples equal samples. The slice reads the synchronizer back
-  // on sys_clk and cannot tell an old value from the same value written again, so a target that
-  // moves away and back must not be taken after the slice has read the old value as settled.
-  // Seven samples cover that read-back while the undivided clock runs at most 4/3 of sys_clk.
-  assign div_equal = div_sync == div_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       div_prev_q <= DIV_W'(1);
-      stable_q   <= StableW'(StableMax);
+      tag_prev_q <= 1'b0;
       take_q     <= 1'b0;
     end else begin
       div_prev_q <= div_sync;
+      tag_prev_q <= tag_sync;
       take_q     <= div_take;
-      if (!div_equal) begin
-        stable_q <= '0;
-      end else if (stable_q != StableW'(StableMax)) begin
-        stable_q <= stable_q + StableW'(1);
-      end
     end
   end
 
-  // The take is registered, one cycle after the last equal sample, and the value comes from the
-  // sample register, to keep the synchronizer off the half-cycle path to the gate enable
-  assign div_take = div_equal && (stable_q == StableW'(StableMax)) && (div_sync != '0)
+  // The sequencer holds a value with its tag until the tag comes back, so two equal samples are
+  // enough to pass over a sample that caught the bus half old and half new. The take is
+  // registered and the value comes from the sample register, to keep the synchronizer off the
+  // half-cycle path to the gate enable.
+  assign div_take = (div_sync == div_prev_q) && (tag_sync == tag_prev_q) && (div_sync != '0)
                   && (div_sync <= DIV_W'(64));
   assign next_div = take_q ? div_prev_q : cur_div_q;
+  assign next_tag = take_q ? tag_prev_q : cur_tag_q;
 
   // STOP AND THROTTLE
   if (Gateable) begin : g_stop
@@ -147,6 +141,7 @@ module shp_clk_div
   // COUNTER
   always_comb begin
     cur_div_d = cur_div_q;
+    cur_tag_d = cur_tag_q;
     cnt_d     = cnt_q;
     last_d    = last_q;
     fall_d    = fall_q;
@@ -158,6 +153,7 @@ module shp_clk_div
       // End the divided period early, after at least one undivided period high, and park the
       // counter on its reload point. A stopped divider takes a new value at once.
       cur_div_d = next_div;
+      cur_tag_d = next_tag;
       last_d    = CntW'(next_div - 1);
       fall_d    = CntW'(next_div[DIV_W-1:1] - 1'b1);
       cnt_d     = CntW'(next_div - 1);
@@ -169,6 +165,7 @@ module shp_clk_div
       run_d = 1'b1;
     end else if (reload) begin
       cur_div_d = next_div;
+      cur_tag_d = next_tag;
       last_d    = CntW'(next_div - 1);
       fall_d    = CntW'(next_div[DIV_W-1:1] - 1'b1);
       if (next_div == DIV_W'(1)) begin
@@ -195,6 +192,7 @@ module shp_clk_div
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_div_q <= DIV_W'(1);
+      cur_tag_q <= 1'b0;
       cnt_q     <= '0;
       last_q    <= '0;
       fall_q    <= '0;
@@ -203,6 +201,7 @@ module shp_clk_div
       run_q     <= !Gateable;
     end else begin
       cur_div_q <= cur_div_d;
+      cur_tag_q <= cur_tag_d;
       cnt_q     <= cnt_d;
       last_q    <= last_d;
       fall_q    <= fall_d;
@@ -227,10 +226,9 @@ module shp_clk_div
     end
   end
 
-  // The synchronized value is read back too, because a value that reached it just before the
-  // undivided clock paused is taken once the clock resumes, even if the target has moved on.
+  // The value and its tag change together on the edge that starts the new value's first period.
   assign div_o      = cur_div_q;
-  assign div_seen_o = div_sync;
+  assign div_tag_o  = cur_tag_q;
   assign gated_o    = gated_q;
   assign rst_safe_o = rst_safe_q;
 
@@ -278,8 +276,11 @@ module shp_clk_div
   );
 
   // ASSERTIONS
-  `SHP_ASSERT(TakesOnlyStable_A, $changed(cur_div_q) |-> $past(div_sync, TakeSamples) == cur_div_q,
-              clk_i, rst_ni)
+  `SHP_ASSERT(TakesOnlyStable_A, $changed({cur_div_q, cur_tag_q}) |-> $past(
+              {div_sync, tag_sync}, 2) == {cur_div_q, cur_tag_q} && $past(
+              {div_sync, tag_sync}, 3) == {cur_div_q, cur_tag_q}, clk_i, rst_ni)
+  `SHP_ASSERT(TakesAtPeriodEnd_A, $changed({cur_div_q, cur_tag_q}) |-> $past(stop) || $past(
+              run_q && reload), clk_i, rst_ni)
   `SHP_ASSERT(BypassNotWithDivided_A, !(bypass_q && div_q), clk_i, rst_ni)
   `SHP_ASSERT(CountInPeriod_A, bypass_q || (cnt_q <= last_q), clk_i, rst_ni)
   `SHP_ASSERT(GateClosedWhenStopped_A, !run_q |-> !gate_en_q, clk_i, rst_ni)

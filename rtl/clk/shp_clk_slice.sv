@@ -139,19 +139,31 @@ module shp_clk_slice
   logic [DIV_W-1:0] run_div;
   src_vec_t         req;
   logic             switch_busy;
+  logic [DIV_W-1:0] send_div_q;        // held until echoed
+  logic             send_tag_q;
+  logic [DIV_W-1:0] echo_div;
+  logic             echo_tag;
+  logic [DIV_W-1:0] echo_div_prev_q;
+  logic             echo_tag_prev_q;
+  logic             echo_match;
+  logic             div_pending;       // run_div not yet echoed
+  logic [DIV_W-1:0] div_run;           // divider clock from here on
+  logic             div_tag_run;
+  logic             div_gated;
 
   src_vec_t         stat_req;          // sys_clk from here on
   logic             stat_switch_busy;
   logic             stat_fail;
   logic             stat_park;
-  logic [DIV_W-1:0] stat_div;
+  logic [DIV_W-1:0] stat_run_div;
+  logic             stat_div_busy;
 
   if (SelfClocked) begin : g_self
     localparam int unsigned WordW = 3 + 2 * DIV_W + 1;  // source, divider, failover divider
-    localparam int unsigned BackW = NUM_SRCS + 3;
+    localparam int unsigned BackW = NUM_SRCS + 4;
 
     localparam logic [WordW-1:0] BootWord = {SRC_RO, DIV_W'(1), FAILOVER_DIV_RESET, 1'b0};
-    localparam logic [BackW-1:0] BootBack = {src_vec_t'(1) << SRC_RO, 3'b000};
+    localparam logic [BackW-1:0] BootBack = {src_vec_t'(1) << SRC_RO, 4'b0000};
 
     logic     [WordW-1:0] tgt_word;
     logic     [WordW-1:0] sent_q;
@@ -183,6 +195,7 @@ module shp_clk_slice
     logic     [BackW-1:0] back_prev_q;
     logic     [BackW-1:0] back_stable_q;
     logic                 back_busy;
+    logic                 back_div_pending;
     logic                 back_fail;
     logic                 back_echo;
     logic                 pending;
@@ -297,7 +310,7 @@ module shp_clk_slice
       if (!ctl_rst_n) begin
         back_q <= BootBack;
       end else begin
-        back_q <= {req, switch_busy, fail_applied_q, echo_q};
+        back_q <= {req, switch_busy, div_pending, fail_applied_q, echo_q};
       end
     end
 
@@ -323,13 +336,41 @@ module shp_clk_slice
       end
     end
 
-    assign {stat_req, back_busy, back_fail, back_echo} = back_stable_q;
+    assign {stat_req, back_busy, back_div_pending, back_fail, back_echo} = back_stable_q;
 
     assign pending          = flight_q || (tgt_word != sent_q) || (back_echo != seq_q);
     assign stat_switch_busy = back_busy || pending;
     assign stat_fail        = tgt_fail_q || back_fail;
     assign stat_park        = tgt_park_q && !back_fail;
-    assign stat_div         = back_fail ? fail_div : tgt_div_q;
+
+    // The sequencer runs on its own clock, so the status takes the running value through a
+    // synchronizer of its own and stays busy until that copy has settled on the target.
+    logic [DIV_W-1:0] run_sync;
+    logic [DIV_W-1:0] run_prev_q;
+    logic [DIV_W-1:0] stat_div;
+
+    shp_sync_2ff #(
+      .Width     (DIV_W),
+      .ResetValue(DIV_W'(1))
+    ) u_run_sync (
+      .clk_i (sys_clk_i),
+      .rst_ni(sys_rst_ni),
+      .d_i   (div_run),
+      .q_o   (run_sync)
+    );
+
+    always_ff @(posedge sys_clk_i or negedge sys_rst_ni) begin
+      if (!sys_rst_ni) begin
+        run_prev_q <= DIV_W'(1);
+      end else begin
+        run_prev_q <= run_sync;
+      end
+    end
+
+    assign stat_div      = back_fail ? fail_div : tgt_div_q;
+    assign stat_run_div  = run_prev_q;
+    assign stat_div_busy = back_div_pending || (run_sync != run_prev_q)
+                         || (run_prev_q != stat_div);
 
   end else begin : g_sys
     logic unused_seq;
@@ -343,7 +384,8 @@ module shp_clk_slice
     assign stat_switch_busy = switch_busy;
     assign stat_fail        = tgt_fail_q;
     assign stat_park        = tgt_park_q;
-    assign stat_div         = tgt_div_q;
+    assign stat_run_div     = echo_div_prev_q;
+    assign stat_div_busy    = div_pending;
     assign unused_seq       = seq_clk_i ^ seq_rst_ni ^ cfg_toggle_q;
   end
 
@@ -442,9 +484,6 @@ module shp_clk_slice
 
   // DIVIDER AND GATE
   logic             mux_rst_n;
-  logic [DIV_W-1:0] div_run;
-  logic [DIV_W-1:0] div_seen;
-  logic             div_gated;
 
   shp_rst_sync u_mux_rst (
     .clk_i (mux_clk),
@@ -458,9 +497,10 @@ module shp_clk_slice
   ) u_div (
     .clk_i     (mux_clk),
     .rst_ni    (mux_rst_n),
-    .div_i     (run_div),
+    .div_i     (send_div_q),
+    .div_tag_i (send_tag_q),
     .div_o     (div_run),
-    .div_seen_o(div_seen),
+    .div_tag_o (div_tag_run),
     .stop_req_i(stop_req_i),
     .stop_arm_i(stop_arm_i),
     .qacceptn_i(qacceptn_i),
@@ -472,36 +512,57 @@ module shp_clk_slice
 
   assign slice_clk_o = mux_clk;
 
-  // READ-BACK INTO SYS_CLK
-  logic [DIV_W-1:0] div_sync;
-  logic [DIV_W-1:0] div_prev_q;
-  logic [DIV_W-1:0] seen_sync;
-  logic [DIV_W-1:0] seen_prev_q;
-  logic             gated_sync;
-
+  // DIVIDER HANDSHAKE
+  // A new value goes out with its tag flipped and is held until the divider echoes that tag
+  // with the value it took. An echo therefore always names the newest value sent, at any ratio
+  // of the two clocks, and a target that moves away and back cannot be read as settled while
+  // the divider still runs the value in between.
   shp_sync_2ff #(
-    .Width     (2 * DIV_W + 1),
-    .ResetValue({DIV_W'(1), DIV_W'(1), Gateable})
-  ) u_back_sync (
-    .clk_i (sys_clk_i),
-    .rst_ni(sys_rst_ni),
-    .d_i   ({div_run, div_seen, div_gated}),
-    .q_o   ({div_sync, seen_sync, gated_sync})
+    .Width     (DIV_W + 1),
+    .ResetValue({DIV_W'(1), 1'b0})
+  ) u_echo_sync (
+    .clk_i (ctl_clk),
+    .rst_ni(ctl_rst_n),
+    .d_i   ({div_run, div_tag_run}),
+    .q_o   ({echo_div, echo_tag})
   );
 
-  always_ff @(posedge sys_clk_i or negedge sys_rst_ni) begin
-    if (!sys_rst_ni) begin
-      div_prev_q  <= DIV_W'(1);
-      seen_prev_q <= DIV_W'(1);
+  // The echo counts only once it reads the same on two cycles, so a sample that caught it half
+  // old and half new is never taken for a match.
+  assign echo_match  = (echo_div == echo_div_prev_q) && (echo_tag == echo_tag_prev_q)
+                     && (echo_div == send_div_q) && (echo_tag == send_tag_q);
+  assign div_pending = !echo_match || (run_div != send_div_q);
+
+  always_ff @(posedge ctl_clk or negedge ctl_rst_n) begin
+    if (!ctl_rst_n) begin
+      echo_div_prev_q <= DIV_W'(1);
+      echo_tag_prev_q <= 1'b0;
+      send_div_q      <= DIV_W'(1);
+      send_tag_q      <= 1'b0;
     end else begin
-      div_prev_q  <= div_sync;
-      seen_prev_q <= seen_sync;
+      echo_div_prev_q <= echo_div;
+      echo_tag_prev_q <= echo_tag;
+      if (echo_match && run_div != send_div_q) begin
+        send_div_q <= run_div;
+        send_tag_q <= ~send_tag_q;
+      end
     end
   end
 
+  // GATED FLAG INTO SYS_CLK
+  logic gated_sync;
+
+  shp_sync_2ff #(
+    .ResetValue(Gateable)
+  ) u_gated_sync (
+    .clk_i (sys_clk_i),
+    .rst_ni(sys_rst_ni),
+    .d_i   (div_gated),
+    .q_o   (gated_sync)
+  );
+
   // STATUS
   clk_src_e cur_src;
-  logic     div_busy;
   logic     busy;
 
   always_comb begin
@@ -513,9 +574,7 @@ module shp_clk_slice
     end
   end
 
-  assign div_busy = (div_sync != div_prev_q) || (div_prev_q != stat_div)
-                  || (seen_sync != seen_prev_q) || (seen_prev_q != stat_div);
-  assign busy     = stat_switch_busy || div_busy;
+  assign busy = stat_switch_busy || stat_div_busy;
 
   slice_stat_t stat_q;
   logic        mon_mask_q;
@@ -535,7 +594,7 @@ module shp_clk_slice
       at_boot_q <= 1'b0;
     end else begin
       stat_q.src <= cur_src;
-      stat_q.div <= div_prev_q;
+      stat_q.div <= stat_run_div;
       stat_q.busy <= busy;
       stat_q.failover <= stat_fail;
       stat_q.parked <= stat_park;
@@ -557,6 +616,9 @@ module shp_clk_slice
   `SHP_ASSERT(ParkNotWithFailover_A, !(tgt_park_q && tgt_fail_q), sys_clk_i, sys_rst_ni)
   `SHP_ASSERT(TargetDivInRange_A, (tgt_div_q != '0) && (tgt_div_q <= DIV_W'(64)), sys_clk_i,
               sys_rst_ni)
+  `SHP_ASSERT(DivHeldUntilEcho_A, !echo_match |=> $stable({send_div_q, send_tag_q}), ctl_clk,
+              ctl_rst_n)
+  `SHP_ASSERT(DivSentChanges_A, $changed(send_tag_q) |-> $changed(send_div_q), ctl_clk, ctl_rst_n)
   `SHP_ASSERT(TargetOwnRail_A, rail_owns_src(rail_e'(CLK_RAIL[Index]), tgt_src_q), sys_clk_i,
               sys_rst_ni)
 
