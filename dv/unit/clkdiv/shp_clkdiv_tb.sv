@@ -5,6 +5,8 @@ module shp_clkdiv_tb;
   import shp_pkg::*;
 
   localparam realtime SysPeriod = 2.222;  // 450 MHz
+  localparam realtime RefPeriod = 10.0;  // sys_clk on the reference
+  localparam realtime RoBootPeriod = 32.0;  // sys_clk on the trimmed RO divided by 32
   localparam realtime FastSrc = 2.222;  // COMPUTE PLL at its highest OPP
   localparam realtime SlowSrc = 10.0;  // COMPUTE PLL at its lowest OPP
   localparam int unsigned SampleToThrottle = 2;  // sys_clk stages from the crit sample
@@ -25,6 +27,7 @@ module shp_clkdiv_tb;
   // The sys_clk phase is moved between cases by sys_shift, which never lands a sys_clk edge on a
   // source edge.
   realtime src_period;
+  realtime sys_period = SysPeriod;
   realtime sys_shift;
   logic    src_clk;
   logic    sys_clk;
@@ -42,7 +45,7 @@ module shp_clkdiv_tb;
   initial begin
     sys_clk = 1'b0;
     forever begin
-      #(SysPeriod / 2.0);
+      #(sys_period / 2.0);
       sys_clk = ~sys_clk;
       if (!sys_clk && sys_shift > 0.0) begin
         #(sys_shift);
@@ -54,8 +57,9 @@ module shp_clkdiv_tb;
   // DUT
   logic             rst_n;
   logic [DIV_W-1:0] div;
+  logic             div_tag;
   logic [DIV_W-1:0] div_run;
-  logic [DIV_W-1:0] div_seen;
+  logic             tag_run;
   logic             stop_req;
   logic             throttle;
   logic             gated;
@@ -69,8 +73,9 @@ module shp_clkdiv_tb;
     .clk_i     (src_clk),
     .rst_ni    (rst_n),
     .div_i     (div),
+    .div_tag_i (div_tag),
     .div_o     (div_run),
-    .div_seen_o(div_seen),
+    .div_tag_o (tag_run),
     .stop_req_i(stop_req),
     .stop_arm_i(1'b0),
     .qacceptn_i(1'b1),
@@ -184,9 +189,10 @@ module shp_clkdiv_tb;
 
   task automatic set_div(input int n);
     @(posedge sys_clk);
-    div <= DIV_W'(n);
+    div     <= DIV_W'(n);
+    div_tag <= ~div_tag;
     src_cycles(4);
-    while (div_run != DIV_W'(n)) @(posedge src_clk);
+    while (div_run != DIV_W'(n) || tag_run != div_tag) @(posedge src_clk);
     src_cycles(2 * n + 4);
   endtask
 
@@ -472,28 +478,38 @@ module shp_clkdiv_tb;
   endtask
 
   // TARGET THAT CHANGES AND CHANGES BACK
-  // The slice's read-back as the specification states it: the running value and the value in the
-  // synchronizer pass two sys_clk flops, and the slice is idle once both read the target on two
-  // cycles in a row. From the first idle cycle on, every divided period must be the target's.
-  logic [DIV_W-1:0] back_run_meta_q;
-  logic [DIV_W-1:0] back_run_q;
-  logic [DIV_W-1:0] back_run_prev_q;
-  logic [DIV_W-1:0] back_seen_meta_q;
-  logic [DIV_W-1:0] back_seen_q;
-  logic [DIV_W-1:0] back_seen_prev_q;
+  // The slice's half of the divider handshake as the specification states it. A new target goes
+  // out with the tag flipped once the value held out has been echoed. The echo passes two sys_clk
+  // flops and counts once it reads the same on two cycles, and the slice is idle while the settled
+  // echo equals the value held out and that value is the target. From the first idle cycle on,
+  // every divided period must be the target's.
+  bit               model_en;
+  logic [DIV_W-1:0] target;
+  logic [DIV_W-1:0] echo_meta_q;
+  logic [DIV_W-1:0] echo_q;
+  logic [DIV_W-1:0] echo_prev_q;
+  logic             echo_tag_meta_q;
+  logic             echo_tag_q;
+  logic             echo_tag_prev_q;
+  logic             echo_match;
   logic             slice_idle;
 
-  always_ff @(posedge sys_clk) begin
-    back_run_meta_q  <= div_run;
-    back_run_q       <= back_run_meta_q;
-    back_run_prev_q  <= back_run_q;
-    back_seen_meta_q <= div_seen;
-    back_seen_q      <= back_seen_meta_q;
-    back_seen_prev_q <= back_seen_q;
+  always @(posedge sys_clk) begin
+    echo_meta_q     <= div_run;
+    echo_q          <= echo_meta_q;
+    echo_prev_q     <= echo_q;
+    echo_tag_meta_q <= tag_run;
+    echo_tag_q      <= echo_tag_meta_q;
+    echo_tag_prev_q <= echo_tag_q;
+    if (model_en && echo_match && target != div) begin
+      div     <= target;
+      div_tag <= ~div_tag;
+    end
   end
 
-  assign slice_idle = back_run_q == div && back_run_prev_q == div && back_seen_q == div
-                    && back_seen_prev_q == div;
+  assign echo_match = echo_q == echo_prev_q && echo_tag_q == echo_tag_prev_q && echo_q == div
+                    && echo_tag_q == div_tag;
+  assign slice_idle = echo_match && div == target;
 
   bit      period_check_en;
   int      period_errors;
@@ -508,24 +524,26 @@ module shp_clkdiv_tb;
     period_last_rise = $realtime;
   end
 
-  task automatic test_change_back(input realtime source);
+  task automatic test_change_back(input realtime source, input realtime sys, input int other);
     localparam int Base = 2;
-    localparam int Other = 5;
     int      longest;
     int      cases;
     int      failures;
-    // The source changes while the gate is closed, so that no pulse is classed by the wrong period
+    // The clocks change while the gate is closed, so that no pulse is classed by the wrong period
     @(posedge sys_clk);
     stop_req <= 1'b1;
     wait (gated === 1'b1);
     src_cycles(4);
+    sys_period = sys;
     set_source(source);
     @(posedge sys_clk);
     stop_req <= 1'b0;
     wait (gated === 1'b0);
     set_div(Base);
-    // The excursion lasts from one sys_clk cycle to past two undivided periods and the read-back
-    longest  = int'($ceil(3.0 * source / SysPeriod)) + 4;
+    target   = DIV_W'(Base);
+    model_en = 1'b1;
+    // The excursion lasts from one sys_clk cycle to past two undivided periods and the echo
+    longest  = int'($ceil(3.0 * source / sys)) + 4;
     cases    = 0;
     failures = 0;
     for (int cycles = 1; cycles <= longest; cycles++) begin
@@ -533,15 +551,15 @@ module shp_clkdiv_tb;
         @(posedge clk_out);
         #(0.05 + real'(phase) * 2.0 * real'(Base) * source / 24.0);
         @(posedge sys_clk);
-        div <= DIV_W'(Other);
+        target <= DIV_W'(other);
         sys_cycles(cycles);
-        div <= DIV_W'(Base);
+        target <= DIV_W'(Base);
         @(posedge sys_clk);
         while (!slice_idle) @(posedge sys_clk);
         period_errors    = 0;
         period_expected  = real'(Base) * source;
         period_check_en  = 1'b1;
-        src_cycles(3 * Other + 4 * Base + 16);
+        src_cycles(3 * other + 4 * Base + 16);
         period_check_en = 1'b0;
         cases++;
         if (period_errors != 0) begin
@@ -552,8 +570,17 @@ module shp_clkdiv_tb;
       end
     end
     check(failures == 0, $sformatf(
-          "change back at a %0.3f ns source: %0d of %0d cases ran another divider after idle",
-          source, failures, cases));
+          "change back at a %0.3f ns source, %0.3f ns sys_clk: %0d of %0d cases ran another divider after idle",
+          source, sys, failures, cases));
+    model_en = 1'b0;
+    @(posedge sys_clk);
+    stop_req <= 1'b1;
+    wait (gated === 1'b1);
+    src_cycles(4);
+    sys_period = SysPeriod;
+    @(posedge sys_clk);
+    stop_req <= 1'b0;
+    wait (gated === 1'b0);
   endtask
 
   // SEQUENCE
@@ -573,6 +600,9 @@ module shp_clkdiv_tb;
     out_rise_q   = 0.0;
     out_fall_q   = 0.0;
     div          = DIV_W'(1);
+    div_tag      = 1'b0;
+    target       = DIV_W'(1);
+    model_en     = 1'b0;
     stop_req     = 1'b1;
     throttle     = 1'b0;
     model_rst_n  = 1'b1;
@@ -604,8 +634,10 @@ module shp_clkdiv_tb;
     test_short_run(1'b0);
     test_short_run(1'b1);
     $display("%0.1f ns: divider target changed and changed back", $realtime);
-    test_change_back(FastSrc);
-    test_change_back(SlowSrc);
+    test_change_back(FastSrc, SysPeriod, 5);
+    test_change_back(SlowSrc, SysPeriod, 5);
+    test_change_back(FastSrc, RefPeriod, 33);
+    test_change_back(FastSrc, RoBootPeriod, 64);
     $display("%0.1f ns: throttle at the highest OPP", $realtime);
     test_throttle(FastSrc, "opp7");
     $display("%0.1f ns: throttle at the lowest OPP", $realtime);

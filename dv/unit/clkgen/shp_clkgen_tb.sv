@@ -431,6 +431,98 @@ module shp_clkgen_tb;
     check_slice(C_CL0_MEM, "pair on PLL1");
   endtask
 
+  // DIVIDER TARGET THAT MOVES AWAY AND BACK
+  // NOC runs on PLL2 at 450 MHz while sys_clk runs on the reference or on RO/32. Its divider
+  // target moves to another value for one to three sys_clk cycles and then back. From the first
+  // cycle the status reads idle for the returned target, every NOC period must be the target's.
+  bit      change_check_en;
+  int      change_errors;
+  realtime change_period;
+  realtime change_last_rise;
+
+  always @(posedge gen_clk[C_NOC]) begin
+    if (change_check_en && ($realtime - change_last_rise < change_period - 0.01
+                            || $realtime - change_last_rise > change_period + 0.01)) begin
+      change_errors++;
+    end
+    change_last_rise = $realtime;
+  end
+
+  task automatic change_back_on(input clk_src_e sys_src, input string what);
+    int      pairs    [4][2] = '{'{1, 64}, '{2, 33}, '{3, 16}, '{2, 5}};
+    int      base;
+    int      other;
+    int      cases;
+    int      failures;
+    realtime t0;
+    write_cfg(C_SYS, sys_src, 1);
+    wait_idle(C_SYS, 2000.0, what);
+    cases    = 0;
+    failures = 0;
+    foreach (pairs[p]) begin
+      base  = pairs[p][0];
+      other = pairs[p][1];
+      write_cfg(C_NOC, SRC_PLL2, base);
+      wait_idle(C_NOC, 2000.0, what);
+      for (int cycles = 1; cycles <= 3; cycles++) begin
+        for (int phase = 0; phase < 8; phase++) begin
+          @(posedge gen_clk[C_NOC]);
+          #(0.05 + real'(phase) * src_period(SRC_PLL2) * real'(base) / 8.0);
+          @(posedge sys_clk);
+          cfg.cfg_we  <= 1'b1;
+          cfg.cfg_idx <= CLK_IDX_W'(C_NOC);
+          cfg.cfg_src <= SRC_PLL2;
+          cfg.cfg_div <= DIV_W'(other);
+          sys_cycles(cycles);
+          cfg.cfg_div <= DIV_W'(base);
+          @(posedge sys_clk);
+          cfg.cfg_we <= 1'b0;
+
+          // The status reflects the returned target two sys_clk cycles after the write is taken
+          sys_cycles(2);
+          t0 = $realtime;
+          while (slice_stat[C_NOC].busy && $realtime - t0 < 2000.0) sys_cycles(1);
+          check(!slice_stat[C_NOC].busy, $sformatf("%s: NOC idle after the change back", what));
+          change_errors   = 0;
+          change_period   = src_period(SRC_PLL2) * real'(base);
+          change_check_en = 1'b1;
+          #(src_period(SRC_PLL2) * real'(2 * other + 4 * base + 16));
+          change_check_en = 1'b0;
+          cases++;
+          if (change_errors != 0) begin
+            failures++;
+            $error("%s: divide %0d to %0d for %0d sys_clk cycles and back, phase %0d: %0d periods off divide %0d after idle",
+                   what, base, other, cycles, phase, change_errors, base);
+          end
+        end
+      end
+    end
+    check(failures == 0, $sformatf("%s: %0d of %0d changes back ran another divider after idle",
+                                   what, failures, cases));
+  endtask
+
+  task automatic set_ro_div(input int n);
+    @(posedge ref_clk);
+    ro_div <= RO_DIV_W'(n);
+    repeat (3) @(posedge ref_clk);
+    wait (ro_div_reloaded === 1'b1);
+    repeat (4) @(posedge ref_clk);
+  endtask
+
+  task automatic test_change_back();
+    logic [RO_DIV_W-1:0] ro_div_before;
+    ro_div_before = ro_div;
+    set_ro_div(32);
+    change_back_on(SRC_RO, "change back, sys_clk on RO/32");
+    change_back_on(SRC_REF, "change back, sys_clk on REF");
+    write_cfg(C_SYS, SRC_RO, 1);
+    wait_idle(C_SYS, 2000.0, "change back, sys_clk returned to RO");
+    set_ro_div(int'(ro_div_before));
+    write_cfg(C_NOC, SRC_PLL2, 3);
+    wait_idle(C_NOC, 2000.0, "change back, NOC returned to PLL2/3");
+    check_slice(C_NOC, "change back done");
+  endtask
+
   task automatic test_park_failover();
     @(posedge sys_clk);
     park[C_NOC] <= 1'b1;
@@ -1225,6 +1317,8 @@ module shp_clkgen_tb;
     test_run_domains();
     announce("switch");
     test_switch();
+    announce("change_back");
+    test_change_back();
     announce("park_failover");
     test_park_failover();
     announce("dead_source");
