@@ -4,6 +4,7 @@
 module shp_pd_formal_sim;
 
   import shp_pkg::*;
+  import shp_unit_pkg::*;
 
   localparam int unsigned N = 4;
 
@@ -19,10 +20,10 @@ module shp_pd_formal_sim;
   end
 
   // HARNESS
-  pd_req_t fw_req;
-  pd_req_t aon_req;
-  req_src_e aon_src;
-  logic hot;
+  pd_req_t fw_req = '0;
+  pd_req_t aon_req = '0;
+  req_src_e aon_src = REQ_BOOT;
+  logic hot = 1'b0;
   logic mode_busy;
   logic [2:0] rush_limit;
   logic us_tick;
@@ -67,15 +68,6 @@ module shp_pd_formal_sim;
   // the controller outputs after a random delay and now and then take any
   // value. RUSH_LIMIT stays at 2 for the first half of the run, where the
   // fixed-limit property applies.
-  function automatic pd_req_t random_request();
-    pd_req_t req;
-    req           = '0;
-    req.valid     = 1'b1;
-    req.power_off = 1'($urandom_range(1));
-    req.exact     = $urandom_range(7) == 0;
-    req.mask      = dom_vec_t'($urandom_range(15));
-    return req;
-  endfunction
 
   // a model output moves to its target with probability 1/3, or to any value with 1/400
   function automatic logic follow(logic current, logic target);
@@ -85,17 +77,9 @@ module shp_pd_formal_sim;
     return ($urandom_range(2) == 0) ? target : current;
   endfunction
 
-  logic fw_answered;
-  logic aon_answered;
-  logic fw_rest;
-  logic aon_rest;
-  int unsigned hot_left;
+  power_requests requests = new(60, 150, 1000, 200);
 
   initial begin
-    fw_req       = '0;
-    aon_req      = '0;
-    aon_src      = REQ_BOOT;
-    hot          = 1'b0;
     mode_busy    = 1'b0;
     rush_limit   = 3'd2;
     us_tick      = 1'b0;
@@ -111,47 +95,11 @@ module shp_pd_formal_sim;
     p_denied     = '0;
     ret_en       = '0;
     sram_off     = '0;
-    fw_answered  = 1'b0;
-    aon_answered = 1'b0;
-    fw_rest      = 1'b0;
-    aon_rest     = 1'b0;
-    hot_left     = 0;
     void'($value$plusargs("CYCLES=%d", cycles));
   end
 
   always @(negedge clk) begin
-    // requesters drop a request in the cycle after its answer and rest a cycle
-    if (fw_answered) begin
-      fw_req.valid = 1'b0;
-      fw_rest      = 1'b1;
-    end else if (!fw_req.valid) begin
-      if (fw_rest) begin
-        fw_rest = 1'b0;
-      end else if ($urandom_range(59) == 0) begin
-        fw_req = random_request();
-      end
-    end
-    if (aon_answered) begin
-      aon_req.valid = 1'b0;
-      aon_rest      = 1'b1;
-    end else if (!aon_req.valid) begin
-      if (aon_rest) begin
-        aon_rest = 1'b0;
-      end else if ($urandom_range(149) == 0) begin
-        aon_req = random_request();
-        aon_src = req_src_e'($urandom_range(3));
-      end
-    end
-    fw_answered  = fw_req.valid && u_harness.fw_rsp.done;
-    aon_answered = aon_req.valid && u_harness.aon_rsp.done;
-
-    if (hot_left != 0) begin
-      hot_left--;
-      hot = hot_left != 0;
-    end else if ($urandom_range(999) == 0) begin
-      hot      = 1'b1;
-      hot_left = $urandom_range(1, 200);
-    end
+    requests.step(u_harness.fw_rsp.done, u_harness.aon_rsp.done, fw_req, aon_req, aon_src, hot);
     mode_busy = $urandom_range(19) == 0;
     us_tick   = $urandom_range(49) == 0;
     if (cycle > longint'(cycles / 2) && $urandom_range(299) == 0) begin

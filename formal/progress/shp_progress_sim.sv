@@ -4,6 +4,7 @@
 module shp_progress_sim;
 
   import shp_pkg::*;
+  import shp_unit_pkg::*;
 
   localparam int unsigned N = 4;
 
@@ -23,10 +24,10 @@ module shp_progress_sim;
   end
 
   // HARNESS
-  pd_req_t fw_req;
-  pd_req_t aon_req;
-  req_src_e aon_src;
-  logic hot;
+  pd_req_t fw_req = '0;
+  pd_req_t aon_req = '0;
+  req_src_e aon_src = REQ_BOOT;
+  logic hot = 1'b0;
   logic [2:0] rush_limit;
   logic [N-1:0] ret_en;
   logic [N-1:0] sram_off;
@@ -58,28 +59,10 @@ module shp_progress_sim;
   // Requests are rare enough that most targets stay put past the bound. The
   // models answer at random within 4 cycles, and in slow phases only on the
   // fourth.
-  function automatic pd_req_t random_request();
-    pd_req_t req;
-    req           = '0;
-    req.valid     = 1'b1;
-    req.power_off = 1'($urandom_range(1));
-    req.exact     = $urandom_range(7) == 0;
-    req.mask      = dom_vec_t'($urandom_range(15));
-    return req;
-  endfunction
-
-  int unsigned fw_gap;
-  logic fw_answered;
-  logic aon_answered;
-  int unsigned aon_gap;
-  int unsigned hot_left;
-  logic slow;
+  power_requests requests = new(300, 700, 2000, 400);
+  logic          slow;
 
   initial begin
-    fw_req       = '0;
-    aon_req      = '0;
-    aon_src      = REQ_BOOT;
-    hot          = 1'b0;
     rush_limit   = 3'd4;
     ret_en       = '0;
     sram_off     = '0;
@@ -89,50 +72,12 @@ module shp_progress_sim;
     rst_move     = '0;
     dev_move     = '0;
     p_move       = 1'b0;
-    fw_gap       = 0;
-    fw_answered  = 1'b0;
-    aon_answered = 1'b0;
-    aon_gap      = 0;
-    hot_left     = 0;
     slow         = 1'b0;
     void'($value$plusargs("CYCLES=%d", cycles));
   end
 
   always @(negedge clk) begin
-    // requesters drop a request in the cycle after its answer and rest a cycle
-    if (fw_answered) begin
-      fw_req.valid = 1'b0;
-      fw_gap       = 1;
-    end else if (!fw_req.valid) begin
-      if (fw_gap != 0) begin
-        fw_gap--;
-      end else if ($urandom_range(299) == 0) begin
-        fw_req = random_request();
-      end
-    end
-    if (aon_answered) begin
-      aon_req.valid = 1'b0;
-      aon_gap       = 1;
-    end else if (!aon_req.valid) begin
-      if (aon_gap != 0) begin
-        aon_gap--;
-      end else if ($urandom_range(699) == 0) begin
-        aon_req = random_request();
-        aon_src = req_src_e'($urandom_range(3));
-      end
-    end
-
-    fw_answered  = fw_req.valid && u_harness.fw_rsp.done;
-    aon_answered = aon_req.valid && u_harness.aon_rsp.done;
-
-    // hot shutdown pulses
-    if (hot_left != 0) begin
-      hot_left--;
-      hot = hot_left != 0;
-    end else if ($urandom_range(1999) == 0) begin
-      hot      = 1'b1;
-      hot_left = $urandom_range(1, 400);
-    end
+    requests.step(u_harness.fw_rsp.done, u_harness.aon_rsp.done, fw_req, aon_req, aon_src, hot);
 
     if ($urandom_range(499) == 0) begin
       rush_limit = 3'($urandom_range(1, 7));

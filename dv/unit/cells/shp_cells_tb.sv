@@ -3,16 +3,7 @@
 
 module shp_cells_tb;
 
-  int errors;
-  int checks;
-
-  task automatic check(input bit cond, input string msg);
-    checks++;
-    if (!cond) begin
-      errors++;
-      $error("check failed: %s", msg);
-    end
-  endtask
+  import shp_unit_pkg::*;
 
   // CLOCKS
   logic fast_clk;
@@ -405,8 +396,7 @@ module shp_cells_tb;
       check(comb_out_n === (i == 7), $sformatf("reset combiner output for inputs %03b", i));
     end
 
-    if (errors == 0 && checks > 0) $display("TEST PASSED shp_cells_tb (%0d checks)", checks);
-    else $display("TEST FAILED shp_cells_tb (%0d errors)", errors);
+    report("shp_cells_tb");
     $finish;
   end
 

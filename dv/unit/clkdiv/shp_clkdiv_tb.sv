@@ -3,6 +3,7 @@
 
 module shp_clkdiv_tb;
   import shp_pkg::*;
+  import shp_unit_pkg::*;
 
   localparam realtime SysPeriod = 2.222;  // 450 MHz
   localparam realtime RefPeriod = 10.0;  // sys_clk on the reference
@@ -11,17 +12,6 @@ module shp_clkdiv_tb;
   localparam realtime SlowSrc = 10.0;  // COMPUTE PLL at its lowest OPP
   localparam int unsigned SampleToThrottle = 2;  // sys_clk stages from the crit sample
   localparam int unsigned ThrottleLimit = 16;
-
-  int errors;
-  int checks;
-
-  task automatic check(input bit cond, input string msg);
-    checks++;
-    if (!cond) begin
-      errors++;
-      $error("check failed: %s", msg);
-    end
-  endtask
 
   // CLOCKS
   // The sys_clk phase is moved between cases by sys_shift, which never lands a sys_clk edge on a
@@ -643,11 +633,7 @@ module shp_clkdiv_tb;
     $display("%0.1f ns: throttle at the lowest OPP", $realtime);
     test_throttle(SlowSrc, "opp0");
 
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED clkdiv (%0d checks)", checks);
-    end else begin
-      $display("TEST FAILED clkdiv (%0d errors)", errors + (checks == 0));
-    end
+    report("clkdiv");
     $finish;
   end
 

@@ -3,20 +3,10 @@
 
 module shp_clkgen_tb;
   import shp_pkg::*;
+  import shp_unit_pkg::*;
 
   localparam int unsigned NumOut = NUM_CLOCKS + 1;  // generated clocks and the RO pre-divider
   localparam int unsigned RoOut = NUM_CLOCKS;
-
-  int errors;
-  int checks;
-
-  task automatic check(input bit cond, input string msg);
-    checks++;
-    if (!cond) begin
-      errors++;
-      $error("check failed: %s", msg);
-    end
-  endtask
 
   // SOURCE CLOCKS
   // A stopped source finishes its current phase and then holds the stop level.
@@ -1347,11 +1337,7 @@ module shp_clkgen_tb;
     test_throttle_applied();
 
     check(pulse_violations == 0, $sformatf("%0d pulse-width violations", pulse_violations));
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED clkgen (%0d checks)", checks);
-    end else begin
-      $display("TEST FAILED clkgen (%0d errors)", errors + (checks == 0));
-    end
+    report("clkgen");
     $finish;
   end
 

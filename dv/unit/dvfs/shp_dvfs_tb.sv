@@ -4,31 +4,14 @@
 module shp_dvfs_tb;
 
   import shp_pkg::*;
+  import shp_unit_pkg::*;
 
   localparam int NumC = NUM_CLOCKS;
   localparam int Compute = 0;
   localparam int Noc = 1;
   localparam int Soc = 2;
 
-  int errors;
-  int checks;
   longint cycle;
-
-  task automatic fail(input string msg);
-    errors++;
-    if (errors < 30) $error("check failed at cycle %0d: %s", cycle, msg);
-  endtask
-
-  task automatic check(input bit cond, input string msg);
-    checks++;
-    if (!cond) fail(msg);
-  endtask
-
-  // The checks made every cycle count here and format their message only on a failure
-  function automatic bit failed(input bit cond);
-    checks++;
-    return !cond;
-  endfunction
 
   // CLOCK, RESET, MICROSECOND TICK
   logic clk;
@@ -1013,8 +996,9 @@ module shp_dvfs_tb;
 
   // MAIN
   initial begin
-    errors = 0;
-    checks = 0;
+    errors      = 0;
+    checks      = 0;
+    shown_limit = 30;
     cycle = 0;
     tick_count = 0;
     us_tick = 1'b0;
@@ -1068,9 +1052,7 @@ module shp_dvfs_tb;
     test_off_park_code();
     test_off_exit_without_pll();
 
-    if (checks == 0) errors++;
-    if (errors == 0) $display("TEST PASSED shp_dvfs_tb (%0d checks)", checks);
-    else $display("TEST FAILED shp_dvfs_tb (%0d errors)", errors);
+    report("shp_dvfs_tb");
     $finish;
   end
 

@@ -3,9 +3,7 @@
 
 module shp_lpi_tb;
   import shp_pkg::*;
-
-  int errors;
-  int checks;
+  import shp_unit_pkg::*;
 
   // CLOCKS AND TICK
   localparam int unsigned TickCycles = 40;
@@ -195,14 +193,6 @@ module shp_lpi_tb;
   localparam int SelPreq = 7;
 
   class lpi_steps;
-    static task check(input bit cond, input string msg);
-      checks++;
-      if (!cond) begin
-        errors++;
-        $error("check failed: %s", msg);
-      end
-    endtask
-
     static task step(input int n);
       repeat (n) @(posedge clk);
       @(negedge clk);
@@ -287,10 +277,6 @@ module shp_lpi_tb;
       step(3);
     endtask
   endclass
-
-  task automatic check(input bit cond, input string msg);
-    lpi_steps::check(cond, msg);
-  endtask
 
   task automatic step(input int n);
     lpi_steps::step(n);
@@ -692,11 +678,7 @@ module shp_lpi_tb;
       check(dev_violations[d] == 0, $sformatf("device %0d saw no protocol error", d));
     end
 
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED shp_lpi_tb (%0d checks)", checks);
-    end else begin
-      $display("TEST FAILED shp_lpi_tb (%0d errors)", errors);
-    end
+    report("shp_lpi_tb");
     $finish;
   end
 

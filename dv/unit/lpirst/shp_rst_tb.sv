@@ -3,17 +3,7 @@
 
 module shp_rst_tb;
   import shp_pkg::*;
-
-  int errors;
-  int checks;
-
-  task automatic check(input bit cond, input string msg);
-    checks++;
-    if (!cond) begin
-      errors++;
-      $error("check failed: %s", msg);
-    end
-  endtask
+  import shp_unit_pkg::*;
 
   // CLOCKS
   localparam realtime SysPeriod = 2.2;
@@ -661,11 +651,7 @@ module shp_rst_tb;
     check(rise_time[R_DMA] > rise_time[R_MGMT], "DMA released by its own extender afterwards");
     check(chain_errs == 1, "no second chain error");
 
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED shp_rst_tb (%0d checks)", checks);
-    end else begin
-      $display("TEST FAILED shp_rst_tb (%0d errors)", errors);
-    end
+    report("shp_rst_tb");
     $finish;
   end
 

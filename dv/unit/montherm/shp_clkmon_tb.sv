@@ -4,22 +4,12 @@
 module shp_clkmon_tb;
 
   import shp_pkg::*;
+  import shp_unit_pkg::*;
 
   localparam int NumM = NUM_METERS;
   localparam int Window = 200;  // ref cycles
   localparam realtime WindowNs = 2000.0;
   localparam realtime Latency = 100.0;  // result crossing and pipeline
-
-  int errors;
-  int checks;
-
-  task automatic check(input bit cond, input string msg);
-    checks++;
-    if (!cond) begin
-      errors++;
-      if (errors < 30) $display("%t ERROR: check failed: %s", $realtime, msg);
-    end
-  endtask
 
   // SOURCES
   logic ref_clk;
@@ -518,6 +508,8 @@ module shp_clkmon_tb;
   endtask
 
   initial begin
+    run_on      = 1'b1;
+    shown_limit = 30;
     for (int g = 0; g < NUM_GEN_MON; g++) begin
       real_src[g] = SRC_RO;
       real_div[g] = 1;
@@ -532,11 +524,8 @@ module shp_clkmon_tb;
     test_core_reset();
     test_ref_loss_core_reset();
     test_saturation();
-    if (errors == 0 && checks > 0) $display("TEST PASSED shp_clkmon_tb (%0d checks)", checks);
-    else begin
-      $display("TEST FAILED shp_clkmon_tb (%0d errors)", errors);
-      $fatal(1);
-    end
+    report("shp_clkmon_tb");
+    if (!passed()) $fatal(1);
     $finish;
   end
 

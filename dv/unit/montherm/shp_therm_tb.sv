@@ -4,28 +4,10 @@
 module shp_therm_tb;
 
   import shp_pkg::*;
+  import shp_unit_pkg::*;
 
   localparam int NumS = NUM_SENSORS;
   localparam int NumR = NUM_RAILS;
-
-  int errors;
-  int checks;
-
-  task automatic fail(input string msg);
-    errors++;
-    if (errors < 20) $display("%t ERROR: check failed: %s", $realtime, msg);
-  endtask
-
-  task automatic check(input bit cond, input string msg);
-    checks++;
-    if (!cond) fail(msg);
-  endtask
-
-  // The checks made every cycle count here and format their message only on a failure
-  function automatic bit failed(input bit cond);
-    checks++;
-    return !cond;
-  endfunction
 
   // CLOCK AND RESET
   logic clk;
@@ -470,6 +452,8 @@ module shp_therm_tb;
   endtask
 
   initial begin
+    run_on      = 1'b1;
+    shown_limit = 20;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n = 1'b0;
@@ -480,11 +464,8 @@ module shp_therm_tb;
     default_cfg();
     directed();
     for (int run = 0; run < 6; run++) random_run(4000);
-    if (errors == 0 && checks > 0) $display("TEST PASSED shp_therm_tb (%0d checks)", checks);
-    else begin
-      $display("TEST FAILED shp_therm_tb (%0d errors)", errors);
-      $fatal(1);
-    end
+    report("shp_therm_tb");
+    if (!passed()) $fatal(1);
     $finish;
   end
 

@@ -1,5 +1,6 @@
 +incdir+${SHP_ROOT}/rtl/pkg
 ${SHP_ROOT}/rtl/pkg/shp_pkg.sv
+${SHP_ROOT}/dv/unit/shp_unit_pkg.sv
 ${SHP_ROOT}/rtl/cells/shp_sync_2ff.sv
 ${SHP_ROOT}/rtl/cells/shp_pulse_sync.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_sync.sv

@@ -4,6 +4,7 @@
 module shp_pd_budget;
 
   import shp_pkg::*;
+  import shp_unit_pkg::*;
 
   localparam int N = NUM_DOMAINS;
   localparam int Cl = 3;  // the cluster under test
@@ -18,17 +19,6 @@ module shp_pd_budget;
   localparam realtime SysPeriod = 1000.0 / 450.0;
   localparam realtime RefPeriod = 10.0;
   localparam realtime PllPeriod = 2.21;
-
-  int errors;
-  int checks;
-
-  function automatic void check(input bit cond, input string msg);
-    checks++;
-    if (!cond) begin
-      errors++;
-      $error("check failed: %s", msg);
-    end
-  endfunction
 
   // CLOCKS
   logic sys_clk;
@@ -582,11 +572,7 @@ module shp_pd_budget;
                  src_names[s], save_names[r], worst_up[s][r], worst_down[s][r]);
       end
     end
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED shp_pd_budget (%0d checks)", checks);
-    end else begin
-      $display("TEST FAILED shp_pd_budget (%0d errors)", errors);
-    end
+    report("shp_pd_budget");
     $finish;
   end
 

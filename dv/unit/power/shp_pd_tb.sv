@@ -4,6 +4,7 @@
 module shp_pd_tb;
 
   import shp_pkg::*;
+  import shp_unit_pkg::*;
 
   localparam int N = NUM_DOMAINS;
   localparam int UsTickCycles = 20;
@@ -11,17 +12,6 @@ module shp_pd_tb;
   localparam int ApbCycles = 3;  // setup to request valid in the register block
   localparam int UpBudget = 48;
   localparam int DownBudget = 32;
-
-  int errors;
-  int checks;
-
-  function automatic void check(input bit cond, input string msg);
-    checks++;
-    if (!cond) begin
-      errors++;
-      $error("check failed: %s", msg);
-    end
-  endfunction
 
   // CLOCK AND RESET
   logic   clk;
@@ -1229,11 +1219,7 @@ module shp_pd_tb;
     test_hot_from_forced_stop();
     test_reset_mid_traffic();
 
-    if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED shp_pd_tb (%0d checks)", checks);
-    end else begin
-      $display("TEST FAILED shp_pd_tb (%0d errors)", errors);
-    end
+    report("shp_pd_tb");
     $finish;
   end
 

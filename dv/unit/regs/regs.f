@@ -1,5 +1,6 @@
 +incdir+${SHP_ROOT}/rtl/pkg
 ${SHP_ROOT}/rtl/pkg/shp_pkg.sv
+${SHP_ROOT}/dv/unit/shp_unit_pkg.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs_pkg.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_pkg.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_events.sv

@@ -4,17 +4,7 @@
 module shp_aon_tb;
 
   import shp_pkg::*;
-
-  int errors;
-  int checks;
-
-  task automatic check(input bit cond, input string msg);
-    checks++;
-    if (!cond) begin
-      errors++;
-      $error("check failed: %s", msg);
-    end
-  endtask
+  import shp_unit_pkg::*;
 
   // CLOCKS AND RESETS
   logic ref_clk;
@@ -1748,9 +1738,7 @@ module shp_aon_tb;
     errors += monitor_errors;
     check(entry_writes > 30, $sformatf("accepted entry writes seen by the busy check (%0d)",
                                        entry_writes));
-    if (checks == 0) errors++;
-    if (errors == 0) $display("TEST PASSED aon (%0d checks)", checks);
-    else $display("TEST FAILED aon (%0d errors)", errors);
+    report("aon");
     $finish;
   end
 

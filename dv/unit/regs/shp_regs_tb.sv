@@ -4,17 +4,7 @@
 module shp_regs_tb;
 
   import shp_pkg::*;
-
-  int errors;
-  int checks;
-
-  task automatic check(input bit cond, input string msg);
-    checks++;
-    if (!cond) begin
-      errors++;
-      $error("check failed: %s", msg);
-    end
-  endtask
+  import shp_unit_pkg::*;
 
   // CLOCK AND RESET
   logic clk;
@@ -1134,9 +1124,7 @@ module shp_regs_tb;
     test_lock();
     test_reset_during_transfer();
 
-    if (checks == 0) errors++;
-    if (errors == 0) $display("TEST PASSED regs (%0d checks)", checks);
-    else $display("TEST FAILED regs (%0d errors)", errors);
+    report("regs");
     $finish;
   end
 
