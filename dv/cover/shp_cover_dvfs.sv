@@ -35,4 +35,7 @@ module shp_cover_dvfs
   `SHP_COVER(AbortVregTimeout_C, err_evt_i && err_i.vreg_timeout, clk_i, rst_ni)
   `SHP_COVER(AbortRefused_C, err_evt_i && err_i.refused, clk_i, rst_ni)
 
+  // A refusal raises REFUSED and every abort raises its cause, so no error event is empty
+  `SHP_ASSERT(ErrorHasFlag_A, err_evt_i |-> err_i != '0, clk_i, rst_ni)
+
 endmodule

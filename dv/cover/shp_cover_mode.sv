@@ -67,10 +67,14 @@ module shp_cover_mode
              rst_ni)
   `SHP_COVER(OffAbortDeny_C, new_abort && kind_i == MODE_OFF && abort_i == AbortDeny, clk_i,
              rst_ni)
-  `SHP_COVER(OffAbortRefused_C, new_abort && kind_i == MODE_OFF && abort_i == AbortRefused, clk_i,
-             rst_ni)
   `SHP_COVER(OffAbortWarm_C, new_abort && kind_i == MODE_OFF && abort_i == AbortWarm, clk_i,
              rst_ni)
+
+  // An OFF entry asks for every domain off from the mode source. The SYSTEM_OFF row accepts that
+  // and no parent check can fail, so the scheduler refuses it only under a hot shutdown, which
+  // reaches the FSM no later than the answer and takes precedence there.
+  `SHP_ASSERT(OffNeverRefused_A, !(new_abort && kind_i == MODE_OFF && abort_i == AbortRefused),
+              clk_i, rst_ni)
 
   // HOT SHUTDOWN
   `SHP_COVER(HotFromIdle_C, hot_idle_i, clk_i, rst_ni)
