@@ -505,11 +505,6 @@ module shp_aon_mode
                   if (hot_any) begin
                     requested_q <= MODE_OFF;
                     state_q     <= ModeHotWait;
-                  end else if (!req_accepted_i) begin
-                    if (!abort_pend_q && cause == ABORT_NONE) abort_q <= ABORT_REFUSED;
-                    requested_q <= MODE_ACTIVE;
-                    evt_q       <= 1'b1;
-                    state_q     <= ModeActive;
                   end else if (abort_pend_q || cause != ABORT_NONE) begin
                     requested_q <= MODE_ACTIVE;
                     state_q     <= ModeOffAllOn;
@@ -715,6 +710,10 @@ module shp_aon_mode
   assign evt_o = evt_q;
 
   // ASSERTIONS
+  // The all-off request of an OFF entry passes every check of the scheduler, and a hot shutdown,
+  // the only refusal, is seen here no later than the answer
+  `SHP_ASSERT(OffRequestAccepted_A, state_q == ModeOffReq && req_valid_q && req_done_i && !hot_any
+              |-> req_accepted_i, clk_i, rst_ni)
   `SHP_ASSERT(ReqHeldUntilDone_A, req_valid_o && !req_done_i |=> req_valid_o && $stable(req_o),
               clk_i, rst_ni)
   `SHP_ASSERT(ParkRisesOnlyUnparked_A, $rose(pll_park_o) |-> !$past(parked_i), clk_i, rst_ni)

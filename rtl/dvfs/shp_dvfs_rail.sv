@@ -731,7 +731,7 @@ module shp_dvfs_rail
   `SHP_ASSERT_KNOWN(OutputsKnown_A, {pll_en_o, pll_cfg_o, vreg_req_o, vreg_code_o, park_o, pll_sel_o
                     }, clk_i, rst_ni)
   `SHP_COVER(Abort_C, err_evt_o && err_o != '0, clk_i, rst_ni)
-  `SHP_COVER(Refused_C, err_evt_o && err_o == '0, clk_i, rst_ni)
+  `SHP_COVER(Refused_C, err_evt_o && err_o.refused, clk_i, rst_ni)
   `SHP_COVER(Done_C, done_evt_o, clk_i, rst_ni)
   `SHP_COVER(SwitchTimeout_C, err_evt_o && err_o.switch_timeout, clk_i, rst_ni)
   `SHP_COVER(OffParked_C, off_o, clk_i, rst_ni)
