@@ -627,8 +627,9 @@ throttle found the cases below.
      - The divider takes a value only after seven equal samples in its
        synchronizer, so a value that moves away and back is replaced there
        before it can be taken. This holds while four undivided periods
-       exceed three ``sys_clk`` periods. A tag on each target, echoed by the
-       divider, would close it at any ratio but needs a slice port.
+       exceed three ``sys_clk`` periods. Row K5 closes it at any ratio with
+       a tag on each value, echoed by the divider, which needed no slice
+       port.
      - divider unit test ``test_change_back`` (450 and 100 MHz sources, 24
        phases, 1 to 18 cycles), which failed 12 of 168 and 14 of 432 cases
        before the fix
@@ -672,6 +673,25 @@ throttle found the cases below.
      - clock generator ``test_throttle_applied`` (dividers 1, 2, 3, 7, 16
        and 64, PLL at 450 and 100 MHz, 8 crit phases each, all 16 COMPUTE
        clocks); divider unit figures ``throttle_applied_*``
+   * - K5
+     - With SYS on RO/32 and NOC on PLL2 at 450 MHz, CLK_CFG[NOC] moves the
+       divider from 1 to 64 and back within one ``sys_clk`` cycle. The
+       divider sees 64 for 14 undivided cycles and takes it, while the
+       read-back of the synchronizer is still two ``sys_clk`` cycles behind.
+       The status reads idle for the returned 1 for one cycle, and a period
+       of 64 ends after it. The seven-sample rule of K1 holds only while four
+       undivided periods exceed three ``sys_clk`` periods.
+     - medium
+     - Each divider value goes out with a tag that flips with every new
+       value, and the sequencer holds both until the divider echoes them.
+       Idle means the divider has echoed the target's value and tag, at any
+       clock ratio. The seven-sample rule and the read-back of the
+       synchronizer are removed, and the divider takes a value after two
+       equal samples.
+     - clock generator unit test ``test_change_back``, which failed 9 of 96
+       cases with SYS on RO/32 before the fix (1 to 64 at every phase, 2 to
+       33 at one); divider unit test ``test_change_back``; formal pulse-width
+       proof with the value and tag free (``make formal``)
 
 Layout
 ------
@@ -762,3 +782,74 @@ slice source against sys_clk found the faults below.
        against sys_clk before every request, and each point runs at 12
        phases.
      - overhead bench ``pdbench`` (41 at the worst phase with a restore)
+
+Corner tests and cover points
+-----------------------------
+
+Corner tests written from the specification, a review of the cover points
+that no run had hit, and the meet list under Verilator found the cases
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Firmware leaves IDLE with an ACTIVE write and then writes IDLE again,
+       and the acknowledge of the entry reaches ``sys_clk`` before the
+       SYS_MODE event of the exit. The event of the earlier transition ends
+       the hold of row S2, so a PD_REQ write that follows the entry is
+       refused only if the busy level of the new entry has crossed before
+       it is picked.
+     - medium
+     - A SYS_MODE event ends the hold only once the hold has lasted
+       MODE_HOLD_MIN (8) ``sys_clk`` cycles. An earlier event is kept and
+       ends it then. The busy level seen still ends it at once.
+     - register unit bench ``test_mode_requests`` (an event 0 to 2 cycles
+       after the acknowledge with the busy level 6 cycles late, which fails
+       on the old hold); top-level test ``corner_mode_hold``
+   * - T2
+     - The refusal arm of OFF_REQ in the mode FSM can never run. The OFF
+       request asks for every domain off from REQ_MODE, which passes the
+       parent check and the SYSTEM_OFF row, and the only refusal, a hot
+       shutdown, reaches the FSM no later than the answer and takes the hot
+       path first. Its cover point could not be hit.
+     - low
+     - The arm is removed. ``OffRequestAccepted_A`` in shp_aon_mode, and
+       ``OffNeverRefused_A`` in the mode cover bind, take its place.
+     - the two assertions, in every top-level run with the cover binds
+   * - T3
+     - A single held-off report after a parent fault. Both held-off cover
+       points read the pending bit of the report, which is already clear in
+       the cycle the report is sent, so they missed a report with no second
+       held child.
+     - low (cover point)
+     - ``shp_cover_sched.HeldOffReport_C`` and
+       ``shp_pd_sched.HeldOffReported_C`` fire in the cycle the report is
+       sent (``|held_send``).
+     - ``corner_held_off`` (one held child), ``corner_held_off_shared``
+       (two)
+   * - T4
+     - The DVFS rail's own ``Refused_C`` asked for an error event with
+       every DVFS_ERR flag clear, which never happens, because a refused
+       relock sets REFUSED.
+     - low (cover point)
+     - The point reads ``err_evt_o && err_o.refused``. The cover bind
+       asserts ``ErrorHasFlag_A``.
+     - ``dvfs_noc_relock_memctl`` (MEMCTL_PHY on PLL2/2, OPP_REQ[NOC] = 7
+       refused)
+   * - T5
+     - The meet tests stopped advancing under Verilator. The APB master of
+       the testbench waited for a request with an ``iff`` edge, and
+       Verilator committed that process's nonblocking assignments only on
+       such edges. The follow-on write runs with its request flag low, so
+       PENABLE never rose and PREADY never came.
+     - medium (testbench)
+     - The master waits for a request on plain clock edges. The design is
+       unchanged.
+     - the meet list under Verilator (``make test``)

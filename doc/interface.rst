@@ -542,6 +542,14 @@ state. The rules that span units are collected here.
        acceptance of the SYS_MODE write until the mode FSM is back in
        ACTIVE; a refused SYS_MODE write, or ACTIVE written in ACTIVE,
        refuses nothing
+   * - target vector
+     - PD_REQ_SET or PD_REQ_CLR from the rise of the hot shutdown until the
+       cold reset that ends the hot path
+     - refused (PD_ERR.STATE, SRC firmware, DOMAIN 31), no target changes
+       and no domain moves; the hot shutdown flag of shp_therm holds until
+       the core reset, and the mode FSM stays busy through the hot path. A
+       request picked before the hot request is applied follows the first
+       row
    * - W1C flags
      - an event and a firmware clear of the same bit in one cycle
      - the event wins and the bit stays set
@@ -1194,11 +1202,17 @@ Modes
 At the start of every entry the FSM takes a snapshot and keeps its target as
 the *pre-entry targets*. IDLE_MASK and SLEEP_MASK are read at that moment
 only, so a later write affects the next entry. An exit restores the
-pre-entry targets. In an OFF exit, or an aborted OFF entry, a domain that
-was off in the pre-entry targets ramps for ALL_ON only if it is granted a
-rush token before OFF_RESTORE turns its target off again. Otherwise it
-stays OFF and moves no pin. Which of these domains ramp depends on the
-token order and is left free. ``mode_busy_o`` is 1 while the FSM is outside ACTIVE and
+pre-entry targets. An OFF exit powers NOC up from OFF, so the release chain
+runs as a group power-up and waits for every member whose target is on,
+including one still in OFF waiting for its rush token. MGMT is released in
+the last stage and OFF_RESTORE follows that release, so every domain that is
+not held off ramps to NORMAL for ALL_ON, and those off in the pre-entry
+targets then power down again. After an aborted OFF entry NOC is usually
+still NORMAL, so no chain runs. A domain that was off in the pre-entry
+targets then ramps only if it is granted a rush token before OFF_RESTORE
+turns its target off again, and otherwise stays OFF and moves no pin. Which
+of these domains ramp depends on the token order and is left free.
+``mode_busy_o`` is 1 while the FSM is outside ACTIVE and
 the cold wait (the same states that record WAKE_CAUSE). It also rises with
 the acknowledge of an accepted SYS_MODE write of IDLE, SLEEP or OFF, one
 cycle before the FSM leaves ACTIVE, so it never drops between an exit and
@@ -1280,7 +1294,7 @@ for, and the SYS_MODE register reads the same value.
      - SLEEP, ACTIVE, EXIT
    * - OFF_REQ
      - request exact, mask 0 (SYSTEM_OFF)
-     - accepted: OFF_DOWN; refused: ACTIVE (abort REFUSED)
+     - accepted: OFF_DOWN (never refused, see `Aborts`_)
      - ACTIVE, OFF, ENTRY
    * - OFF_DOWN
      - none
@@ -1404,9 +1418,15 @@ follows, including a PD_REQ access whose setup phase is the first cycle
 after the SYS_MODE access, because shp_regs sets a hold in the cycle after
 the acknowledge reaches ``sys_clk``, one cycle before PREADY. The hold ends
 once the crossed ``mode_busy_o`` has been seen 1, after which the busy level
-alone decides. It also ends on a SYS_MODE event, for an entry aborted
-before its busy level could be seen on a slow ``sys_clk``. A refused
-SYS_MODE write, and ACTIVE written in ACTIVE, refuse nothing.
+alone decides. A SYS_MODE event also ends it, for an entry aborted before
+its busy level could be seen on a slow ``sys_clk``, but only once the hold
+has lasted MODE_HOLD_MIN (8) ``sys_clk`` cycles. An event that arrives
+sooner is kept and ends the hold then. The event of an earlier transition
+(the exit before the entry, or ACTIVE written in ACTIVE just before it) can
+reach ``sys_clk`` after the acknowledge of the entry, and the minimum keeps
+such an event from ending the hold before the busy level of the new entry
+has crossed. A refused SYS_MODE write, and ACTIVE written in ACTIVE, refuse
+nothing.
 
 A power request is taken again once the FSM is back in ACTIVE. The busy
 level falls on ``sys_clk`` before PREADY of a SYS_STAT read that shows
@@ -1485,8 +1505,8 @@ cancel rules (nearest safe state, never mid-sequence).
    * - OFF_REQ, first cycle
      - ACTIVE before the request is raised, nothing was changed
    * - OFF_REQ, later
-     - the request is answered first; accepted: OFF_ALL_ON and the rest of
-       the OFF exit; refused: ACTIVE
+     - the request is answered first, then OFF_ALL_ON and the rest of the
+       OFF exit
    * - OFF_DOWN
      - OFF_ALL_ON and the rest of the OFF exit
    * - OFF_PARK
@@ -1494,8 +1514,70 @@ cancel rules (nearest safe state, never mid-sequence).
        exit
 
 An aborted OFF entry returns like an OFF exit, because MGMT may already be
-in reset and must boot from BOOTROM. A refused entry request changes no
+in reset and must boot from BOOTROM. A refused SLEEP request changes no
 target, so that abort ends in ACTIVE at once.
+
+The OFF request is never refused. It asks for every domain off from
+REQ_MODE, so no parent check can fail and the SYSTEM_OFF row matches. The
+scheduler would refuse it only under a hot shutdown, and the hot level
+reaches the FSM no later than the answer, so the hot path is taken first.
+The assertion ``OffRequestAccepted_A`` of shp_aon_mode checks this, so a
+later change to the scheduler that makes the refusal possible fails at
+once.
+
+An aborted SLEEP or OFF entry changes the target of every domain of the set
+in one cycle, the cycle in which the scheduler writes the exit target
+(SLEEP_RESTORE, or OFF_ALL_ON). Each domain controller takes the new target
+at its next edge and ends its sequence by the cancel rules. That edge falls
+within these bounds after the abort's source edge at the pins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bound
+     - ``ref_clk`` cycles
+     - plus ``sys_clk`` cycles
+   * - earliest
+     - 1
+     - 7
+   * - latest
+     - 8
+     - 48
+
+The source edge is:
+
+- for a wake pin or host wake, the first rising edge after the entry write
+  was accepted;
+- for device activity, the edge that stops the channel of a domain of the
+  set while its QACTIVE (or PACTIVE bit 3) is high, that is QACCEPTn
+  falling (or PACCEPT rising), or QACTIVE rising on a channel that is
+  already stopped;
+- for a deny, the rise of QDENY (or PDENY) of the denying domain.
+
+The earliest bound is the two-flop synchronizer of the wake input, the
+request crossing (3 ``sys_clk`` cycles) and the scheduler pipeline (3
+cycles), with the controller's own edge. The latest bound adds the rest of
+the synchronizer and the count (4 ``ref_clk`` cycles), the FSM and request
+registers, a request that must first be answered in SLEEP_REQ or OFF_REQ
+(at most 15 cycles, and 2 ``ref_clk`` cycles back), the arbitration limit
+of 15 cycles and the deny collection and handshake. A controller
+therefore:
+
+- takes no forward step of its power-down (the quiesce request, ISO_EN,
+  SAVE or POWEROFF) after the latest bound. QREQn and the P-Channel pins
+  may follow the controller by up to 3 ``sys_clk`` cycles through shp_lpi;
+- takes no step back (ISO_OFF, QREQn high, PSTATE back to ON, or the
+  trickle switch of the full power-up) before the earliest bound;
+- stops in ISO_EN or SAVE only if it entered ISO_EN no more than 2 cycles
+  (3 with a retention save) before the earliest bound, because those
+  states last a fixed number of cycles and would otherwise have reached
+  POWEROFF.
+
+A domain whose power-down had not reached POWEROFF when the target reached
+it unwinds to NORMAL, and one past POWEROFF completes a full power-up, as
+the cancel rules state. An IDLE entry changes no target and a warm reset
+comes through the release chain, so neither has such a window. A refused
+entry moves no pin.
 
 A deny is a ``pd_deny_evt_i`` or ``lpi_denied_i`` pulse of a domain of the
 set, seen after SNAPSHOT. Both are ``sys_clk`` pulses, collected in
@@ -1553,11 +1635,13 @@ Resets
   again after the release, ahead of the boot's ALL_ON, so it is overridden.
 - A brownout or POR resets the FSM with the rest of the unit.
 - A warm reset (``warm_rst_i``, synchronized) sets SYS_MODE to ACTIVE. In
-  an IDLE state the FSM goes to IDLE_RUN at once, so the clocks restart and
-  the release chain of shp_rst, which waits for running clocks, can finish.
-  In a SLEEP or OFF entry it aborts the entry (ABORT WARM), and in SLEEP or
-  OFF it starts the exit. It is ignored during an exit and in the hot path,
-  and sets no WAKE_CAUSE bit.
+  an entry (SNAPSHOT, IDLE_QUIESCE, IDLE_STOP, SLEEP_REQ, SLEEP_DOWN,
+  OFF_REQ, OFF_DOWN, OFF_PARK) it aborts the entry with ABORT WARM and takes
+  the abort path of that state (`Aborts`_). In IDLE, SLEEP or OFF it starts
+  the exit. From an IDLE entry and from IDLE the FSM goes to IDLE_RUN at
+  once, so the clocks restart and the release chain of shp_rst, which waits
+  for running clocks, can finish. It is ignored during an exit and in the
+  hot path, and sets no WAKE_CAUSE bit.
 
 Ports
 ~~~~~
@@ -2227,6 +2311,13 @@ and it needs no token. The release chain in shp_rst skips it because its
 domain whose target is on (at the rise of hold-off with target on). When the
 ancestor leaves FAULT, on a retry, hold-off drops and the domain starts
 again on its own if its target is still on.
+
+Hold-off rises one cycle after the parent enters FAULT, so the held-off
+report always follows the parent's timeout event. After a parent faults
+while a child with its target on waits for it, PD_ERR reads DEP and TIMEOUT
+with DOMAIN the held child and SRC the source of the last accepted request.
+PD_STAT of the child reads OFF with TARGET 1, and its PD_DONE bit is set
+because it entered OFF. PD_TARGET is unchanged.
 
 Hot shutdown
 ~~~~~~~~~~~~
@@ -4086,42 +4177,82 @@ has a duty cycle of (N-1)/(2N), for example 1/3 at N = 3 and 31/63 at
 N = 63. For N = 1 the undivided clock passes through a clock gate with its
 own duty cycle.
 
-- The sequencer's divider crosses into the undivided clock through two
-  flops per bit. The divider takes it only at the reload point, the end of
-  its current output period, and only when the synchronizer has held the
-  same value for seven undivided cycles in a row.
-- From N = 1 to N >= 2, the last undivided pulse still passes and the first
-  divided period starts one undivided cycle later. From N >= 2 to N = 1, the
-  output stays low for one extra undivided cycle after the divided period.
-- The running divider returns to ``sys_clk`` the same way, and a divider
-  change is in flight (busy) until it reads back as requested.
+- The sequencer sends the divider a value together with a one-bit tag. It
+  flips the tag with every new value and holds both until the divider has
+  echoed them, so at most one value is in flight. A target that changes
+  again meanwhile goes out once the echo has come back.
+- Value and tag cross into the undivided clock through two flops per bit.
+  The divider takes them at the reload point, the end of its current output
+  period, once the synchronizer has shown the same value and tag on two
+  undivided cycles in a row. A stopped divider takes them at once. The
+  earliest take is on the fifth undivided edge after the sequencer edge
+  that sends the value.
+- The divider returns the value it runs and the tag it took with it. Both
+  change on the edge that starts the first period of the new value. They
+  cross back into the sequencer clock through two flops per bit, and the
+  echo counts once it reads the same on two cycles.
+- The divider part of ``busy`` clears when the settled echo equals the
+  value and tag held out and the held value is the target. On a slice
+  sequenced from ``sys_clk``, ``busy`` reads 0 within 4 ``sys_clk`` cycles
+  after the divider has taken the target.
 
+From N = 1 to N >= 2, the last undivided pulse still passes and the first
+divided period starts one undivided cycle later. From N >= 2 to N = 1, the
+output stays low for one extra undivided cycle after the divided period.
 While the mux is switching, the undivided clock does not run and the
-divider holds its count.
+divider holds its count and the value in flight.
 
-The value in the divider's synchronizer is read back into ``sys_clk`` as
-well, and the slice is busy until both the synchronized value and the
-running divider read back as the target. This matters when the undivided
-clock pauses on a switch to a source that does not start. A value that
-reached the synchronizer just before the pause is taken when the clock
-resumes, for one divided period, even if the target has moved on by then
-(a switch abandoned for a second target, say PLL3/2 then REF/1). The slice
-stays busy through that period. The unit testbench abandons such a switch
-at 24 phases of the second write.
+Idle therefore means that the divider runs the programmed value. From the
+first cycle in which ``busy`` reads 0, every divided period is the
+target's, at any ratio of the undivided clock to ``sys_clk``. A target that
+moves from A to B and back to A is sent as B, and A goes out only once B
+has been echoed, so the divider runs at least one period of B and ``busy``
+stays 1 until A has been echoed. A value sent just before the undivided
+clock pauses on a switch to a source that does not start is taken when the
+clock resumes, and the next value waits for that echo. The same holds when
+a switch is abandoned for a second target (say PLL3/2 then REF/1).
 
-The read-back cannot tell an old value from the same value written again.
-A target that moves from A to B and back to A before B has reached the
-read-back lets the slice read idle on the old A, and a B taken after that
-would run one stale period. The seven samples prevent this. B is taken only
-after it has been visible in the synchronizer for six undivided periods,
-and the return to A replaces it there within two, while the read-back is at
-most three ``sys_clk`` cycles old. Once the slice reads idle, every divided
-period is therefore the target's, as long as four undivided periods last
-longer than three ``sys_clk`` periods (an undivided clock up to 600 MHz with
-``sys_clk`` at 450 MHz). The divider testbench moves the target from 2 to 5
-and back after 1 to 7 ``sys_clk`` cycles at 450 MHz and after 1 to 18 at
-100 MHz, each at 24 phases of the divided period, and checks every period
-after the first idle cycle.
+SYS sends its divider from its own sequencer clock, so the tag and the echo
+run on that clock, and the echo result returns to ``sys_clk`` with the rest
+of the SYS status word. The SYS status also reads the running divider into
+``sys_clk`` through two flops and stays busy until that copy has settled on
+the target.
+
+.. list-table:: Divider ports of shp_clk_div
+   :header-rows: 1
+
+   * - port
+     - direction
+     - clock
+     - meaning
+   * - ``div_i``
+     - in
+     - sequencer
+     - divider 1 to 64, held until echoed
+   * - ``div_tag_i``
+     - in
+     - sequencer
+     - flips with every new value
+   * - ``div_o``
+     - out
+     - undivided
+     - running divider
+   * - ``div_tag_o``
+     - out
+     - undivided
+     - tag taken with the running divider
+
+The slice ports are unchanged by the tag.
+
+The divider testbench runs the sequencer's half of the handshake from this
+text with ``sys_clk`` at 450 MHz, on the reference and on RO/32. It moves
+the target from 2 to 5, 33 or 64 and back after one to at most 18
+``sys_clk`` cycles, each at 24 phases of the divided period, and checks
+every period after the first idle cycle. The clock generator testbench does
+the same through CLK_CFG with NOC on PLL2 at 450 MHz while SYS runs on
+RO/32 and on the reference (dividers 1 and 64, 2 and 33, 3 and 16, 2 and 5,
+excursions of 1 to 3 ``sys_clk`` cycles, 8 phases). It also abandons a
+switch to a stopped source at 24 phases of the second write.
 
 Clock gate and clock-stop handshake
 -----------------------------------
@@ -4354,11 +4485,11 @@ is 1.
      - the leg the sequencer has requested, with the compute pair resolved
        to PLL0 or PLL1
    * - ``div``
-     - the running divider as read back from the undivided clock
+     - the running divider as echoed from the undivided clock
    * - ``busy``
-     - the target differs from the requested leg or divider, a switch is in
-       flight, a leg lingers, or the divider, or the value in its
-       synchronizer, has not yet read back as requested
+     - the target differs from the requested leg, a switch is in flight, a
+       leg lingers, or the divider has not yet echoed the target's value
+       with the tag it was sent with
    * - ``failover``
      - the target comes from row 1 of the priority table
    * - ``parked``
@@ -4441,8 +4572,10 @@ The assumptions are:
   3, the sequencer clock for at least 1, and each may stay at one level for
   ever and resume later,
 - both sources are low while the reset is asserted (the first 2 steps),
-- the target, divider (1 to 3), loss flags, stop and throttle are free at
-  every sequencer edge, so a loss flag may also come for a live source,
+- the target, divider (1 to 3) and its tag, loss flags, stop and throttle
+  are free at every sequencer edge, so a loss flag may also come for a live
+  source, and the divider value and tag may change before an echo, which
+  covers any sequence of values the sequencer could send,
 - the timers are shortened to 1 and 2 timer cycles.
 
 The assertions are that every level of the mux output and of the divided and
@@ -4452,10 +4585,8 @@ periods.
 Both assertions are proved unbounded by PDR. The monitor's level ages
 saturate at 3, which keeps every comparison exact (no threshold exceeds 3)
 and is what lets the proof converge. A bounded check to 60 steps and the
-cover runs remain: a switch to REF completes by step 54, a kill is reached
-by step 44 and a divide by 3 by step 59, the last of these close to the
-60-step depth because the divider waits for seven equal samples of its
-setting. Loss flags no longer act on the sequencer, so the free loss flags
+cover runs to 72 steps remain: a divide by 3 is reached by step 43, a kill
+by step 44 and a completed switch to REF by step 54. Loss flags no longer act on the sequencer, so the free loss flags
 add no case. Each assertion fails when its
 threshold is raised to 3 steps, so neither holds vacuously. The same
 property runs in the simulator as concurrent assertions on every generated
@@ -4498,11 +4629,6 @@ Known limitations
   period-point logic before it and the gate latch after it each have half
   an undivided period. At 450 MHz that is 1.1 ns, and the logic is a few
   gates deep.
-- The divider's seven-sample rule keeps idle final only while four
-  undivided periods exceed three ``sys_clk`` periods. With ``sys_clk`` on
-  RO/32 at boot or on the reference, a slice on a faster PLL can still read
-  idle on an old value for one divided period when its target moves away
-  and back within a few ``sys_clk`` cycles.
 - The first removed pulse comes later than 16 ``sys_clk`` cycles after the
   crit sample once the divided period approaches that (divide 13 and above
   at 450 MHz, divide 2 and above at 100 MHz), because no pulse can be
