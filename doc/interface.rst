@@ -1294,7 +1294,7 @@ for, and the SYS_MODE register reads the same value.
      - SLEEP, ACTIVE, EXIT
    * - OFF_REQ
      - request exact, mask 0 (SYSTEM_OFF)
-     - accepted: OFF_DOWN (never refused, see `Aborts`_)
+     - accepted: OFF_DOWN (never refused, see Aborts below)
      - ACTIVE, OFF, ENTRY
    * - OFF_DOWN
      - none
@@ -1637,7 +1637,7 @@ Resets
 - A warm reset (``warm_rst_i``, synchronized) sets SYS_MODE to ACTIVE. In
   an entry (SNAPSHOT, IDLE_QUIESCE, IDLE_STOP, SLEEP_REQ, SLEEP_DOWN,
   OFF_REQ, OFF_DOWN, OFF_PARK) it aborts the entry with ABORT WARM and takes
-  the abort path of that state (`Aborts`_). In IDLE, SLEEP or OFF it starts
+  the abort path of that state (see Aborts). In IDLE, SLEEP or OFF it starts
   the exit. From an IDLE entry and from IDLE the FSM goes to IDLE_RUN at
   once, so the clocks restart and the release chain of shp_rst, which waits
   for running clocks, can finish. It is ignored during an exit and in the
