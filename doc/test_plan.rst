@@ -8,8 +8,8 @@ models flag bus traffic while their domain is quiesced or isolated. The
 reference model in ``dv/model`` predicts each domain's ordered pin events and
 the register outcomes, and a clock checker on all 40 generated clocks fails
 any pulse narrower than half the period of the fastest legal source. Every
-test has a cycle watchdog. Each list runs in the simulator and in Verilator
-under ``make test``; the random-start set runs on four seeds in both.
+test has a cycle watchdog. The lists below say where each one runs, and the
+random-start set runs on four seeds in both simulators.
 
 Expected values come from the specification and the model, never from the
 design. A test that fails on the design as it stands is listed with its
@@ -40,16 +40,45 @@ Lists
    * - ``targets.list``
      - The requirements' targets with sys_clk at 450 MHz (below)
    * - ``meet.list``
-     - PD_REQ writes that follow a SYS_MODE write (below), in the
-       simulator only while their Verilator runs stall
+     - PD_REQ writes that follow a SYS_MODE write (below)
    * - ``robust.list``
      - Clock and reset robustness (below)
+   * - ``reset.list``
+     - POR, brownout and cold resets in mid-transfer and the first access
+       after each (below)
+   * - ``corner.list``
+     - Corner cases of the mode, domain controller and scheduler rules
+       (below)
    * - ``random.list``
      - The random mixed-traffic test on fixed seeds (below)
    * - ``gate.list``
      - Outputs known from an unknown start, and a boot, retention and
        clock-change run, both also run on the synthesized netlist (below).
        In the simulator only
+
+Every top-level test runs at least once in CI, and a list that runs under
+Verilator does not also run in the simulator there. Every list but the gate
+list runs under Verilator (``VERILATOR_LISTS``), which also writes the
+coverage data. The gate list checks unknown values, which Verilator does not
+have, so it runs in the simulator only (``SIM_ONLY_LISTS``). In CI the
+simulator runs:
+
+- the unit testbenches, which also run under Verilator;
+- the gate list;
+- the random list, which also runs under Verilator;
+- the random-start set, which also runs under Verilator;
+- the tests of ``SIM_TESTS``.
+
+``SIM_TESTS`` names the top-level tests of every property that uses a
+sequence operator that Verilator accepts without checking (``or``,
+``within`` and ``[->N]``). No property in ``rtl/`` or ``dv/`` uses one, so it
+is empty. A property that uses one later must bring a test that exercises
+it into ``SIM_TESTS``. Unknown values are checked only in the simulator, so
+at the top level the gate list, the random list and the random-start set
+cover them in CI, and every unit testbench runs in the simulator.
+
+``make test-full`` runs every list in the simulator as well, outside CI, and
+the random runs at their full length.
 
 System modes and P-Channels
 ---------------------------
@@ -71,14 +100,39 @@ From the pre-entry targets and the IDLE and SLEEP masks it predicts:
 - the retention model's save and restore counts, the values saved and
   restored, the flops of every domain that is on and the SRAM contents.
 
-Two inputs of the model are read from the pin logs, because the
-specification leaves them to timing. In an aborted entry the point that
-each domain's power-down had reached is taken from its own log, and the
-model gives the rest of the log from that point by the cancel rules. In an
-OFF exit a domain that was off before the entry ramps only if it got a rush
-token before the pre-entry targets came, so the model takes the domains
-whose pins moved. Every mode test compares all of the above once the entry,
-the exit or the abort has settled.
+In an aborted SLEEP or OFF entry the point that each domain's power-down
+had reached is taken from its own log, because the specification leaves it
+to timing, and the model gives the rest of the log from that point by the
+cancel rules. The model checks each stop point against the abort window of
+the specification (System mode, Aborts). It finds the source edge of the
+abort in the pin logs (the wake edge, the stopped channel with its device
+active, or the deny) and fails a domain that took a forward step of its
+power-down after the latest bound, a step back before the earliest bound,
+or stopped in ISO_EN or SAVE when it had entered ISO_EN too early to still
+be there. Every mode test compares all of the above once the entry, the
+exit or the abort has settled.
+
+An OFF exit powers NOC up from OFF, so the release chain runs as a group
+power-up. The chain waits at each stage for every member whose target is
+on, including a member still in OFF waiting for its rush token, and MGMT is
+released in the last stage. OFF_RESTORE is sent only after that release, so
+every domain ramps to NORMAL for ALL_ON and the domains that were off
+before the entry then power down. The model predicts exactly that, and a
+domain off before the entry that moved no pin fails the test.
+
+After an aborted OFF entry NOC is usually still NORMAL, so no chain runs
+and OFF_RESTORE can come while domains that were off before the entry
+still wait for a token or ramp. The specification leaves that set free,
+and the model checks it against the token rules:
+
+- the domains off before the entry arrive in the same cycle, so the ones
+  that ramp come first in the order of level and then index;
+- a domain with fewer than RUSH_LIMIT domains ahead of it that may be in
+  OFF when the target comes back always ramps, because OFF_RESTORE cannot
+  be written within RUSH_LIMIT cycles of ALL_ON;
+- each one that ramps follows a path of the cancel rules for a power-up
+  overtaken by a power-down, from a switch opened in TRICKLE to a full
+  power-up and power-down.
 
 .. list-table::
    :header-rows: 1
@@ -567,6 +621,7 @@ statements. Code that can be reached is covered by a test, not excluded.
      - Verilator 5.052 never counts it. On a small example the arm read 0
        while the function returned through it. Its else arm is counted
        correctly and stays in. The report fails if one of them counts
+
 Cover points
 ~~~~~~~~~~~~
 
