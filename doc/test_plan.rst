@@ -557,6 +557,141 @@ clock frequencies with the model's prediction.
      - a cluster powered up alone releases its core after its fabric by more
        than RST_STAGE_CYCLES
 
+Resets in traffic
+-----------------
+
+Each reset of a clock domain is asserted while a register access is in
+flight, and an access is made in the first cycle after each reset ends. The
+tests keep PSEL and PENABLE high across the reset, as the specification's
+master does, and take their expected values from the mode model and a small
+model of the window registers that the mode model does not hold (RST_CFG,
+RST_STAGE_CYCLES, AON_TIMER, RO_TRIM, RO_DIV, OTP_STAT, OTP_PDLIST). Every
+window register is first written with a value that differs from its reset
+value and from the value the point writes. After each point the test reads
+every window register while the boot powers the domains up, AON_TIMER
+within a tick of its count from the load, and reads SYS_STAT once BOOT_DONE
+is set. ``ro_trim_o`` is watched for the whole point and may only take the
+old value, the written value and, after POR or brownout, the reset and OTP
+value.
+
+A point checks that the transfer ends without PSLVERR, that an abandoned
+transfer does not complete before the core can leave reset (16 ``ref_clk``
+cycles after a cold reset, 10 after the POR or brownout pin is released),
+that it completes within 200 us, and that a read returns the model's value.
+A write that completed before the reset is lost to POR or brownout and to a
+cold reset in the register file, and kept by the window after a cold reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``rtr_por_aon_sweep``
+     - POR half a sys_clk cycle into the setup phase, into three wait states
+       of the window crossing and into the cycle of PREADY, one point each,
+       on writes of IDLE_MASK, AON_TIMER, RO_TRIM and SLEEP_MASK and a read
+       of RO_TRIM
+   * - ``rtr_brownout_aon_sweep``
+     - the same five phases under a brownout, on writes of
+       RST_STAGE_CYCLES, WAKE_EN, AON_TIMER and RO_TRIM and a read of
+       IDLE_MASK; RST_CAUSE reads brownout
+   * - ``rtr_core_sweep_ends``
+     - a cold reset (watchdog with RST_CFG.WDOG_COLD) in the setup phase of
+       a DENY_BACKOFF write and of an IDLE_MASK write, and in the cycle of
+       PREADY of a DENY_BACKOFF write; DENY_BACKOFF reads the written value
+       after a held write and its reset value after a write completed
+       before the reset
+   * - ``rtr_core_sweep_wait``
+     - a cold reset in four wait states of window accesses (writes of
+       RO_TRIM, AON_TIMER and SLEEP_MASK, a read of SLEEP_MASK), the last
+       a few cycles before the end of the transfer
+   * - ``rtr_aon_first_access``
+     - a window write set up on the first sys_clk edge after ``aon_rst_n``
+       ends (the second ``ref_clk`` edge after POR is released), and a read
+       of RST_CAUSE set up the same way after a brownout
+   * - ``rtr_core_first_access``
+     - after cold resets, a window write set up three edges before, one
+       edge before, on and one edge after the core release edge. The
+       release edge is learned from a DENY_BACKOFF read held across a cold
+       reset, which completes five edges after it
+
+In both cold-reset sweeps the reset time is learned from the cold reset
+before, and a point that misses its phase is run again, up to four times in
+all. Each test boots once from POR.
+
+The tests are meant to hit the four reset points of ``shp_cover_reset``.
+``CoreResetInTraffic_C`` and ``CoreAccessAfterReset_C`` watch PSEL at the
+fall and the rise of ``core_rst_n``. The window request of shp_regs
+(``aon_valid_o``) is a sys_clk flop under ``core_rst_n``, which
+``aon_rst_n`` clears at once, so ``AonResetInTraffic_C`` takes the window
+request from the reference edge before the POR or brownout. No window
+access can cross while the core is held after ``aon_rst_n``, so
+``AonAccessAfterReset_C`` is the first window request after the always-on
+reset of a transfer that was presented at the core release.
+
+Corner cases
+------------
+
+The corner tests (``dv/tests/shp_tests_corner.svh``) take cases where the
+mode, domain controller and scheduler rules meet, each checked against the
+mode model and the cancel rules. Each test boots once with SYS at 450 MHz.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``corner_warm_entry``
+     - a software warm reset while DMA holds its quiesce in an IDLE entry
+       (IDLE_QUIESCE), and while it holds it in an OFF entry, where every
+       other domain is OFF and NOC, its parent, stays NORMAL: ABORT warm,
+       no accept from DMA before the abort, the warm set quiesced, reset
+       and released, RST_CAUSE software, pin logs and flops as the model
+       predicts
+   * - ``corner_cancel``
+     - PERIPH with retention. A power-up cancelled while the main stage
+       waits for its ack opens its switches and ends in OFF with no reset
+       release and no clock run, and the next power-up restores the save.
+       A power-down overtaken in the one cycle of ISO_EN unwinds through
+       ISO_OFF with no save and isolation high for exactly one cycle. The
+       cancel is placed from a timed power-down and power-up and moved a
+       cycle at a time, up to 16 tries, each try checked against the
+       cancel path
+   * - ``corner_held_off``
+     - CL3_MEM's main stage never acks while CL3 waits in WTGOOD for it:
+       CL3_MEM in FAULT, CL3 back to OFF with its target on and no reset
+       release, PD_ERR DEP and TIMEOUT with SRC firmware and DOMAIN 3,
+       PD_STAT of CL3 OFF with TARGET, its PD_DONE bit, PD_FAULT, PD_TARGET
+       unchanged, and no second report; a retry of CL3_MEM brings both up
+   * - ``corner_held_off_shared``
+     - MEMCTL faults while CL2 and CL3 wait for it: both held off and
+       reported once each, lowest index first, so PD_ERR ends with DOMAIN
+       3; a retry of MEMCTL brings all three up
+   * - ``corner_hot_requests``
+     - PD_REQ_SET and PD_REQ_CLR while the domains go down in a hot
+       shutdown, in HOT_OFF while the sensor is hot, and after it has
+       cooled with no wake: each refused with PD_ERR.STATE, SRC firmware
+       and DOMAIN 31 and the PD_ERR interrupt, PD_TARGET unchanged, no pin
+       moves and no boot without a wake
+   * - ``corner_mode_hold``
+     - from IDLE with an empty IDLE_MASK, an exit written by firmware and,
+       after a delay, an IDLE entry (or ACTIVE and then the entry) with a
+       PD_REQ_CLR of NOC in the first cycle after the access. Each family
+       finds the delay of its first accepted entry by halving and steps
+       four cycles past it, so that the SYS_MODE event of the exit or of
+       ACTIVE in ACTIVE comes just before or after the entry's
+       acknowledge. Once the entry is accepted the request must be refused
+
+``corner_mode_hold`` prints how many entries were accepted, how many had
+the exit's SYS_MODE event after their acknowledge and how many requests
+were taken, and fails when no entry was accepted. With the hold of the
+register block at its minimum of 8 cycles (interface specification, System
+mode, SYS_MODE writes), the register unit bench ``test_mode_requests`` adds
+the stale-event cases: an event of an earlier transition 0 to 2 cycles
+after the acknowledge, with the busy level 6 cycles late. They fail on a
+hold that any event ends. The Verilator run of ``corner_mode_hold`` is
+listed in ``dv/tests/known_issues.list``.
+
 Coverage
 --------
 
