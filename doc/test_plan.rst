@@ -462,6 +462,15 @@ SYS_STAT, IRQ_STATUS, PD_TARGET, every PD_STAT and the pin logs of every
 domain once the step has settled. The requests name BOOTROM (on) and CL6
 (off), so an accepted request would move a domain.
 
+The APB master of the testbench makes the follow-on write itself, because a
+caller could not start a transfer within 0 idle cycles of the one before. A
+process of the testbench that makes nonblocking assignments waits only on
+plain clock edges. Verilator 5.052 commits the nonblocking assignments of a
+process that waits with ``@(posedge clk iff condition)`` only in time steps
+where that event fires. The follow-on write runs while the master's request
+flag is already low, so its PENABLE was never committed under Verilator and
+the run stopped advancing. The simulator did not show this.
+
 .. list-table::
    :header-rows: 1
 
@@ -684,12 +693,12 @@ mode model and the cancel rules. Each test boots once with SYS at 450 MHz.
 
 ``corner_mode_hold`` prints how many entries were accepted, how many had
 the exit's SYS_MODE event after their acknowledge and how many requests
-were taken, and fails when no entry was accepted. With the hold of the
-register block at its minimum of 8 cycles (interface specification, System
-mode, SYS_MODE writes), the register unit bench ``test_mode_requests`` adds
-the stale-event cases: an event of an earlier transition 0 to 2 cycles
-after the acknowledge, with the busy level 6 cycles late. They fail on a
-hold that any event ends. The Verilator run of ``corner_mode_hold`` is
+were taken, and fails when no entry was accepted. The register unit bench
+``test_mode_requests`` holds the stale-event cases of the same rule
+(interface specification, System mode, SYS_MODE writes): an event of an
+earlier transition 0 to 2 cycles after the acknowledge, with the busy level
+6 cycles late. They fail on a hold that any SYS_MODE event ends. The
+Verilator run of ``corner_mode_hold`` is
 listed in ``dv/tests/known_issues.list``.
 
 Coverage
@@ -781,18 +790,20 @@ the cycles in which it held, summed over every instance.
      - a firmware request while the mode FSM owns the targets, any request
        in a hot shutdown, a parent check failed on the firmware and on the
        always-on port, no valid power state on either port, and the report
-       of a domain held off by a faulted parent
+       of a domain held off by a faulted parent, in the cycle it is sent
    * - ``shp_cover_mode`` (``shp_aon_mode``)
      - entry to and exit from IDLE, SLEEP and OFF, each abort cause of each
-       mode (wake, deny and warm reset for all three, refused for SLEEP and
-       OFF), and the hot shutdown from IDLE, in OFF and at its boot
+       mode (wake, deny and warm reset for all three, refused for SLEEP),
+       and the hot shutdown from IDLE, in OFF and at its boot; the assertion
+       ``OffNeverRefused_A``
    * - ``shp_cover_reset`` (``shp_prcm_top``)
      - each RST_CAUSE value taken, a cold and a warm reset, each wake source
        counted while the mode FSM records, and for the always-on and
-       sys_clk domains a reset asserted while a transfer is in flight and a
-       transfer in the first cycle after the reset ends
+       sys_clk domains a reset asserted while a transfer is in flight and
+       the first access after the reset (see Resets in traffic)
    * - ``shp_cover_dvfs`` (``shp_dvfs_rail``)
-     - a completed raise and lower of each rail, and each DVFS_ERR cause
+     - a completed raise and lower of each rail, and each DVFS_ERR cause;
+       the assertion ``ErrorHasFlag_A``
    * - ``shp_cover_clk`` (``shp_clk_switch_ctl``)
      - switches between the source classes RO, REF and PLL in both
        directions and from one PLL to another, a lingering leg cleared by
@@ -814,6 +825,25 @@ the cycles in which it held, summed over every instance.
 
 Mux source pairs are counted by class because the four PLL legs differ
 only in their clock.
+
+An OFF entry refused has no cover point. The OFF request asks for every
+domain off from the mode source, so no parent check can fail and the
+SYSTEM_OFF row accepts it. The scheduler refuses it only under a hot
+shutdown, whose flag reaches the mode FSM no later than the answer and
+takes it to the hot path first. The refusal arm of the FSM could therefore
+never run and was removed. ``OffRequestAccepted_A`` in shp_aon_mode and
+``OffNeverRefused_A`` in the bind take the point's place, so a later change
+to the scheduler that makes the refusal possible fails at once.
+
+The DVFS rail's own ``Refused_C`` reads ``err_evt_o && err_o.refused``. A
+refused relock sets REFUSED, and every other error event comes with its
+cause, so no error event has every flag clear. ``dvfs_noc_relock_memctl``
+is expected to hit it. The held-off report points
+(``shp_cover_sched.HeldOffReport_C`` and the scheduler's own
+``HeldOffReported_C``) fire in the cycle the report is sent
+(``|held_send``). They read the pending bit before, which is already clear
+in that cycle, so a single report was missed. ``corner_held_off`` and
+``corner_held_off_shared`` are expected to hit them.
 
 Results
 ~~~~~~~
@@ -879,6 +909,12 @@ domain with a transfer in flight, an always-on access in the first cycle
 after its reset, a held-off report and a PD_REQ write during a hot
 shutdown. Most of the uncovered lines are in the hot-shutdown arms of the
 mode FSM (``shp_aon_mode``).
+
+Since that run the OFF-refused point has been removed, the DVFS rail's
+point and the held-off report points have been corrected (see Cover
+points), and the reset and corner lists have been added for the points
+that waited for tests. The counts above are those of the run before these
+changes, and no ``make coverage`` has been run since.
 
 Coverage costs CPU time in every Verilator run. Four top-level tests
 (``pd_cl3_down_up``, ``clock_noc_pll2_div3``, ``dvfs_compute_raise`` and
@@ -1256,9 +1292,10 @@ in the simulator.
 Random mixed traffic
 --------------------
 
-``random_mix``, ``random_crit``, ``random_timeout`` and ``random_overtake``
-run 60 operations each (16 under Verilator) on the seeds named in
-``random.list``. They mix power requests with valid and invalid masks, OPP
+``random_mix``, ``random_crit`` and ``random_timeout`` run 16 operations in
+both simulators in CI and 60 in ``make test-full`` (``RN_OPS`` and
+``RN_OPS_FULL`` in the Makefile), on the seeds named in ``random.list``.
+``random_overtake`` runs its own 16 operations in every run. They mix power requests with valid and invalid masks, OPP
 requests on all rails, legal and illegal CLK_CFG writes, sensor ramps
 through warn (and crit in ``random_crit``), THERM_TRIP writes, PLL stops
 with and without their meter, RUSH_LIMIT, FAILOVER_DIV and LOCK writes, and
@@ -1284,21 +1321,36 @@ At each checkpoint the model predicts:
 - LPI_ERR, LPI_FORCED, THERM_STAT and IRQ_STATUS;
 - the ordered pin events of every domain.
 
-A quarter of the power requests overtake the one before, and four in five
-in ``random_overtake``. The events of a domain whose movement was overtaken
-once must follow one of the paths of the cancel rules: a power-down unwound
-from QUIESCE or from isolation, or completed and followed by a power-up, or
-a power-up whose switches open from TRICKLE or MAIN, or completed and
-followed by a power-down. A domain overtaken twice, or overtaken after a
-deny, is checked only for its final state.
+A quarter of the power requests overtake the one before. ``random_overtake``
+makes three quarters of its operations power requests, most of them
+overtaking, and in three in five domains that a request which overtakes
+nothing takes down the device denies first. Half of its
+power operations are bursts: a request on a mask that the power rules
+accept, its reverse before it settles, and then a second reverse of part of
+the mask, so that some domains are overtaken once and some twice.
+
+The log of an overtaken domain is matched against every path of the cancel
+rules, for any number of overtaking requests and with the device's deny
+handshakes in between. The checker keeps each pin-level step the
+controller could be at and lets each target change land between any two
+events, so it accepts exactly the logs that the cancel rules, the deny rule
+and the device's remaining denies allow. A deny that the overtaking request
+came before is withdrawn from the model's PD_ERR prediction. A domain with
+a switch fault, one whose log a reset made timing dependent, and one with a
+second overtaken movement between two checkpoints are checked only for
+their final state. Each run prints the number of domains overtaken once,
+twice or more and after a deny, and ``random_overtake`` fails when any of
+the three is zero.
 
 Rules the model does not predict
 --------------------------------
 
 - In a system mode entry that is aborted, how far each domain's power-down
-  had got, and which domains that were off before an OFF entry ramp at its
-  exit. The specification leaves both to timing, so the mode model reads
-  them from the pin logs and predicts the rest.
+  had got, and which domains that were off before an aborted OFF entry
+  ramp. The specification leaves both to timing, so the mode model reads
+  them from the pin logs, checks the stop points against the abort window
+  and the ramps against the token rules, and predicts the rest. The ramp
+  set of an OFF exit is predicted.
 - The falls of PACCEPT and PDENY, and IRQ_STATUS bits DVFS_DONE and the
   thermal bits in the mode tests.
 - A lock lost before the switch, a switch timeout in the NOC and SOC return
