@@ -914,7 +914,7 @@ Since that run the OFF-refused point has been removed, the DVFS rail's
 point and the held-off report points have been corrected (see Cover
 points), and the reset and corner lists have been added for the points
 that waited for tests. The counts above are those of the run before these
-changes, and no ``make coverage`` has been run since.
+changes.
 
 Coverage costs CPU time in every Verilator run. Four top-level tests
 (``pd_cl3_down_up``, ``clock_noc_pll2_div3``, ``dvfs_compute_raise`` and
