@@ -103,8 +103,8 @@ From the pre-entry targets and the IDLE and SLEEP masks it predicts:
 In an aborted SLEEP or OFF entry the point that each domain's power-down
 had reached is taken from its own log, because the specification leaves it
 to timing, and the model gives the rest of the log from that point by the
-cancel rules. The model checks each stop point against the abort window of
-the specification (System mode, Aborts). It finds the source edge of the
+cancel rules. After an abort by a wake or a deny the model checks each stop
+point against the abort window of the specification (System mode, Aborts). It finds the source edge of the
 abort in the pin logs (the wake edge, the stopped channel with its device
 active, or the deny) and fails a domain that took a forward step of its
 power-down after the latest bound, a step back before the earliest bound,
