@@ -8,8 +8,8 @@ models flag bus traffic while their domain is quiesced or isolated. The
 reference model in ``dv/model`` predicts each domain's ordered pin events and
 the register outcomes, and a clock checker on all 40 generated clocks fails
 any pulse narrower than half the period of the fastest legal source. Every
-test has a cycle watchdog. Each list runs in the simulator and in Verilator
-under ``make test``; the random-start set runs on four seeds in both.
+test has a cycle watchdog. The lists below say where each one runs, and the
+random-start set runs on four seeds in both simulators.
 
 Expected values come from the specification and the model, never from the
 design. A test that fails on the design as it stands is listed with its
@@ -40,16 +40,45 @@ Lists
    * - ``targets.list``
      - The requirements' targets with sys_clk at 450 MHz (below)
    * - ``meet.list``
-     - PD_REQ writes that follow a SYS_MODE write (below), in the
-       simulator only while their Verilator runs stall
+     - PD_REQ writes that follow a SYS_MODE write (below)
    * - ``robust.list``
      - Clock and reset robustness (below)
+   * - ``reset.list``
+     - POR, brownout and cold resets in mid-transfer and the first access
+       after each (below)
+   * - ``corner.list``
+     - Corner cases of the mode, domain controller and scheduler rules
+       (below)
    * - ``random.list``
      - The random mixed-traffic test on fixed seeds (below)
    * - ``gate.list``
      - Outputs known from an unknown start, and a boot, retention and
        clock-change run, both also run on the synthesized netlist (below).
        In the simulator only
+
+Every top-level test runs at least once in CI, and a list that runs under
+Verilator does not also run in the simulator there. Every list but the gate
+list runs under Verilator (``VERILATOR_LISTS``), which also writes the
+coverage data. The gate list checks unknown values, which Verilator does not
+have, so it runs in the simulator only (``SIM_ONLY_LISTS``). In CI the
+simulator runs:
+
+- the unit testbenches, which also run under Verilator;
+- the gate list;
+- the random list, which also runs under Verilator;
+- the random-start set, which also runs under Verilator;
+- the tests of ``SIM_TESTS``.
+
+``SIM_TESTS`` names the top-level tests of every property that uses a
+sequence operator that Verilator accepts without checking (``or``,
+``within`` and ``[->N]``). No property in ``rtl/`` or ``dv/`` uses one, so it
+is empty. A property that uses one later must bring a test that exercises
+it into ``SIM_TESTS``. Unknown values are checked only in the simulator, so
+at the top level the gate list, the random list and the random-start set
+cover them in CI, and every unit testbench runs in the simulator.
+
+``make test-full`` runs every list in the simulator as well, outside CI, and
+the random runs at their full length.
 
 System modes and P-Channels
 ---------------------------
@@ -71,14 +100,39 @@ From the pre-entry targets and the IDLE and SLEEP masks it predicts:
 - the retention model's save and restore counts, the values saved and
   restored, the flops of every domain that is on and the SRAM contents.
 
-Two inputs of the model are read from the pin logs, because the
-specification leaves them to timing. In an aborted entry the point that
-each domain's power-down had reached is taken from its own log, and the
-model gives the rest of the log from that point by the cancel rules. In an
-OFF exit a domain that was off before the entry ramps only if it got a rush
-token before the pre-entry targets came, so the model takes the domains
-whose pins moved. Every mode test compares all of the above once the entry,
-the exit or the abort has settled.
+In an aborted SLEEP or OFF entry the point that each domain's power-down
+had reached is taken from its own log, because the specification leaves it
+to timing, and the model gives the rest of the log from that point by the
+cancel rules. After an abort by a wake or a deny the model checks each stop
+point against the abort window of the specification (System mode, Aborts). It finds the source edge of the
+abort in the pin logs (the wake edge, the stopped channel with its device
+active, or the deny) and fails a domain that took a forward step of its
+power-down after the latest bound, a step back before the earliest bound,
+or stopped in ISO_EN or SAVE when it had entered ISO_EN too early to still
+be there. Every mode test compares all of the above once the entry, the
+exit or the abort has settled.
+
+An OFF exit powers NOC up from OFF, so the release chain runs as a group
+power-up. The chain waits at each stage for every member whose target is
+on, including a member still in OFF waiting for its rush token, and MGMT is
+released in the last stage. OFF_RESTORE is sent only after that release, so
+every domain ramps to NORMAL for ALL_ON and the domains that were off
+before the entry then power down. The model predicts exactly that, and a
+domain off before the entry that moved no pin fails the test.
+
+After an aborted OFF entry NOC is usually still NORMAL, so no chain runs
+and OFF_RESTORE can come while domains that were off before the entry
+still wait for a token or ramp. The specification leaves that set free,
+and the model checks it against the token rules:
+
+- the domains off before the entry arrive in the same cycle, so the ones
+  that ramp come first in the order of level and then index;
+- a domain with fewer than RUSH_LIMIT domains ahead of it that may be in
+  OFF when the target comes back always ramps, because OFF_RESTORE cannot
+  be written within RUSH_LIMIT cycles of ALL_ON;
+- each one that ramps follows a path of the cancel rules for a power-up
+  overtaken by a power-down, from a switch opened in TRICKLE to a full
+  power-up and power-down.
 
 .. list-table::
    :header-rows: 1
@@ -408,6 +462,15 @@ SYS_STAT, IRQ_STATUS, PD_TARGET, every PD_STAT and the pin logs of every
 domain once the step has settled. The requests name BOOTROM (on) and CL6
 (off), so an accepted request would move a domain.
 
+The APB master of the testbench makes the follow-on write itself, because a
+caller could not start a transfer within 0 idle cycles of the one before. A
+process of the testbench that makes nonblocking assignments waits only on
+plain clock edges. Verilator 5.052 commits the nonblocking assignments of a
+process that waits with ``@(posedge clk iff condition)`` only in time steps
+where that event fires. The follow-on write runs while the master's request
+flag is already low, so its PENABLE was never committed under Verilator and
+the run stopped advancing. The simulator did not show this.
+
 .. list-table::
    :header-rows: 1
 
@@ -503,6 +566,141 @@ clock frequencies with the model's prediction.
      - a cluster powered up alone releases its core after its fabric by more
        than RST_STAGE_CYCLES
 
+Resets in traffic
+-----------------
+
+Each reset of a clock domain is asserted while a register access is in
+flight, and an access is made in the first cycle after each reset ends. The
+tests keep PSEL and PENABLE high across the reset, as the specification's
+master does, and take their expected values from the mode model and a small
+model of the window registers that the mode model does not hold (RST_CFG,
+RST_STAGE_CYCLES, AON_TIMER, RO_TRIM, RO_DIV, OTP_STAT, OTP_PDLIST). Every
+window register is first written with a value that differs from its reset
+value and from the value the point writes. After each point the test reads
+every window register while the boot powers the domains up, AON_TIMER
+within a tick of its count from the load, and reads SYS_STAT once BOOT_DONE
+is set. ``ro_trim_o`` is watched for the whole point and may only take the
+old value, the written value and, after POR or brownout, the reset and OTP
+value.
+
+A point checks that the transfer ends without PSLVERR, that an abandoned
+transfer does not complete before the core can leave reset (16 ``ref_clk``
+cycles after a cold reset, 10 after the POR or brownout pin is released),
+that it completes within 200 us, and that a read returns the model's value.
+A write that completed before the reset is lost to POR or brownout and to a
+cold reset in the register file, and kept by the window after a cold reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``rtr_por_aon_sweep``
+     - POR half a sys_clk cycle into the setup phase, into three wait states
+       of the window crossing and into the cycle of PREADY, one point each,
+       on writes of IDLE_MASK, AON_TIMER, RO_TRIM and SLEEP_MASK and a read
+       of RO_TRIM
+   * - ``rtr_brownout_aon_sweep``
+     - the same five phases under a brownout, on writes of
+       RST_STAGE_CYCLES, WAKE_EN, AON_TIMER and RO_TRIM and a read of
+       IDLE_MASK; RST_CAUSE reads brownout
+   * - ``rtr_core_sweep_ends``
+     - a cold reset (watchdog with RST_CFG.WDOG_COLD) in the setup phase of
+       a DENY_BACKOFF write and of an IDLE_MASK write, and in the cycle of
+       PREADY of a DENY_BACKOFF write; DENY_BACKOFF reads the written value
+       after a held write and its reset value after a write completed
+       before the reset
+   * - ``rtr_core_sweep_wait``
+     - a cold reset in four wait states of window accesses (writes of
+       RO_TRIM, AON_TIMER and SLEEP_MASK, a read of SLEEP_MASK), the last
+       a few cycles before the end of the transfer
+   * - ``rtr_aon_first_access``
+     - a window write set up on the first sys_clk edge after ``aon_rst_n``
+       ends (the second ``ref_clk`` edge after POR is released), and a read
+       of RST_CAUSE set up the same way after a brownout
+   * - ``rtr_core_first_access``
+     - after cold resets, a window write set up three edges before, one
+       edge before, on and one edge after the core release edge. The
+       release edge is learned from a DENY_BACKOFF read held across a cold
+       reset, which completes five edges after it
+
+In both cold-reset sweeps the reset time is learned from the cold reset
+before, and a point that misses its phase is run again, up to four times in
+all. Each test boots once from POR.
+
+The tests are meant to hit the four reset points of ``shp_cover_reset``.
+``CoreResetInTraffic_C`` and ``CoreAccessAfterReset_C`` watch PSEL at the
+fall and the rise of ``core_rst_n``. The window request of shp_regs
+(``aon_valid_o``) is a sys_clk flop under ``core_rst_n``, which
+``aon_rst_n`` clears at once, so ``AonResetInTraffic_C`` takes the window
+request from the reference edge before the POR or brownout. No window
+access can cross while the core is held after ``aon_rst_n``, so
+``AonAccessAfterReset_C`` is the first window request after the always-on
+reset of a transfer that was presented at the core release.
+
+Corner cases
+------------
+
+The corner tests (``dv/tests/shp_tests_corner.svh``) take cases where the
+mode, domain controller and scheduler rules meet, each checked against the
+mode model and the cancel rules. Each test boots once with SYS at 450 MHz.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``corner_warm_entry``
+     - a software warm reset while DMA holds its quiesce in an IDLE entry
+       (IDLE_QUIESCE), and while it holds it in an OFF entry, where every
+       other domain is OFF and NOC, its parent, stays NORMAL: ABORT warm,
+       no accept from DMA before the abort, the warm set quiesced, reset
+       and released, RST_CAUSE software, pin logs and flops as the model
+       predicts
+   * - ``corner_cancel``
+     - PERIPH with retention. A power-up cancelled while the main stage
+       waits for its ack opens its switches and ends in OFF with no reset
+       release and no clock run, and the next power-up restores the save.
+       A power-down overtaken in the one cycle of ISO_EN unwinds through
+       ISO_OFF with no save and isolation high for exactly one cycle. The
+       cancel is placed from a timed power-down and power-up and moved a
+       cycle at a time, up to 16 tries, each try checked against the
+       cancel path
+   * - ``corner_held_off``
+     - CL3_MEM's main stage never acks while CL3 waits in WTGOOD for it:
+       CL3_MEM in FAULT, CL3 back to OFF with its target on and no reset
+       release, PD_ERR DEP and TIMEOUT with SRC firmware and DOMAIN 3,
+       PD_STAT of CL3 OFF with TARGET, its PD_DONE bit, PD_FAULT, PD_TARGET
+       unchanged, and no second report; a retry of CL3_MEM brings both up
+   * - ``corner_held_off_shared``
+     - MEMCTL faults while CL2 and CL3 wait for it: both held off and
+       reported once each, lowest index first, so PD_ERR ends with DOMAIN
+       3; a retry of MEMCTL brings all three up
+   * - ``corner_hot_requests``
+     - PD_REQ_SET and PD_REQ_CLR while the domains go down in a hot
+       shutdown, in HOT_OFF while the sensor is hot, and after it has
+       cooled with no wake: each refused with PD_ERR.STATE, SRC firmware
+       and DOMAIN 31 and the PD_ERR interrupt, PD_TARGET unchanged, no pin
+       moves and no boot without a wake
+   * - ``corner_mode_hold``
+     - from IDLE with an empty IDLE_MASK, an exit written by firmware and,
+       after a delay, an IDLE entry (or ACTIVE and then the entry) with a
+       PD_REQ_CLR of NOC in the first cycle after the access. Each family
+       finds the delay of its first accepted entry by halving and steps
+       four cycles past it, so that the SYS_MODE event of the exit or of
+       ACTIVE in ACTIVE comes just before or after the entry's
+       acknowledge. Once the entry is accepted the request must be refused
+
+``corner_mode_hold`` prints how many entries were accepted, how many had
+the exit's SYS_MODE event after their acknowledge and how many requests
+were taken, and fails when no entry was accepted. The register unit bench
+``test_mode_requests`` holds the stale-event cases of the same rule
+(interface specification, System mode, SYS_MODE writes): an event of an
+earlier transition 0 to 2 cycles after the acknowledge, with the busy level
+6 cycles late. They fail on a hold that any SYS_MODE event ends. The
+Verilator run of ``corner_mode_hold`` is
+listed in ``dv/tests/known_issues.list``.
+
 Coverage
 --------
 
@@ -567,6 +765,7 @@ statements. Code that can be reached is covered by a test, not excluded.
      - Verilator 5.052 never counts it. On a small example the arm read 0
        while the function returned through it. Its else arm is counted
        correctly and stays in. The report fails if one of them counts
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -591,18 +790,20 @@ the cycles in which it held, summed over every instance.
      - a firmware request while the mode FSM owns the targets, any request
        in a hot shutdown, a parent check failed on the firmware and on the
        always-on port, no valid power state on either port, and the report
-       of a domain held off by a faulted parent
+       of a domain held off by a faulted parent, in the cycle it is sent
    * - ``shp_cover_mode`` (``shp_aon_mode``)
      - entry to and exit from IDLE, SLEEP and OFF, each abort cause of each
-       mode (wake, deny and warm reset for all three, refused for SLEEP and
-       OFF), and the hot shutdown from IDLE, in OFF and at its boot
+       mode (wake, deny and warm reset for all three, refused for SLEEP),
+       and the hot shutdown from IDLE, in OFF and at its boot; the assertion
+       ``OffNeverRefused_A``
    * - ``shp_cover_reset`` (``shp_prcm_top``)
      - each RST_CAUSE value taken, a cold and a warm reset, each wake source
        counted while the mode FSM records, and for the always-on and
-       sys_clk domains a reset asserted while a transfer is in flight and a
-       transfer in the first cycle after the reset ends
+       sys_clk domains a reset asserted while a transfer is in flight and
+       the first access after the reset (see Resets in traffic)
    * - ``shp_cover_dvfs`` (``shp_dvfs_rail``)
-     - a completed raise and lower of each rail, and each DVFS_ERR cause
+     - a completed raise and lower of each rail, and each DVFS_ERR cause;
+       the assertion ``ErrorHasFlag_A``
    * - ``shp_cover_clk`` (``shp_clk_switch_ctl``)
      - switches between the source classes RO, REF and PLL in both
        directions and from one PLL to another, a lingering leg cleared by
@@ -624,6 +825,25 @@ the cycles in which it held, summed over every instance.
 
 Mux source pairs are counted by class because the four PLL legs differ
 only in their clock.
+
+An OFF entry refused has no cover point. The OFF request asks for every
+domain off from the mode source, so no parent check can fail and the
+SYSTEM_OFF row accepts it. The scheduler refuses it only under a hot
+shutdown, whose flag reaches the mode FSM no later than the answer and
+takes it to the hot path first. The refusal arm of the FSM could therefore
+never run and was removed. ``OffRequestAccepted_A`` in shp_aon_mode and
+``OffNeverRefused_A`` in the bind take the point's place, so a later change
+to the scheduler that makes the refusal possible fails at once.
+
+The DVFS rail's own ``Refused_C`` reads ``err_evt_o && err_o.refused``. A
+refused relock sets REFUSED, and every other error event comes with its
+cause, so no error event has every flag clear. ``dvfs_noc_relock_memctl``
+is expected to hit it. The held-off report points
+(``shp_cover_sched.HeldOffReport_C`` and the scheduler's own
+``HeldOffReported_C``) fire in the cycle the report is sent
+(``|held_send``). They read the pending bit before, which is already clear
+in that cycle, so a single report was missed. ``corner_held_off`` and
+``corner_held_off_shared`` are expected to hit them.
 
 Results
 ~~~~~~~
@@ -689,6 +909,12 @@ domain with a transfer in flight, an always-on access in the first cycle
 after its reset, a held-off report and a PD_REQ write during a hot
 shutdown. Most of the uncovered lines are in the hot-shutdown arms of the
 mode FSM (``shp_aon_mode``).
+
+Since that run the OFF-refused point has been removed, the DVFS rail's
+point and the held-off report points have been corrected (see Cover
+points), and the reset and corner lists have been added for the points
+that waited for tests. The counts above are those of the run before these
+changes.
 
 Coverage costs CPU time in every Verilator run. Four top-level tests
 (``pd_cl3_down_up``, ``clock_noc_pll2_div3``, ``dvfs_compute_raise`` and
@@ -1066,9 +1292,10 @@ in the simulator.
 Random mixed traffic
 --------------------
 
-``random_mix``, ``random_crit``, ``random_timeout`` and ``random_overtake``
-run 60 operations each (16 under Verilator) on the seeds named in
-``random.list``. They mix power requests with valid and invalid masks, OPP
+``random_mix``, ``random_crit`` and ``random_timeout`` run 16 operations in
+both simulators in CI and 60 in ``make test-full`` (``RN_OPS`` and
+``RN_OPS_FULL`` in the Makefile), on the seeds named in ``random.list``.
+``random_overtake`` runs its own 16 operations in every run. They mix power requests with valid and invalid masks, OPP
 requests on all rails, legal and illegal CLK_CFG writes, sensor ramps
 through warn (and crit in ``random_crit``), THERM_TRIP writes, PLL stops
 with and without their meter, RUSH_LIMIT, FAILOVER_DIV and LOCK writes, and
@@ -1094,21 +1321,36 @@ At each checkpoint the model predicts:
 - LPI_ERR, LPI_FORCED, THERM_STAT and IRQ_STATUS;
 - the ordered pin events of every domain.
 
-A quarter of the power requests overtake the one before, and four in five
-in ``random_overtake``. The events of a domain whose movement was overtaken
-once must follow one of the paths of the cancel rules: a power-down unwound
-from QUIESCE or from isolation, or completed and followed by a power-up, or
-a power-up whose switches open from TRICKLE or MAIN, or completed and
-followed by a power-down. A domain overtaken twice, or overtaken after a
-deny, is checked only for its final state.
+A quarter of the power requests overtake the one before. ``random_overtake``
+makes three quarters of its operations power requests, most of them
+overtaking, and in three in five domains that a request which overtakes
+nothing takes down the device denies first. Half of its
+power operations are bursts: a request on a mask that the power rules
+accept, its reverse before it settles, and then a second reverse of part of
+the mask, so that some domains are overtaken once and some twice.
+
+The log of an overtaken domain is matched against every path of the cancel
+rules, for any number of overtaking requests and with the device's deny
+handshakes in between. The checker keeps each pin-level step the
+controller could be at and lets each target change land between any two
+events, so it accepts exactly the logs that the cancel rules, the deny rule
+and the device's remaining denies allow. A deny that the overtaking request
+came before is withdrawn from the model's PD_ERR prediction. A domain with
+a switch fault, one whose log a reset made timing dependent, and one with a
+second overtaken movement between two checkpoints are checked only for
+their final state. Each run prints the number of domains overtaken once,
+twice or more and after a deny, and ``random_overtake`` fails when any of
+the three is zero.
 
 Rules the model does not predict
 --------------------------------
 
 - In a system mode entry that is aborted, how far each domain's power-down
-  had got, and which domains that were off before an OFF entry ramp at its
-  exit. The specification leaves both to timing, so the mode model reads
-  them from the pin logs and predicts the rest.
+  had got, and which domains that were off before an aborted OFF entry
+  ramp. The specification leaves both to timing, so the mode model reads
+  them from the pin logs, checks the stop points against the abort window
+  and the ramps against the token rules, and predicts the rest. The ramp
+  set of an OFF exit is predicted.
 - The falls of PACCEPT and PDENY, and IRQ_STATUS bits DVFS_DONE and the
   thermal bits in the mode tests.
 - A lock lost before the switch, a switch timeout in the NOC and SOC return
