@@ -43,9 +43,10 @@ VERILATOR_LINT  := $(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/s
 # Every Verilator run counts lines, branches and cover points into a data file of its own
 COVERAGE_DIR    := $(BUILD)/coverage
 VERILATOR_COV   := --coverage-line --coverage-user
-# The runtime library is compiled at -O2 instead of -Os. Every evaluation of an assertion asks it
-# whether assertions are on, and at -Os that query took a quarter of a top-level run.
-VERILATOR_OPT   := -MAKEFLAGS OPT_GLOBAL=-O2
+# The runtime library is compiled at -O3 instead of -Os. Every evaluation of an assertion asks it
+# whether assertions are on, and only -O3 inlines and unrolls the mask loop of that query. Link-time
+# optimization would inline the query into the model too, but it needs the whole model in one link.
+VERILATOR_OPT   := -MAKEFLAGS OPT_GLOBAL=-O3
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb \
                    $(VERILATOR_COV) $(VERILATOR_OPT)
