@@ -49,7 +49,7 @@ VERILATOR_COV   := --coverage-line --coverage-user
 VERILATOR_OPT   := -MAKEFLAGS OPT_GLOBAL=-O3
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb \
-                   $(VERILATOR_COV) $(VERILATOR_OPT)
+                   $(VERILATOR_COV) $(VERILATOR_OPT) $(SHP_ROOT)/dv/tb/shp_tb.vlt
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
@@ -92,7 +92,7 @@ test-full:
 	$(MAKE) --no-print-directory test SIM_LISTS='$(TEST_LISTS)'
 
 VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
-                   $(VERILATOR_COV) $(VERILATOR_OPT)
+                   $(VERILATOR_COV) $(VERILATOR_OPT) $(SHP_ROOT)/dv/tb/shp_tb.vlt
 
 include dv/unit/units.mk
 $(foreach u,$(UNIT_TBS),$(eval $(call unit_rules,$(u))))
