@@ -86,7 +86,7 @@ module shp_tb_pdev_model
     entry.time_ns   = $realtime;
     entry.sys_cycle = sys_cycles;
     log_q[c].push_back(entry);
-    note($sformatf("CL%0d P-Channel %s PSTATE 'h%0h", c, kind.name(), pstate));
+    if (verbose) note($sformatf("CL%0d P-Channel %s PSTATE 'h%0h", c, kind.name(), pstate));
   endfunction
 
   function automatic void clear_log(int c);

@@ -405,17 +405,14 @@ module shp_tb;
   longint unsigned ref_cycles = 0;
   string           test_name;
 
-  initial begin
-    forever begin
-      @(posedge ref_clk);
-      ref_cycles++;
-      if (sys_cycles - watchdog_start > watchdog_sys_limit
-          || ref_cycles - watchdog_ref_start > watchdog_ref_limit) begin
-        fail($sformatf("watchdog: test ran past %0d sys cycles or %0d ref cycles (%0d sys, %0d ref)",
-                       watchdog_sys_limit, watchdog_ref_limit, sys_cycles - watchdog_start,
-                       ref_cycles - watchdog_ref_start));
-        report();
-      end
+  always @(posedge ref_clk) begin
+    ref_cycles++;
+    if (sys_cycles - watchdog_start > watchdog_sys_limit
+        || ref_cycles - watchdog_ref_start > watchdog_ref_limit) begin
+      fail($sformatf("watchdog: test ran past %0d sys cycles or %0d ref cycles (%0d sys, %0d ref)",
+                     watchdog_sys_limit, watchdog_ref_limit, sys_cycles - watchdog_start,
+                     ref_cycles - watchdog_ref_start));
+      report();
     end
   end
 

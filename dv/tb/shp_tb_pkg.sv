@@ -177,7 +177,7 @@ package shp_tb_pkg;
     entry.time_ns   = $realtime;
     entry.sys_cycle = sys_cycles;
     event_log[d].push_back(entry);
-    note($sformatf("domain %0d event %s", d, kind.name()));
+    if (verbose) note($sformatf("domain %0d event %s", d, kind.name()));
   endfunction
 
   function automatic void clear_log(int d);
