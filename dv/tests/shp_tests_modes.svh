@@ -635,7 +635,8 @@ endtask
 
 // WAKE DURING THE OFF ENTRY
 // point 0: after the first quiesce and before any POWEROFF; 1: at the first POWEROFF;
-// 2: after the first domain is OFF, with others still going down
+// 2: after the first domain is OFF, with others still going down. Domains already off hold
+// QREQn low, so point 0 watches only the domains that were on.
 task automatic md_off_entry_wake(int point);
   string    what;
   realtime  deadline;
@@ -648,7 +649,7 @@ task automatic md_off_entry_wake(int point);
   md_steps::write_mode(MODE_OFF);
   deadline = $realtime + 100us;
   case (point)
-    0: while (qreqn === '1 && $realtime < deadline) @(posedge sys_clk);
+    0: while ((qreqn & pre) === pre && $realtime < deadline) @(posedge sys_clk);
     1: while (sw_main_en === pre && $realtime < deadline) @(posedge sys_clk);
     default: while ((sw_trickle_en & pre) === pre && $realtime < deadline) @(posedge sys_clk);
   endcase

@@ -680,7 +680,8 @@ endtask
 
 // A clock faster than any legal one saturates the count, which is out of range even under a
 // HI limit of 0xFFFF. An RO trimmed to 2.4 GHz, far above its range, runs every slice at
-// 600 MHz at the smallest legal boot divider of 4.
+// 600 MHz at the smallest legal boot divider of 4. The window is the shortest that this clock
+// saturates with 5% to spare, since the run lasts about four windows.
 task automatic test_rob_meter_saturated();
   real mhz;
   int  window;
@@ -688,7 +689,9 @@ task automatic test_rob_meter_saturated();
   ck_boot(4, shp_ref_clock::ro_trim_for(ck_untrimmed_ps, 2400.0));
   robust_steps::boot_model();
   mhz    = rb_model.clock_mhz(C_MGMT_CPU, shp_ref_clock::src_mhz(SRC_RO, ck_env));
-  window = shp_ref_clock::meter_window_max(12);
+  window = int'($ceil(1.05 * real'(shp_ref_clock::METER_SATURATED) * 100.0 / mhz));
+  check(window <= shp_ref_clock::meter_window_max(12),
+        $sformatf("a window of %0d to saturate MGMT_CPU at %0.1f MHz is not legal", window, mhz));
   info($sformatf("MGMT_CPU at %0.1f MHz over %0d reference cycles", mhz, window));
   robust_steps::rb_window_write(12, window);
   robust_steps::rb_limit_write(12, 32'hFFFF_0000);

@@ -197,18 +197,23 @@ class target_steps;
     int       clock;
     tb_steps::set_watchdog(3_000_000);
     tg_boot_450();
-    clock_steps::ck_write_ladder(RAIL_COMPUTE);
-    clock_steps::ck_write_ladder(RAIL_NOC);
-    clock_steps::ck_move_rail(RAIL_COMPUTE, 7, "COMPUTE to OPP 7");
-    clock_steps::ck_set_rail_pll(RAIL_COMPUTE, 7);
-    clock_steps::ck_move_rail(RAIL_NOC, 7, "NOC to OPP 7");
-    clock_steps::ck_set_rail_pll(RAIL_NOC, 7);
-    begin
+    src = kind == SRC_PLL0 ? tg_own_pll(d) : kind;
+
+    // Only the rail of the swept PLL is raised, as a REF or RO sweep runs on no PLL
+    if (src == SRC_PLL0) begin
       ck_opp_stat_t stat;
+      clock_steps::ck_write_ladder(RAIL_COMPUTE);
+      clock_steps::ck_move_rail(RAIL_COMPUTE, 7, "COMPUTE to OPP 7");
+      clock_steps::ck_set_rail_pll(RAIL_COMPUTE, 7);
       clock_steps::ck_opp_stat(RAIL_COMPUTE, stat);
       ck_env.compute_pll_sel = stat.active_pll;
     end
-    src = kind == SRC_PLL0 ? tg_own_pll(d) : kind;
+    if (src == SRC_PLL2) begin
+      clock_steps::ck_write_ladder(RAIL_NOC);
+      clock_steps::ck_move_rail(RAIL_NOC, 7, "NOC to OPP 7");
+      clock_steps::ck_set_rail_pll(RAIL_NOC, 7);
+    end
+
     clock = 0;
     for (int c = NUM_CLOCKS - 1; c > 0; c--) if (clk_domain(c) == d) clock = c;
     // a COMPUTE slice's PLL0 is the pair's active PLL
