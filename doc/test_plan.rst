@@ -697,9 +697,8 @@ were taken, and fails when no entry was accepted. The register unit bench
 ``test_mode_requests`` holds the stale-event cases of the same rule
 (interface specification, System mode, SYS_MODE writes): an event of an
 earlier transition 0 to 2 cycles after the acknowledge, with the busy level
-6 cycles late. They fail on a hold that any SYS_MODE event ends. The
-Verilator run of ``corner_mode_hold`` is
-listed in ``dv/tests/known_issues.list``.
+6 cycles late. They fail on a hold that any SYS_MODE event ends.
+``corner_mode_hold`` passes in both simulators.
 
 Coverage
 --------
@@ -1340,7 +1339,11 @@ a switch fault, one whose log a reset made timing dependent, and one with a
 second overtaken movement between two checkpoints are checked only for
 their final state. Each run prints the number of domains overtaken once,
 twice or more and after a deny, and ``random_overtake`` fails when any of
-the three is zero.
+the three is zero. The counts depend on the seed and on the timing of the
+design, so the seeds of ``random.list`` are chosen again when a change
+moves them. Seeds 34 and 35 give all three in the simulator. Under Verilator
+the checker starts some overtaken domains from the wrong rest state and
+reports legal paths as unfit, so that run is a listed known issue.
 
 Rules the model does not predict
 --------------------------------
