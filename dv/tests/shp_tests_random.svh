@@ -500,6 +500,10 @@ class random_steps;
     dom_vec_t               rn_faulted_before;
     shp_ref_model::verdict_e verdict;
     logic [31:0]            err;
+    bit                     path_was_on;
+    bit                     path_was_off;
+    bit                     path_ret;
+    bit                     path_saved;
 
     // Otherwise the previous request ends first, so each domain moves at most once per request
     if (!overlap) begin
@@ -526,8 +530,13 @@ class random_steps;
           rn_log_unsure[d] = 1'b1;
         end else begin
           if (rn_path[d] == null) begin
-            rn_path[d] = new(!previous[d], previous[d], rn_model.power.ret_en[d],
-                             rn_model.power.saved[d], rn_move_budget[d]);
+            // The simulation model of Verilator hands a bit-select to a bit argument of
+            // new() unmasked, so each flag goes through a variable of its own
+            path_was_on  = previous[d];
+            path_was_off = !previous[d];
+            path_ret     = rn_model.power.ret_en[d];
+            path_saved   = rn_model.power.saved[d];
+            rn_path[d] = new(path_was_off, path_was_on, path_ret, path_saved, rn_move_budget[d]);
             rn_path_after_deny[d] = 1'b0;
             rn_alt_at[d] = rn_move_start[d];
             while (rn_expected[d].size() > rn_alt_at[d]) void'(rn_expected[d].pop_back());
