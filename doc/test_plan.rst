@@ -1341,9 +1341,12 @@ their final state. Each run prints the number of domains overtaken once,
 twice or more and after a deny, and ``random_overtake`` fails when any of
 the three is zero. The counts depend on the seed and on the timing of the
 design, so the seeds of ``random.list`` are chosen again when a change
-moves them. Seeds 34 and 35 give all three in the simulator. Under Verilator
-the checker starts some overtaken domains from the wrong rest state and
-reports legal paths as unfit, so that run is a listed known issue.
+moves them. Seeds 34 and 35 give all three in the simulator, and seed 34 under
+Verilator. Seed 35 overtakes only once under Verilator, a listed known
+issue. Verilator 5.052 passes a bit-select given to a ``bit`` argument of a
+constructor without masking it to one bit, which had started overtaken
+domains from the wrong rest state, so the random test hands such flags to
+``new()`` through variables of their own.
 
 Rules the model does not predict
 --------------------------------
