@@ -2,7 +2,7 @@
 
 SIM            ?= poppy
 SIM_CACHE      ?= $(BUILD)/sim-cache
-SIM_FLAGS      ?= --timescale 1ns/1ps --cache $(SIM_CACHE) --threads 1
+SIM_FLAGS      ?= --timescale 1ns/1ps --cache $(SIM_CACHE) --threads 1 --stop-after-errors 1000
 
 # Random two-state start: TWO_STATE_SEED=N starts TWO_STATE_MODULE and everything below it from
 # random values instead of unknowns
