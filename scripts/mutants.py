@@ -199,6 +199,12 @@ def run_row(row, jobs):
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     with open(os.path.join(work, "mutant.log"), "w") as handle:
         handle.write(proc.stdout)
+
+    # Only the log is kept, because thirty copies with their builds fill a small disk
+    for name in os.listdir(work):
+        if name != "mutant.log":
+            path = os.path.join(work, name)
+            shutil.rmtree(path) if os.path.isdir(path) else os.unlink(path)
     if proc.returncode == 0:
         return "survived"
     if re.search(r"TEST FAILED|Assertion|assertion|\$error|[1-9]\d* failed|watchdog", proc.stdout):
