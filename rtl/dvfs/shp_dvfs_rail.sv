@@ -707,6 +707,11 @@ module shp_dvfs_rail
 
   assign freq_switch = (state_q == DvfsSwitch) & ~lock_abort;
 
+  // Entries that share the running PLL configuration each give a code for the same clock, so a
+  // transition to one of them may lower the voltage to its code without a relock
+  logic same_clock;
+  assign same_clock = pll_en_o[active_pll] && pll_cfg_o[active_pll] == entry_q.pll;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       floor_code_q <= '0;
@@ -717,6 +722,7 @@ module shp_dvfs_rail
       if (freq_switch) run_code_q <= entry_q.vcode;
       else if (move_back) run_code_q <= old_entry_q.vcode;
       else if (state_q == DvfsOffPll) run_code_q <= '0;
+      else if (state_q == DvfsStart && same_clock && entry_q.vcode < run_code_q) run_code_q <= entry_q.vcode;
     end
   end
 `endif
