@@ -853,3 +853,15 @@ below.
      - The master waits for a request on plain clock edges. The design is
        unchanged.
      - the meet list under Verilator (``make test``)
+   * - T6
+     - A hot shutdown after a system OFF cycle fails the SOC rail's
+       ``VregNeverBelowClock_A``. The OFF exit relocks PLL3 at the entry it
+       returns to (code 65), and the warning of the trip lowers SOC to an
+       entry with the same PLL configuration (code 55). That lower is a
+       regulator step alone, as the specification states, but the check's
+       record of the running clock's code still held 65.
+     - low (assertion)
+     - The design is unchanged. When a transition starts on an entry whose
+       PLL configuration is the one running, the check's record takes that
+       entry's code if it is lower.
+     - ``corner_hot_after_off``, which fails on the old check

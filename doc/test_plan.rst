@@ -690,6 +690,13 @@ mode model and the cancel rules. Each test boots once with SYS at 450 MHz.
        four cycles past it, so that the SYS_MODE event of the exit or of
        ACTIVE in ACTIVE comes just before or after the entry's
        acknowledge. Once the entry is accepted the request must be refused
+   * - ``corner_hot_after_off``
+     - a system OFF cycle left by the wake pin, then a thermal trip with
+       warning and crit: the OFF exit relocks PLL3 at the SOC entry it
+       returns to, the warning lowers SOC to an entry with the same PLL
+       configuration (a regulator step alone), and the hot shutdown and
+       the cold boot after it follow as the mode model predicts, with no
+       DVFS assertion firing
 
 ``corner_mode_hold`` prints how many entries were accepted, how many had
 the exit's SYS_MODE event after their acknowledge and how many requests

@@ -716,6 +716,21 @@ task automatic test_corner_mode_hold();
   reg_read_check(REG_PD_TARGET, 32'(model.target), 32'hFF_FFFF);
 endtask
 
+// HOT SHUTDOWN AFTER AN OFF CYCLE
+// The OFF exit relocks PLL3 at the SOC entry it returns to. The warning of the trip then lowers
+// SOC to an entry with the same PLL configuration, which is a regulator step alone.
+task automatic test_corner_hot_after_off();
+  string what;
+  what = "hot shutdown after an OFF cycle";
+  md_cycle(MODE_OFF, WAKE_PIN);
+  for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
+  md_steps::clear();
+  md_crit();
+  md_wait_hot_off(what, '0);
+  md_steps::write_mode(MODE_ACTIVE);
+  md_hot_exit(what, 1'b1);
+endtask
+
 // DISPATCH
 task automatic run_corner_test(input string name, output bit known);
   known = 1'b1;
@@ -726,6 +741,7 @@ task automatic run_corner_test(input string name, output bit known);
     "corner_held_off_shared": fork test_corner_held_off_shared(); join
     "corner_hot_requests": fork test_corner_hot_requests(); join
     "corner_mode_hold":    fork test_corner_mode_hold(); join
+    "corner_hot_after_off": fork test_corner_hot_after_off(); join
     default: known = 1'b0;
   endcase
 endtask
