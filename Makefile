@@ -52,8 +52,12 @@ VERILATOR_COV   := --coverage-line --coverage-user
 # whether assertions are on, and only -O3 inlines and unrolls the mask loop of that query. Link-time
 # optimization would inline the query into the model too, but it needs the whole model in one link.
 VERILATOR_OPT   := -MAKEFLAGS OPT_GLOBAL=-O3
+# With -j the generated files are concatenated into one file per job, and on two cores the
+# concatenation that holds the testbench and the clock logic compiles alone for most of the build.
+# Compiled one by one they cost the same CPU and spread over the cores, and a cached build is
+# the same on every machine whatever its core count.
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   --x-initial unique --output-split 20000 -j $(JOBS) --top-module shp_tb \
+                   --x-initial unique --output-split 20000 --output-groups 0 -j $(JOBS) --top-module shp_tb \
                    $(VERILATOR_COV) $(VERILATOR_OPT) $(SHP_ROOT)/dv/tb/shp_tb.vlt
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
