@@ -43,6 +43,7 @@ module shp_cover_clk
   end
 
   // SOURCE PAIRS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_COVER(RoToRef_C, switch_i && from_ro && to_ref, clk_i, rst_ni)
   `SHP_COVER(RoToPll_C, switch_i && from_ro && to_pll, clk_i, rst_ni)
   `SHP_COVER(RefToRo_C, switch_i && from_ref && to_ro, clk_i, rst_ni)

@@ -18,6 +18,7 @@ module shp_cover_div
 
   assign change = div_d_i != div_q_i;
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_COVER(DivIntoBypass_C, change && !stop_i && div_d_i == One, clk_i, rst_ni)
   `SHP_COVER(DivOutOfBypass_C, change && !stop_i && div_q_i == One, clk_i, rst_ni)
   `SHP_COVER(DivUp_C, change && !stop_i && div_q_i != One && div_d_i > div_q_i, clk_i, rst_ni)

@@ -21,6 +21,7 @@ module shp_cover_dvfs
   assign lower = finish_i && dst_i < cur_i;
 
   // RAISE AND LOWER
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_COVER(ComputeRaise_C, raise && rail_i == RAIL_COMPUTE, clk_i, rst_ni)
   `SHP_COVER(ComputeLower_C, lower && rail_i == RAIL_COMPUTE, clk_i, rst_ni)
   `SHP_COVER(NocRaise_C, raise && rail_i == RAIL_NOC, clk_i, rst_ni)

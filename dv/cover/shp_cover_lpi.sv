@@ -21,6 +21,7 @@ module shp_cover_lpi (
     end
   end
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_COVER(QDeny_C, !p_channel_i && denied_i && !denied_q, clk_i, rst_ni)
   `SHP_COVER(QWake_C, !p_channel_i && wake_i, clk_i, rst_ni)
   `SHP_COVER(QTimeout_C, !p_channel_i && timeout_evt_i, clk_i, rst_ni)

@@ -19,6 +19,7 @@ module shp_cover_meter (
 
   assign checked = result_i && enable_i && !masked_i;
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_COVER(MeterInRange_C, checked && !zero_i && !out_of_range_i, clk_i, rst_ni)
   `SHP_COVER(MeterOutOfRangeOnce_C, checked && !zero_i && out_of_range_i && !range_prev_i, clk_i,
              rst_ni)

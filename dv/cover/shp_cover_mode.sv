@@ -39,6 +39,7 @@ module shp_cover_mode
   assign new_abort = abort_i != abort_q;
 
   // ENTRY
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_COVER(IdleEntry_C, mode_q == MODE_ACTIVE && mode_i == MODE_IDLE, clk_i, rst_ni)
   `SHP_COVER(SleepEntry_C, mode_q == MODE_ACTIVE && mode_i == MODE_SLEEP, clk_i, rst_ni)
   `SHP_COVER(OffEntry_C, mode_q == MODE_ACTIVE && mode_i == MODE_OFF && !hot_i, clk_i, rst_ni)

@@ -13,6 +13,7 @@ module shp_cover_pd
 );
 
   // STATES
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_COVER(StateOff_C, state_q == PD_OFF, clk_i, rst_ni)
   `SHP_COVER(StateTrickle_C, state_q == PD_TRICKLE, clk_i, rst_ni)
   `SHP_COVER(StateMain_C, state_q == PD_MAIN, clk_i, rst_ni)

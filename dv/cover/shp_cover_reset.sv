@@ -28,6 +28,9 @@ module shp_cover_reset
 
   assign cause_load = cause_d_i != cause_q_i;
 
+  `SHP_ASSERT_DOMAIN(ref_clk_i, por_ni)
+  `SHP_ASSERT_DOMAIN(ref_clk_i, aon_rst_ni)
+  `SHP_ASSERT_DOMAIN(sys_clk_i, aon_rst_ni)
   `SHP_COVER(CausePor_C, !release_q && core_release_i && cause_q_i == CAUSE_POR, ref_clk_i, por_ni)
   `SHP_COVER(CauseBrownout_C, cause_load && cause_d_i == CAUSE_BROWNOUT, ref_clk_i, por_ni)
   `SHP_COVER(CauseWatchdog_C, cause_load && cause_d_i == CAUSE_WDOG, ref_clk_i, por_ni)

@@ -15,6 +15,7 @@ module shp_cover_sched (
     input logic held_report_i
 );
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_COVER(RefuseModeBusy_C, fw_picked_i && mode_busy_i && !hot_shutdown_i, clk_i, rst_ni)
   `SHP_COVER(RefuseHotShutdown_C, any_picked_i && hot_shutdown_i, clk_i, rst_ni)
   `SHP_COVER(RefuseParent_C, reject_i && !refuse_i && dep_fail_i && !aon_port_i, clk_i, rst_ni)

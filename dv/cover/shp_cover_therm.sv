@@ -35,6 +35,7 @@ module shp_cover_therm (
     end
   end
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_COVER(WarnSet_C, warn_i && !warn_q, clk_i, rst_ni)
   `SHP_COVER(WarnCleared_C, !warn_i && warn_q, clk_i, rst_ni)
   `SHP_COVER(CritSet_C, crit_i && !crit_q, clk_i, rst_ni)

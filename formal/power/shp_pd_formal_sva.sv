@@ -43,6 +43,7 @@ module shp_pd_formal_sva
   endfunction
 
   // SHUTDOWN AND POWER-UP ORDER
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   for (genvar d = 0; d < N; d++) begin : g_dom
     // Cycles since the main ack, through a copy of the controller's synchronizer, reached the
     // controller with the main switch on

@@ -63,6 +63,7 @@ module shp_progress_sva #(
   // TOKEN HOLD LENGTH
   logic [N-1:0][HeldW-1:0] held_q;
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   for (genvar d = 0; d < N; d++) begin : g_held
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

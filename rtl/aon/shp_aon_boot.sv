@@ -264,6 +264,7 @@ module shp_aon_boot
   assign unused_otp_bits = ^otp_rdata_i[30:BOOT_DIV_LSB+RO_DIV_W];
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(ReqHeldUntilDone_A, req_valid_o && !req_done_i |=> req_valid_o && $stable(req_o),
               clk_i, rst_ni)
   `SHP_ASSERT(ReleaseStays_A, $past(release_q) |-> release_q, clk_i, rst_ni)

@@ -593,6 +593,8 @@ module shp_aon_ctl
   assign unused_inputs = ^{aon_por_ni, boot_req.valid, mode_req.valid};
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(ref_clk_i, aon_rst_ni)
+  `SHP_ASSERT_DOMAIN(sys_clk_i, core_rst_ni)
   `SHP_ASSERT(RoDivLegal_A, ro_div_o >= DIV_MIN && ro_div_o <= DIV_MAX, ref_clk_i, aon_rst_ni)
   `SHP_ASSERT(SwResetOneCycle_A, sw_rst_req_valid_o |=> !sw_rst_req_valid_o, ref_clk_i, aon_rst_ni)
   `SHP_ASSERT(SwResetCodeLegal_A,

@@ -710,6 +710,7 @@ module shp_aon_mode
   assign evt_o = evt_q;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   // The all-off request of an OFF entry passes every check of the scheduler, and a hot shutdown,
   // the only refusal, is seen here no later than the answer
   `SHP_ASSERT(OffRequestAccepted_A, state_q == ModeOffReq && req_valid_q && req_done_i && !hot_any

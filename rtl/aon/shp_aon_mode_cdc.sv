@@ -226,6 +226,8 @@ module shp_aon_mode_cdc
   );
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(ref_clk_i, aon_rst_ni)
+  `SHP_ASSERT_DOMAIN(sys_clk_i, core_rst_ni)
   `SHP_ASSERT(SnapHeld_A, snap_valid_q && !snap_done_o |=> snap_valid_q, ref_clk_i, aon_rst_ni)
   `SHP_ASSERT(DenyHeld_A, deny_valid_q && !deny_done |=> deny_valid_q && $stable(deny_send_q),
               sys_clk_i, core_rst_ni)

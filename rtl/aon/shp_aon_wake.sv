@@ -79,6 +79,7 @@ module shp_aon_wake
   assign cause_o = cause_q;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(CauseOnlyWhenRecording_A, !record_i |=> (cause_o & ~$past(cause_o)) == '0, clk_i,
               rst_ni)
   `SHP_ASSERT(CountedOnlyEnabled_A, (counted & ~enable_i) == '0, clk_i, rst_ni)

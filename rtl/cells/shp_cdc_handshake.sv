@@ -116,6 +116,8 @@ module shp_cdc_handshake #(
   assign dst_valid_o = dst_busy_q;
   assign dst_data_o  = src_data_q;
 
+  `SHP_ASSERT_DOMAIN(src_clk_i, src_rst_ni)
+  `SHP_ASSERT_DOMAIN(dst_clk_i, dst_rst_ni)
   `SHP_ASSERT(SrcDataHeld_A, (src_state_q == SrcReq) && ($past(src_state_q) == SrcReq) |-> $stable(src_data_q),
               src_clk_i, src_rst_ni)
   `SHP_ASSERT(DstReadyOnlyWhenValid_A, dst_ready_i |-> dst_busy_q, dst_clk_i, dst_rst_ni)

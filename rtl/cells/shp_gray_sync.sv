@@ -55,6 +55,7 @@ module shp_gray_sync #(
     end
   end
 
+  `SHP_ASSERT_DOMAIN(src_clk_i, src_rst_ni)
   `SHP_ASSERT(GrayOneBit_A, $onehot0(gray_q ^ $past(gray_q)), src_clk_i, src_rst_ni)
 
 endmodule

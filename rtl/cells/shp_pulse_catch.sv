@@ -41,6 +41,7 @@ module shp_pulse_catch (
 
   assign seen_o = held_sync;
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(SeenKnown_A, seen_o, clk_i, rst_ni)
 
 endmodule

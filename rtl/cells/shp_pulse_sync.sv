@@ -52,6 +52,7 @@ module shp_pulse_sync (
 
   assign src_busy_o = src_toggle_q ^ src_echo;
 
+  `SHP_ASSERT_DOMAIN(src_clk_i, src_rst_ni)
   // A pulse while the previous one is in flight would be lost.
   `SHP_ASSERT(PulseNotWhileBusy_A, !(src_pulse_i && src_busy_o), src_clk_i, src_rst_ni)
 

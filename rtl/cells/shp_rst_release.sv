@@ -47,6 +47,7 @@ module shp_rst_release (
   assign rst_no = out_q | restart;
 `endif
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(ReleaseAfterInput_A, $rose(out_q) |-> $past(rst_ni), clk_i, rst_ni)
 
 endmodule

@@ -59,6 +59,7 @@ module shp_rst_sync #(
   assign rst_no = out_q | restart;
 `endif
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(SyncStagesKnown_A, sync_q, clk_i, rst_ni)
 
 endmodule

@@ -43,6 +43,7 @@ module shp_rst_sync_en #(
   end
 `endif
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(SyncStagesKnown_A, sync_q, clk_i, rst_ni)
   `SHP_ASSERT(ReleaseOnEnable_A, $rose(out_q) |-> $past(en_i), clk_i, rst_ni)
 

@@ -26,6 +26,7 @@ module shp_sync_2ff #(
 
   assign q_o = sync_q;
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(SyncOutKnown_A, q_o, clk_i, rst_ni)
 
 endmodule

@@ -276,6 +276,8 @@ module shp_clk_div
   );
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
+  `SHP_ASSERT_DOMAIN_NEG(clk_i, rst_ni)
   `SHP_ASSERT(TakesOnlyStable_A, $changed({cur_div_q, cur_tag_q}) |-> $past(
               {div_sync, tag_sync}, 2) == {cur_div_q, cur_tag_q} && $past(
               {div_sync, tag_sync}, 3) == {cur_div_q, cur_tag_q}, clk_i, rst_ni)

@@ -157,6 +157,7 @@ module shp_clk_seq_clock #(
   logic unused_busy;
   assign unused_busy = busy;
 
+  `SHP_ASSERT_DOMAIN(ro_clk_i, ro_rst_ni)
   `SHP_ASSERT(TargetOneHot_A, $onehot(tgt_q), ro_clk_i, ro_rst_ni)
 
 endmodule

@@ -613,6 +613,8 @@ module shp_clk_slice
   assign at_boot_o  = at_boot_q;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(sys_clk_i, sys_rst_ni)
+  `SHP_ASSERT_DOMAIN(ctl_clk, ctl_rst_n)
   `SHP_ASSERT(ParkNotWithFailover_A, !(tgt_park_q && tgt_fail_q), sys_clk_i, sys_rst_ni)
   `SHP_ASSERT(TargetDivInRange_A, (tgt_div_q != '0) && (tgt_div_q <= DIV_W'(64)), sys_clk_i,
               sys_rst_ni)

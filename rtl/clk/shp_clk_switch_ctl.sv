@@ -162,6 +162,7 @@ module shp_clk_switch_ctl #(
   assign unused_src_fail = ^src_fail_i;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(OneRequest_A, $onehot(req_q), clk_i, rst_ni)
   `SHP_ASSERT(KillOnlyCleared_A, &(~kill_q | clear_q), clk_i, rst_ni)
   `SHP_ASSERT(TargetOneHot_A, $onehot(tgt_i), clk_i, rst_ni)

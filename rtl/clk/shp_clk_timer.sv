@@ -53,6 +53,7 @@ module shp_clk_timer #(
   assign first_o   = first_q;
   assign second_o  = second_q;
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(SecondAfterFirst_A, !second_q || first_q, clk_i, rst_ni)
 
 endmodule

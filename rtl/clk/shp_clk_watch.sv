@@ -55,6 +55,7 @@ module shp_clk_watch #(
 
   assign stale_o = stale_q;
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(CountInRange_A, cnt_q <= CntW'(Limit), clk_i, rst_ni)
 
 endmodule

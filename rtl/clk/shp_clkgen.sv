@@ -228,6 +228,8 @@ module shp_clkgen
   );
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(sys_clk_i, core_rst_ni)
+  `SHP_ASSERT_DOMAIN(ref_clk_i, ref_rst_n)
   `SHP_ASSERT(StoppedNotRunning_A, !(|(stopped_q & running_q)), sys_clk_i, core_rst_ni)
   `SHP_ASSERT_KNOWN(BootDoneKnown_A, clk_boot_done_o, ref_clk_i, ref_rst_n)
 

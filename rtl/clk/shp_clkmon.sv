@@ -187,6 +187,7 @@ module shp_clkmon
   end
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(sys_clk_i, core_rst_ni)
   `SHP_ASSERT(UnmonitoredNeverFail_A, (gen_fail_o & ~monitored_clocks()) == '0, sys_clk_i,
               core_rst_ni)
   `SHP_ASSERT_KNOWN(SrcFailKnown_A, src_fail_o, sys_clk_i, core_rst_ni)

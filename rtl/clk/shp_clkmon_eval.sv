@@ -186,6 +186,7 @@ module shp_clkmon_eval
   assign count_o    = count1_q;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(LostImpliesFail_A, lost_q |-> fail_q, clk_i, rst_ni)
   `SHP_ASSERT(EventSetsFail_A, fail_evt_q |-> fail_q, clk_i, rst_ni)
   `SHP_ASSERT(NoFailWhenDisabled_A, !enable_i |-> !set_fail, clk_i, rst_ni)

@@ -123,6 +123,7 @@ module shp_clkmon_meter
   assign result_masked_o = masked_q;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(ref_clk_i, aon_rst_ni)
   `SHP_ASSERT(HeldWhileCounting_A, !window_end |=> $stable(count_q), ref_clk_i, aon_rst_ni)
   `SHP_ASSERT(HoldAfterMask_A, (window_end && mask_seen) |=> hold_q == HoldWindows, ref_clk_i,
               aon_rst_ni)

@@ -97,6 +97,7 @@ module shp_clkmon_refwd #(
   assign ref_fail_o = ref_fail_q;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(ro_clk_i, ro_rst_n)
   `SHP_ASSERT(FailOnlyAfterLimit_A, $rose(ref_fail_q) |-> $past(wait_q) == '1, ro_clk_i, ro_rst_n)
   `SHP_ASSERT(FailHeldUntilClear_A, (ref_fail_q && !clr_ro) |=> ref_fail_q, ro_clk_i, ro_rst_n)
 

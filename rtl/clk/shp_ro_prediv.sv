@@ -272,20 +272,28 @@ module shp_ro_prediv
   assign ro_div_reloaded_o = reloaded_q;
 
   // ASSERTIONS
-  `SHP_ASSERT(BypassNotWithDivided_A, !(bypass_q && div_q), ro_clk_i, group_rst_n[RstOut])
-  `SHP_ASSERT(CountInPeriod_A, bypass_q || (cnt_q <= last_q), ro_clk_i, group_rst_n[RstOut])
+`ifndef SYNTHESIS
+  // The checks of the output group name its reset through a plain net, because the reset-seen
+  // flag of a clock and reset pair is named after them
+  logic out_rst_n;
+  assign out_rst_n = group_rst_n[RstOut];
+`endif
+  `SHP_ASSERT_DOMAIN(ro_clk_i, out_rst_n)
+  `SHP_ASSERT_DOMAIN(ro_clk_i, ro_rst_n)
+  `SHP_ASSERT(BypassNotWithDivided_A, !(bypass_q && div_q), ro_clk_i, out_rst_n)
+  `SHP_ASSERT(CountInPeriod_A, bypass_q || (cnt_q <= last_q), ro_clk_i, out_rst_n)
   `SHP_ASSERT(ReloadAtLast_A, reload[ReloadOut] == (bypass_q || (cnt_q == last_q)), ro_clk_i,
-              group_rst_n[RstOut])
-  `SHP_ASSERT(ReloadCopiesEqual_A, (reload == '0) || (reload == '1), ro_clk_i, group_rst_n[RstOut])
-  `SHP_ASSERT(CandCopiesEqual_A, cand_ok_q == cand_ok_limits_q, ro_clk_i, group_rst_n[RstOut])
+              out_rst_n)
+  `SHP_ASSERT(ReloadCopiesEqual_A, (reload == '0) || (reload == '1), ro_clk_i, out_rst_n)
+  `SHP_ASSERT(CandCopiesEqual_A, cand_ok_q == cand_ok_limits_q, ro_clk_i, out_rst_n)
   `SHP_ASSERT(TakeLastMatches_A, take_last_q == CntW'(take_div_q - 1), ro_clk_i,
-              group_rst_n[RstOut])
+              out_rst_n)
   `SHP_ASSERT(TakeBeforeMatches_A, take_before_q == CntW'(take_div_q - 2), ro_clk_i,
-              group_rst_n[RstOut])
+              out_rst_n)
   `SHP_ASSERT(TakeFallMatches_A, take_fall_q == CntW'(take_div_q[RO_DIV_W-1:1] - 1'b1), ro_clk_i,
-              group_rst_n[RstOut])
+              out_rst_n)
   `SHP_ASSERT(RunningInRange_A, (cur_div_q != '0) && (cur_div_q <= RO_DIV_W'(64)), ro_clk_i,
-              group_rst_n[RstOut])
+              out_rst_n)
   `SHP_ASSERT(GroupsReleaseTogether_A, (group_rst_n == '0) || (group_rst_n == '1), ro_clk_i,
               ro_rst_n)
 

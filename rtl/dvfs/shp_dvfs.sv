@@ -214,6 +214,7 @@ module shp_dvfs
   assign unused = ^{noc_sel, soc_sel};
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(ParkRailsDisjoint_A,
               ((noc_park & soc_park) | (compute_park & (noc_park | soc_park))) == '0, clk_i, rst_ni)
   `SHP_ASSERT(ParkedOnlyWhenAsked_A, $rose(aon_parked_o) |-> park_sync, clk_i, rst_ni)

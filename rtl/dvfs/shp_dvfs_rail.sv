@@ -721,6 +721,7 @@ module shp_dvfs_rail
   end
 `endif
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(VregCodeHeld_A, vreg_req_o |-> $stable(vreg_code_o), clk_i, rst_ni)
   `SHP_ASSERT(VregNeverBelowClock_A, $rose(vreg_req_o) |-> vreg_code_o >= run_code_q, clk_i, rst_ni)
   `SHP_ASSERT(ClockNeedsVoltage_A, freq_switch |-> floor_code_q >= entry_q.vcode, clk_i, rst_ni)

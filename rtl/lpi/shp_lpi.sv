@@ -106,6 +106,7 @@ module shp_lpi
   assign forced_evt_o  = q_forced_evt | p_forced_evt;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(StoppedAndRunningExclusive_A, (q_stopped_o & q_running_o) == '0, clk_i, rst_ni)
   `SHP_ASSERT(PreqLowInClusterReset_A, (preq_o & $past(rst_asserted_i[NUM_CLUSTERS-1:0])) == '0,
               clk_i, rst_ni)

@@ -260,6 +260,7 @@ module shp_pch_ctl
   assign pstate_ok = (pstate_q == pstate_prev_q) || (state_prev_q == PStable) || rst_prev_q;
   assign forced_ok = !forced_evt_q || force_prev_q;
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(PreqRisesFromStable_A, $rose(preq_q) |-> rise_ok, clk_i, rst_ni)
   `SHP_ASSERT(PreqFallsOnAnswer_A, $fell(preq_q) |-> fall_ok, clk_i, rst_ni)
   `SHP_ASSERT(PstateStableInHandshake_A, pstate_ok, clk_i, rst_ni)

@@ -258,6 +258,7 @@ module shp_qch_ctl
   assign rise_ok = ((state_prev_q == QStopped) && !forced_prev_q) || (state_prev_q == QDenied);
   assign stop_entry_ok = accept_prev_q || force_prev_q || rst_prev_q;
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(QreqnHighInRun_A, (state_q == QRun) |-> qreqn_q, clk_i, rst_ni)
   `SHP_ASSERT(QreqnLowWhenRequesting_A, requesting |-> !qreqn_q, clk_i, rst_ni)
   `SHP_ASSERT(QreqnFallsFromRun_A, $fell(qreqn_q) |-> fall_ok, clk_i, rst_ni)

@@ -528,6 +528,7 @@ module shp_pd_ctl
   end
 `endif
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(MainNeedsTrickle_A, sw_main_en_o |-> sw_trickle_en_o, clk_i, rst_ni)
   `SHP_ASSERT(IsoOffNeedsPowerGood_A, !iso_en_o |-> power_good_q && sw_main_en_o, clk_i, rst_ni)
   `SHP_ASSERT(ResetReleaseNeedsPowerGood_A, !soft_rst_hold_o |-> power_good_q && sw_main_en_o,

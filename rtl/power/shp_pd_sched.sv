@@ -540,6 +540,7 @@ module shp_pd_sched
     end
   end
 
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(TokenBudget_A, count_ones(token_q) <= CountW'(RUSH_LIMIT_MAX), clk_i, rst_ni)
   `SHP_ASSERT(OneGrantPerCycle_A, $onehot0(grant), clk_i, rst_ni)
   `SHP_ASSERT(GrantUnderLimit_A, |grant |-> tokens_in_use < CountW'(limit_floor), clk_i, rst_ni)

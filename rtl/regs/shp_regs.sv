@@ -676,6 +676,7 @@ module shp_regs
   assign unused_inputs = ^{pprot_i, pd_stat_i.rsp.accepted};
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(ReadyOnlyInAccess_A, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
   `SHP_ASSERT(ReadyOneCycle_A, pready_o |=> !pready_o, clk_i, rst_ni)
   `SHP_ASSERT(ErrOnlyWithReady_A, pslverr_o |-> pready_o, clk_i, rst_ni)

@@ -327,6 +327,7 @@ module shp_regs_events
   assign irq_o        = irq_q;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(IrqFollowsStatus_A, irq_o == $past(|(irq_status_q & irq_enable_q)), clk_i, rst_ni)
   `SHP_ASSERT(FailClrOnlyOnWrite_A, |fail_clr_o |-> $past(clear_clk_fail), clk_i, rst_ni)
   `SHP_ASSERT(EventSetsStatus_A,

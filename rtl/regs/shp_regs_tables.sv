@@ -218,6 +218,7 @@ module shp_regs_tables
   assign unused_events = ^{therm_stat_i.warn_evt, therm_stat_i.crit_evt, therm_stat_i.fault_evt};
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(WriteOnlyOwnKinds_A, write_i |-> kind_i != RK_NONE && kind_i != RK_AON, clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(CapKnown_A, therm_cfg_o.cap, clk_i, rst_ni)
 

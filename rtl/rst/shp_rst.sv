@@ -225,6 +225,9 @@ module shp_rst
   end
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(ref_clk_i, aon_por_no)
+  `SHP_ASSERT_DOMAIN(ref_clk_i, aon_rst_no)
+  `SHP_ASSERT_DOMAIN(sys_clk_i, core_rst_no)
   `SHP_ASSERT(CoreHeldWithAon_A, !aon_rst_no |-> !core_release, ref_clk_i, aon_por_no)
   `SHP_ASSERT(NoWarmInCold_A, cold_rst_o |-> !warm_req_ref, ref_clk_i, aon_rst_no)
   `SHP_ASSERT_KNOWN(RstKnown_A, rst_no, sys_clk_i, core_rst_no)

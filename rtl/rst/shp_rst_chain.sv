@@ -529,6 +529,7 @@ module shp_rst_chain
   assign chain_err_dom_o    = chain_err_dom_q;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   for (genvar r = 0; r < NUM_RESETS; r++) begin : g_assert
     `SHP_ASSERT(NoReleaseUnderHold_A, soft_rst_hold_i[RST_DOMAIN[r]] |=> !release_q[r], clk_i,
                 rst_ni)

@@ -262,6 +262,8 @@ module shp_rst_src
   assign rst_cause_o    = cause_q;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
+  `SHP_ASSERT_DOMAIN(clk_i, por_rst_ni)
   `SHP_ASSERT(CoreReleaseNeedsBoot_A, $rose(core_release_q) |-> $past
                                       (boot_release_i && ro_div_reloaded_i), clk_i, rst_ni)
   `SHP_ASSERT(CoreHeldInColdHold_A, (state_q == ColdHold) |-> !core_release_q, clk_i, rst_ni)

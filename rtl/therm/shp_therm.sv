@@ -123,6 +123,7 @@ module shp_therm
   assign stat_o.fault_evt = |fault_rise;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(CritThrottles_A, (|crit) |-> throttle_q, clk_i, rst_ni)
   `SHP_ASSERT(ThrottleLeadsCrit_A, throttle_q && !(|crit) |-> (|crit_next), clk_i, rst_ni)
   `SHP_ASSERT(CoolNotCrit_A, cool_q |-> !(|crit) && !throttle_q, clk_i, rst_ni)

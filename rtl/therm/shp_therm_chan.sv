@@ -195,6 +195,7 @@ module shp_therm_chan
   assign fault_rise_o = fault_rise_q;
 
   // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(CritInTwoStages_A, (accept && sample_q >= trip_i.crit) |=> crit_next_o, clk_i, rst_ni)
   `SHP_ASSERT(FilterBetween_A, (accept && seeded_q) |=> ((filt_q >= $past(sample_q)
                                ) && (filt_q <= $past(filt_q))) || ((filt_q <= $past(sample_q)

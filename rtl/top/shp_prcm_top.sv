@@ -574,6 +574,8 @@ module shp_prcm_top
     .irq_o        (irq_o)
   );
 
+  `SHP_ASSERT_DOMAIN(sys_clk_i, core_rst_n)
+  `SHP_ASSERT_DOMAIN(sys_clk_i, aon_rst_n)
   `SHP_ASSERT_KNOWN(IrqKnown_A, irq_o, sys_clk_i, core_rst_n)
   `SHP_ASSERT(NoReadyInReset_A, !core_rst_n |-> !pready_o, sys_clk_i, aon_rst_n)
 
