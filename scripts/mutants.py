@@ -195,7 +195,9 @@ def run_row(row, jobs):
         handle.writelines(lines)
     if row["waiver"].startswith("equivalent"):
         return prove_equivalent(row, work, target)
-    proc = subprocess.run(["make", "-C", work, f"JOBS={jobs}"] + row["test"].split(),
+    # A unit run ends at its first failed check, because one failure already kills the row
+    proc = subprocess.run(["make", "-C", work, f"JOBS={jobs}", "UNIT_PLUSARGS=+STOP_AT_FIRST_FAIL"]
+                          + row["test"].split(),
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     with open(os.path.join(work, "mutant.log"), "w") as handle:
         handle.write(proc.stdout)

@@ -16,6 +16,12 @@ package shp_unit_pkg;
     if (shown_limit != 0 && errors >= shown_limit) return;
     if (run_on) $display("%t ERROR: check failed: %s", $realtime, msg);
     else $error("check failed: %s", msg);
+
+    // A run that only has to show a fault can end at its first one
+    if ($test$plusargs("STOP_AT_FIRST_FAIL")) begin
+      $display("TEST FAILED at its first failed check");
+      $finish;
+    end
   endfunction
 
   function automatic void check(input bit cond, input string msg);

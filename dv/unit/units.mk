@@ -58,6 +58,9 @@ UNIT_TBS += pdformal
 pdformal_F   := formal/power/pd_formal_sim.f
 pdformal_TOP := shp_pd_formal_sim
 
+# Plusargs of every unit run, for example +STOP_AT_FIRST_FAIL to end a run at its first failed check
+UNIT_PLUSARGS ?=
+
 # Unit testbenches that fail on the design as it stands; each is listed in the README's known issues.
 UNIT_KNOWN :=
 
@@ -76,7 +79,7 @@ test-unit-$(1): test-unit-$(1)-sim test-unit-$(1)-verilator
 
 test-unit-$(1)-sim:
 	@mkdir -p $(BUILD)/unit/$(1)
-	$(call sim_unit,$($(1)_F),$($(1)_TOP),$(SEED)) > $(BUILD)/unit/$(1)/sim.log 2>&1; \
+	$(call sim_unit,$($(1)_F),$($(1)_TOP),$(SEED)) $(UNIT_PLUSARGS) > $(BUILD)/unit/$(1)/sim.log 2>&1; \
 	  status=$$$$?; tail -n 3 $(BUILD)/unit/$(1)/sim.log; \
 	  $(call unit_verdict,$(1),sim,$(BUILD)/unit/$(1)/sim.log,$$$$status)
 
@@ -86,7 +89,7 @@ test-unit-$(1)-verilator:
 	  || { echo FAIL > $(BUILD)/unit/$(1)/verilator.verdict; tail -n 30 $(BUILD)/unit/$(1)/verilator-build.log; exit 1; }
 	@mkdir -p $(COVERAGE_DIR)/unit; rm -f $(COVERAGE_DIR)/unit/$(1).dat
 	$(BUILD)/unit/$(1)/obj/V$($(1)_TOP) +verilator+seed+$(SEED) \
-	  +verilator+coverage+file+$(COVERAGE_DIR)/unit/$(1).dat > $(BUILD)/unit/$(1)/verilator.log 2>&1; \
+	  +verilator+coverage+file+$(COVERAGE_DIR)/unit/$(1).dat $(UNIT_PLUSARGS) > $(BUILD)/unit/$(1)/verilator.log 2>&1; \
 	  status=$$$$?; tail -n 3 $(BUILD)/unit/$(1)/verilator.log; \
 	  $(call unit_verdict,$(1),verilator,$(BUILD)/unit/$(1)/verilator.log,$$$$status)
 endef
