@@ -96,10 +96,8 @@ test-sim-side: test-top-sim test-top-sim-start test-unit
 test-full:
 	$(MAKE) --no-print-directory test SIM_LISTS='$(TEST_LISTS)' RN_OPS=$(RN_OPS_FULL)
 
-# A unit run takes a few seconds of CPU and its build minutes, so the unit models are compiled
-# without optimization. The runtime library keeps the flags of VERILATOR_OPT and so its cached objects.
 VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
-                   $(VERILATOR_COV) $(VERILATOR_OPT) -MAKEFLAGS OPT_FAST=-O0 $(SHP_ROOT)/dv/tb/shp_tb.vlt
+                   $(VERILATOR_COV) $(VERILATOR_OPT) $(SHP_ROOT)/dv/tb/shp_tb.vlt
 
 include dv/unit/units.mk
 $(foreach u,$(UNIT_TBS),$(eval $(call unit_rules,$(u))))

@@ -58,6 +58,12 @@ UNIT_TBS += pdformal
 pdformal_F   := formal/power/pd_formal_sim.f
 pdformal_TOP := shp_pd_formal_sim
 
+# Most unit runs take seconds of CPU and their builds minutes, so their models are compiled
+# without optimization. The clkgen run takes minutes and keeps the default. The runtime library
+# keeps the flags of VERILATOR_OPT, and so its cached objects.
+UNIT_OPT_FAST     ?= -O0
+clkgen_OPT_FAST   := -Os
+
 # Plusargs of every unit run, for example +STOP_AT_FIRST_FAIL to end a run at its first failed check
 UNIT_PLUSARGS ?=
 
@@ -85,7 +91,7 @@ test-unit-$(1)-sim:
 
 test-unit-$(1)-verilator:
 	@mkdir -p $(BUILD)/unit/$(1)
-	$(VERILATOR_UNIT) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $(BUILD)/unit/$(1)/obj > $(BUILD)/unit/$(1)/verilator-build.log 2>&1 \
+	$(VERILATOR_UNIT) -MAKEFLAGS OPT_FAST=$(or $($(1)_OPT_FAST),$(UNIT_OPT_FAST)) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $(BUILD)/unit/$(1)/obj > $(BUILD)/unit/$(1)/verilator-build.log 2>&1 \
 	  || { echo FAIL > $(BUILD)/unit/$(1)/verilator.verdict; tail -n 30 $(BUILD)/unit/$(1)/verilator-build.log; exit 1; }
 	@mkdir -p $(COVERAGE_DIR)/unit; rm -f $(COVERAGE_DIR)/unit/$(1).dat
 	$(BUILD)/unit/$(1)/obj/V$($(1)_TOP) +verilator+seed+$(SEED) \
