@@ -2,7 +2,9 @@
 
 SIM            ?= poppy
 SIM_CACHE      ?= $(BUILD)/sim-cache
-SIM_FLAGS      ?= --timescale 1ns/1ps --cache $(SIM_CACHE) --threads 1 --stop-after-errors 1000
+# A run ends at its SIM_ERROR_LIMIT-th error, so a failing run cannot fill the disk
+SIM_ERROR_LIMIT ?= 1000
+SIM_FLAGS      ?= --timescale 1ns/1ps --cache $(SIM_CACHE) --threads 1 --stop-after-errors $(SIM_ERROR_LIMIT)
 
 # Random two-state start: TWO_STATE_SEED=N starts TWO_STATE_MODULE and everything below it from
 # random values instead of unknowns
