@@ -195,8 +195,8 @@ def run_row(row, jobs):
         handle.writelines(lines)
     if row["waiver"].startswith("equivalent"):
         return prove_equivalent(row, work, target)
-    # A unit run ends at its first failed check, because one failure already kills the row
-    proc = subprocess.run(["make", "-C", work, f"JOBS={jobs}", "UNIT_PLUSARGS=+STOP_AT_FIRST_FAIL"]
+    # A unit run ends at its first failed check or error, because one failure already kills the row
+    proc = subprocess.run(["make", "-C", work, f"JOBS={jobs}", "UNIT_PLUSARGS=+STOP_AT_FIRST_FAIL", "SIM_ERROR_LIMIT=1"]
                           + row["test"].split(),
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     with open(os.path.join(work, "mutant.log"), "w") as handle:
