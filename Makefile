@@ -116,8 +116,9 @@ test-top-sim:
 $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -e 's|$${SHP_ROOT}|$(SHP_ROOT)|' | grep -v '^+') \
                                 $(wildcard dv/tests/*.svh)
 	@mkdir -p $(BUILD)
-	$(VERILATOR_TB) -f $(RTL_F) -f $(TB_F) -Mdir $(BUILD)/top-verilator > $(BUILD)/top-verilator.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/top-verilator.log; exit 1; }
+	python3 scripts/cpu_time.py verilator-top-build -- $(VERILATOR_TB) -f $(RTL_F) -f $(TB_F) \
+	  -Mdir $(BUILD)/top-verilator > $(BUILD)/top-verilator.log 2>&1 || { tail -n 30 $(BUILD)/top-verilator.log; exit 1; }
+	@grep '^cpu-time' $(BUILD)/top-verilator.log
 
 verilator-top: $(BUILD)/top-verilator/Vshp_tb
 
