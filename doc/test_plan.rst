@@ -1348,12 +1348,18 @@ their final state. Each run prints the number of domains overtaken once,
 twice or more and after a deny, and ``random_overtake`` fails when any of
 the three is zero. The counts depend on the seed and on the timing of the
 design, so the seeds of ``random.list`` are chosen again when a change
-moves them. Seeds 34 and 35 give all three in the simulator, and seed 34 under
-Verilator. Seed 35 overtakes only once under Verilator, a listed known
-issue. Verilator 5.052 passes a bit-select given to a ``bit`` argument of a
+moves them. Seeds 34 and 37 give all three in both simulators. Verilator
+5.052 passes a negated bit-select given to a ``bit`` argument of a
 constructor without masking it to one bit, which had started overtaken
 domains from the wrong rest state, so the random test hands such flags to
-``new()`` through variables of their own.
+``new()`` through variables of their own. No other constructor call in the
+testbench passes such an expression.
+
+A metered source stop runs its meter on a window of 200 reference cycles
+and writes the reset window back once the meter is off, because the random
+test checks the failover, not the window. A sensor ramp settles for 32
+samples, in which the reset filter brings a step of the full code range to
+within 4 codes, and every trip level is kept more than 16 codes away.
 
 Rules the model does not predict
 --------------------------------

@@ -43,7 +43,9 @@ int unsigned rn_deny_percent;        // domains going down whose device denies f
 dom_vec_t    rn_lpi_stalled;
 
 // Metered source stops, late answers of the timeout seeds and the step watchdog
-localparam int unsigned RN_METER_WINDOW_NS = 20_000;  // reset MON_WINDOW, 2000 reference cycles
+localparam int unsigned RN_METER_WINDOW_REF = 200;     // MON_WINDOW during a metered source stop
+localparam int unsigned RN_METER_WINDOW_NS  = 2_000;
+localparam int unsigned RN_METER_WINDOW_RESET = 2000;
 localparam int unsigned RN_SHORT_TIMEOUT_US = 4;
 localparam int unsigned RN_LATE_NS          = 9000;
 
@@ -530,7 +532,7 @@ class random_steps;
           rn_log_unsure[d] = 1'b1;
         end else begin
           if (rn_path[d] == null) begin
-            // The simulation model of Verilator hands a bit-select to a bit argument of
+            // The simulation model of Verilator hands a negated bit-select to a bit argument of
             // new() unmasked, so each flag goes through a variable of its own
             path_was_on  = previous[d];
             path_was_off = !previous[d];
@@ -722,7 +724,7 @@ class random_steps;
     end
     rn_code[s] = TEMP_W'(target);
     rn_trace($sformatf("sensor %0d ramped from 'h%03h to 'h%03h in %0d steps", s, start, target, steps));
-    wait_sys(64 * 48);
+    wait_sys(64 * 32);
     rn_therm_outcome(s, caps_before);
     rn_op_count[3]++;
   endtask
@@ -813,7 +815,7 @@ class random_steps;
         ck_set_sensor(s, 'h200);
       end
     end
-    wait_sys(64 * 48);
+    wait_sys(64 * 32);
     rn_trace("sensors cooled");
   endtask
 
@@ -965,6 +967,9 @@ class random_steps;
     if (rn_chance(50)) p = rn_model.clk_src[C_SYS] == SRC_PLL3 ? 2 : rn_pick(2, 3);
     meter = 1 + p;
 
+    // The window is not what is checked here, so the meter runs on a short one and gets its
+    // reset value back once it is off again. The reset limits flag only a lost clock.
+    reg_write(REG_MON_WINDOW0 + APB_ADDR_W'(16 * meter), RN_METER_WINDOW_REF);
     reg_write(REG_CLKMON_EN, 32'(1) << meter);
     void'(rn_model.clkmon_en_write(32'(1) << meter));
     #(RN_METER_WINDOW_NS * 1ns);
@@ -991,6 +996,8 @@ class random_steps;
     rn_wait_slices("after the failover is cleared");
     reg_write(REG_CLKMON_EN, 32'h0);
     void'(rn_model.clkmon_en_write(32'h0));
+    wait_ref(4);
+    reg_write(REG_MON_WINDOW0 + APB_ADDR_W'(16 * meter), RN_METER_WINDOW_RESET);
     rn_op_count[10]++;
   endtask
 
