@@ -55,9 +55,12 @@ VERILATOR_OPT   := -MAKEFLAGS OPT_GLOBAL=-O3
 # With -j the generated files are concatenated into one file per job, and on two cores the
 # concatenation that holds the testbench and the clock logic compiles alone for most of the build.
 # Compiled one by one they cost the same CPU and spread over the cores, and a cached build is
-# the same on every machine whatever its core count.
+# the same on every machine whatever its core count. The evaluation functions are split at 2000
+# statements, because the compiler is far slower on the one clock-logic function of over ten
+# thousand lines than on its pieces, and the pieces run no slower.
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                   --x-initial unique --output-split 20000 --output-groups 0 -j $(JOBS) --top-module shp_tb \
+                   --x-initial unique --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
+                   -j $(JOBS) --top-module shp_tb \
                    $(VERILATOR_COV) $(VERILATOR_OPT) $(SHP_ROOT)/dv/tb/shp_tb.vlt
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
