@@ -116,10 +116,12 @@ test-top-sim:
 	  --cpu-table $(CPU_SIM) --logs $(BUILD)/top-sim --jobs $(JOBS) --seed $(SEED) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb) \
 	  +RN_OPS=$(RN_OPS)
 
+# Verilator leaves out its own -j when it finds a job server, and its compile then shares the two
+# slots of the make that runs the Verilator side, so the build runs without the caller's flags
 $(BUILD)/top-verilator/Vshp_tb: $(shell cat $(RTL_F) $(TB_F) 2>/dev/null | sed -e 's|$${SHP_ROOT}|$(SHP_ROOT)|' | grep -v '^+') \
                                 $(wildcard dv/tests/*.svh)
 	@mkdir -p $(BUILD)
-	python3 scripts/cpu_time.py verilator-top-build -- $(VERILATOR_TB) -f $(RTL_F) -f $(TB_F) \
+	env -u MAKEFLAGS -u MFLAGS python3 scripts/cpu_time.py verilator-top-build -- $(VERILATOR_TB) -f $(RTL_F) -f $(TB_F) \
 	  -Mdir $(BUILD)/top-verilator > $(BUILD)/top-verilator.log 2>&1 || { tail -n 30 $(BUILD)/top-verilator.log; exit 1; }
 	@grep '^cpu-time' $(BUILD)/top-verilator.log
 
