@@ -180,6 +180,17 @@ def relocate(args):
     return 0
 
 
+def keep_only(work, keep):
+    """Empty a mutant's copy but for one log, because thirty copies with their builds fill a small disk."""
+    for name in os.listdir(work):
+        if name != keep:
+            path = os.path.join(work, name)
+            if os.path.isdir(path):
+                shutil.rmtree(path)
+            else:
+                os.unlink(path)
+
+
 def run_row(row, jobs):
     work = os.path.join(ROOT, "build", "mutants", f"m{int(row['id']):02d}")
     shutil.rmtree(work, ignore_errors=True)
@@ -194,19 +205,16 @@ def run_row(row, jobs):
     with open(target, "w") as handle:
         handle.writelines(lines)
     if row["waiver"].startswith("equivalent"):
-        return prove_equivalent(row, work, target)
+        outcome = prove_equivalent(row, work, target)
+        keep_only(work, "eqy.log")
+        return outcome
     # A unit run ends at its first failed check or error, because one failure already kills the row
     proc = subprocess.run(["make", "-C", work, f"JOBS={jobs}", "UNIT_PLUSARGS=+STOP_AT_FIRST_FAIL", "SIM_ERROR_LIMIT=1"]
                           + row["test"].split(),
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     with open(os.path.join(work, "mutant.log"), "w") as handle:
         handle.write(proc.stdout)
-
-    # Only the log is kept, because thirty copies with their builds fill a small disk
-    for name in os.listdir(work):
-        if name != "mutant.log":
-            path = os.path.join(work, name)
-            shutil.rmtree(path) if os.path.isdir(path) else os.unlink(path)
+    keep_only(work, "mutant.log")
     if proc.returncode == 0:
         return "survived"
     if re.search(r"TEST FAILED|Assertion|assertion|\$error|[1-9]\d* failed|watchdog", proc.stdout):
