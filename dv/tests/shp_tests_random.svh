@@ -45,7 +45,6 @@ dom_vec_t    rn_lpi_stalled;
 // Metered source stops, late answers of the timeout seeds and the step watchdog
 localparam int unsigned RN_METER_WINDOW_REF = 200;     // MON_WINDOW during a metered source stop
 localparam int unsigned RN_METER_WINDOW_NS  = 2_000;
-localparam int unsigned RN_METER_WINDOW_RESET = 2000;
 localparam int unsigned RN_SHORT_TIMEOUT_US = 4;
 localparam int unsigned RN_LATE_NS          = 9000;
 
@@ -960,6 +959,7 @@ class random_steps;
   static task rn_op_failover();
     int unsigned p;
     int unsigned meter;
+    logic [15:0] window;
     if (rn_model.locked(0)) return;
     rn_wait_domains("before a metered source stop");
     rn_wait_rails("before a metered source stop");
@@ -968,8 +968,10 @@ class random_steps;
     meter = 1 + p;
 
     // The window is not what is checked here, so the meter runs on a short one and gets its
-    // reset value back once it is off again. The reset limits flag only a lost clock.
+    // own window back once it is off again. The reset limits flag only a lost clock.
+    window = rn_model.mon_window[meter];
     reg_write(REG_MON_WINDOW0 + APB_ADDR_W'(16 * meter), RN_METER_WINDOW_REF);
+    void'(rn_model.mon_window_write(meter, RN_METER_WINDOW_REF));
     reg_write(REG_CLKMON_EN, 32'(1) << meter);
     void'(rn_model.clkmon_en_write(32'(1) << meter));
     #(RN_METER_WINDOW_NS * 1ns);
@@ -997,7 +999,8 @@ class random_steps;
     reg_write(REG_CLKMON_EN, 32'h0);
     void'(rn_model.clkmon_en_write(32'h0));
     wait_ref(4);
-    reg_write(REG_MON_WINDOW0 + APB_ADDR_W'(16 * meter), RN_METER_WINDOW_RESET);
+    reg_write(REG_MON_WINDOW0 + APB_ADDR_W'(16 * meter), 32'(window));
+    void'(rn_model.mon_window_write(meter, 32'(window)));
     rn_op_count[10]++;
   endtask
 
