@@ -378,6 +378,24 @@ synchronized inside the PRCM. Reset values are those seen while
      - async
      - 
      - four-phase acknowledge per rail, high once the voltage has settled
+   * - ``cpm_req_o``
+     - out
+     - 10
+     - sys_clk
+     - 0
+     - four-phase request per critical-path monitor (AVS)
+   * - ``cpm_ack_i``
+     - in
+     - 10
+     - async
+     - 
+     - four-phase acknowledge per monitor, code valid while high
+   * - ``cpm_code_i``
+     - in
+     - 10 x 8
+     - monitor
+     - 
+     - margin code, held while ``cpm_ack_i`` is high
    * - ``tsens_code_i``
      - in
      - 8 x 12
@@ -754,6 +772,7 @@ bit   group  registers
 2     THERM  THERM_TRIP, THERM_MAP, THERM_CAP, THERM_CFG, THERM_RANGE,
              THERM_STALE
 3     RST    RST_CFG, RST_STAGE_CYCLES
+4     AVS    AVS_CTRL, AVS_WIN, AVS_LIMIT, CPM_MASK, CPM_TIMEOUT
 ===== ====== ========================================================
 
 The lock of RO_TRIM, RO_DIV, RST_CFG and RST_STAGE_CYCLES is checked in
@@ -786,6 +805,7 @@ bit   cause        set by
 7     THERM_CRIT   a sensor entering crit
 8     THERM_FAULT  a sensor fault (range or stale)
 9     SYS_MODE     shp_aon_ctl ending a mode transition (see the always-on notes)
+10    AVS          any AVS_ERR bit set
 ===== ============ ===============================================================
 
 Clearing a unit flag (for example a bit of PD_DONE) does not clear
@@ -806,9 +826,9 @@ offset name         access reset         lock  fields
 ====== ============ ====== ============= ===== ================================
 0x000  ID           RO     0x53480100    -     [31:0] block identifier
 0x004  LOCK         W1S    0x0           -     [0] CLK, [1] DVFS, [2] THERM,
-                                                 [3] RST
-0x008  IRQ_STATUS   W1C    0x0           -     [9:0] causes (table above)
-0x00C  IRQ_ENABLE   RW     0x0           -     [9:0] enables
+                                                 [3] RST, [4] AVS
+0x008  IRQ_STATUS   W1C    0x0           -     [10:0] causes (table above)
+0x00C  IRQ_ENABLE   RW     0x0           -     [10:0] enables
 ====== ============ ====== ============= ===== ================================
 
 Power
@@ -987,6 +1007,36 @@ offset name               access reset        lock  fields
 0x834  THERM_STALE        RW     0x3E8        THERM [15:0] sample age limit, microseconds
 0x840  THERM_TEMP[s]      RO     -            -     [11:0] filtered code; s = 0..7, stride 4
 ====== ================== ====== ============ ===== ==========================================
+
+AVS
+~~~
+
+====== ================== ====== ============ ===== ==========================================
+offset name               access reset        lock  fields
+====== ================== ====== ============ ===== ==========================================
+0x900  AVS_CTRL[r]        RW     0x02040A00   AVS   [0] EN, [15:8] PERIOD microseconds 1 to
+                                                    255, [19:16] DOWN_COUNT 1 to 15, [26:24]
+                                                    STEP_UP 1 to 7; r = 0..1, stride 4
+0x910  AVS_WIN[r]         RW     0x00201008   AVS   [7:0] CRIT, [15:8] LO, [23:16] HI
+0x920  AVS_LIMIT[r]       RW     0x00000808   AVS   [4:0] MAX_DOWN, [12:8] MAX_UP
+0x930  CPM_MASK           RW     0x0          AVS   [9:0] monitor left out of every sample
+0x934  CPM_TIMEOUT        RW     0x4          AVS   [15:0] monitor answer timeout,
+                                                    microseconds
+0x940  AVS_STAT[r]        RO     0x0          -     [5:0] TRIM applied (two's complement),
+                                                    [15:8] MARGIN, [25:16] LIVE, [28] BUSY,
+                                                    [29] HOLD
+0x950  AVS_ERR            W1C    0x0          -     per rail r at bit 4r: [4r] CRIT, [4r+1]
+                                                    CEILING, [4r+2] CPM_TIMEOUT, [4r+3]
+                                                    VREG_TIMEOUT
+====== ================== ====== ============ ===== ==========================================
+
+Rails are 0 COMPUTE and 1 NOC. A write of AVS_CTRL with PERIOD, DOWN_COUNT
+or STEP_UP 0, or of AVS_WIN that breaks CRIT < LO < HI, is refused with
+PSLVERR and changes nothing. Every accepted AVS_CTRL write pulses
+``avs_cfg_o.ctrl_we`` for its rail, which restarts a loop stopped by a
+regulator timeout. MARGIN is the minimum of the last sample that had an
+answer, and LIVE the monitors that sample requested. The AVS registers reset
+with ``core_rst_n`` like the rest of the register file.
 
 Configuration outputs
 ---------------------
@@ -2638,6 +2688,10 @@ step of a cluster. The top sets it for domains 0 to 7.
    * - ``rst_released_i``
      - in
      - shp_rst, every reset of the domain released
+   * - ``trim_hold_i``
+     - in
+     - applied AVS trim of a rail of the domain below 0 (see Reset release
+       on a trimmed rail)
    * - ``p_done_i``, ``p_denied_i``
      - in
      - shp_lpi P-Channel of the cluster, levels
@@ -5122,6 +5176,10 @@ lower. A relock is needed when the PLL configuration of entry *b* differs
 from the configuration running on the rail's PLL, or the rail has no running
 PLL. Without a relock the transition is only the regulator step.
 
+On COMPUTE and NOC the regulator code of every step carries the AVS trim as
+described in `Applying a trim`_, and the controller also runs the trim
+steps of that section.
+
 Raise:
 
 #. Regulator step with entry *b*'s code.
@@ -5454,6 +5512,316 @@ abort. A rail left without a running PLL relocks on the next OPP_REQ write
 (any OPP) and then returns its parked slices, as after a failed boot
 transition. ``aon_parked_o`` still falls, so the system leaves OFF with that
 rail's clocks on the reference.
+
+Adaptive voltage scaling (shp_avs)
+==================================
+
+The OPP table gives each rail a nominal regulator code that covers the
+slowest part at the hottest die. Adaptive voltage scaling (AVS) trims the
+COMPUTE and NOC rails from ten on-die critical-path monitors (CPMs), so a
+fast part or a cool die runs below nominal and an aged part above it. SOC
+has no AVS, because it carries SYS and the fixed-rate clocks and a monitor
+could not tell which rate the rail must carry.
+
+shp_avs holds a signed trim per rail, the wanted trim, and decides it from
+the monitors. shp_dvfs keeps sole ownership of the regulator port: it runs
+every trim change as an ordinary regulator step and reports the trim that
+the regulator has settled to, the applied trim. The regulator code of a
+trimmed rail is always clamp(VCODE[cur] + applied trim, 0, 255).
+
+The unit runs on ``sys_clk`` and is reset by ``core_rst_n``. A warm reset
+does not reach it, so AVS keeps running through a warm reset as DVFS does. A
+cold reset returns every trim to 0, because shp_avs and shp_dvfs both reset.
+
+Monitors
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Monitor m
+     - Domain
+     - Rail
+   * - 0 to 7
+     - CL0 to CL7
+     - COMPUTE
+   * - 8
+     - NOC
+     - NOC
+   * - 9
+     - MEMCTL
+     - NOC
+
+A CPM is a replica of its domain's critical path followed by a tapped delay
+line. It is clocked from its rail's PLL (the active PLL of the COMPUTE pair)
+ahead of every slice divider and gate, so its code is the margin at the
+fastest rate the rail carries. The code counts delay-line taps of slack, and
+a larger code means more margin.
+
+The port of each monitor is a four-phase handshake with held data.
+``cpm_req_o[m]`` is a ``sys_clk`` flop. ``cpm_ack_i[m]`` and
+``cpm_code_i[m]`` come from the monitor's clock, and the code is held while
+the ack is high. The ack passes a two-flop synchronizer, and the code is
+captured in the first cycle in which the synchronized ack reads 1, so it is
+stable by then. A request is raised only while the synchronized ack reads 0,
+and it falls in the cycle after the capture. The isolation clamp of
+``cpm_ack_i`` is 0, so a monitor of a powered-off domain never answers.
+
+Monitor m is live when ``pd_state`` of its domain is NORMAL and
+``CPM_MASK[m]`` is 0.
+
+The loop
+--------
+
+Each rail runs one loop while ``AVS_CTRL.EN`` is set and the loop is neither
+frozen, held nor stopped (see below).
+
+Samples
+~~~~~~~
+
+A period counter counts ``us_tick`` pulses. A sample starts when
+``AVS_CTRL.PERIOD`` ticks have passed since the start of the last sample, no
+sample is running and no trim step is outstanding. At the start every live
+monitor of the rail is requested at once, and the set of live monitors is
+recorded as ``AVS_STAT.LIVE``. The sample ends when each requested monitor
+has answered, timed out or been dropped.
+
+- A requested monitor whose domain leaves NORMAL is dropped: its request
+  falls, its answer is not taken and no error is set.
+- A requested monitor that has not answered after ``CPM_TIMEOUT``
+  microsecond ticks is left out of the sample, its request falls and
+  ``AVS_ERR.CPM_TIMEOUT`` of the rail is set. The timeout counts like the
+  DVFS timeouts: it expires on the tick that brings the count to the limit.
+- A monitor that was dropped or timed out is requested again only after its
+  synchronized ack reads 0.
+
+A monitored domain that reaches NORMAL while the loop is running starts a
+sample at once, without waiting for the period, as soon as no sample is
+running and no step is outstanding.
+
+Decisions
+~~~~~~~~~
+
+Every answer is compared with ``AVS_WIN.CRIT`` in the cycle it is captured.
+An answer below CRIT acts at once: the wanted trim becomes max(trim, 0) +
+STEP_UP, ``AVS_ERR.CRIT`` is set, and the rest of the sample takes no further
+decision (its answers are still collected for MARGIN). At most one CRIT step
+is taken per sample.
+
+Otherwise the decision is taken when the sample ends, on the minimum of its
+answers (``AVS_STAT.MARGIN``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - minimum
+     - decision
+   * - below LO
+     - up: trim + STEP_UP
+   * - above HI for DOWN_COUNT samples in a row
+     - down: trim - 1
+   * - otherwise
+     - hold
+   * - no answer (no live monitor, or every one timed out or dropped)
+     - clear: trim becomes max(trim, 0)
+
+The run of samples above HI restarts after every applied step, every up,
+CRIT and clear decision, and every sample that is not above HI. The trim is
+bounded to -MAX_DOWN and +MAX_UP of ``AVS_LIMIT``. An up or CRIT decision
+whose result before the bound would exceed MAX_UP sets ``AVS_ERR.CEILING``
+and the trim goes to MAX_UP. A down decision at -MAX_DOWN holds.
+
+One step outstanding
+~~~~~~~~~~~~~~~~~~~~
+
+After a decision that changes the wanted trim, the next sample waits until
+the rail controller has ended a step that applied this value (the applied
+trim equals the wanted trim after a step end). So the loop never decides on
+a voltage that has not settled, and it never has more than one step
+outstanding.
+
+Freeze, hold and stop
+~~~~~~~~~~~~~~~~~~~~~
+
+A freeze abandons the sample in progress (every request falls, no decision)
+and clears the negative part of the wanted trim in the cycle it starts, and
+no sample starts while it lasts. A hold keeps samples running but takes no
+down decision. A stop ends the loop until firmware writes AVS_CTRL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - effect
+     - until
+   * - rail busy in shp_dvfs (``stat.rail[r].busy``: a transition, a
+       pending transition, or a system OFF park, stay or exit)
+     - freeze
+     - busy falls
+   * - system mode busy (``mode_busy`` of shp_aon_ctl) or hot shutdown
+     - freeze
+     - both fall
+   * - ``failover`` of any slice whose clock is on the rail
+     - freeze
+     - every such flag is cleared by firmware
+   * - a domain with a clock on the rail leaves OFF (power-up start)
+     - negative part cleared once, then hold
+     - the domain is NORMAL and, where it has a monitor, a sample holding
+       that monitor's answer has ended
+   * - regulator timeout during a trim step
+     - stop, ``AVS_ERR.VREG_TIMEOUT``
+     - an AVS_CTRL write of the rail
+   * - ``AVS_CTRL.EN`` cleared
+     - the wanted trim becomes 0 and no sample starts
+     - EN set again
+
+Clearing the negative part means the wanted trim becomes max(trim, 0). The
+domains with a clock on the rail are those of the clock table's rail column
+(CL0 to CL7 and CL0_MEM to CL7_MEM on COMPUTE, NOC, MEMCTL, L2 and DMA on
+NOC). The power-up clear applies to domains without a monitor too, and a
+domain whose power-up is cancelled ends its hold when it is OFF again.
+
+Applying a trim
+---------------
+
+shp_dvfs reads the wanted trim of the rail (``trim_i[r]``) when it starts a
+regulator step, never when the value changes, so a trim that a freeze has
+cleared is never applied late.
+
+- **Trim step.** When the rail is idle (no transition, no pending
+  transition, no system OFF park) and the wanted trim differs from the
+  applied trim, the controller runs a regulator step with code
+  clamp(VCODE[cur] + wanted, 0, 255). A wanted trim above the applied trim
+  is stepped before a pending transition starts. A step already running is
+  always finished before a transition starts, because a regulator handshake
+  cannot be withdrawn.
+- **Transitions.** A transition takes t = max(wanted, 0) when it starts. A
+  raise steps to VCODE[b] + t before the frequency rises, and a lower steps
+  to VCODE[b] + t after the frequency falls. A transition with no regulator
+  step left after an abort keeps its old applied trim.
+- **System OFF.** The entry's park code carries no trim. The exit steps
+  back to VCODE[cur] + max(applied, 0), where applied is the trim applied
+  when the entry started.
+- **Boot.** No trim step runs before the boot transition of the rail has
+  ended.
+
+The applied trim (``trim_rsp_o[r].applied``) changes when a step's
+synchronized ack is seen, together with ``step_end``, or when a transition
+or OFF exit ends its regulator step. A trim step that times out raises
+``step_end`` with ``timeout``, sets the applied trim to the lower of the old
+and the new value, and raises no DVFS error. Its wanted value is not tried
+again until the loop is restarted, because shp_avs stops the loop and takes
+the applied trim as its wanted trim.
+
+Reset release on a trimmed rail
+-------------------------------
+
+``trim_hold_i`` of a domain controller is 1 while the applied trim of a rail
+on which the domain has a clock is below 0. A controller in PD_RESET keeps
+``soft_rst_hold_o`` asserted and does not leave PD_RESET while it is 1. The
+clearing step that makes it 0 is issued when the power-up starts, so it
+overlaps the switch ramp and the power-good count. With AVS disabled the
+applied trim is 0 and every power-up figure is unchanged.
+
+Errors and status
+-----------------
+
+Each error sets its bit of AVS_ERR for the rail and the AVS cause of
+IRQ_STATUS. ``AVS_STAT.BUSY`` is 1 while a sample runs or a step is
+outstanding. ``AVS_STAT.HOLD`` is 1 while the loop is frozen, held or
+stopped. ``AVS_STAT.TRIM`` is the applied trim from shp_dvfs.
+
+Latency
+-------
+
+An answer below CRIT leads to the rail's regulator request within 8
+``sys_clk`` cycles of the monitor's ack edge at the port, whatever the other
+monitors of the sample do. When a regulator step is already running, the
+request follows within 8 cycles of the end of that step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycles
+   * - ack synchronizer
+     - 2 to 3
+   * - capture and CRIT compare
+     - 1
+   * - wanted trim register
+     - 1
+   * - trim step start, code driven with the request low
+     - 1
+   * - request raised
+     - 1
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - OPP_REQ write while a trim step runs
+     - the step ends, then the transition starts with max(wanted, 0)
+   * - OPP_REQ write while an up decision is waiting for the rail
+     - the up step runs first, then the transition
+   * - down decision during a running step, then a raise
+     - the transition clears the negative part, so the down value is never
+       applied at the new frequency
+   * - CRIT answer and a thermal cap lower in the same cycle
+     - the CRIT step runs first, then the lower, at max(trim, 0)
+   * - power-up start while a down step runs
+     - the down step ends, then the clearing step runs before the reset
+       release
+   * - AVS_CTRL write while a sample runs
+     - the new values act from the next sample; an EN clear freezes at once
+   * - AVS_WIN write with CRIT < LO < HI broken
+     - refused with PSLVERR, nothing changes
+
+Ports
+-----
+
+.. list-table:: shp_avs
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``us_tick_i``
+     - in
+     - microsecond tick in ``sys_clk``
+   * - ``cfg_i``
+     - in
+     - ``avs_cfg_t`` from shp_regs
+   * - ``stat_o``
+     - out
+     - ``avs_stat_t`` to shp_regs
+   * - ``pd_state_i``
+     - in
+     - ``pd_state_e`` of every domain
+   * - ``slice_stat_i``
+     - in
+     - shp_clkgen slice status, for ``failover``
+   * - ``rail_busy_i``
+     - in
+     - ``stat.rail[r].busy`` of shp_dvfs, COMPUTE and NOC
+   * - ``mode_busy_i``, ``hot_shutdown_i``
+     - in
+     - system mode and hot shutdown levels on ``sys_clk``
+   * - ``trim_o``
+     - out
+     - wanted trim per rail, ``trim_t``
+   * - ``trim_rsp_i``
+     - in
+     - ``trim_rsp_t`` per rail from shp_dvfs
+   * - ``cpm_req_o``, ``cpm_ack_i``, ``cpm_code_i``
+     - 
+     - monitor ports of the top
+
+shp_dvfs gains ``trim_i`` and ``trim_rsp_o`` (``NUM_AVS_RAILS`` entries,
+COMPUTE and NOC), and shp_pd_ctl gains ``trim_hold_i``.
 
 Thermal monitor (shp_therm)
 ===========================

@@ -584,6 +584,116 @@ package shp_pkg;
     logic                  err;
   } aon_bus_rsp_t;
 
+  // ADAPTIVE VOLTAGE SCALING
+  localparam int unsigned NUM_CPMS = 10;
+  localparam int unsigned NUM_AVS_RAILS = 2;  // COMPUTE and NOC
+  localparam int unsigned CPM_CODE_W = 8;
+  localparam int unsigned TRIM_W = 6;  // signed, -31..+31
+  localparam int unsigned TRIM_LIMIT_W = 5;
+  localparam int unsigned AVS_PERIOD_W = 8;
+  localparam int unsigned AVS_COUNT_W = 4;
+  localparam int unsigned AVS_STEP_W = 3;
+
+  localparam logic [AVS_PERIOD_W-1:0] AVS_PERIOD_RESET = 8'd10;
+  localparam logic [AVS_COUNT_W-1:0] AVS_DOWN_COUNT_RESET = 4'd4;
+  localparam logic [AVS_STEP_W-1:0] AVS_STEP_UP_RESET = 3'd2;
+  localparam logic [CPM_CODE_W-1:0] AVS_CRIT_RESET = 8'd8;
+  localparam logic [CPM_CODE_W-1:0] AVS_LO_RESET = 8'd16;
+  localparam logic [CPM_CODE_W-1:0] AVS_HI_RESET = 8'd32;
+  localparam logic [TRIM_LIMIT_W-1:0] AVS_MAX_DOWN_RESET = 5'd8;
+  localparam logic [TRIM_LIMIT_W-1:0] AVS_MAX_UP_RESET = 5'd8;
+  localparam logic [CNT_W-1:0] CPM_TIMEOUT_US_RESET = 16'd4;
+
+  typedef logic signed [TRIM_W-1:0] trim_t;
+
+  // Monitors 0..7 sit in CL0..CL7, 8 in NOC and 9 in MEMCTL
+  function automatic int unsigned cpm_domain(int unsigned m);
+    if (m < NUM_CLUSTERS) return D_CL0 + m;
+    if (m == NUM_CLUSTERS) return D_NOC;
+    return D_MEMCTL;
+  endfunction
+
+  function automatic rail_e cpm_rail(int unsigned m);
+    return (m < NUM_CLUSTERS) ? RAIL_COMPUTE : RAIL_NOC;
+  endfunction
+
+  // Domains with a clock on rail r (COMPUTE or NOC)
+  function automatic dom_vec_t rail_domains(int unsigned r);
+    dom_vec_t v;
+    v = '0;
+    for (int unsigned c = 0; c < NUM_CLOCKS; c++) begin
+      if (clk_domain(c) < NUM_DOMAINS && clk_rail(c) == rail_e'(r)) v[clk_domain(c)] = 1'b1;
+    end
+    return v;
+  endfunction
+
+  function automatic logic [NUM_CPMS-1:0][DOM_IDX_W-1:0] cpm_domain_table();
+    logic [NUM_CPMS-1:0][DOM_IDX_W-1:0] t;
+    for (int unsigned m = 0; m < NUM_CPMS; m++) t[m] = DOM_IDX_W'(cpm_domain(m));
+    return t;
+  endfunction
+
+  function automatic logic [NUM_CPMS-1:0] cpm_rail_table(int unsigned r);
+    logic [NUM_CPMS-1:0] t;
+    for (int unsigned m = 0; m < NUM_CPMS; m++) t[m] = (cpm_rail(m) == rail_e'(r));
+    return t;
+  endfunction
+
+  localparam logic [NUM_CPMS-1:0][DOM_IDX_W-1:0] CPM_DOMAIN = cpm_domain_table();
+  localparam logic [NUM_AVS_RAILS-1:0][NUM_CPMS-1:0] CPM_OF_RAIL = '{
+      cpm_rail_table(RAIL_NOC),
+      cpm_rail_table(RAIL_COMPUTE)
+  };
+  localparam dom_vec_t [NUM_AVS_RAILS-1:0] RAIL_DOMAINS = '{
+      rail_domains(RAIL_NOC),
+      rail_domains(RAIL_COMPUTE)
+  };
+
+  typedef struct packed {
+    logic                    en;
+    logic [AVS_PERIOD_W-1:0] period_us;
+    logic [AVS_COUNT_W-1:0]  down_count;
+    logic [AVS_STEP_W-1:0]   step_up;
+    logic [CPM_CODE_W-1:0]   crit;
+    logic [CPM_CODE_W-1:0]   lo;
+    logic [CPM_CODE_W-1:0]   hi;
+    logic [TRIM_LIMIT_W-1:0] max_down;
+    logic [TRIM_LIMIT_W-1:0] max_up;
+  } avs_rail_cfg_t;
+
+  typedef struct packed {
+    avs_rail_cfg_t [NUM_AVS_RAILS-1:0] rail;
+    logic [NUM_AVS_RAILS-1:0]          ctrl_we;     // one cycle, accepted AVS_CTRL write
+    logic [NUM_CPMS-1:0]               cpm_mask;    // 1: monitor left out
+    logic [CNT_W-1:0]                  cpm_timeout_us;
+  } avs_cfg_t;
+
+  typedef struct packed {
+    logic crit;
+    logic ceiling;
+    logic cpm_timeout;
+    logic vreg_timeout;
+  } avs_err_t;
+
+  typedef struct packed {
+    logic [CPM_CODE_W-1:0] margin;  // minimum of the last sample with an answer
+    logic [NUM_CPMS-1:0]   live;    // monitors requested by the last sample
+    logic                  busy;    // sample running or step outstanding
+    logic                  hold;    // frozen, held or stopped
+  } avs_rail_stat_t;
+
+  typedef struct packed {
+    avs_rail_stat_t [NUM_AVS_RAILS-1:0] rail;
+    avs_err_t [NUM_AVS_RAILS-1:0]       err_evt;  // one cycle per cause
+  } avs_stat_t;
+
+  // Rail controller side of a trimmed rail
+  typedef struct packed {
+    trim_t applied;   // trim in the code the regulator last settled to
+    logic  step_end;  // one cycle, a trim step ended (settled or timed out)
+    logic  timeout;   // with step_end, the step timed out
+  } trim_rsp_t;
+
   // Interrupt causes, bit positions in IRQ_STATUS
   localparam int unsigned IRQ_PD_DONE = 0;
   localparam int unsigned IRQ_PD_ERR = 1;
@@ -595,7 +705,8 @@ package shp_pkg;
   localparam int unsigned IRQ_THERM_CRIT = 7;
   localparam int unsigned IRQ_THERM_FAULT = 8;
   localparam int unsigned IRQ_SYS_MODE = 9;
-  localparam int unsigned NUM_IRQ = 10;
+  localparam int unsigned IRQ_AVS = 10;
+  localparam int unsigned NUM_IRQ = 11;
 
   // REGISTER MAP
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
@@ -666,11 +777,20 @@ package shp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_THERM_STALE = 12'h834;
   localparam logic [APB_ADDR_W-1:0] REG_THERM_TEMP0 = 12'h840;  // 8 words
 
+  localparam logic [APB_ADDR_W-1:0] REG_AVS_CTRL0 = 12'h900;  // 2 words
+  localparam logic [APB_ADDR_W-1:0] REG_AVS_WIN0 = 12'h910;  // 2 words
+  localparam logic [APB_ADDR_W-1:0] REG_AVS_LIMIT0 = 12'h920;  // 2 words
+  localparam logic [APB_ADDR_W-1:0] REG_CPM_MASK = 12'h930;
+  localparam logic [APB_ADDR_W-1:0] REG_CPM_TIMEOUT = 12'h934;
+  localparam logic [APB_ADDR_W-1:0] REG_AVS_STAT0 = 12'h940;  // 2 words
+  localparam logic [APB_ADDR_W-1:0] REG_AVS_ERR = 12'h950;
+
   // Lock groups, bit positions in LOCK
   localparam int unsigned LOCK_CLK = 0;
   localparam int unsigned LOCK_DVFS = 1;
   localparam int unsigned LOCK_THERM = 2;
   localparam int unsigned LOCK_RST = 3;
+  localparam int unsigned LOCK_AVS = 4;
 
   localparam logic [31:0] PRCM_ID = 32'h5348_0100;
 
