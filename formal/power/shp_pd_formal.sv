@@ -136,6 +136,7 @@ module shp_pd_formal
         .rst_released_i  (rst_released_i[d]),
         .p_done_i        (p_done_i[d]),
         .p_denied_i      (p_denied_i[d]),
+        .trim_hold_i     (1'b0),
         .state_o         (state[d]),
         .token_hold_o    (token_hold[d]),
         .powering_up_o   (powering_up[d]),

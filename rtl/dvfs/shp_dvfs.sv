@@ -24,7 +24,9 @@ module shp_dvfs
     input  logic        [  NUM_PLLS-1:0]                  pll_lock_i,
     output logic        [ NUM_RAILS-1:0][    VCODE_W-1:0] vreg_code_o,
     output logic        [ NUM_RAILS-1:0]                  vreg_req_o,
-    input  logic        [ NUM_RAILS-1:0]                  vreg_ack_i
+    input  logic        [ NUM_RAILS-1:0]                  vreg_ack_i,
+    input  trim_t       [NUM_AVS_RAILS-1:0]               trim_i,
+    output trim_rsp_t   [NUM_AVS_RAILS-1:0]               trim_rsp_o
 );
 
   // PLL indices of each rail
@@ -84,6 +86,7 @@ module shp_dvfs
   logic     [          1:0] compute_mask;
   logic                     noc_mask;
   logic                     soc_mask;
+  trim_rsp_t                soc_trim_rsp;  // SOC has no AVS
 
   shp_dvfs_rail #(
       .Rail(RAIL_COMPUTE)
@@ -115,7 +118,9 @@ module shp_dvfs
       .pll_lo_o         (pll_lo_o[PllCompute+:2]),
       .pll_hi_o         (pll_hi_o[PllCompute+:2]),
       .vreg_code_o      (vreg_code_o[RAIL_COMPUTE]),
-      .vreg_req_o       (vreg_req_o[RAIL_COMPUTE])
+      .vreg_req_o       (vreg_req_o[RAIL_COMPUTE]),
+      .trim_i           (trim_i[RAIL_COMPUTE]),
+      .trim_rsp_o       (trim_rsp_o[RAIL_COMPUTE])
   );
 
   shp_dvfs_rail #(
@@ -148,7 +153,9 @@ module shp_dvfs
       .pll_lo_o         (pll_lo_o[PllNoc]),
       .pll_hi_o         (pll_hi_o[PllNoc]),
       .vreg_code_o      (vreg_code_o[RAIL_NOC]),
-      .vreg_req_o       (vreg_req_o[RAIL_NOC])
+      .vreg_req_o       (vreg_req_o[RAIL_NOC]),
+      .trim_i           (trim_i[RAIL_NOC]),
+      .trim_rsp_o       (trim_rsp_o[RAIL_NOC])
   );
 
   shp_dvfs_rail #(
@@ -181,7 +188,9 @@ module shp_dvfs
       .pll_lo_o         (pll_lo_o[PllSoc]),
       .pll_hi_o         (pll_hi_o[PllSoc]),
       .vreg_code_o      (vreg_code_o[RAIL_SOC]),
-      .vreg_req_o       (vreg_req_o[RAIL_SOC])
+      .vreg_req_o       (vreg_req_o[RAIL_SOC]),
+      .trim_i           ('0),
+      .trim_rsp_o       (soc_trim_rsp)
   );
 
   // MERGED OUTPUTS
@@ -211,7 +220,7 @@ module shp_dvfs
   assign aon_parked_o = parked_q;
 
   logic unused;
-  assign unused = ^{noc_sel, soc_sel};
+  assign unused = ^{noc_sel, soc_sel, soc_trim_rsp};
 
   // ASSERTIONS
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)

@@ -34,10 +34,13 @@ module shp_dvfs_rail
     output logic        [   NumPlls-1:0][METER_CNT_W-1:0] pll_lo_o,
     output logic        [   NumPlls-1:0][METER_CNT_W-1:0] pll_hi_o,
     output logic        [   VCODE_W-1:0]                  vreg_code_o,
-    output logic                                          vreg_req_o
+    output logic                                          vreg_req_o,
+    input  trim_t                                         trim_i,
+    output trim_rsp_t                                     trim_rsp_o
 );
 
   localparam bit Pair = (Rail == RAIL_COMPUTE);
+  localparam bit Trimmed = (Rail != RAIL_SOC);
   localparam int unsigned SettleW = $clog2(shp_dvfs_pkg::LOCK_SETTLE_CYCLES + 1);
   localparam logic [SettleW-1:0] SettleLast = SettleW'(shp_dvfs_pkg::LOCK_SETTLE_CYCLES - 1);
 
@@ -70,6 +73,27 @@ module shp_dvfs_rail
     return src == RailSrc;
   endfunction
 
+  // Code with a trim added, clamped to the regulator range
+  function automatic logic [VCODE_W-1:0] trimmed_code(logic [VCODE_W-1:0] code, trim_t trim);
+    logic signed [VCODE_W+1:0] sum;
+    sum = $signed({2'b00, code}) + $signed({{(VCODE_W + 2 - TRIM_W) {trim[TRIM_W-1]}}, trim});
+    if (sum < 0) return '0;
+    if (sum > $signed({2'b00, {VCODE_W{1'b1}}})) return '1;
+    return sum[VCODE_W-1:0];
+  endfunction
+
+  function automatic trim_t positive_part(trim_t trim);
+    return trim[TRIM_W-1] ? '0 : trim;
+  endfunction
+
+  function automatic trim_t lower_trim(trim_t a, trim_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic logic [VCODE_W-1:0] lower_code(logic [VCODE_W-1:0] a, logic [VCODE_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
   typedef enum logic [4:0] {
     DvfsIdle,
     DvfsStart,
@@ -87,7 +111,9 @@ module shp_dvfs_rail
     DvfsDone,
     DvfsOffPark,
     DvfsOffPll,
-    DvfsOff
+    DvfsOff,
+    DvfsTrimCode,
+    DvfsTrimReq
   } rail_state_e;
 
   // System OFF phase of the controller
@@ -226,6 +252,15 @@ module shp_dvfs_rail
   logic off_pll_q;  // a PLL ran on the rail when the OFF entry started
   clk_vec_t off_keep_q;  // parked before the OFF entry, left parked by the exit
 
+  // TRIM STATE
+  trim_t applied_q;  // trim in the code the regulator last settled to
+  trim_t step_trim_q;  // trim carried by the code of the step in progress
+  trim_t old_trim_q;  // trim of the code the rail returns to after an abort or an OFF exit
+  logic [VCODE_W-1:0] trim_code_q;
+  logic booted_q;
+  logic step_end_q;
+  logic step_timeout_q;
+
   // STEP DECISIONS
   logic active_pll;
   logic active_down;
@@ -242,6 +277,11 @@ module shp_dvfs_rail
   logic moved_off_old;
   opp_entry_t start_entry;
   logic abort_need_v;
+  trim_t wanted;
+  logic trim_go;
+  logic trim_step;
+  logic [VCODE_W-1:0] trim_start_code;
+  logic [VCODE_W-1:0] old_code;
 
   assign active_pll    = Pair ? sel_q : 1'b0;
   assign active_down   = ~en_q[active_pll];
@@ -258,6 +298,20 @@ module shp_dvfs_rail
   // After a failed relock in a raise the voltage goes back to the old code
   assign abort_need_v  = raise_q & (dst_q != cur_q);
   assign moved_off_old = ~(sel_q ? on_pll0_q : on_pll1_q) & ~rail_busy_q;
+
+  // Trim steps run while the rail is idle, and an up trim goes ahead of a pending transition
+  assign wanted = Trimmed ? trim_i : '0;
+  assign trim_go = Trimmed & booted_q & (wanted != applied_q) & (~start | (wanted > applied_q));
+  assign trim_step = state_q inside {DvfsTrimCode, DvfsTrimReq};
+  assign trim_start_code = trimmed_code(table_i[cur_q].vcode, wanted);
+
+  // A negative trim was measured at the old clock only, so a step back or an OFF exit drops it
+  assign old_code = applied_q[TRIM_W-1] ? table_i[cur_q].vcode : vcode_q;
+
+  if (!Trimmed) begin : g_untrimmed
+    logic unused_trim;
+    assign unused_trim = ^trim_i;
+  end
 
   if (Pair) begin : g_pair_lock
     assign lock = pll_lock_i[target_pll_q];
@@ -280,7 +334,8 @@ module shp_dvfs_rail
   assign timer_restart = move_back
                        | ((state_d != state_q)
                           & (state_d inside {DvfsVregCode, DvfsPllCfg, DvfsPark, DvfsMove, DvfsReturn,
-                                             DvfsOffPark}));
+                                             DvfsOffPark}))
+                       | ((state_q == DvfsIdle) & (state_d inside {DvfsTrimCode, DvfsTrimReq}));
 
   // Step after the regulator in an OFF entry or exit
   function automatic rail_state_e off_after_vreg(logic settled);
@@ -302,9 +357,14 @@ module shp_dvfs_rail
   always_comb begin
     state_d = state_q;
     unique case (state_q)
+      // The cycle of a trim step end is skipped, so that the wanted trim has answered it
       DvfsIdle: begin
-        if (off_i) state_d = DvfsOffPark;
-        else if (start) state_d = DvfsStart;
+        if (off_i) begin
+          state_d = DvfsOffPark;
+        end else if (!step_end_q) begin
+          if (trim_go) state_d = vreg_ack_i ? DvfsTrimCode : DvfsTrimReq;
+          else if (start) state_d = DvfsStart;
+        end
       end
       DvfsStart: begin
         state_d = refuse ? DvfsDone : next_step(raise_q, 1'b1, relock_needed);
@@ -384,6 +444,13 @@ module shp_dvfs_rail
       DvfsOff: begin
         if (!off_i) state_d = DvfsVregCode;
       end
+      DvfsTrimCode: begin
+        if (vreg_expired) state_d = DvfsIdle;
+        else if (!vreg_ack_i) state_d = DvfsTrimReq;
+      end
+      DvfsTrimReq: begin
+        if (vreg_ack_i || vreg_expired) state_d = DvfsIdle;
+      end
       default: begin
         state_d = DvfsIdle;
       end
@@ -435,10 +502,19 @@ module shp_dvfs_rail
       off_keep_q   <= '0;
       lock_good_q  <= 1'b0;
       lock_seen_q  <= 1'b0;
+      applied_q      <= '0;
+      step_trim_q    <= '0;
+      old_trim_q     <= '0;
+      trim_code_q    <= '0;
+      booted_q       <= 1'b0;
+      step_end_q     <= 1'b0;
+      step_timeout_q <= 1'b0;
     end else begin
-      state_q      <= state_d;
-      done_pulse_q <= 1'b0;
-      err_pulse_q  <= 1'b0;
+      state_q        <= state_d;
+      done_pulse_q   <= 1'b0;
+      err_pulse_q    <= 1'b0;
+      step_end_q     <= 1'b0;
+      step_timeout_q <= 1'b0;
 
       // Timeouts restart with each timed step
       if (timer_restart) begin
@@ -458,7 +534,8 @@ module shp_dvfs_rail
           if (off_i) begin
             // Keep what runs now, the exit puts it back
             dst_q              <= cur_q;
-            old_entry_q.vcode  <= vcode_q;
+            old_entry_q.vcode  <= old_code;
+            old_trim_q         <= positive_part(applied_q);
             old_entry_q.pll    <= cfg_q[active_pll];
             old_entry_q.mon_lo <= lo_q[active_pll];
             old_entry_q.mon_hi <= hi_q[active_pll];
@@ -473,10 +550,17 @@ module shp_dvfs_rail
             pending_q          <= 1'b0;
             err_evt_q          <= '0;
             off_mode_q         <= OffEntry;
-          end else if (start) begin
+          end else if (state_d inside {DvfsTrimCode, DvfsTrimReq}) begin
+            step_trim_q <= wanted;
+            trim_code_q <= trim_start_code;
+            if (!vreg_ack_i) vcode_q <= trim_start_code;
+          end else if (state_d == DvfsStart) begin
             dst_q              <= eff_q;
             entry_q            <= start_entry;
-            old_entry_q.vcode  <= vcode_q;
+            entry_q.vcode      <= trimmed_code(start_entry.vcode, positive_part(wanted));
+            step_trim_q        <= positive_part(wanted);
+            old_trim_q         <= positive_part(applied_q);
+            old_entry_q.vcode  <= old_code;
             old_entry_q.pll    <= cfg_q[active_pll];
             old_entry_q.mon_lo <= lo_q[active_pll];
             old_entry_q.mon_hi <= hi_q[active_pll];
@@ -503,6 +587,7 @@ module shp_dvfs_rail
           if (vreg_expired) begin
             err_evt_q.vreg_timeout <= 1'b1;
             aborting_q             <= 1'b1;
+            if (off_mode_q != OffEntry) applied_q <= lower_trim(applied_q, step_trim_q);
           end else if (!vreg_ack_i) begin
             vcode_q <= entry_q.vcode;
           end
@@ -518,10 +603,12 @@ module shp_dvfs_rail
           if (vreg_ack_i) begin
             vreq_q   <= 1'b0;
             need_v_q <= 1'b0;
+            if (off_mode_q != OffEntry) applied_q <= step_trim_q;
           end else if (vreg_expired) begin
             vreq_q                 <= 1'b0;
             err_evt_q.vreg_timeout <= 1'b1;
             aborting_q             <= 1'b1;
+            if (off_mode_q != OffEntry) applied_q <= lower_trim(applied_q, step_trim_q);
           end
         end
 
@@ -535,6 +622,7 @@ module shp_dvfs_rail
             err_evt_q.switch_timeout <= 1'b1;
             aborting_q               <= 1'b1;
             entry_q                  <= old_entry_q;
+            step_trim_q              <= old_trim_q;
             raise_q                  <= 1'b0;
             need_f_q                 <= 1'b0;
             need_v_q                 <= abort_need_v;
@@ -583,9 +671,10 @@ module shp_dvfs_rail
             en_q[target_pll_q] <= 1'b0;
             if (lock_seen_q) err_evt_q.lock_lost <= 1'b1;
             else err_evt_q.lock_timeout <= 1'b1;
-            aborting_q <= 1'b1;
-            entry_q    <= old_entry_q;
-            raise_q    <= 1'b0;
+            aborting_q  <= 1'b1;
+            entry_q     <= old_entry_q;
+            step_trim_q <= old_trim_q;
+            raise_q     <= 1'b0;
             if (!aborting_q) need_v_q <= abort_need_v;
             if (!Pair && had_pll_q && !restoring_q) begin
               restoring_q <= 1'b1;
@@ -609,6 +698,7 @@ module shp_dvfs_rail
             err_evt_q.switch_timeout <= 1'b1;
             aborting_q               <= 1'b1;
             entry_q                  <= old_entry_q;
+            step_trim_q              <= old_trim_q;
             raise_q                  <= 1'b0;
             need_v_q                 <= abort_need_v;
           end else if (!moved_off_old && slices_late) begin
@@ -647,12 +737,39 @@ module shp_dvfs_rail
 
         DvfsOff: begin
           if (!off_i) begin
-            entry_q    <= old_entry_q;
-            off_mode_q <= OffExit;
+            entry_q     <= old_entry_q;
+            step_trim_q <= old_trim_q;
+            off_mode_q  <= OffExit;
+          end
+        end
+
+        DvfsTrimCode: begin
+          if (vreg_expired) begin
+            applied_q      <= lower_trim(applied_q, step_trim_q);
+            step_end_q     <= 1'b1;
+            step_timeout_q <= 1'b1;
+          end else if (!vreg_ack_i) begin
+            vcode_q <= trim_code_q;
+          end
+        end
+
+        // A trim step that times out raises no DVFS error, the AVS loop reports it
+        DvfsTrimReq: begin
+          vreq_q <= 1'b1;
+          if (vreg_ack_i) begin
+            vreq_q     <= 1'b0;
+            applied_q  <= step_trim_q;
+            step_end_q <= 1'b1;
+          end else if (vreg_expired) begin
+            vreq_q         <= 1'b0;
+            applied_q      <= lower_trim(applied_q, step_trim_q);
+            step_end_q     <= 1'b1;
+            step_timeout_q <= 1'b1;
           end
         end
 
         DvfsDone: begin
+          booted_q <= 1'b1;
           if (off_mode_q != OffNone) begin
             off_mode_q <= OffNone;
             if (aborting_q) begin
@@ -679,7 +796,7 @@ module shp_dvfs_rail
   // OUTPUTS
   assign stat_o.cur        = cur_q;
   assign stat_o.target     = eff_q;
-  assign stat_o.busy       = (state_q != DvfsIdle) | start;
+  assign stat_o.busy       = ((state_q != DvfsIdle) & ~trim_step) | start;
   assign stat_o.active_pll = sel_q;
   assign done_evt_o        = done_pulse_q;
   assign err_evt_o         = err_pulse_q;
@@ -689,6 +806,9 @@ module shp_dvfs_rail
   assign pll_sel_o         = sel_q;
   assign vreg_code_o       = vcode_q;
   assign vreg_req_o        = vreq_q;
+  assign trim_rsp_o.applied  = applied_q;
+  assign trim_rsp_o.step_end = step_end_q;
+  assign trim_rsp_o.timeout  = step_timeout_q;
 
   for (genvar p = 0; p < NumPlls; p++) begin : g_pll
     assign pll_en_o[p]   = en_q[p];
@@ -700,40 +820,91 @@ module shp_dvfs_rail
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Lowest code the regulator may be settling towards, and the code the running clock needs
+  // Lowest code the regulator may be settling towards, and the untrimmed code the running clock
+  // needs
   logic [VCODE_W-1:0] floor_code_q;
   logic [VCODE_W-1:0] run_code_q;
   logic               freq_switch;
+  logic               trim_start;
+  logic [VCODE_W-1:0] entry_base;
+  logic [VCODE_W-1:0] old_base;
 
   assign freq_switch = (state_q == DvfsSwitch) & ~lock_abort;
+  assign trim_start  = (state_q == DvfsIdle) & (state_d inside {DvfsTrimCode, DvfsTrimReq});
+  assign entry_base  = trimmed_code(entry_q.vcode, trim_t'(-step_trim_q));
+  assign old_base    = trimmed_code(old_entry_q.vcode, trim_t'(-old_trim_q));
 
   // Entries that share the running PLL configuration each give a code for the same clock, so a
   // transition to one of them may lower the voltage to its code without a relock
   logic same_clock;
   assign same_clock = pll_en_o[active_pll] && pll_cfg_o[active_pll] == entry_q.pll;
 
+  // A negative trim that a trim step carries was measured by the monitors at the running clock,
+  // so it lowers the need of that clock until the clock changes. A trim step also takes a lower
+  // code that firmware wrote into the running entry, as a transition on the same clock does.
+  trim_t              measured_trim_q;
+  logic [VCODE_W-1:0] need_code;
+
+  assign need_code = trimmed_code(run_code_q, measured_trim_q);
+
+  // Steps of the rail since the last trim step, and trim steps not yet answered
+  logic after_step_q;
+  logic trim_open_q;
+  logic boot_seen_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      floor_code_q <= '0;
-      run_code_q   <= '0;
+      floor_code_q    <= '0;
+      run_code_q      <= '0;
+      measured_trim_q <= '0;
+      after_step_q    <= 1'b0;
+      trim_open_q     <= 1'b0;
+      boot_seen_q     <= 1'b0;
     end else begin
       if (vreg_req_o && vreg_ack_i) floor_code_q <= vreg_code_o;
       else if (vreg_req_o && vreg_code_o < floor_code_q) floor_code_q <= vreg_code_o;
-      if (freq_switch) run_code_q <= entry_q.vcode;
-      else if (move_back) run_code_q <= old_entry_q.vcode;
+
+      if (freq_switch) run_code_q <= entry_base;
+      else if (move_back) run_code_q <= old_base;
       else if (state_q == DvfsOffPll) run_code_q <= '0;
-      else if (state_q == DvfsStart && same_clock && entry_q.vcode < run_code_q) run_code_q <= entry_q.vcode;
+      else if (state_q == DvfsStart && same_clock && entry_base < run_code_q) run_code_q <= entry_base;
+      else if (trim_start && table_i[cur_q].vcode < run_code_q) run_code_q <= table_i[cur_q].vcode;
+
+      if (freq_switch || move_back || state_q == DvfsOffPll) measured_trim_q <= '0;
+      else if (trim_start) measured_trim_q <= wanted[TRIM_W-1] ? wanted : '0;
+
+      if (trim_start) after_step_q <= 1'b0;
+      else if ($rose(vreg_req_o) && !trim_step) after_step_q <= 1'b1;
+
+      if (trim_start) trim_open_q <= 1'b1;
+      else if (trim_rsp_o.step_end) trim_open_q <= 1'b0;
+
+      if (done_evt_o || err_evt_o) boot_seen_q <= 1'b1;
     end
   end
 `endif
 
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(VregCodeHeld_A, vreg_req_o |-> $stable(vreg_code_o), clk_i, rst_ni)
-  `SHP_ASSERT(VregNeverBelowClock_A, $rose(vreg_req_o) |-> vreg_code_o >= run_code_q, clk_i, rst_ni)
-  `SHP_ASSERT(ClockNeedsVoltage_A, freq_switch |-> floor_code_q >= entry_q.vcode, clk_i, rst_ni)
+  `SHP_ASSERT(VregCodeChangesIdle_A, $changed(vreg_code_o) |-> $past(!vreg_req_o && !vreg_ack_i),
+              clk_i, rst_ni)
+  `SHP_ASSERT(VregNeverBelowClock_A, $rose(vreg_req_o) |-> vreg_code_o >= need_code, clk_i, rst_ni)
+  `SHP_ASSERT(ClockNeedsVoltage_A,
+              freq_switch |-> floor_code_q >= ((raise_q || off_exit) ? entry_q.vcode :
+                                               lower_code(entry_q.vcode, need_code)), clk_i,
+              rst_ni)
+  `SHP_ASSERT(NoNegativeTrimAfterStep_A, after_step_q |-> vreg_code_o >= run_code_q, clk_i, rst_ni)
+  `SHP_ASSERT(RegulatorOneOwner_A, vreg_req_o && $past(vreg_req_o) |-> trim_step == $past(trim_step),
+              clk_i, rst_ni)
+  `SHP_ASSERT(TrimStepEndsFirst_A,
+              state_q inside {DvfsStart, DvfsOffPark} && $past(state_q == DvfsIdle)
+              |-> !trim_open_q && !$past(vreg_req_o), clk_i, rst_ni)
+  `SHP_ASSERT(OneTrimStep_A, trim_start |-> !trim_open_q, clk_i, rst_ni)
+  `SHP_ASSERT(StepEndAnswersStep_A, trim_rsp_o.step_end |-> trim_open_q, clk_i, rst_ni)
+  `SHP_ASSERT(NoTrimBeforeBoot_A, $rose(trim_step) |-> boot_seen_q, clk_i, rst_ni)
   `SHP_ASSERT(Pll0CfgHeld_A, pll_en_o[0] |-> $stable(pll_cfg_o[0]), clk_i, rst_ni)
   `SHP_ASSERT(ParkOwnRail_A, (park_o & ~RailMask) == '0, clk_i, rst_ni)
-  `SHP_ASSERT(RequestOnlyWhenBusy_A, vreg_req_o |-> stat_o.busy, clk_i, rst_ni)
+  `SHP_ASSERT(RequestOnlyWhenBusy_A, vreg_req_o |-> stat_o.busy || trim_step, clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(StateKnown_A, state_q, clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(OutputsKnown_A, {pll_en_o, pll_cfg_o, vreg_req_o, vreg_code_o, park_o, pll_sel_o
                     }, clk_i, rst_ni)
@@ -746,6 +917,10 @@ module shp_dvfs_rail
               rst_ni)
   `SHP_ASSERT(OffPllsDisabled_A, state_q == DvfsOff |-> pll_en_o == '0 && !vreg_req_o, clk_i,
               rst_ni)
+
+  if (!Trimmed) begin : g_untrimmed_assert
+    `SHP_ASSERT(NoTrimStep_A, !trim_step && trim_rsp_o == '0, clk_i, rst_ni)
+  end
 
   if (Pair) begin : g_pair_assert
     `SHP_ASSERT(Pll1CfgHeld_A, pll_en_o[1] |-> $stable(pll_cfg_o[1]), clk_i, rst_ni)

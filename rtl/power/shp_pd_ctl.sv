@@ -31,6 +31,7 @@ module shp_pd_ctl
     input  logic                  rst_released_i,
     input  logic                  p_done_i,
     input  logic                  p_denied_i,
+    input  logic                  trim_hold_i,
     output pd_state_e             state_o,
     output logic                  token_hold_o,
     output logic                  powering_up_o,
@@ -233,8 +234,9 @@ module shp_pd_ctl
         end
       end
 
+      // A negative trim on the domain's rail was measured without it, so the release waits
       PD_RESET: begin
-        if (rst_released_i) begin
+        if (rst_released_i && !trim_hold_i) begin
           if (restore_pending) begin
             state_d = PD_RESTORE;
             count_d = RetPulseCycles;
@@ -373,7 +375,7 @@ module shp_pd_ctl
     end
 
     soft_rst_hold_d = soft_rst_hold_q;
-    if (state_d == PD_RESET) begin
+    if (state_d == PD_RESET && !trim_hold_i) begin
       soft_rst_hold_d = 1'b0;
     end else if (state_d inside {PD_POWEROFF, PD_OFF, PD_FAULT}) begin
       soft_rst_hold_d = 1'b1;
@@ -538,6 +540,9 @@ module shp_pd_ctl
               (clk_stopped_i), clk_i, rst_ni)
   `SHP_ASSERT(RestoreReleasedGated_A, $fell(soft_rst_hold_o) && restore_pending |-> clk_stop_req_o,
               clk_i, rst_ni)
+  `SHP_ASSERT(NoReleaseOnTrim_A, $fell(soft_rst_hold_o) |-> !$past(trim_hold_i), clk_i, rst_ni)
+  `SHP_ASSERT(ResetHeldOnTrim_A,
+              $past(state_o == PD_RESET && trim_hold_i) |-> state_o == PD_RESET, clk_i, rst_ni)
   `SHP_ASSERT(PChannelOnInNormal_A, state_o == PD_NORMAL |-> p_req_state_o == PST_ON, clk_i, rst_ni)
 
   `SHP_ASSERT(SwitchOffIsolatedAndStopped_A,

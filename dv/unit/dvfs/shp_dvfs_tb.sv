@@ -89,6 +89,8 @@ module shp_dvfs_tb;
   logic        [NUM_RAILS-1:0][    VCODE_W-1:0] vreg_code;
   logic        [NUM_RAILS-1:0]                  vreg_req;
   logic        [NUM_RAILS-1:0]                  vreg_ack;
+  trim_t       [NUM_AVS_RAILS-1:0]              trim;
+  trim_rsp_t   [NUM_AVS_RAILS-1:0]              trim_rsp;
 
   shp_dvfs u_dut (
       .clk_i            (clk),
@@ -111,7 +113,9 @@ module shp_dvfs_tb;
       .pll_lock_i       (pll_lock),
       .vreg_code_o      (vreg_code),
       .vreg_req_o       (vreg_req),
-      .vreg_ack_i       (vreg_ack)
+      .vreg_ack_i       (vreg_ack),
+      .trim_i           (trim),
+      .trim_rsp_o       (trim_rsp)
   );
 
   // PLL STAND-IN
@@ -168,6 +172,8 @@ module shp_dvfs_tb;
   longint                              ack_at       [NUM_RAILS];
   longint                              req_at       [NUM_RAILS];
   int                                  last_code    [NUM_RAILS];
+  int                                  req_codes    [NUM_RAILS][$];
+  longint                              req_cycles   [NUM_RAILS][$];
   logic   [NUM_RAILS-1:0]              vreg_req_q;
   logic   [NUM_RAILS-1:0][VCODE_W-1:0] vreg_code_q;
 
@@ -185,6 +191,8 @@ module shp_dvfs_tb;
           fail($sformatf("rail %0d request raised before the acknowledge fell", r));
         end
         requests[r]++;
+        req_codes[r].push_back(int'(vreg_code[r]));
+        req_cycles[r].push_back(cycle);
         req_at[r]    = cycle;
         last_code[r] = int'(vreg_code[r]);
         if (int'(vreg_code[r]) < floor_code[r]) floor_code[r] = int'(vreg_code[r]);
@@ -320,6 +328,36 @@ module shp_dvfs_tb;
     end
   end
 
+  // TRIM RESPONSES
+  int    step_ends    [NUM_AVS_RAILS];
+  int    step_timeouts[NUM_AVS_RAILS];
+  int    end_applied  [NUM_AVS_RAILS][$];
+  int    done_applied [NUM_AVS_RAILS];
+
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+      if (trim_rsp[r].step_end) begin
+        step_ends[r]++;
+        if (trim_rsp[r].timeout) step_timeouts[r]++;
+        end_applied[r].push_back(int'(trim_rsp[r].applied));
+      end
+      if (stat.done_evt[r]) done_applied[r] = int'(trim_rsp[r].applied);
+      if (failed(!(trim_rsp[r].timeout && !trim_rsp[r].step_end))) begin
+        fail($sformatf("rail %0d trim timeout without a step end", r));
+      end
+    end
+  end
+
+  // After a timed-out trim step the AVS unit takes the applied trim as its wanted trim, in time
+  // for the cycle after the step end
+  bit avs_follow;
+
+  always @(negedge clk) begin
+    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+      if (avs_follow && trim_rsp[r].step_end && trim_rsp[r].timeout) trim[r] = trim_rsp[r].applied;
+    end
+  end
+
   // OFF EPISODE RECORD
   longint   park_rise_at  [NUM_RAILS];
   longint   park_fall_at  [NUM_RAILS];
@@ -387,6 +425,13 @@ module shp_dvfs_tb;
       done_count[r] = 0;
       err_count[r]  = 0;
       requests[r]   = 0;
+      req_codes[r].delete();
+      req_cycles[r].delete();
+    end
+    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+      step_ends[r]     = 0;
+      step_timeouts[r] = 0;
+      end_applied[r].delete();
     end
   endtask
 
@@ -994,6 +1039,211 @@ module shp_dvfs_tb;
     off_test = 1'b0;
   endtask
 
+  // TRIM STEPS
+  // Expected codes are table code plus trim, clamped to 0..255, from the section on applying a
+  // trim. Slices stay on the RO, so the voltage checks of the slices do not see negative trims.
+  function automatic string codes_text(int rail);
+    string t;
+    t = "";
+    for (int i = 0; i < req_codes[rail].size(); i++) t = {t, $sformatf(" %0d", req_codes[rail][i])};
+    return t;
+  endfunction
+
+  // Values past the expected ones are left at None
+  localparam int None = 1000;
+
+  function automatic bit list_is(int got[$], int a, int b = None, int c = None);
+    int want[3];
+    int size;
+    want = '{a, b, c};
+    size = (c != None) ? 3 : (b != None) ? 2 : 1;
+    if (got.size() != size) return 1'b0;
+    for (int i = 0; i < size; i++) if (got[i] != want[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit codes_are(int rail, int a, int b = None, int c = None);
+    return list_is(req_codes[rail], a, b, c);
+  endfunction
+
+  task automatic wait_step_end(input int rail, input int count, input int limit);
+    int n;
+    n = 0;
+    while (step_ends[rail] < count && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    check(step_ends[rail] >= count, $sformatf("rail %0d: %0d trim step ends after %0d cycles", rail,
+                                              step_ends[rail], limit));
+    wait_cycles(4);
+  endtask
+
+  task automatic set_trim(input int rail, input int value);
+    @(negedge clk);
+    trim[rail] = trim_t'(value);
+  endtask
+
+  // The boot transition carries max(trim, 0) and no trim step runs before it ends
+  task automatic test_trim_boot();
+    for (int r = 0; r < NUM_RAILS; r++) settle_cycles[r] = 40;
+    for (int p = 0; p < NUM_PLLS; p++) lock_cycles[p] = 200;
+    trim[Compute] = -6'sd3;
+    trim[Noc]     = 6'sd2;
+    clear_counts();
+    do_reset();
+    for (int r = 0; r < NUM_RAILS; r++) wait_idle(r, 20000);
+    wait_step_end(Compute, 1, 2000);
+    check(codes_are(Compute, 30, 27), {"trim boot: COMPUTE codes", codes_text(Compute)});
+    check(req_cycles[Compute][1] > done_at[Compute], "trim boot: trim step after the boot DVFS_DONE");
+    check(trim_rsp[Compute].applied == -6'sd3 && step_ends[Compute] == 1,
+          "trim boot: COMPUTE applied -3 after one step");
+    check(codes_are(Noc, 32) && trim_rsp[Noc].applied == 6'sd2 && step_ends[Noc] == 0,
+          {"trim boot: NOC boots at code 32 with applied 2, codes", codes_text(Noc)});
+    check(codes_are(Soc, 40), "trim boot: SOC untrimmed");
+    check(done_count[Compute] == 1 && done_count[Noc] == 1 && err_count[Compute] == 0,
+          "trim boot: boot transitions done");
+  endtask
+
+  // From a changed trim to the request: code with the request low, then the request
+  task automatic test_trim_latency();
+    int n;
+    clear_counts();
+    wait_cycles(10);
+    check(!vreg_ack[Compute] && !stat.rail[Compute].busy, "trim latency: rail idle, ack low");
+    set_trim(Compute, -1);
+    n = 0;
+    while (!vreg_req[Compute] && n < 20) begin
+      @(negedge clk);
+      n++;
+      if (n == 1) check(vreg_code[Compute] == 8'd29 && !vreg_req[Compute],
+                        "trim latency: code driven with the request low");
+    end
+    $display("FIGURE trim_request_cycles %0d 2", n);
+    check(n == 2, $sformatf("trim latency: request %0d cycles after the trim change", n));
+    wait_step_end(Compute, 1, 2000);
+    check(trim_rsp[Compute].applied == -6'sd1 && end_applied[Compute][0] == -1,
+          "trim latency: applied -1 with the step end");
+    check(!stat.rail[Compute].busy && done_count[Compute] == 0, "trim latency: no transition");
+  endtask
+
+  task automatic test_trim_clamp();
+    clear_counts();
+    set_trim(Compute, -31);
+    wait_step_end(Compute, 1, 2000);
+    cfg.table_entry[Compute][0].vcode = 8'd250;
+    set_trim(Compute, 10);
+    wait_step_end(Compute, 2, 2000);
+    cfg.table_entry[Compute][0] = spec_entry(Compute, 0);
+    set_trim(Compute, 0);
+    wait_step_end(Compute, 3, 2000);
+    check(codes_are(Compute, 0, 255, 30), {"trim clamp: codes", codes_text(Compute)});
+    check(list_is(end_applied[Compute], -31, 10, 0), "trim clamp: applied -31, 10, 0");
+    check(done_count[Compute] == 0 && err_count[Compute] == 0, "trim clamp: no DVFS event");
+  endtask
+
+  // A running trim step ends before the transition, and a higher trim steps ahead of it
+  task automatic test_trim_before_transition();
+    clear_counts();
+    settle_cycles[Compute] = 200;
+    set_trim(Compute, -2);
+    wait_cycles(20);
+    check(vreg_req[Compute] && !stat.rail[Compute].busy, "trim first: trim step running, not busy");
+    write_opp(Compute, 2);
+    wait_cycles(10);
+    check(stat.rail[Compute].busy && requests[Compute] == 1 && vreg_req[Compute],
+          "trim first: transition pending behind the step");
+    set_trim(Compute, 3);
+    wait_idle(Compute, 20000);
+    settle_cycles[Compute] = 40;
+    check(codes_are(Compute, 28, 33, 43), {"trim first: codes", codes_text(Compute)});
+    check(list_is(end_applied[Compute], -2, 3), "trim first: step ends with -2 then 3");
+    check(done_count[Compute] == 1 && stat.rail[Compute].cur == 2 && done_applied[Compute] == 3,
+          "trim first: raise to OPP 2 with applied 3");
+    check(req_cycles[Compute][2] < flip_at, "trim first: raise voltage before the clock move");
+  endtask
+
+  // A lower steps to the new code plus max(trim, 0) after the clock falls, a raise before it rises
+  task automatic test_trim_lower_raise();
+    clear_counts();
+    set_trim(Compute, -4);
+    wait_step_end(Compute, 1, 2000);
+    write_opp(Compute, 1);
+    wait_idle(Compute, 20000);
+    check(done_applied[Compute] == 0, "trim lower: the lower clears the negative trim");
+    wait_step_end(Compute, 2, 2000);
+    check(codes_are(Compute, 36, 35, 31), {"trim lower: codes", codes_text(Compute)});
+    check(req_cycles[Compute][1] > flip_at, "trim lower: voltage after the clock move");
+    check(trim_rsp[Compute].applied == -6'sd4, "trim lower: wanted trim stepped again at OPP 1");
+
+    clear_counts();
+    set_trim(Compute, 2);
+    wait_step_end(Compute, 1, 2000);
+    write_opp(Compute, 3);
+    wait_idle(Compute, 20000);
+    wait_cycles(50);
+    check(codes_are(Compute, 37, 47), {"trim raise: codes", codes_text(Compute)});
+    check(req_cycles[Compute][1] < flip_at && done_applied[Compute] == 2,
+          "trim raise: voltage before the clock move, applied 2");
+    check(step_ends[Compute] == 1 && stat.rail[Compute].cur == 3, "trim raise: no step after it");
+  endtask
+
+  // OFF entry parks at the untrimmed code and the exit drops a negative trim
+  task automatic test_trim_off();
+    clear_counts();
+    set_trim(Compute, -3);
+    wait_step_end(Compute, 1, 2000);
+    off_test = 1'b1;
+    clear_counts();
+    set_park(1'b1);
+    wait_parked(1'b1, 40000);
+    check(codes_are(Compute, 30) && codes_are(Noc, 30), "trim off: park codes untrimmed");
+    check(trim_rsp[Compute].applied == -6'sd3 && trim_rsp[Noc].applied == 6'sd2,
+          "trim off: applied trims kept through the entry");
+    trim[Compute] = '0;
+    trim[Noc]     = 6'sd4;
+    wait_cycles(200);
+    check(requests[Compute] == 1 && requests[Noc] == 1, "trim off: no trim step while parked");
+    set_park(1'b0);
+    wait_parked(1'b0, 40000);
+    check(exit_code[Compute] == 45 && exit_code[Noc] == 32, $sformatf(
+          "trim off: exit codes %0d %0d, expected 45 32", exit_code[Compute], exit_code[Noc]));
+    wait_step_end(Noc, 1, 2000);
+    wait_cycles(100);
+    check(trim_rsp[Compute].applied == 6'sd0 && requests[Compute] == 2,
+          "trim off: COMPUTE exit applied 0, no step after it");
+    check(codes_are(Noc, 30, 32, 34) && trim_rsp[Noc].applied == 6'sd4,
+          {"trim off: NOC steps to 34 after the exit, codes", codes_text(Noc)});
+    check(event_total(err_count) == 0, "trim off: no DVFS_ERR");
+    off_test = 1'b0;
+  endtask
+
+  // A timed-out trim step reports the lower trim and raises no DVFS error
+  task automatic test_trim_timeout();
+    clear_counts();
+    cfg.vreg_timeout_us = 16'd3;
+    no_ack[Compute] = 1'b1;
+    avs_follow = 1'b1;
+    set_trim(Compute, 1);
+    wait_step_end(Compute, 1, 4000);
+    check(step_timeouts[Compute] == 1 && end_applied[Compute][0] == 0,
+          "trim timeout: up step times out with applied 0");
+    check(trim[Compute] == '0, "trim timeout: wanted trim follows the applied trim");
+    set_trim(Compute, -2);
+    wait_step_end(Compute, 2, 4000);
+    check(step_timeouts[Compute] == 2 && end_applied[Compute][1] == -2,
+          "trim timeout: down step times out with applied -2");
+    wait_cycles(300);
+    check(requests[Compute] == 2 && step_ends[Compute] == 2, "trim timeout: no retry");
+    check(err_count[Compute] == 0 && !stat.rail[Compute].busy, "trim timeout: no DVFS_ERR");
+    no_ack[Compute] = 1'b0;
+    avs_follow = 1'b0;
+    cfg.vreg_timeout_us = VREG_TIMEOUT_US_RESET;
+    set_trim(Compute, 0);
+    wait_step_end(Compute, 3, 2000);
+    check(codes_are(Compute, 46, 43, 45) && trim_rsp[Compute].applied == 6'sd0,
+          {"trim timeout: codes", codes_text(Compute)});
+  endtask
+
   // MAIN
   initial begin
     errors      = 0;
@@ -1005,6 +1255,8 @@ module shp_dvfs_tb;
     rst_n = 1'b0;
     cap = '1;
     cfg = '0;
+    trim = '0;
+    avs_follow = 1'b0;
     cfg.lock_timeout_us = PLL_LOCK_TIMEOUT_US_RESET;
     cfg.vreg_timeout_us = VREG_TIMEOUT_US_RESET;
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -1051,6 +1303,13 @@ module shp_dvfs_tb;
     test_off_exit_lock_timeout();
     test_off_park_code();
     test_off_exit_without_pll();
+    test_trim_boot();
+    test_trim_latency();
+    test_trim_clamp();
+    test_trim_before_transition();
+    test_trim_lower_raise();
+    test_trim_off();
+    test_trim_timeout();
 
     report("shp_dvfs_tb");
     $finish;

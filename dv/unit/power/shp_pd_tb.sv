@@ -84,6 +84,7 @@ module shp_pd_tb;
   pstate_e [N-1:0] p_req_state;
   dom_vec_t p_done;
   dom_vec_t p_denied;
+  dom_vec_t trim_hold;
 
   dom_vec_t trickle_ack;
   dom_vec_t main_ack;
@@ -167,6 +168,7 @@ module shp_pd_tb;
         .rst_released_i  (rst_released[d]),
         .p_done_i        (p_done[d]),
         .p_denied_i      (p_denied[d]),
+        .trim_hold_i     (trim_hold[d]),
         .state_o         (state[d]),
         .token_hold_o    (token_hold[d]),
         .powering_up_o   (powering_up[d]),
@@ -872,6 +874,27 @@ module shp_pd_tb;
     join
   endtask
 
+  // A negative trim on the rail holds the reset in PD_RESET until it is cleared
+  task automatic test_trim_hold();
+    int held;
+    $display("TEST reset held on a trimmed rail");
+    fw_set(bit_of(5), "CL5 off before the trim hold");
+    wait_state(bit_of(5), PD_OFF, 300, "CL5 off");
+    trim_hold[5] = 1'b1;
+    fw_clr(bit_of(5), "CL5 on under a trim hold");
+    wait_state(bit_of(5), PD_RESET, 2000, "CL5 reaches RESET");
+    held = 0;
+    repeat (300) begin
+      @(negedge clk);
+      if (state[5] == PD_RESET && soft_rst_hold[5] && !rst_released[5]) held++;
+    end
+    check(held == 300, $sformatf("trim hold: reset held %0d of 300 cycles", held));
+    trim_hold[5] = 1'b0;
+    @(negedge clk);
+    check(!soft_rst_hold[5], "trim hold: reset hold drops in the cycle after the trim hold");
+    wait_state(bit_of(5), PD_NORMAL, 200, "CL5 NORMAL after the trim hold");
+  endtask
+
   task automatic test_two_sources();
     outcome_t fw_first;
     outcome_t aon_second;
@@ -1185,6 +1208,7 @@ module shp_pd_tb;
     sw_trickle_dead = '0;
     sw_main_dead    = '0;
     q_held          = '0;
+    trim_hold       = '0;
     for (int d = 0; d < N; d++) begin
       sw_trickle_delay[d] = 8 + d % 3;
       sw_main_delay[d]    = 12 + d % 5;
@@ -1209,6 +1233,7 @@ module shp_pd_tb;
     test_fault();
     test_parent_fault();
     test_retention();
+    test_trim_hold();
     test_two_sources();
     test_pchannel();
     test_system_off_sources();
