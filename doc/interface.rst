@@ -5694,11 +5694,17 @@ cleared is never applied late.
   clamp(VCODE[cur] + wanted, 0, 255). A wanted trim above the applied trim
   is stepped before a pending transition starts. A step already running is
   always finished before a transition starts, because a regulator handshake
-  cannot be withdrawn.
+  cannot be withdrawn. A trim step is not a transition and does not set
+  ``stat_o.rail[r].busy``, because busy freezes the loop that asked for the
+  step. VCODE[cur] is read from the table when the step starts, so a table
+  write to the running entry takes effect with the next trim step.
 - **Transitions.** A transition takes t = max(wanted, 0) when it starts. A
   raise steps to VCODE[b] + t before the frequency rises, and a lower steps
   to VCODE[b] + t after the frequency falls. A transition with no regulator
-  step left after an abort keeps its old applied trim.
+  step left after an abort keeps its old applied trim. The regulator step
+  back of an aborted raise returns to the old code with a negative applied
+  trim dropped (VCODE[a] in place of VCODE[a] + applied), like the OFF exit
+  below.
 - **System OFF.** The entry's park code carries no trim. The exit steps
   back to VCODE[cur] + max(applied, 0), where applied is the trim applied
   when the entry started.
@@ -5711,14 +5717,24 @@ or OFF exit ends its regulator step. A trim step that times out raises
 ``step_end`` with ``timeout``, sets the applied trim to the lower of the old
 and the new value, and raises no DVFS error. Its wanted value is not tried
 again until the loop is restarted, because shp_avs stops the loop and takes
-the applied trim as its wanted trim.
+the applied trim as its wanted trim. A regulator timeout in a transition or
+an OFF exit also leaves the lower of the two, and the OFF entry does not
+change the applied trim. ``step_end`` is raised only for trim steps.
+
+In the cycle in which ``step_end`` is high the controller starts neither a
+trim step nor a transition, so that the wanted trim can answer the step end
+first. When the rail is idle and the synchronized ack is low, the code of a
+trim step is driven in the cycle after ``trim_i`` changes, with the request
+low, and the request rises one cycle later.
 
 Reset release on a trimmed rail
 -------------------------------
 
 ``trim_hold_i`` of a domain controller is 1 while the applied trim of a rail
 on which the domain has a clock is below 0. A controller in PD_RESET keeps
-``soft_rst_hold_o`` asserted and does not leave PD_RESET while it is 1. The
+``soft_rst_hold_o`` asserted and does not leave PD_RESET while it is 1. A
+controller that reaches PD_RESET with the hold already released (the unwind
+of a cancelled power-down) keeps it released and only waits. The
 clearing step that makes it 0 is issued when the power-up starts, so it
 overlaps the switch ramp and the power-good count. With AVS disabled the
 applied trim is 0 and every power-up figure is unchanged.

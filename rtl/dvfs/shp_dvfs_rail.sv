@@ -826,13 +826,17 @@ module shp_dvfs_rail
   logic [VCODE_W-1:0] run_code_q;
   logic               freq_switch;
   logic               trim_start;
-  logic [VCODE_W-1:0] entry_base;
-  logic [VCODE_W-1:0] old_base;
 
   assign freq_switch = (state_q == DvfsSwitch) & ~lock_abort;
   assign trim_start  = (state_q == DvfsIdle) & (state_d inside {DvfsTrimCode, DvfsTrimReq});
-  assign entry_base  = trimmed_code(entry_q.vcode, trim_t'(-step_trim_q));
-  assign old_base    = trimmed_code(old_entry_q.vcode, trim_t'(-old_trim_q));
+
+  // Untrimmed codes taken from the table and from the record itself, never from the step codes
+  logic [VCODE_W-1:0] dst_base_q;  // entry the transition goes to
+  logic [VCODE_W-1:0] old_run_code_q;  // clock that ran when the transition started
+  logic [VCODE_W-1:0] off_run_code_q;  // clock that ran when the OFF entry started
+  logic [VCODE_W-1:0] switch_base;
+
+  assign switch_base = off_exit ? off_run_code_q : restoring_q ? old_run_code_q : dst_base_q;
 
   // Entries that share the running PLL configuration each give a code for the same clock, so a
   // transition to one of them may lower the voltage to its code without a relock
@@ -856,6 +860,9 @@ module shp_dvfs_rail
     if (!rst_ni) begin
       floor_code_q    <= '0;
       run_code_q      <= '0;
+      dst_base_q      <= '0;
+      old_run_code_q  <= '0;
+      off_run_code_q  <= '0;
       measured_trim_q <= '0;
       after_step_q    <= 1'b0;
       trim_open_q     <= 1'b0;
@@ -864,10 +871,16 @@ module shp_dvfs_rail
       if (vreg_req_o && vreg_ack_i) floor_code_q <= vreg_code_o;
       else if (vreg_req_o && vreg_code_o < floor_code_q) floor_code_q <= vreg_code_o;
 
-      if (freq_switch) run_code_q <= entry_base;
-      else if (move_back) run_code_q <= old_base;
+      if (state_q == DvfsIdle && state_d == DvfsStart) begin
+        dst_base_q     <= table_i[eff_q].vcode;
+        old_run_code_q <= run_code_q;
+      end
+      if (state_q == DvfsOffPll) off_run_code_q <= run_code_q;
+
+      if (freq_switch) run_code_q <= switch_base;
+      else if (move_back) run_code_q <= old_run_code_q;
       else if (state_q == DvfsOffPll) run_code_q <= '0;
-      else if (state_q == DvfsStart && same_clock && entry_base < run_code_q) run_code_q <= entry_base;
+      else if (state_q == DvfsStart && same_clock && dst_base_q < run_code_q) run_code_q <= dst_base_q;
       else if (trim_start && table_i[cur_q].vcode < run_code_q) run_code_q <= table_i[cur_q].vcode;
 
       if (freq_switch || move_back || state_q == DvfsOffPll) measured_trim_q <= '0;
@@ -890,9 +903,9 @@ module shp_dvfs_rail
               clk_i, rst_ni)
   `SHP_ASSERT(VregNeverBelowClock_A, $rose(vreg_req_o) |-> vreg_code_o >= need_code, clk_i, rst_ni)
   `SHP_ASSERT(ClockNeedsVoltage_A,
-              freq_switch |-> floor_code_q >= ((raise_q || off_exit) ? entry_q.vcode :
-                                               lower_code(entry_q.vcode, need_code)), clk_i,
-              rst_ni)
+              freq_switch |-> (raise_q || off_exit) ?
+                                floor_code_q >= entry_q.vcode && floor_code_q >= switch_base :
+                                floor_code_q >= lower_code(switch_base, need_code), clk_i, rst_ni)
   `SHP_ASSERT(NoNegativeTrimAfterStep_A, after_step_q |-> vreg_code_o >= run_code_q, clk_i, rst_ni)
   `SHP_ASSERT(RegulatorOneOwner_A, vreg_req_o && $past(vreg_req_o) |-> trim_step == $past(trim_step),
               clk_i, rst_ni)
