@@ -14,6 +14,7 @@
 #define SHP_PRCM_LOCK_DVFS              (1u << 1)
 #define SHP_PRCM_LOCK_THERM             (1u << 2)
 #define SHP_PRCM_LOCK_RST               (1u << 3)
+#define SHP_PRCM_LOCK_AVS               (1u << 4)
 #define SHP_PRCM_IRQ_STATUS             0x008u
 #define SHP_PRCM_IRQ_ENABLE             0x00Cu
 #define SHP_PRCM_IRQ_PD_DONE            (1u << 0)
@@ -26,7 +27,8 @@
 #define SHP_PRCM_IRQ_THERM_CRIT         (1u << 7)
 #define SHP_PRCM_IRQ_THERM_FAULT        (1u << 8)
 #define SHP_PRCM_IRQ_SYS_MODE           (1u << 9)
-#define SHP_PRCM_IRQ_ALL                0x3FFu
+#define SHP_PRCM_IRQ_AVS                (1u << 10)
+#define SHP_PRCM_IRQ_ALL                0x7FFu
 
 /* DOMAINS (bit positions in every domain vector) */
 #define SHP_PRCM_DOM_CL(n)              (n)
@@ -265,5 +267,46 @@
 #define SHP_PRCM_THERM_STALE            0x834u
 #define SHP_PRCM_THERM_TEMP(s)          (0x840u + 4u * (s))
 #define SHP_PRCM_THERM_TEMP_MASK        0xFFFu
+
+/* AVS (rails 0 COMPUTE and 1 NOC) */
+#define SHP_PRCM_AVS_RAIL_COUNT         2u
+#define SHP_PRCM_CPM_COUNT              10u
+#define SHP_PRCM_AVS_CTRL(r)            (0x900u + 4u * (r))
+#define SHP_PRCM_AVS_CTRL_EN            (1u << 0)
+#define SHP_PRCM_AVS_CTRL_PERIOD_SHIFT  8u
+#define SHP_PRCM_AVS_CTRL_PERIOD_MASK   (0xFFu << 8)
+#define SHP_PRCM_AVS_CTRL_DOWN_COUNT_SHIFT 16u
+#define SHP_PRCM_AVS_CTRL_DOWN_COUNT_MASK (0xFu << 16)
+#define SHP_PRCM_AVS_CTRL_STEP_UP_SHIFT 24u
+#define SHP_PRCM_AVS_CTRL_STEP_UP_MASK  (0x7u << 24)
+#define SHP_PRCM_AVS_WIN(r)             (0x910u + 4u * (r))
+#define SHP_PRCM_AVS_WIN_CRIT_SHIFT     0u
+#define SHP_PRCM_AVS_WIN_CRIT_MASK      0xFFu
+#define SHP_PRCM_AVS_WIN_LO_SHIFT       8u
+#define SHP_PRCM_AVS_WIN_LO_MASK        (0xFFu << 8)
+#define SHP_PRCM_AVS_WIN_HI_SHIFT       16u
+#define SHP_PRCM_AVS_WIN_HI_MASK        (0xFFu << 16)
+#define SHP_PRCM_AVS_LIMIT(r)           (0x920u + 4u * (r))
+#define SHP_PRCM_AVS_LIMIT_MAX_DOWN_SHIFT 0u
+#define SHP_PRCM_AVS_LIMIT_MAX_DOWN_MASK 0x1Fu
+#define SHP_PRCM_AVS_LIMIT_MAX_UP_SHIFT 8u
+#define SHP_PRCM_AVS_LIMIT_MAX_UP_MASK  (0x1Fu << 8)
+#define SHP_PRCM_CPM_MASK               0x930u
+#define SHP_PRCM_CPM_MASK_ALL           0x3FFu
+#define SHP_PRCM_CPM_TIMEOUT            0x934u
+#define SHP_PRCM_AVS_STAT(r)            (0x940u + 4u * (r))
+#define SHP_PRCM_AVS_STAT_TRIM_SHIFT    0u
+#define SHP_PRCM_AVS_STAT_TRIM_MASK     0x3Fu
+#define SHP_PRCM_AVS_STAT_MARGIN_SHIFT  8u
+#define SHP_PRCM_AVS_STAT_MARGIN_MASK   (0xFFu << 8)
+#define SHP_PRCM_AVS_STAT_LIVE_SHIFT    16u
+#define SHP_PRCM_AVS_STAT_LIVE_MASK     (0x3FFu << 16)
+#define SHP_PRCM_AVS_STAT_BUSY          (1u << 28)
+#define SHP_PRCM_AVS_STAT_HOLD          (1u << 29)
+#define SHP_PRCM_AVS_ERR                0x950u
+#define SHP_PRCM_AVS_ERR_CRIT(r)        (1u << (4u * (r)))
+#define SHP_PRCM_AVS_ERR_CEILING(r)     (1u << (4u * (r) + 1u))
+#define SHP_PRCM_AVS_ERR_CPM_TIMEOUT(r) (1u << (4u * (r) + 2u))
+#define SHP_PRCM_AVS_ERR_VREG_TIMEOUT(r) (1u << (4u * (r) + 3u))
 
 #endif /* SHP_PRCM_REGS_H */

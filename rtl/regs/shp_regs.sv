@@ -5,41 +5,44 @@ module shp_regs
   import shp_pkg::*;
   import shp_regs_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           psel_i,
-    input  logic                           penable_i,
-    input  logic                           pwrite_i,
-    input  logic         [ APB_ADDR_W-1:0] paddr_i,
-    input  logic         [ APB_DATA_W-1:0] pwdata_i,
-    input  logic         [            3:0] pstrb_i,
-    input  logic         [            2:0] pprot_i,
-    output logic                           pready_o,
-    output logic         [ APB_DATA_W-1:0] prdata_o,
-    output logic                           pslverr_o,
-    output pd_cfg_t                        pd_cfg_o,
-    input  pd_stat_t                       pd_stat_i,
-    input  dom_vec_t                       pd_deny_evt_i,
-    input  dom_vec_t                       pd_timeout_evt_i,
-    input  req_src_e     [NUM_DOMAINS-1:0] pd_dom_src_i,
-    input  logic                           chain_err_evt_i,
-    input  logic         [  DOM_IDX_W-1:0] chain_err_dom_i,
-    output clk_cfg_t                       clk_cfg_o,
-    input  slice_stat_t  [ NUM_CLOCKS-1:0] slice_stat_i,
-    output mon_cfg_t                       mon_cfg_o,
-    input  mon_stat_t                      mon_stat_i,
-    output dvfs_cfg_t                      dvfs_cfg_o,
-    input  dvfs_stat_t                     dvfs_stat_i,
-    output therm_cfg_t                     therm_cfg_o,
-    input  therm_stat_t                    therm_stat_i,
-    output logic                           aon_valid_o,
-    output aon_bus_req_t                   aon_req_o,
-    input  logic                           aon_done_i,
-    input  aon_bus_rsp_t                   aon_rsp_i,
-    input  logic                           aon_irq_evt_i,
-    input  logic                           mode_busy_i,
-    output logic                           mode_busy_o,
-    output logic                           irq_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             psel_i,
+    input  logic                             penable_i,
+    input  logic                             pwrite_i,
+    input  logic         [   APB_ADDR_W-1:0] paddr_i,
+    input  logic         [   APB_DATA_W-1:0] pwdata_i,
+    input  logic         [              3:0] pstrb_i,
+    input  logic         [              2:0] pprot_i,
+    output logic                             pready_o,
+    output logic         [   APB_DATA_W-1:0] prdata_o,
+    output logic                             pslverr_o,
+    output pd_cfg_t                          pd_cfg_o,
+    input  pd_stat_t                         pd_stat_i,
+    input  dom_vec_t                         pd_deny_evt_i,
+    input  dom_vec_t                         pd_timeout_evt_i,
+    input  req_src_e     [  NUM_DOMAINS-1:0] pd_dom_src_i,
+    input  logic                             chain_err_evt_i,
+    input  logic         [    DOM_IDX_W-1:0] chain_err_dom_i,
+    output clk_cfg_t                         clk_cfg_o,
+    input  slice_stat_t  [   NUM_CLOCKS-1:0] slice_stat_i,
+    output mon_cfg_t                         mon_cfg_o,
+    input  mon_stat_t                        mon_stat_i,
+    output dvfs_cfg_t                        dvfs_cfg_o,
+    input  dvfs_stat_t                       dvfs_stat_i,
+    output therm_cfg_t                       therm_cfg_o,
+    input  therm_stat_t                      therm_stat_i,
+    output logic                             aon_valid_o,
+    output aon_bus_req_t                     aon_req_o,
+    input  logic                             aon_done_i,
+    input  aon_bus_rsp_t                     aon_rsp_i,
+    input  logic                             aon_irq_evt_i,
+    input  logic                             mode_busy_i,
+    output logic                             mode_busy_o,
+    output avs_cfg_t                         avs_cfg_o,
+    input  avs_stat_t                        avs_stat_i,
+    input  trim_t        [NUM_AVS_RAILS-1:0] avs_trim_i,
+    output logic                             irq_o
 );
 
   // FIELD LAYOUTS AND RESET VALUES
@@ -51,6 +54,11 @@ module shp_regs
   localparam int unsigned OPP_STAT_TARGET = 4;
   localparam int unsigned OPP_STAT_BUSY = 8;
   localparam int unsigned OPP_STAT_PLL = 9;
+  localparam int unsigned AVS_PERIOD_LSB = 8;
+  localparam int unsigned AVS_DOWN_COUNT_LSB = 16;
+  localparam int unsigned AVS_STEP_UP_LSB = 24;
+  localparam int unsigned AVS_LO_LSB = 8;
+  localparam int unsigned AVS_HI_LSB = 16;
 
   localparam logic [DIV_W-1:0] DIV_MAX = 7'd64;
   localparam logic [METER_CNT_W-1:0] MON_WINDOW_RESET = 16'd2000;
@@ -88,7 +96,7 @@ module shp_regs
   logic         [ APB_DATA_W-1:0] read_word;
 
   // CONFIGURATION REGISTERS
-  logic         [            3:0] lock_q;
+  logic         [  NUM_LOCKS-1:0] lock_q;
   logic         [            2:0] rush_limit_q;
   logic         [      CNT_W-1:0] pwrgood_cnt_q;
   logic         [      CNT_W-1:0] sw_timeout_q;
@@ -131,6 +139,8 @@ module shp_regs
   logic                           lock_bad;
   logic                           meter_on;
   logic                           window_bad;
+  logic                           avs_ctrl_bad;
+  logic                           avs_win_bad;
   logic                           value_bad;
   logic                           err;
   logic                           exec;
@@ -160,6 +170,12 @@ module shp_regs
       end
     end
 
+    avs_ctrl_bad = wdata_q[AVS_PERIOD_LSB+:AVS_PERIOD_W] == '0
+                   || wdata_q[AVS_DOWN_COUNT_LSB+:AVS_COUNT_W] == '0
+                   || wdata_q[AVS_STEP_UP_LSB+:AVS_STEP_W] == '0;
+    avs_win_bad  = wdata_q[CPM_CODE_W-1:0] >= wdata_q[AVS_LO_LSB+:CPM_CODE_W]
+                   || wdata_q[AVS_LO_LSB+:CPM_CODE_W] >= wdata_q[AVS_HI_LSB+:CPM_CODE_W];
+
     value_bad = 1'b0;
     case (dec_q.kind)
       RK_CLK_CFG: value_bad = div_bad || src_bad;
@@ -168,6 +184,8 @@ module shp_regs
       RK_OPP_REQ: value_bad = wdata_q > APB_DATA_W'(NUM_OPPS - 1);
       RK_MON_WINDOW: value_bad = meter_on || window_bad;
       RK_MON_LIMIT: value_bad = meter_on;
+      RK_AVS_CTRL: value_bad = avs_ctrl_bad;
+      RK_AVS_WIN: value_bad = avs_win_bad;
       default: value_bad = 1'b0;
     endcase
 
@@ -322,7 +340,7 @@ module shp_regs
       sram_off_q     <= '0;
     end else if (wr_en) begin
       case (dec_q.kind)
-        RK_LOCK:         lock_q <= lock_q | wdata_q[3:0];
+        RK_LOCK:         lock_q <= lock_q | wdata_q[NUM_LOCKS-1:0];
         RK_RUSH_LIMIT:   rush_limit_q <= wdata_q[2:0];
         RK_PWRGOOD_CNT:  pwrgood_cnt_q <= wdata_q[CNT_W-1:0];
         RK_SW_TIMEOUT:   sw_timeout_q <= wdata_q[CNT_W-1:0];
@@ -416,7 +434,9 @@ module shp_regs
       .write_i       (wr_en && dec_q.kind inside {RK_PLL_LOCK_TIMEOUT, RK_VREG_TIMEOUT, RK_OPP_VCODE,
                                                   RK_OPP_PLL, RK_OPP_LIMIT, RK_THERM_TRIP,
                                                   RK_THERM_MAP, RK_THERM_CAP, RK_THERM_CFG,
-                                                  RK_THERM_RANGE, RK_THERM_STALE}),
+                                                  RK_THERM_RANGE, RK_THERM_STALE, RK_AVS_CTRL,
+                                                  RK_AVS_WIN, RK_AVS_LIMIT, RK_CPM_MASK,
+                                                  RK_CPM_TIMEOUT}),
       .kind_i(dec_q.kind),
       .index_i(dec_q.index),
       .wdata_i(wdata_q),
@@ -425,7 +445,10 @@ module shp_regs
       .opp_table_o(opp_table),
       .lock_timeout_o(lock_timeout),
       .vreg_timeout_o(vreg_timeout),
-      .therm_cfg_o(therm_cfg_o)
+      .therm_cfg_o(therm_cfg_o),
+      .avs_stat_i(avs_stat_i),
+      .avs_trim_i(avs_trim_i),
+      .avs_cfg_o(avs_cfg_o)
   );
 
   // EVENTS AND INTERRUPT
@@ -443,6 +466,7 @@ module shp_regs
   logic [   APB_DATA_W-1:0] dvfs_err_word;
   logic [    NUM_RAILS-1:0] dvfs_done;
   logic [NUM_FAIL_BITS-1:0] fail_clr;
+  logic [   APB_DATA_W-1:0] avs_err_word;
 
   shp_regs_events u_events (
       .clk_i            (clk_i),
@@ -465,6 +489,7 @@ module shp_regs
       .therm_crit_evt_i (therm_stat_i.crit_evt),
       .therm_fault_evt_i(therm_stat_i.fault_evt),
       .aon_irq_evt_i    (aon_irq_evt_i),
+      .avs_err_evt_i    (avs_stat_i.err_evt),
       .write_i          (wr_en),
       .kind_i           (dec_q.kind),
       .wdata_i          (wdata_q),
@@ -477,6 +502,7 @@ module shp_regs
       .clk_fail_o       (clk_fail),
       .dvfs_err_o       (dvfs_err_word),
       .dvfs_done_o      (dvfs_done),
+      .avs_err_o        (avs_err_word),
       .fail_clr_o       (fail_clr),
       .irq_o            (irq_o)
   );
@@ -509,7 +535,7 @@ module shp_regs
     rd_scalar = '0;
     case (dec_q.kind)
       RK_ID:           rd_scalar = PRCM_ID;
-      RK_LOCK:         rd_scalar[3:0] = lock_q;
+      RK_LOCK:         rd_scalar[NUM_LOCKS-1:0] = lock_q;
       RK_IRQ_STATUS:   rd_scalar[NUM_IRQ-1:0] = irq_status;
       RK_IRQ_ENABLE:   rd_scalar[NUM_IRQ-1:0] = irq_enable;
       RK_PD_TARGET:    rd_scalar[NUM_DOMAINS-1:0] = pd_stat_i.target;
@@ -530,6 +556,7 @@ module shp_regs
       RK_CLKMON_EN:    rd_scalar[NUM_METERS-1:0] = clkmon_en_q;
       RK_DVFS_ERR:     rd_scalar = dvfs_err_word;
       RK_DVFS_DONE:    rd_scalar[NUM_RAILS-1:0] = dvfs_done;
+      RK_AVS_ERR:      rd_scalar = avs_err_word;
       default:         rd_scalar = '0;
     endcase
   end
@@ -622,7 +649,8 @@ module shp_regs
       RK_OPP_REQ, RK_OPP_STAT: read_word = rd_opp_rail_q;
       RK_PLL_LOCK_TIMEOUT, RK_VREG_TIMEOUT, RK_OPP_VCODE, RK_OPP_PLL, RK_OPP_LIMIT,
       RK_THERM_TRIP, RK_THERM_MAP, RK_THERM_CAP, RK_THERM_STAT, RK_THERM_CFG,
-      RK_THERM_RANGE, RK_THERM_STALE, RK_THERM_TEMP:
+      RK_THERM_RANGE, RK_THERM_STALE, RK_THERM_TEMP, RK_AVS_CTRL, RK_AVS_WIN, RK_AVS_LIMIT,
+      RK_CPM_MASK, RK_CPM_TIMEOUT, RK_AVS_STAT:
       read_word = rd_tables_q;
       RK_AON: read_word = aon_rdata_q;
       default: read_word = rd_scalar_q;
@@ -687,8 +715,8 @@ module shp_regs
               clk_i, rst_ni)
   `SHP_ASSERT(ClkWeOneCycle_A, clk_cfg_o.cfg_we |=> !clk_cfg_o.cfg_we, clk_i, rst_ni)
   `SHP_ASSERT(EntryRefusesRequests_A, entry_accepted |=> mode_busy_o, clk_i, rst_ni)
-  `SHP_ASSERT(HoldOutlastsCrossing_A, mode_hold_q && !mode_hold_ripe && !mode_busy_i |=> mode_hold_q,
-              clk_i, rst_ni)
+  `SHP_ASSERT(HoldOutlastsCrossing_A,
+              mode_hold_q && !mode_hold_ripe && !mode_busy_i |=> mode_hold_q, clk_i, rst_ni)
   `SHP_ASSERT(
       ClkWeLegal_A,
       clk_cfg_o.cfg_we |-> clk_cfg_o.cfg_div != '0 && clk_cfg_o.cfg_div <= DIV_MAX && rail_owns_src(

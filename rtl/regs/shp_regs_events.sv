@@ -27,6 +27,7 @@ module shp_regs_events
     input logic                            therm_crit_evt_i,
     input logic                            therm_fault_evt_i,
     input logic                            aon_irq_evt_i,
+    input avs_err_t    [NUM_AVS_RAILS-1:0] avs_err_evt_i,
 
     // REGISTER WRITE
     input logic                       write_i,  // one cycle
@@ -43,6 +44,7 @@ module shp_regs_events
     output logic     [NUM_FAIL_BITS-1:0] clk_fail_o,
     output logic     [   APB_DATA_W-1:0] dvfs_err_o,
     output logic     [    NUM_RAILS-1:0] dvfs_done_o,
+    output logic     [   APB_DATA_W-1:0] avs_err_o,
 
     output logic [NUM_FAIL_BITS-1:0] fail_clr_o,
     output logic                     irq_o
@@ -50,6 +52,8 @@ module shp_regs_events
 
   localparam int unsigned DVFS_ERR_STRIDE = 4;
   localparam int unsigned DVFS_ERR_SWITCH = 12;  // SWITCH_TIMEOUT of rail r at 12 + r
+  localparam int unsigned AVS_ERR_STRIDE = 4;
+  localparam int unsigned AVS_ERR_W = NUM_AVS_RAILS * AVS_ERR_STRIDE;
 
   // PD_ERR word layout
   localparam int unsigned PD_ERR_DEP = 0;
@@ -80,6 +84,7 @@ module shp_regs_events
   logic                            crit_evt_q;
   logic                            fault_evt_q;
   logic                            aon_evt_q;
+  avs_err_t    [NUM_AVS_RAILS-1:0] avs_evt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,6 +106,7 @@ module shp_regs_events
       crit_evt_q        <= 1'b0;
       fault_evt_q       <= 1'b0;
       aon_evt_q         <= 1'b0;
+      avs_evt_q         <= '0;
     end else begin
       sched_evt_q       <= pd_err_evt_i;
       sched_err_q       <= pd_err_i;
@@ -120,6 +126,7 @@ module shp_regs_events
       crit_evt_q        <= therm_crit_evt_i;
       fault_evt_q       <= therm_fault_evt_i;
       aon_evt_q         <= aon_irq_evt_i;
+      avs_evt_q         <= avs_err_evt_i;
     end
   end
 
@@ -133,6 +140,7 @@ module shp_regs_events
   logic clear_clk_fail;
   logic clear_dvfs_err;
   logic clear_dvfs_done;
+  logic clear_avs_err;
 
   assign clear_irq        = write_i && (kind_i == RK_IRQ_STATUS);
   assign write_enable     = write_i && (kind_i == RK_IRQ_ENABLE);
@@ -143,6 +151,7 @@ module shp_regs_events
   assign clear_clk_fail   = write_i && (kind_i == RK_CLK_FAIL);
   assign clear_dvfs_err   = write_i && (kind_i == RK_DVFS_ERR);
   assign clear_dvfs_done  = write_i && (kind_i == RK_DVFS_DONE);
+  assign clear_avs_err    = write_i && (kind_i == RK_AVS_ERR);
 
   // PD_ERR
   dom_vec_t                 ctl_evt;
@@ -248,6 +257,19 @@ module shp_regs_events
 
   logic [APB_DATA_W-1:0] dvfs_err_flags_q;
 
+  // AVS_ERR keeps the order CRIT, CEILING, CPM_TIMEOUT, VREG_TIMEOUT from bit 4 r up
+  logic [ AVS_ERR_W-1:0] avs_err_set;
+  logic [ AVS_ERR_W-1:0] avs_err_q;
+
+  always_comb begin
+    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+      avs_err_set[r*AVS_ERR_STRIDE+0] = avs_evt_q[r].crit;
+      avs_err_set[r*AVS_ERR_STRIDE+1] = avs_evt_q[r].ceiling;
+      avs_err_set[r*AVS_ERR_STRIDE+2] = avs_evt_q[r].cpm_timeout;
+      avs_err_set[r*AVS_ERR_STRIDE+3] = avs_evt_q[r].vreg_timeout;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pd_done_q        <= '0;
@@ -256,6 +278,7 @@ module shp_regs_events
       clk_fail_q       <= '0;
       dvfs_done_q      <= '0;
       dvfs_err_flags_q <= '0;
+      avs_err_q        <= '0;
     end else begin
       pd_done_q <= (pd_done_q & ~(clear_pd_done ? wdata_i[NUM_DOMAINS-1:0] : '0)) | done_evt_q;
       lpi_err_q <= (lpi_err_q & ~(clear_lpi_err ? wdata_i[NUM_DOMAINS-1:0] : '0))
@@ -268,6 +291,7 @@ module shp_regs_events
                      | dvfs_done_evt_q;
       dvfs_err_flags_q <= ((dvfs_err_flags_q & ~(clear_dvfs_err ? wdata_i : '0))
                            | dvfs_err_set) & dvfs_err_mask;
+      avs_err_q <= (avs_err_q & ~(clear_avs_err ? wdata_i[AVS_ERR_W-1:0] : '0)) | avs_err_set;
     end
   end
 
@@ -289,6 +313,7 @@ module shp_regs_events
     irq_set[IRQ_THERM_CRIT]  = crit_evt_q;
     irq_set[IRQ_THERM_FAULT] = fault_evt_q;
     irq_set[IRQ_SYS_MODE]    = aon_evt_q;
+    irq_set[IRQ_AVS]         = |avs_err_set;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -323,6 +348,7 @@ module shp_regs_events
   assign clk_fail_o   = clk_fail_q;
   assign dvfs_err_o   = dvfs_err_flags_q;
   assign dvfs_done_o  = dvfs_done_q;
+  assign avs_err_o    = APB_DATA_W'(avs_err_q);
   assign fail_clr_o   = fail_clr_q;
   assign irq_o        = irq_q;
 
@@ -333,5 +359,7 @@ module shp_regs_events
   `SHP_ASSERT(EventSetsStatus_A,
               (|irq_set) |=> ((irq_status_q & $past(irq_set)) == $past(irq_set)), clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(IrqKnown_A, irq_o, clk_i, rst_ni)
+  `SHP_ASSERT(AvsErrSetWins_A, (|avs_err_set) |=> ((avs_err_q & $past(avs_err_set)) == $past
+                               (avs_err_set)), clk_i, rst_ni)
 
 endmodule

@@ -50,16 +50,24 @@ package shp_regs_pkg;
     RK_THERM_CFG,
     RK_THERM_RANGE,
     RK_THERM_STALE,
-    RK_THERM_TEMP
+    RK_THERM_TEMP,
+    RK_AVS_CTRL,
+    RK_AVS_WIN,
+    RK_AVS_LIMIT,
+    RK_CPM_MASK,
+    RK_CPM_TIMEOUT,
+    RK_AVS_STAT,
+    RK_AVS_ERR
   } reg_kind_e;
 
   localparam int unsigned REG_IDX_W = 6;
+  localparam int unsigned NUM_LOCKS = 5;
 
   typedef struct packed {
     reg_kind_e            kind;
     logic [REG_IDX_W-1:0] index;       // element of an array register
     logic                 read_only;
-    logic [3:0]           lock_group;  // one-hot LOCK bit, 0 when never locked
+    logic [NUM_LOCKS-1:0] lock_group;  // one-hot LOCK bit, 0 when never locked
   } reg_dec_t;
 
   // ARRAY SIZES
@@ -115,6 +123,9 @@ package shp_regs_pkg;
       REG_THERM_CFG: dec.kind = RK_THERM_CFG;
       REG_THERM_RANGE: dec.kind = RK_THERM_RANGE;
       REG_THERM_STALE: dec.kind = RK_THERM_STALE;
+      REG_CPM_MASK: dec.kind = RK_CPM_MASK;
+      REG_CPM_TIMEOUT: dec.kind = RK_CPM_TIMEOUT;
+      REG_AVS_ERR: dec.kind = RK_AVS_ERR;
       // always-on window
       REG_RST_REQ, REG_SYS_MODE, REG_IDLE_MASK, REG_SLEEP_MASK, REG_WAKE_EN, REG_AON_TIMER:
       dec.kind = RK_AON;
@@ -124,11 +135,11 @@ package shp_regs_pkg;
       end
       REG_RST_CFG, REG_RST_STAGE_CYCLES: begin
         dec.kind       = RK_AON;
-        dec.lock_group = 4'(1 << LOCK_RST);
+        dec.lock_group = NUM_LOCKS'(1 << LOCK_RST);
       end
       REG_RO_TRIM, REG_RO_DIV: begin
         dec.kind       = RK_AON;
-        dec.lock_group = 4'(1 << LOCK_CLK);
+        dec.lock_group = NUM_LOCKS'(1 << LOCK_CLK);
       end
       default: ;
     endcase
@@ -198,6 +209,30 @@ package shp_regs_pkg;
       dec.index = REG_IDX_W'(word);
     end
 
+    word = array_word(addr, REG_AVS_CTRL0, NUM_AVS_RAILS);
+    if (word >= 0) begin
+      dec.kind  = RK_AVS_CTRL;
+      dec.index = REG_IDX_W'(word);
+    end
+
+    word = array_word(addr, REG_AVS_WIN0, NUM_AVS_RAILS);
+    if (word >= 0) begin
+      dec.kind  = RK_AVS_WIN;
+      dec.index = REG_IDX_W'(word);
+    end
+
+    word = array_word(addr, REG_AVS_LIMIT0, NUM_AVS_RAILS);
+    if (word >= 0) begin
+      dec.kind  = RK_AVS_LIMIT;
+      dec.index = REG_IDX_W'(word);
+    end
+
+    word = array_word(addr, REG_AVS_STAT0, NUM_AVS_RAILS);
+    if (word >= 0) begin
+      dec.kind  = RK_AVS_STAT;
+      dec.index = REG_IDX_W'(word);
+    end
+
     // ACCESS AND LOCK ATTRIBUTES
     case (dec.kind)
       RK_ID,
@@ -208,14 +243,17 @@ package shp_regs_pkg;
       RK_MON_COUNT,
       RK_OPP_STAT,
       RK_THERM_STAT,
-      RK_THERM_TEMP:
+      RK_THERM_TEMP,
+      RK_AVS_STAT:
       dec.read_only = 1'b1;
       RK_CLK_CFG, RK_FAILOVER_DIV, RK_CLKMON_EN, RK_MON_WINDOW, RK_MON_LIMIT:
-      dec.lock_group = 4'(1 << LOCK_CLK);
+      dec.lock_group = NUM_LOCKS'(1 << LOCK_CLK);
       RK_OPP_VCODE, RK_OPP_PLL, RK_OPP_LIMIT, RK_PLL_LOCK_TIMEOUT, RK_VREG_TIMEOUT:
-      dec.lock_group = 4'(1 << LOCK_DVFS);
+      dec.lock_group = NUM_LOCKS'(1 << LOCK_DVFS);
       RK_THERM_TRIP, RK_THERM_MAP, RK_THERM_CAP, RK_THERM_CFG, RK_THERM_RANGE, RK_THERM_STALE:
-      dec.lock_group = 4'(1 << LOCK_THERM);
+      dec.lock_group = NUM_LOCKS'(1 << LOCK_THERM);
+      RK_AVS_CTRL, RK_AVS_WIN, RK_AVS_LIMIT, RK_CPM_MASK, RK_CPM_TIMEOUT:
+      dec.lock_group = NUM_LOCKS'(1 << LOCK_AVS);
       default: ;
     endcase
     return dec;

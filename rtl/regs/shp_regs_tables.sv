@@ -1,4 +1,4 @@
-// OPP tables, DVFS timeouts and thermal configuration of the register block.
+// OPP tables, DVFS timeouts, thermal and AVS configuration of the register block.
 `include "shp_assert.svh"
 
 module shp_regs_tables
@@ -16,11 +16,14 @@ module shp_regs_tables
     output logic      [APB_DATA_W-1:0] rdata_o,  // the register named by kind_i and index_i
 
     // UNITS
-    input  therm_stat_t                               therm_stat_i,
-    output opp_entry_t  [NUM_RAILS-1:0][NUM_OPPS-1:0] opp_table_o,
-    output logic        [    CNT_W-1:0]               lock_timeout_o,
-    output logic        [    CNT_W-1:0]               vreg_timeout_o,
-    output therm_cfg_t                                therm_cfg_o
+    input  therm_stat_t                                   therm_stat_i,
+    output opp_entry_t  [    NUM_RAILS-1:0][NUM_OPPS-1:0] opp_table_o,
+    output logic        [        CNT_W-1:0]               lock_timeout_o,
+    output logic        [        CNT_W-1:0]               vreg_timeout_o,
+    output therm_cfg_t                                    therm_cfg_o,
+    input  avs_stat_t                                     avs_stat_i,
+    input  trim_t       [NUM_AVS_RAILS-1:0]               avs_trim_i,
+    output avs_cfg_t                                      avs_cfg_o
 );
 
   // FIELD LAYOUTS AND RESET VALUES
@@ -37,6 +40,16 @@ module shp_regs_tables
   localparam int unsigned STAT_CRIT_LSB = 8;
   localparam int unsigned STAT_FAULT_LSB = 16;
   localparam int unsigned MAP_W = NUM_SENSORS * NUM_RAILS;
+  localparam int unsigned AVS_PERIOD_LSB = 8;
+  localparam int unsigned AVS_DOWN_COUNT_LSB = 16;
+  localparam int unsigned AVS_STEP_UP_LSB = 24;
+  localparam int unsigned AVS_LO_LSB = 8;
+  localparam int unsigned AVS_HI_LSB = 16;
+  localparam int unsigned AVS_MAX_UP_LSB = 8;
+  localparam int unsigned AVS_MARGIN_LSB = 8;
+  localparam int unsigned AVS_LIVE_LSB = 16;
+  localparam int unsigned AVS_BUSY_BIT = 28;
+  localparam int unsigned AVS_HOLD_BIT = 29;
 
   localparam logic [TEMP_W-1:0] TRIP_WARN_RESET = 12'hC00;
   localparam logic [TEMP_W-1:0] TRIP_CRIT_RESET = 12'hE00;
@@ -132,6 +145,68 @@ module shp_regs_tables
     end
   end
 
+  // AVS REGISTERS
+  avs_rail_cfg_t                     avs_rail_q    [NUM_AVS_RAILS];
+  logic          [     NUM_CPMS-1:0] cpm_mask_q;
+  logic          [        CNT_W-1:0] cpm_timeout_q;
+  logic          [NUM_AVS_RAILS-1:0] ctrl_we_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+        avs_rail_q[r] <= '{
+            en: 1'b0,
+            period_us: AVS_PERIOD_RESET,
+            down_count: AVS_DOWN_COUNT_RESET,
+            step_up: AVS_STEP_UP_RESET,
+            crit: AVS_CRIT_RESET,
+            lo: AVS_LO_RESET,
+            hi: AVS_HI_RESET,
+            max_down: AVS_MAX_DOWN_RESET,
+            max_up: AVS_MAX_UP_RESET
+        };
+      end
+      cpm_mask_q    <= '0;
+      cpm_timeout_q <= CPM_TIMEOUT_US_RESET;
+    end else if (write_i) begin
+      for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+        if (index_i == REG_IDX_W'(r)) begin
+          case (kind_i)
+            RK_AVS_CTRL: begin
+              avs_rail_q[r].en         <= wdata_i[0];
+              avs_rail_q[r].period_us  <= wdata_i[AVS_PERIOD_LSB+:AVS_PERIOD_W];
+              avs_rail_q[r].down_count <= wdata_i[AVS_DOWN_COUNT_LSB+:AVS_COUNT_W];
+              avs_rail_q[r].step_up    <= wdata_i[AVS_STEP_UP_LSB+:AVS_STEP_W];
+            end
+            RK_AVS_WIN: begin
+              avs_rail_q[r].crit <= wdata_i[CPM_CODE_W-1:0];
+              avs_rail_q[r].lo   <= wdata_i[AVS_LO_LSB+:CPM_CODE_W];
+              avs_rail_q[r].hi   <= wdata_i[AVS_HI_LSB+:CPM_CODE_W];
+            end
+            RK_AVS_LIMIT: begin
+              avs_rail_q[r].max_down <= wdata_i[TRIM_LIMIT_W-1:0];
+              avs_rail_q[r].max_up   <= wdata_i[AVS_MAX_UP_LSB+:TRIM_LIMIT_W];
+            end
+            default: ;
+          endcase
+        end
+      end
+      if (kind_i == RK_CPM_MASK) cpm_mask_q <= wdata_i[NUM_CPMS-1:0];
+      if (kind_i == RK_CPM_TIMEOUT) cpm_timeout_q <= wdata_i[CNT_W-1:0];
+    end
+  end
+
+  // The pulse leaves with the new AVS_CTRL value, so the loop restarts on the written settings.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_we_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+        ctrl_we_q[r] <= write_i && kind_i == RK_AVS_CTRL && index_i == REG_IDX_W'(r);
+      end
+    end
+  end
+
   // READ
   always_comb begin
     rdata_o = '0;
@@ -182,6 +257,38 @@ module shp_regs_tables
           end
         end
       end
+      RK_CPM_MASK:         rdata_o[NUM_CPMS-1:0] = cpm_mask_q;
+      RK_CPM_TIMEOUT:      rdata_o[CNT_W-1:0] = cpm_timeout_q;
+      RK_AVS_CTRL, RK_AVS_WIN, RK_AVS_LIMIT, RK_AVS_STAT: begin
+        for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+          if (index_i == REG_IDX_W'(r)) begin
+            case (kind_i)
+              RK_AVS_CTRL: begin
+                rdata_o[0]                               = avs_rail_q[r].en;
+                rdata_o[AVS_PERIOD_LSB+:AVS_PERIOD_W]    = avs_rail_q[r].period_us;
+                rdata_o[AVS_DOWN_COUNT_LSB+:AVS_COUNT_W] = avs_rail_q[r].down_count;
+                rdata_o[AVS_STEP_UP_LSB+:AVS_STEP_W]     = avs_rail_q[r].step_up;
+              end
+              RK_AVS_WIN: begin
+                rdata_o[CPM_CODE_W-1:0]         = avs_rail_q[r].crit;
+                rdata_o[AVS_LO_LSB+:CPM_CODE_W] = avs_rail_q[r].lo;
+                rdata_o[AVS_HI_LSB+:CPM_CODE_W] = avs_rail_q[r].hi;
+              end
+              RK_AVS_LIMIT: begin
+                rdata_o[TRIM_LIMIT_W-1:0]             = avs_rail_q[r].max_down;
+                rdata_o[AVS_MAX_UP_LSB+:TRIM_LIMIT_W] = avs_rail_q[r].max_up;
+              end
+              default: begin
+                rdata_o[TRIM_W-1:0]                 = avs_trim_i[r];
+                rdata_o[AVS_MARGIN_LSB+:CPM_CODE_W] = avs_stat_i.rail[r].margin;
+                rdata_o[AVS_LIVE_LSB+:NUM_CPMS]     = avs_stat_i.rail[r].live;
+                rdata_o[AVS_BUSY_BIT]               = avs_stat_i.rail[r].busy;
+                rdata_o[AVS_HOLD_BIT]               = avs_stat_i.rail[r].hold;
+              end
+            endcase
+          end
+        end
+      end
       default:             rdata_o = '0;
     endcase
   end
@@ -208,6 +315,11 @@ module shp_regs_tables
     therm_cfg_o.range_hi     = range_hi_q;
     therm_cfg_o.stale_us     = stale_us_q;
     therm_cfg_o.filter_shift = filter_shift_q;
+
+    for (int r = 0; r < NUM_AVS_RAILS; r++) avs_cfg_o.rail[r] = avs_rail_q[r];
+    avs_cfg_o.ctrl_we        = ctrl_we_q;
+    avs_cfg_o.cpm_mask       = cpm_mask_q;
+    avs_cfg_o.cpm_timeout_us = cpm_timeout_q;
   end
 
   assign lock_timeout_o = lock_timeout_q;
@@ -215,11 +327,24 @@ module shp_regs_tables
 
   // The sensor event pulses go to the interrupt logic, not to a register of this block.
   logic unused_events;
-  assign unused_events = ^{therm_stat_i.warn_evt, therm_stat_i.crit_evt, therm_stat_i.fault_evt};
+  assign unused_events = ^{therm_stat_i.warn_evt, therm_stat_i.crit_evt, therm_stat_i.fault_evt,
+                           avs_stat_i.err_evt};
 
   // ASSERTIONS
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(WriteOnlyOwnKinds_A, write_i |-> kind_i != RK_NONE && kind_i != RK_AON, clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(CapKnown_A, therm_cfg_o.cap, clk_i, rst_ni)
+  `SHP_ASSERT_KNOWN(AvsCtrlWeKnown_A, avs_cfg_o.ctrl_we, clk_i, rst_ni)
+  for (genvar r = 0; r < NUM_AVS_RAILS; r++) begin : g_avs_assert
+    `SHP_ASSERT(AvsCtrlLegal_A,
+                avs_rail_q[r].period_us != '0 && avs_rail_q[r].down_count != '0
+                && avs_rail_q[r].step_up != '0,
+                clk_i, rst_ni)
+    `SHP_ASSERT(AvsWinOrdered_A,
+                avs_rail_q[r].crit < avs_rail_q[r].lo && avs_rail_q[r].lo < avs_rail_q[r].hi, clk_i,
+                rst_ni)
+  end
+  `SHP_ASSERT(AvsCtrlWeOneCycle_A, avs_cfg_o.ctrl_we != '0 |=> avs_cfg_o.ctrl_we == '0, clk_i,
+              rst_ni)
 
 endmodule

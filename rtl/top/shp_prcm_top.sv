@@ -69,6 +69,11 @@ module shp_prcm_top
   output logic [NUM_RAILS-1:0]                 vreg_req_o,
   input  logic [NUM_RAILS-1:0]                 vreg_ack_i,
 
+  // CRITICAL-PATH MONITORS
+  output logic [NUM_CPMS-1:0]                  cpm_req_o,
+  input  logic [NUM_CPMS-1:0]                  cpm_ack_i,
+  input  logic [NUM_CPMS-1:0][CPM_CODE_W-1:0]  cpm_code_i,
+
   // TEMPERATURE SENSORS (sys_clk)
   input  logic [NUM_SENSORS-1:0][TEMP_W-1:0]   tsens_code_i,
   input  logic [NUM_SENSORS-1:0]               tsens_valid_i,
@@ -116,6 +121,8 @@ module shp_prcm_top
   logic         aon_bus_done;
   aon_bus_rsp_t aon_bus_rsp;
   logic         aon_irq_evt;
+  avs_cfg_t     avs_cfg;
+  avs_stat_t    avs_stat;
 
   // PD_ERR sources from the scheduler and the release chain
   req_src_e [NUM_DOMAINS-1:0] pd_dom_src;
@@ -197,6 +204,13 @@ module shp_prcm_top
   logic                 aon_pll_parked;
   logic                 aon_mode_busy;
   logic                 pd_mode_busy;
+
+  // ADAPTIVE VOLTAGE SCALING
+  trim_t     [NUM_AVS_RAILS-1:0] avs_trim;
+  trim_rsp_t [NUM_AVS_RAILS-1:0] avs_trim_rsp;
+  trim_t     [NUM_AVS_RAILS-1:0] avs_trim_applied;
+  logic      [NUM_AVS_RAILS-1:0] avs_rail_busy;
+  dom_vec_t                      pd_trim_hold;
 
   // SYSTEM MODE
   dom_vec_t             aon_idle_clk_stop;
@@ -375,6 +389,7 @@ module shp_prcm_top
       .clk_stopped_i     (clk_stopped[d]),
       .clk_running_i     (clk_running[d]),
       .rst_released_i    (rst_released[d]),
+      .trim_hold_i       (pd_trim_hold[d]),
       .p_done_i          (p_done),
       .p_denied_i        (p_denied),
       .state_o           (pd_state[d]),
@@ -516,7 +531,40 @@ module shp_prcm_top
     .pll_lock_i        (pll_lock_i),
     .vreg_code_o       (vreg_code_o),
     .vreg_req_o        (vreg_req_o),
-    .vreg_ack_i        (vreg_ack_i)
+    .vreg_ack_i        (vreg_ack_i),
+    .trim_i            (avs_trim),
+    .trim_rsp_o        (avs_trim_rsp)
+  );
+
+  // ADAPTIVE VOLTAGE SCALING
+  // A domain leaves reset only once every rail it has a clock on runs at a trim of 0 or above.
+  // The hold is two gates deep behind the applied-trim flops of the rail controllers, so it is
+  // not registered.
+  always_comb begin
+    pd_trim_hold = '0;
+    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+      avs_trim_applied[r] = avs_trim_rsp[r].applied;
+      avs_rail_busy[r]    = dvfs_stat.rail[r].busy;
+      if (avs_trim_applied[r] < 0) pd_trim_hold = pd_trim_hold | RAIL_DOMAINS[r];
+    end
+  end
+
+  shp_avs u_avs (
+    .clk_i          (sys_clk_i),
+    .rst_ni         (core_rst_n),
+    .us_tick_i      (us_tick_sys),
+    .cfg_i          (avs_cfg),
+    .stat_o         (avs_stat),
+    .pd_state_i     (pd_state),
+    .slice_stat_i   (slice_stat),
+    .rail_busy_i    (avs_rail_busy),
+    .mode_busy_i    (aon_mode_busy),
+    .hot_shutdown_i (hot_shutdown),
+    .trim_o         (avs_trim),
+    .trim_rsp_i     (avs_trim_rsp),
+    .cpm_req_o      (cpm_req_o),
+    .cpm_ack_i      (cpm_ack_i),
+    .cpm_code_i     (cpm_code_i)
   );
 
   // THERMAL
@@ -571,6 +619,9 @@ module shp_prcm_top
     .aon_irq_evt_i(aon_irq_evt),
     .mode_busy_i  (aon_mode_busy),
     .mode_busy_o  (pd_mode_busy),
+    .avs_cfg_o    (avs_cfg),
+    .avs_stat_i   (avs_stat),
+    .avs_trim_i   (avs_trim_applied),
     .irq_o        (irq_o)
   );
 

@@ -47,6 +47,9 @@ module shp_regs_tb;
   logic                          aon_irq_evt;
   logic                          mode_busy_in;
   logic                          mode_busy_out;
+  avs_cfg_t                      avs_cfg;
+  avs_stat_t                     avs_stat;
+  trim_t     [NUM_AVS_RAILS-1:0] avs_trim;
   logic                          irq;
 
   shp_regs u_dut (
@@ -84,6 +87,9 @@ module shp_regs_tb;
       .aon_irq_evt_i   (aon_irq_evt),
       .mode_busy_i     (mode_busy_in),
       .mode_busy_o     (mode_busy_out),
+      .avs_cfg_o       (avs_cfg),
+      .avs_stat_i      (avs_stat),
+      .avs_trim_i      (avs_trim),
       .irq_o           (irq)
   );
 
@@ -124,9 +130,9 @@ module shp_regs_tb;
 
   function automatic void build_map();
     add("ID", 'h000, AccRO, 32'h5348_0100, 32'hFFFF_FFFF, -1);
-    add("LOCK", 'h004, AccW1S, 0, 32'hF, -1);
-    add("IRQ_STATUS", 'h008, AccW1C, 0, 32'h3FF, -1);
-    add("IRQ_ENABLE", 'h00C, AccRW, 0, 32'h3FF, -1);
+    add("LOCK", 'h004, AccW1S, 0, 32'h1F, -1);
+    add("IRQ_STATUS", 'h008, AccW1C, 0, 32'h7FF, -1);
+    add("IRQ_ENABLE", 'h00C, AccRW, 0, 32'h7FF, -1);
     add("PD_REQ_SET", 'h040, AccWO, 0, 32'hFF_FFFF, -1);
     add("PD_REQ_CLR", 'h044, AccWO, 0, 32'hFF_FFFF, -1);
     add("PD_TARGET", 'h048, AccStatus, 0, 32'hFF_FFFF, -1);
@@ -206,6 +212,35 @@ module shp_regs_tb;
     add("THERM_CFG", 'h82C, AccRW, 2, 32'h3, 2);
     add("THERM_RANGE", 'h830, AccRW, 32'h0FFF_0000, 32'h0FFF_0FFF, 2);
     add("THERM_STALE", 'h834, AccRW, 'h3E8, 32'hFFFF, 2);
+
+    for (int r = 0; r < 2; r++) begin
+      add($sformatf("AVS_CTRL%0d", r), 'h900 + 4 * r, AccRW, 32'h0204_0A00, 32'h070F_FF01, 4);
+      add($sformatf("AVS_WIN%0d", r), 'h910 + 4 * r, AccRW, 32'h0020_1008, 32'h00FF_FFFF, 4);
+      add($sformatf("AVS_LIMIT%0d", r), 'h920 + 4 * r, AccRW, 32'h0808, 32'h1F1F, 4);
+      add($sformatf("AVS_STAT%0d", r), 'h940 + 4 * r, AccStatus, 0, 32'h33FF_FF3F, -1);
+    end
+    add("CPM_MASK", 'h930, AccRW, 0, 32'h3FF, 4);
+    add("CPM_TIMEOUT", 'h934, AccRW, 4, 32'hFFFF, 4);
+    add("AVS_ERR", 'h950, AccW1C, 0, 32'hFF, -1);
+  endfunction
+
+  function automatic bit is_avs_ctrl(input int addr);
+    return addr == 'h900 || addr == 'h904;
+  endfunction
+
+  function automatic bit is_avs_win(input int addr);
+    return addr == 'h910 || addr == 'h914;
+  endfunction
+
+  // A legal AVS_WIN: CRIT < LO < HI
+  function automatic logic [31:0] avs_win_legal();
+    int crit;
+    int lo;
+    int hi;
+    crit = $urandom_range(0, 253);
+    lo   = $urandom_range(crit + 1, 254);
+    hi   = $urandom_range(lo + 1, 255);
+    return {$urandom_range(0, 255), 8'(hi), 8'(lo), 8'(crit)};
   endfunction
 
   // Rail of each generated clock, from the clock table of the architecture.
@@ -250,6 +285,8 @@ module shp_regs_tb;
       return model_value['h348][(addr-'h380)/16];
     end
     if (addr == 'h100) return data[1:0] == 3;
+    if (is_avs_ctrl(addr)) return data[15:8] == 0 || data[19:16] == 0 || data[26:24] == 0;
+    if (is_avs_win(addr)) return !(data[7:0] < data[15:8] && data[15:8] < data[23:16]);
     return 1'b0;
   endfunction
 
@@ -384,12 +421,14 @@ module shp_regs_tb;
   // PULSE COUNTERS
   int clk_we_count;
   int opp_we_count;
+  int avs_we_count[2];
   logic [NUM_METERS-1:0] fail_clr_seen;
   logic                  ref_fail_clr_seen;
 
   always @(posedge clk) begin
     if (rst_n && clk_cfg.cfg_we) clk_we_count++;
     if (rst_n && |dvfs_cfg.opp_we) opp_we_count++;
+    for (int r = 0; r < 2; r++) if (rst_n && avs_cfg.ctrl_we[r]) avs_we_count[r]++;
     if (rst_n) fail_clr_seen |= mon_cfg.fail_clr;
     if (rst_n) ref_fail_clr_seen |= mon_cfg.ref_fail_clr;
   end
@@ -420,6 +459,7 @@ module shp_regs_tb;
     logic [31:0] value;
     logic [31:0] expected;
     int          count_before;
+    int          avs_count_before;
     foreach (map[a]) begin
       if (map[a].acc != AccRW || map[a].aon) continue;
       for (int pass = 0; pass < 3; pass++) begin
@@ -435,7 +475,14 @@ module shp_regs_tb;
         if ((a == 'h058 || (a >= 'h500 && a < 'h50C) || a == 'h340) && pass == 2) begin
           value = $urandom_range(1, a == 'h058 ? 4 : 7);
         end
+        if (is_avs_ctrl(a) && pass == 2) begin
+          value[15:8]  = 8'($urandom_range(1, 255));
+          value[19:16] = 4'($urandom_range(1, 15));
+          value[26:24] = 3'($urandom_range(1, 7));
+        end
+        if (is_avs_win(a) && pass == 2) value = avs_win_legal();
         count_before = clk_we_count;
+        avs_count_before = avs_we_count[(a - 'h900) / 4 % 2];
         apb_write(a, value, err);
         check(err == value_refused(a, value), $sformatf(
               "%s write %h error %0d", map[a].name, value, err));
@@ -447,6 +494,10 @@ module shp_regs_tb;
         if (a >= 'h200 && a < 'h2A0) begin
           check(clk_we_count == count_before + (value_refused(a, value) ? 0 : 1), $sformatf(
                 "%s pulses cfg_we once per accepted write", map[a].name));
+        end
+        if (is_avs_ctrl(a)) begin
+          check(avs_we_count[(a-'h900)/4] == avs_count_before + (value_refused(a, value) ? 0 : 1),
+                $sformatf("%s pulses ctrl_we once per accepted write", map[a].name));
         end
       end
     end
@@ -609,6 +660,7 @@ module shp_regs_tb;
 
   task automatic test_lock();
     int count_before;
+    int avs_count_before;
     // LOCK is W1S and each group refuses writes
     apb_write('h004, 32'h1, err);
     apb_read('h004, rdata, err);
@@ -626,9 +678,28 @@ module shp_regs_tb;
     check(err && aon_requests == count_before, "locked RO_TRIM refused count_before the crossing");
     apb_write('h108, 32'h1, err);
     check(!err && aon_requests == count_before + 1, "RST_CFG still open");
+    avs_count_before = avs_we_count[0];
+    apb_write('h900, 32'h0101_0101, err);
+    check(!err && avs_we_count[0] == avs_count_before + 1, "AVS_CTRL open while CLK is locked");
+    model_value['h900] = 32'h0101_0101;
+    apb_write('h004, 32'h10, err);
+    apb_read('h004, rdata, err);
+    check(rdata == 32'h11, "LOCK AVS set");
+    avs_count_before = avs_we_count[0];
+    apb_write('h900, 32'h0203_0405, err);
+    check(err && avs_we_count[0] == avs_count_before, "locked AVS_CTRL refused without a pulse");
+    check(avs_cfg.rail[0].en && avs_cfg.rail[0].period_us == 1 && avs_cfg.rail[0].down_count == 1
+          && avs_cfg.rail[0].step_up == 1, "locked AVS_CTRL keeps its output");
+    apb_write('h914, 32'h0030_2010, err);
+    check(err, "locked AVS_WIN refused with a legal window");
+    apb_write('h934, 32'h0000_0010, err);
+    check(err && avs_cfg.cpm_timeout_us == 16'(model_value.exists('h934) ? model_value['h934] : 4),
+          "locked CPM_TIMEOUT refused");
+    apb_write('h950, 32'hFF, err);
+    check(!err, "AVS_ERR is not in the lock group");
     apb_write('h004, 32'hE, err);
     apb_read('h004, rdata, err);
-    check(rdata == 32'hF, "every group locked");
+    check(rdata == 32'h1F, "every group locked");
     foreach (map[a]) begin
       if (map[a].lock < 0 || map[a].acc != AccRW) continue;
       count_before = aon_requests;
@@ -849,7 +920,7 @@ module shp_regs_tb;
 
   task automatic test_events();
     apb_write('h00C, 32'h0, err);
-    apb_write('h008, 32'h3FF, err);
+    apb_write('h008, 32'h7FF, err);
     check(!irq, "no interrupt while disabled");
 
     // PD_DONE and its interrupt
@@ -884,7 +955,7 @@ module shp_regs_tb;
 
     // Release chain timeout: CHAIN with the domain it waited for
     apb_write('h04C, 32'h1F, err);
-    apb_write('h008, 32'h3FF, err);
+    apb_write('h008, 32'h7FF, err);
     @(negedge clk);
     chain_err_evt = 1'b1;
     chain_err_dom = 5'd9;
@@ -1000,7 +1071,7 @@ module shp_regs_tb;
     apb_write('h00C, 32'h200, err);
     repeat (3) @(negedge clk);
     check(irq, "SYS_MODE cause raises irq");
-    apb_write('h008, 32'h3FF, err);
+    apb_write('h008, 32'h7FF, err);
     apb_write('h00C, 32'h0, err);
 
     // set wins over a clear in the same cycle
@@ -1066,6 +1137,250 @@ module shp_regs_tb;
     check(rdata == 32'd901, "THERM_TEMP3");
   endtask
 
+  // AVS CONFIGURATION
+  task automatic avs_ctrl_refused(input int rail, input logic [31:0] value, input string what);
+    logic [31:0] previous;
+    int          pulses;
+    apb_read('h900 + 4 * rail, previous, err);
+    pulses = avs_we_count[rail];
+    apb_write('h900 + 4 * rail, value, err);
+    check(err, $sformatf("AVS_CTRL%0d %s refused", rail, what));
+    apb_read('h900 + 4 * rail, rdata, err);
+    check(rdata == previous && avs_we_count[rail] == pulses, $sformatf(
+          "refused AVS_CTRL%0d (%s) changes nothing and sends no pulse", rail, what));
+  endtask
+
+  task automatic avs_win_write(input int rail, input logic [7:0] crit, input logic [7:0] lo,
+                               input logic [7:0] hi, input bit refused);
+    logic [31:0] previous;
+    apb_read('h910 + 4 * rail, previous, err);
+    apb_write('h910 + 4 * rail, {8'hA5, hi, lo, crit}, err);
+    check(err == refused, $sformatf(
+          "AVS_WIN%0d crit %0d lo %0d hi %0d error %0d", rail, crit, lo, hi, err));
+    apb_read('h910 + 4 * rail, rdata, err);
+    if (refused) begin
+      check(rdata == previous, $sformatf("refused AVS_WIN%0d changes nothing", rail));
+    end else begin
+      check(rdata == {8'h0, hi, lo, crit}, $sformatf("AVS_WIN%0d reads back %h", rail, rdata));
+      check(avs_cfg.rail[rail].crit == crit && avs_cfg.rail[rail].lo == lo
+            && avs_cfg.rail[rail].hi == hi, $sformatf("AVS_WIN%0d drives the loop", rail));
+    end
+  endtask
+
+  task automatic test_avs_outputs();
+    int pulses[2];
+    for (int r = 0; r < 2; r++) begin
+      // an accepted write pulses ctrl_we of its rail once, with the new values
+      pulses = avs_we_count;
+      fork
+        apb_write('h900 + 4 * r, 32'hF509_3701, err);
+        begin
+          @(posedge clk iff avs_cfg.ctrl_we != '0);
+          check(avs_cfg.ctrl_we == 2'(1 << r), $sformatf("ctrl_we of rail %0d alone", r));
+          check(avs_cfg.rail[r].en && avs_cfg.rail[r].period_us == 8'h37
+                && avs_cfg.rail[r].down_count == 4'd9 && avs_cfg.rail[r].step_up == 3'd5,
+                $sformatf("ctrl_we of rail %0d carries the written AVS_CTRL", r));
+          @(posedge clk);
+          check(avs_cfg.ctrl_we == '0, "ctrl_we lasts one cycle");
+        end
+      join
+      check(!err, $sformatf("AVS_CTRL%0d accepted", r));
+      check(avs_we_count[r] == pulses[r] + 1 && avs_we_count[1-r] == pulses[1-r], $sformatf(
+            "one ctrl_we pulse for AVS_CTRL%0d", r));
+      apb_read('h900 + 4 * r, rdata, err);
+      check(rdata == 32'h0509_3701, $sformatf("AVS_CTRL%0d reads back %h", r, rdata));
+
+      // a zero field is refused
+      avs_ctrl_refused(r, 32'h0509_0001, "PERIOD 0");
+      avs_ctrl_refused(r, 32'h0500_3701, "DOWN_COUNT 0");
+      avs_ctrl_refused(r, 32'h0009_3701, "STEP_UP 0");
+      avs_ctrl_refused(r, 32'h0000_0000, "all zero");
+      avs_ctrl_refused(r, 32'hF8F0_00FE, "all fields 0, other bits set");
+
+      // the smallest and largest legal values
+      apb_write('h900 + 4 * r, 32'h0101_0100, err);
+      check(!err && avs_cfg.rail[r].period_us == 1 && avs_cfg.rail[r].down_count == 1
+            && avs_cfg.rail[r].step_up == 1 && !avs_cfg.rail[r].en, $sformatf(
+            "AVS_CTRL%0d takes 1 in every field", r));
+      apb_write('h900 + 4 * r, 32'hFFFF_FFFF, err);
+      apb_read('h900 + 4 * r, rdata, err);
+      check(rdata == 32'h070F_FF01, $sformatf("AVS_CTRL%0d takes its largest fields", r));
+
+      // windows
+      pulses = avs_we_count;
+      avs_win_write(r, 8'd0, 8'd1, 8'd2, 1'b0);
+      avs_win_write(r, 8'd253, 8'd254, 8'd255, 1'b0);
+      avs_win_write(r, 8'd5, 8'd5, 8'd9, 1'b1);
+      avs_win_write(r, 8'd1, 8'd5, 8'd5, 1'b1);
+      avs_win_write(r, 8'd9, 8'd5, 8'd20, 1'b1);
+      avs_win_write(r, 8'd1, 8'd5, 8'd4, 1'b1);
+      avs_win_write(r, 8'd0, 8'd0, 8'd0, 1'b1);
+      avs_win_write(r, 8'd8, 8'd16, 8'd32, 1'b0);
+      check(avs_we_count == pulses, "AVS_WIN writes send no ctrl_we");
+
+      // limits
+      apb_write('h920 + 4 * r, 32'hFFFF_FFFF, err);
+      apb_read('h920 + 4 * r, rdata, err);
+      check(!err && rdata == 32'h1F1F && avs_cfg.rail[r].max_down == 5'd31
+            && avs_cfg.rail[r].max_up == 5'd31, $sformatf("AVS_LIMIT%0d at 31", r));
+      apb_write('h920 + 4 * r, 32'h0000_0306, err);
+      check(!err && avs_cfg.rail[r].max_down == 5'd6 && avs_cfg.rail[r].max_up == 5'd3,
+            $sformatf("AVS_LIMIT%0d fields drive the loop", r));
+      check(avs_we_count == pulses, "AVS_LIMIT writes send no ctrl_we");
+    end
+    check(avs_cfg.rail[0].period_us == 8'hFF && avs_cfg.rail[1].period_us == 8'hFF,
+          "each rail keeps its own AVS_CTRL");
+
+    apb_write('h930, 32'hFFFF_F2A5, err);
+    check(!err && avs_cfg.cpm_mask == 10'h2A5, "CPM_MASK drives the monitor mask");
+    apb_write('h934, 32'hABCD_1234, err);
+    check(!err && avs_cfg.cpm_timeout_us == 16'h1234, "CPM_TIMEOUT drives the monitor timeout");
+  endtask
+
+  // AVS ERRORS AND INTERRUPT
+  int       cycle_count;
+  int       avs_clear_cycle;
+  int       avs_set_cycle;
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (u_dut.u_events.clear_avs_err && u_dut.u_events.wdata_i[0]) avs_clear_cycle = cycle_count;
+    if (u_dut.u_events.avs_err_set[0]) avs_set_cycle = cycle_count;
+  end
+
+  task automatic pulse_avs(input int rail, input avs_err_t cause);
+    @(negedge clk);
+    avs_stat.err_evt[rail] = cause;
+    @(negedge clk);
+    avs_stat.err_evt = '0;
+  endtask
+
+  task automatic test_avs_errors();
+    avs_err_t cause;
+    int       meets;
+    apb_write('h00C, 32'h0, err);
+    apb_write('h950, 32'hFF, err);
+    apb_write('h008, 32'h7FF, err);
+
+    // each cause sets its own bit, 4 r + {CRIT, CEILING, CPM_TIMEOUT, VREG_TIMEOUT}
+    for (int b = 0; b < 8; b++) begin
+      cause = '0;
+      case (b % 4)
+        0: cause.crit = 1'b1;
+        1: cause.ceiling = 1'b1;
+        2: cause.cpm_timeout = 1'b1;
+        default: cause.vreg_timeout = 1'b1;
+      endcase
+      pulse_avs(b / 4, cause);
+      repeat (3) @(negedge clk);
+      apb_read('h950, rdata, err);
+      check(!err && rdata == 32'(1 << b), $sformatf("AVS_ERR bit %0d alone (%h)", b, rdata));
+      apb_read('h008, rdata, err);
+      check(rdata == 32'h400, $sformatf("AVS_ERR bit %0d sets the AVS cause (%h)", b, rdata));
+      apb_write('h950, 32'(1 << b), err);
+      apb_read('h950, rdata, err);
+      check(!err && rdata == 0, $sformatf("AVS_ERR bit %0d W1C", b));
+      apb_read('h008, rdata, err);
+      check(rdata == 32'h400, "clearing AVS_ERR keeps IRQ_STATUS");
+      apb_write('h008, 32'h400, err);
+    end
+
+    // causes of both rails together, then a partial clear
+    @(negedge clk);
+    avs_stat.err_evt[0] = '{crit: 1'b1, ceiling: 1'b0, cpm_timeout: 1'b0, vreg_timeout: 1'b1};
+    avs_stat.err_evt[1] = '{crit: 1'b0, ceiling: 1'b1, cpm_timeout: 1'b1, vreg_timeout: 1'b0};
+    @(negedge clk);
+    avs_stat.err_evt = '0;
+    repeat (3) @(negedge clk);
+    apb_read('h950, rdata, err);
+    check(rdata == 32'h69, $sformatf("AVS_ERR of both rails (%h)", rdata));
+    apb_write('h950, 32'hFFFF_FF09, err);
+    apb_read('h950, rdata, err);
+    check(rdata == 32'h60, $sformatf("AVS_ERR W1C clears only written bits (%h)", rdata));
+    apb_write('h950, 32'h0, err);
+    apb_read('h950, rdata, err);
+    check(rdata == 32'h60, "AVS_ERR write of 0 clears nothing");
+
+    // irq_o rises in the third cycle after the event and falls after the clear
+    apb_write('h008, 32'h7FF, err);
+    apb_write('h00C, 32'h400, err);
+    repeat (3) @(negedge clk);
+    check(!irq, "AVS cause clear, irq low");
+    @(negedge clk);
+    avs_stat.err_evt[1].cpm_timeout = 1'b1;
+    @(negedge clk);
+    avs_stat.err_evt = '0;
+    check(!irq, "irq low one cycle after the event");
+    @(negedge clk);
+    check(!irq, "irq low two cycles after the event");
+    @(negedge clk);
+    check(irq, "irq high in the third cycle after the event");
+    apb_write('h008, 32'h400, err);
+    repeat (2) @(negedge clk);
+    check(!irq, "W1C of the AVS cause drops irq");
+    apb_write('h00C, 32'h0, err);
+
+    // an event that meets a W1C of its bit is kept, one that comes before it is cleared
+    meets = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      apb_write('h950, 32'hFF, err);
+      repeat (3) @(negedge clk);
+      avs_clear_cycle = -1;
+      avs_set_cycle   = -1;
+      fork
+        apb_write('h950, 32'h1, err);
+        begin
+          repeat (offset) @(negedge clk);
+          avs_stat.err_evt[0].crit = 1'b1;
+          @(negedge clk);
+          avs_stat.err_evt = '0;
+        end
+      join
+      repeat (3) @(negedge clk);
+      apb_read('h950, rdata, err);
+      check(avs_clear_cycle > 0 && avs_set_cycle > 0, "clear and set both seen");
+      if (avs_set_cycle == avs_clear_cycle) meets++;
+      check(rdata[0] == (avs_set_cycle >= avs_clear_cycle), $sformatf(
+            "AVS_ERR CRIT with the set %0d cycles from the clear reads %0d",
+            avs_set_cycle - avs_clear_cycle, rdata[0]));
+    end
+    check(meets > 0, "a set met a clear in the same cycle");
+    apb_write('h950, 32'hFF, err);
+    apb_write('h008, 32'h7FF, err);
+  endtask
+
+  // AVS STATUS
+  function automatic logic [31:0] avs_stat_word(input trim_t trim, input avs_rail_stat_t rail);
+    return {2'b00, rail.hold, rail.busy, 2'b00, rail.live, rail.margin, 2'b00, trim};
+  endfunction
+
+  task automatic test_avs_status();
+    avs_trim[0] = -6'sd5;
+    avs_trim[1] = 6'sd7;
+    avs_stat.rail[0] = '{margin: 8'h5A, live: 10'h0FF, busy: 1'b1, hold: 1'b0};
+    avs_stat.rail[1] = '{margin: 8'hC3, live: 10'h300, busy: 1'b0, hold: 1'b1};
+    @(negedge clk);
+    apb_read('h940, rdata, err);
+    check(!err && rdata == 32'h10FF_5A3B, $sformatf("AVS_STAT0 trim -5 (%h)", rdata));
+    apb_read('h944, rdata, err);
+    check(!err && rdata == 32'h2300_C307, $sformatf("AVS_STAT1 trim 7 (%h)", rdata));
+
+    for (int i = 0; i < 20; i++) begin
+      for (int r = 0; r < 2; r++) begin
+        avs_trim[r] = trim_t'($urandom_range(0, 63));
+        avs_stat.rail[r] = avs_rail_stat_t'($urandom());
+      end
+      @(negedge clk);
+      for (int r = 0; r < 2; r++) begin
+        apb_read('h940 + 4 * r, rdata, err);
+        check(rdata == avs_stat_word(avs_trim[r], avs_stat.rail[r]), $sformatf(
+              "AVS_STAT%0d reads %h", r, rdata));
+      end
+    end
+    avs_trim = '0;
+    avs_stat = '0;
+  endtask
+
   task automatic test_reset_during_transfer();
     int cycles;
     // an access that starts during reset completes after release
@@ -1120,6 +1435,9 @@ module shp_regs_tb;
     clk_we_count = 0;
     opp_we_count = 0;
     fail_clr_seen = '0;
+    avs_we_count = '{0, 0};
+    avs_stat = '0;
+    avs_trim = '0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1155,6 +1473,9 @@ module shp_regs_tb;
     test_mode_requests();
     test_events();
     test_status();
+    test_avs_outputs();
+    test_avs_errors();
+    test_avs_status();
     test_lock();
     test_reset_during_transfer();
 
