@@ -1043,7 +1043,8 @@ Configuration outputs
 
 Every RW register outside the always-on window drives its unit directly from
 its flops (``pd_cfg_o``, ``clk_cfg_o.failover_div``, ``mon_cfg_o``,
-``dvfs_cfg_o``, ``therm_cfg_o``), so a new value reaches the unit in the cycle
+``dvfs_cfg_o``, ``therm_cfg_o`` and every field of ``avs_cfg_o`` but
+``ctrl_we``), so a new value reaches the unit in the cycle
 after the write. Meter settings change only while the meter is disabled,
 which the refused-value rule above enforces.
 
