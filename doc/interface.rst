@@ -5780,6 +5780,48 @@ Requests that meet
    * - AVS_WIN write with CRIT < LO < HI broken
      - refused with PSLVERR, nothing changes
 
+Implementation rules
+--------------------
+
+The rules above leave a few choices to the implementation. shp_avs makes
+them as follows.
+
+- CRIT, LO, HI, DOWN_COUNT, STEP_UP, MAX_DOWN and MAX_UP are taken when a
+  sample starts. EN, PERIOD, CPM_MASK and CPM_TIMEOUT act at once. A limit
+  written between samples moves the trim only at the next decision, and every
+  decision result is bounded to the limits of its sample.
+- The period counter is held at 0 while EN is 0 or the loop is stopped, so
+  the first sample after EN is set or after a restart comes PERIOD ticks
+  later.
+- A sample starts only while the applied trim equals the wanted trim. The
+  rail controller reports no busy flag for a trim step, so this level stands
+  for the step end of the rule above.
+- The decision on the minimum is taken 5 cycles after the last request of the
+  sample has ended, because the minimum and the window compare are
+  registered. A freeze, stop or EN clear in those cycles cancels it.
+- The run of samples above HI also restarts on a freeze, a stop and an EN
+  clear. A sample that ends while the loop is held does not count towards it.
+- Only the answer that takes the CRIT step of a sample raises
+  ``err_evt.crit``. An answer captured in the cycle before a freeze still
+  takes its CRIT step.
+- A CPM_TIMEOUT value of 0 behaves as 1. Timeouts of several monitors of a
+  rail in one cycle give one ``err_evt.cpm_timeout`` pulse.
+- A monitored domain that enters NORMAL from any state starts an early
+  sample. A domain whose monitor is masked is treated as a domain without a
+  monitor, so its power-up hold ends when it reaches NORMAL.
+- A trim step that times out while the loop is frozen or held sets the wanted
+  trim to max(applied, 0) instead of the applied trim. Otherwise a timed-out
+  down step that was running when a power-up started would leave the applied
+  trim below 0 and hold the domain in PD_RESET until firmware writes AVS_CTRL.
+- ``failover`` passes one register before it freezes the loop.
+- AVS_STAT.LIVE is recorded when a sample starts, also for a sample that
+  gets no answer.
+
+The wanted trim changes on the fourth ``sys_clk`` edge after the monitor's
+ack edge (two synchronizer edges, capture with the CRIT compare, the wanted
+trim register), or on the fifth where the first synchronizer flop misses the
+ack. The latency table allows 5 cycles up to ``trim_o``.
+
 Ports
 -----
 

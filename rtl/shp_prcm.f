@@ -42,6 +42,9 @@ ${SHP_ROOT}/rtl/clk/shp_clkmon.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs_pkg.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs_rail.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs.sv
+${SHP_ROOT}/rtl/avs/shp_avs_cpm.sv
+${SHP_ROOT}/rtl/avs/shp_avs_loop.sv
+${SHP_ROOT}/rtl/avs/shp_avs.sv
 ${SHP_ROOT}/rtl/therm/shp_therm_chan.sv
 ${SHP_ROOT}/rtl/therm/shp_therm.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_pkg.sv

@@ -40,6 +40,10 @@ UNIT_TBS += aon
 aon_F     := dv/unit/regs/aon.f
 aon_TOP   := shp_aon_tb
 
+UNIT_TBS += avs
+avs_F     := dv/unit/avs/avs.f
+avs_TOP   := shp_avs_tb
+
 UNIT_TBS += clkmon
 clkmon_F  := dv/unit/montherm/clkmon.f
 clkmon_TOP := shp_clkmon_tb
