@@ -53,14 +53,16 @@ bind shp_prcm_top shp_cover_reset u_cover_reset (
 );
 
 bind shp_dvfs_rail shp_cover_dvfs u_cover_dvfs (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .rail_i   (Rail),
-    .finish_i (state_q == DvfsDone && off_mode_q == OffNone && !aborting_q && !refused_q),
-    .dst_i    (dst_q),
-    .cur_i    (cur_q),
-    .err_evt_i(err_evt_o),
-    .err_i    (err_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rail_i      (Rail),
+    .finish_i    (state_q == DvfsDone && off_mode_q == OffNone && !aborting_q && !refused_q),
+    .dst_i       (dst_q),
+    .cur_i       (cur_q),
+    .err_evt_i   (err_evt_o),
+    .err_i       (err_o),
+    .trim_start_i(state_q == DvfsIdle && state_d inside {DvfsTrimCode, DvfsTrimReq}),
+    .pending_i   (start)
 );
 
 bind shp_clk_switch_ctl shp_cover_clk u_cover_clk (

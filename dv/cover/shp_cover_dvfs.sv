@@ -1,4 +1,4 @@
-// Cover points of one DVFS rail: raise and lower of each rail and each abort cause.
+// Cover points of one DVFS rail: raise and lower of each rail, each abort cause and trim steps.
 `include "shp_assert.svh"
 
 module shp_cover_dvfs
@@ -11,7 +11,9 @@ module shp_cover_dvfs
     input opp_idx_t  dst_i,
     input opp_idx_t  cur_i,
     input logic      err_evt_i,
-    input dvfs_err_t err_i
+    input dvfs_err_t err_i,
+    input logic      trim_start_i,  // a trim step starts
+    input logic      pending_i      // a transition waits
 );
 
   logic raise;
@@ -35,6 +37,10 @@ module shp_cover_dvfs
   `SHP_COVER(AbortLockLost_C, err_evt_i && err_i.lock_lost, clk_i, rst_ni)
   `SHP_COVER(AbortVregTimeout_C, err_evt_i && err_i.vreg_timeout, clk_i, rst_ni)
   `SHP_COVER(AbortRefused_C, err_evt_i && err_i.refused, clk_i, rst_ni)
+
+  // TRIM STEPS
+  `SHP_COVER(TrimStep_C, trim_start_i, clk_i, rst_ni)
+  `SHP_COVER(TrimUpAhead_C, trim_start_i && pending_i, clk_i, rst_ni)
 
   // A refusal raises REFUSED and every abort raises its cause, so no error event is empty
   `SHP_ASSERT(ErrorHasFlag_A, err_evt_i |-> err_i != '0, clk_i, rst_ni)
