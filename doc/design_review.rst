@@ -865,3 +865,69 @@ below.
        PLL configuration is the one running, the check's record takes that
        entry's code if it is lower.
      - ``corner_hot_after_off``, which fails on the old check
+
+Adaptive voltage scaling
+------------------------
+
+Adaptive voltage scaling changes the architecture, so its plan had the same
+review against the requirements and the released design before any RTL was
+written. Each row was fixed in the plan and the specification, and each has
+the test named in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - COMPUTE has settled at trim -4 and CL3 is powered up. The clearing
+       step goes to 0, then CL0 to CL2 read above HI and the loop steps down
+       again during the ramp. CL3 reaches RESET with the trim below 0 and
+       waits there for ever, and a warm reset then stalls in the release
+       chain.
+     - high
+     - From the start of a power-up on the rail until the domain is NORMAL
+       and its first sample is in, the loop takes no down decision.
+     - ``avs_cluster_powerup`` (period 1 us, DOWN_COUNT 1, reset released,
+       no hang)
+   * - A2
+     - L2, DMA or CLn_MEM, which have no monitor, are powered up on a rail
+       trimmed to -5. No clearing step runs, so the domain runs on a trim
+       measured without it. With every cluster off and some CLn_MEM on, no
+       monitor is live and the negative trim stays unchecked.
+     - high
+     - The clear and the reset hold apply to every domain with a clock on
+       the rail. A sample with no answer clears the negative part.
+     - ``avs_unmonitored_powerup`` (L2 on NOC, CLn_MEM on COMPUTE),
+       ``avs_no_live_clear``
+   * - A3
+     - A down trim is handed over while the rail's step settles, then an
+       OPP_REQ raise follows. The transition clears the trim to 0, and the
+       queued -4 is applied afterwards at the new frequency.
+     - high
+     - The rail controller reads the wanted trim when it starts a step. A
+       transition clears the negative part of the wanted trim in the cycle
+       it starts.
+     - ``avs_down_then_raise``, with the voltage checked against the
+       silicon model at every moment
+   * - A4
+     - Period 2 us and a 10 us regulator step. Samples taken before the
+       step settles keep deciding up, the trim winds to the ceiling, then
+       falls faster than the rail moves and swings to CRIT.
+     - medium
+     - One step outstanding: the next sample waits for the applied trim.
+       The run above HI restarts after every applied step and up decision.
+     - ``avs_slow_regulator`` (no CEILING or CRIT flag, trim settles)
+   * - A5
+     - A CRIT answer waits for a hung monitor's timeout (about 1,800
+       cycles) before the decision, and a lower for a warn cap that starts
+       at once discards the CRIT reading.
+     - medium
+     - Each answer is compared with CRIT as it is captured and acts at
+       once. A pending up step runs before a transition.
+     - ``avs_crit_latency`` (one hung monitor, latency against the 8-cycle
+       target), ``avs_crit_therm_cap``
