@@ -17,8 +17,3 @@ lint_off -rule MULTIDRIVEN -file "*/rtl/cells/shp_rst_sync*.sv"
 lint_off -rule MULTIDRIVEN -file "*/rtl/cells/shp_rst_release.sv"
 lint_off -rule BLKSEQ -file "*/rtl/cells/shp_rst_sync.sv"
 lint_off -rule BLKSEQ -file "*/rtl/cells/shp_rst_release.sv"
-
-// The rail tables of the AVS section pass a rail enum to functions that take the rail as an int,
-// of which only the enum's bits are read. The tables are constants.
-lint_off -rule WIDTHEXPAND -file "*/rtl/pkg/shp_pkg.sv" -match "*ENUMITEMREF 'RAIL_*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/pkg/shp_pkg.sv" -match "*function variable*'r'*"

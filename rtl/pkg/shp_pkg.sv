@@ -618,11 +618,11 @@ package shp_pkg;
   endfunction
 
   // Domains with a clock on rail r (COMPUTE or NOC)
-  function automatic dom_vec_t rail_domains(int unsigned r);
+  function automatic dom_vec_t rail_domains(rail_e r);
     dom_vec_t v;
     v = '0;
     for (int unsigned c = 0; c < NUM_CLOCKS; c++) begin
-      if (clk_domain(c) < NUM_DOMAINS && clk_rail(c) == rail_e'(r)) v[clk_domain(c)] = 1'b1;
+      if (clk_domain(c) < NUM_DOMAINS && clk_rail(c) == r) v[clk_domain(c)] = 1'b1;
     end
     return v;
   endfunction
@@ -633,9 +633,9 @@ package shp_pkg;
     return t;
   endfunction
 
-  function automatic logic [NUM_CPMS-1:0] cpm_rail_table(int unsigned r);
+  function automatic logic [NUM_CPMS-1:0] cpm_rail_table(rail_e r);
     logic [NUM_CPMS-1:0] t;
-    for (int unsigned m = 0; m < NUM_CPMS; m++) t[m] = (cpm_rail(m) == rail_e'(r));
+    for (int unsigned m = 0; m < NUM_CPMS; m++) t[m] = (cpm_rail(m) == r);
     return t;
   endfunction
 
