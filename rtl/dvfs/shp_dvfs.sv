@@ -4,29 +4,29 @@
 module shp_dvfs
   import shp_pkg::*;
 (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          us_tick_i,
-    input  dvfs_cfg_t                                     cfg_i,
-    output dvfs_stat_t                                    stat_o,
-    input  logic        [ NUM_RAILS-1:0][      OPP_W-1:0] therm_cap_i,
-    input  slice_stat_t [NUM_CLOCKS-1:0]                  slice_stat_i,
-    input  pd_state_e   [NUM_DOMAINS-1:0]                 pd_state_i,
-    output clk_vec_t                                      park_o,
-    output logic                                          compute_pll_sel_o,
-    output logic        [  NUM_SRCS-1:0]                  src_mask_o,
-    output logic        [  NUM_PLLS-1:0][METER_CNT_W-1:0] pll_lo_o,
-    output logic        [  NUM_PLLS-1:0][METER_CNT_W-1:0] pll_hi_o,
-    input  logic                                          aon_park_i,
-    output logic                                          aon_parked_o,
-    output logic        [  NUM_PLLS-1:0]                  pll_en_o,
-    output pll_cfg_t    [  NUM_PLLS-1:0]                  pll_cfg_o,
-    input  logic        [  NUM_PLLS-1:0]                  pll_lock_i,
-    output logic        [ NUM_RAILS-1:0][    VCODE_W-1:0] vreg_code_o,
-    output logic        [ NUM_RAILS-1:0]                  vreg_req_o,
-    input  logic        [ NUM_RAILS-1:0]                  vreg_ack_i,
-    input  trim_t       [NUM_AVS_RAILS-1:0]               trim_i,
-    output trim_rsp_t   [NUM_AVS_RAILS-1:0]               trim_rsp_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             us_tick_i,
+    input  dvfs_cfg_t                                        cfg_i,
+    output dvfs_stat_t                                       stat_o,
+    input  logic        [    NUM_RAILS-1:0][      OPP_W-1:0] therm_cap_i,
+    input  slice_stat_t [   NUM_CLOCKS-1:0]                  slice_stat_i,
+    input  pd_state_e   [  NUM_DOMAINS-1:0]                  pd_state_i,
+    output clk_vec_t                                         park_o,
+    output logic                                             compute_pll_sel_o,
+    output logic        [     NUM_SRCS-1:0]                  src_mask_o,
+    output logic        [     NUM_PLLS-1:0][METER_CNT_W-1:0] pll_lo_o,
+    output logic        [     NUM_PLLS-1:0][METER_CNT_W-1:0] pll_hi_o,
+    input  logic                                             aon_park_i,
+    output logic                                             aon_parked_o,
+    output logic        [     NUM_PLLS-1:0]                  pll_en_o,
+    output pll_cfg_t    [     NUM_PLLS-1:0]                  pll_cfg_o,
+    input  logic        [     NUM_PLLS-1:0]                  pll_lock_i,
+    output logic        [    NUM_RAILS-1:0][    VCODE_W-1:0] vreg_code_o,
+    output logic        [    NUM_RAILS-1:0]                  vreg_req_o,
+    input  logic        [    NUM_RAILS-1:0]                  vreg_ack_i,
+    input  trim_t       [NUM_AVS_RAILS-1:0]                  trim_i,
+    output trim_rsp_t   [NUM_AVS_RAILS-1:0]                  trim_rsp_o
 );
 
   // PLL indices of each rail
@@ -76,17 +76,17 @@ module shp_dvfs
   end
 
   // RAIL CONTROLLERS
-  logic     [NUM_RAILS-1:0] rail_off;
+  logic      [NUM_RAILS-1:0] rail_off;
 
-  clk_vec_t                 compute_park;
-  clk_vec_t                 noc_park;
-  clk_vec_t                 soc_park;
-  logic                     noc_sel;
-  logic                     soc_sel;
-  logic     [          1:0] compute_mask;
-  logic                     noc_mask;
-  logic                     soc_mask;
-  trim_rsp_t                soc_trim_rsp;  // SOC has no AVS
+  clk_vec_t                  compute_park;
+  clk_vec_t                  noc_park;
+  clk_vec_t                  soc_park;
+  logic                      noc_sel;
+  logic                      soc_sel;
+  logic      [          1:0] compute_mask;
+  logic                      noc_mask;
+  logic                      soc_mask;
+  trim_rsp_t                 soc_trim_rsp;  // SOC has no AVS
 
   shp_dvfs_rail #(
       .Rail(RAIL_COMPUTE)

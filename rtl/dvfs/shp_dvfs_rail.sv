@@ -283,20 +283,20 @@ module shp_dvfs_rail
   logic [VCODE_W-1:0] trim_start_code;
   logic [VCODE_W-1:0] old_code;
 
-  assign active_pll    = Pair ? sel_q : 1'b0;
-  assign active_down   = ~en_q[active_pll];
-  assign start         = ~hold_q & ~off_i & ((eff_q != cur_q) | active_down);
-  assign start_entry   = table_i[eff_q];
+  assign active_pll = Pair ? sel_q : 1'b0;
+  assign active_down = ~en_q[active_pll];
+  assign start = ~hold_q & ~off_i & ((eff_q != cur_q) | active_down);
+  assign start_entry = table_i[eff_q];
   assign relock_needed = active_down | (entry_q.pll != cfg_q[active_pll]);
-  assign refuse        = !Pair && relock_needed && fixed_on_pll_q;
-  assign vreg_expired  = timer_q >= vreg_timeout_us_i;
-  assign lock_expired  = timer_q >= lock_timeout_us_i;
-  assign slices_late   = timer_q >= shp_dvfs_pkg::SWITCH_TIMEOUT_US;
-  assign off_exit      = off_mode_q == OffExit;
-  assign parked_all    = &(~(park_set_q | candidate_q) | settled_q);
-  assign returned_all  = &(~park_set_q | returned_q);
+  assign refuse = !Pair && relock_needed && fixed_on_pll_q;
+  assign vreg_expired = timer_q >= vreg_timeout_us_i;
+  assign lock_expired = timer_q >= lock_timeout_us_i;
+  assign slices_late = timer_q >= shp_dvfs_pkg::SWITCH_TIMEOUT_US;
+  assign off_exit = off_mode_q == OffExit;
+  assign parked_all = &(~(park_set_q | candidate_q) | settled_q);
+  assign returned_all = &(~park_set_q | returned_q);
   // After a failed relock in a raise the voltage goes back to the old code
-  assign abort_need_v  = raise_q & (dst_q != cur_q);
+  assign abort_need_v = raise_q & (dst_q != cur_q);
   assign moved_off_old = ~(sel_q ? on_pll0_q : on_pll1_q) & ~rail_busy_q;
 
   // Trim steps run while the rail is idle, and an up trim goes ahead of a pending transition
@@ -464,44 +464,44 @@ module shp_dvfs_rail
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= DvfsIdle;
-      cur_q        <= '0;
-      dst_q        <= '0;
-      entry_q      <= '0;
-      old_entry_q  <= '0;
-      raise_q      <= 1'b0;
-      need_v_q     <= 1'b0;
-      need_f_q     <= 1'b0;
-      in_place_q   <= 1'b0;
-      had_pll_q    <= 1'b0;
-      restoring_q  <= 1'b0;
-      moved_q      <= 1'b0;
-      aborting_q   <= 1'b0;
-      refused_q    <= 1'b0;
-      pending_q    <= 1'b0;
-      hold_q       <= 1'b0;
-      err_q        <= '0;
-      err_evt_q    <= '0;
-      done_pulse_q <= 1'b0;
-      err_pulse_q  <= 1'b0;
-      sel_q        <= 1'b0;
-      target_pll_q <= 1'b0;
-      en_q         <= '0;
-      cfg_q        <= '0;
-      relocking_q  <= '0;
-      lo_q         <= '0;
-      hi_q         <= '0;
-      vcode_q      <= '0;
-      vreq_q       <= 1'b0;
-      timer_q      <= '0;
-      settle_q     <= '0;
-      park_q       <= '0;
-      park_set_q   <= '0;
-      off_mode_q   <= OffNone;
-      off_pll_q    <= 1'b0;
-      off_keep_q   <= '0;
-      lock_good_q  <= 1'b0;
-      lock_seen_q  <= 1'b0;
+      state_q        <= DvfsIdle;
+      cur_q          <= '0;
+      dst_q          <= '0;
+      entry_q        <= '0;
+      old_entry_q    <= '0;
+      raise_q        <= 1'b0;
+      need_v_q       <= 1'b0;
+      need_f_q       <= 1'b0;
+      in_place_q     <= 1'b0;
+      had_pll_q      <= 1'b0;
+      restoring_q    <= 1'b0;
+      moved_q        <= 1'b0;
+      aborting_q     <= 1'b0;
+      refused_q      <= 1'b0;
+      pending_q      <= 1'b0;
+      hold_q         <= 1'b0;
+      err_q          <= '0;
+      err_evt_q      <= '0;
+      done_pulse_q   <= 1'b0;
+      err_pulse_q    <= 1'b0;
+      sel_q          <= 1'b0;
+      target_pll_q   <= 1'b0;
+      en_q           <= '0;
+      cfg_q          <= '0;
+      relocking_q    <= '0;
+      lo_q           <= '0;
+      hi_q           <= '0;
+      vcode_q        <= '0;
+      vreq_q         <= 1'b0;
+      timer_q        <= '0;
+      settle_q       <= '0;
+      park_q         <= '0;
+      park_set_q     <= '0;
+      off_mode_q     <= OffNone;
+      off_pll_q      <= 1'b0;
+      off_keep_q     <= '0;
+      lock_good_q    <= 1'b0;
+      lock_seen_q    <= 1'b0;
       applied_q      <= '0;
       step_trim_q    <= '0;
       old_trim_q     <= '0;
@@ -794,18 +794,18 @@ module shp_dvfs_rail
   end
 
   // OUTPUTS
-  assign stat_o.cur        = cur_q;
-  assign stat_o.target     = eff_q;
-  assign stat_o.busy       = ((state_q != DvfsIdle) & ~trim_step) | start;
-  assign stat_o.active_pll = sel_q;
-  assign done_evt_o        = done_pulse_q;
-  assign err_evt_o         = err_pulse_q;
-  assign err_o             = err_q;
-  assign park_o            = park_q;
-  assign off_o             = (state_q == DvfsOff) | off_exit;
-  assign pll_sel_o         = sel_q;
-  assign vreg_code_o       = vcode_q;
-  assign vreg_req_o        = vreq_q;
+  assign stat_o.cur          = cur_q;
+  assign stat_o.target       = eff_q;
+  assign stat_o.busy         = ((state_q != DvfsIdle) & ~trim_step) | start;
+  assign stat_o.active_pll   = sel_q;
+  assign done_evt_o          = done_pulse_q;
+  assign err_evt_o           = err_pulse_q;
+  assign err_o               = err_q;
+  assign park_o              = park_q;
+  assign off_o               = (state_q == DvfsOff) | off_exit;
+  assign pll_sel_o           = sel_q;
+  assign vreg_code_o         = vcode_q;
+  assign vreg_req_o          = vreq_q;
   assign trim_rsp_o.applied  = applied_q;
   assign trim_rsp_o.step_end = step_end_q;
   assign trim_rsp_o.timeout  = step_timeout_q;
@@ -846,10 +846,22 @@ module shp_dvfs_rail
   // A negative trim that a trim step carries was measured by the monitors at the running clock,
   // so it lowers the need of that clock until the clock changes. A trim step also takes a lower
   // code that firmware wrote into the running entry, as a transition on the same clock does.
-  trim_t              measured_trim_q;
-  logic [VCODE_W-1:0] need_code;
+  trim_t               measured_trim_q;
+  logic  [VCODE_W-1:0] need_code;
 
   assign need_code = trimmed_code(run_code_q, measured_trim_q);
+
+  // A raise and an OFF exit need the new code before the clock, a lower only what either the old
+  // or the new clock needs
+  logic switch_covered;
+
+  always_comb begin
+    if (raise_q || off_exit) begin
+      switch_covered = floor_code_q >= entry_q.vcode && floor_code_q >= switch_base;
+    end else begin
+      switch_covered = floor_code_q >= lower_code(switch_base, need_code);
+    end
+  end
 
   // Steps of the rail since the last trim step, and trim steps not yet answered
   logic after_step_q;
@@ -880,7 +892,8 @@ module shp_dvfs_rail
       if (freq_switch) run_code_q <= switch_base;
       else if (move_back) run_code_q <= old_run_code_q;
       else if (state_q == DvfsOffPll) run_code_q <= '0;
-      else if (state_q == DvfsStart && same_clock && dst_base_q < run_code_q) run_code_q <= dst_base_q;
+      else if (state_q == DvfsStart && same_clock && dst_base_q < run_code_q)
+        run_code_q <= dst_base_q;
       else if (trim_start && table_i[cur_q].vcode < run_code_q) run_code_q <= table_i[cur_q].vcode;
 
       if (freq_switch || move_back || state_q == DvfsOffPll) measured_trim_q <= '0;
@@ -902,16 +915,13 @@ module shp_dvfs_rail
   `SHP_ASSERT(VregCodeChangesIdle_A, $changed(vreg_code_o) |-> $past(!vreg_req_o && !vreg_ack_i),
               clk_i, rst_ni)
   `SHP_ASSERT(VregNeverBelowClock_A, $rose(vreg_req_o) |-> vreg_code_o >= need_code, clk_i, rst_ni)
-  `SHP_ASSERT(ClockNeedsVoltage_A,
-              freq_switch |-> (raise_q || off_exit) ?
-                                floor_code_q >= entry_q.vcode && floor_code_q >= switch_base :
-                                floor_code_q >= lower_code(switch_base, need_code), clk_i, rst_ni)
+  `SHP_ASSERT(ClockNeedsVoltage_A, freq_switch |-> switch_covered, clk_i, rst_ni)
   `SHP_ASSERT(NoNegativeTrimAfterStep_A, after_step_q |-> vreg_code_o >= run_code_q, clk_i, rst_ni)
-  `SHP_ASSERT(RegulatorOneOwner_A, vreg_req_o && $past(vreg_req_o) |-> trim_step == $past(trim_step),
+  `SHP_ASSERT(RegulatorOneOwner_A,
+              vreg_req_o && $past(vreg_req_o) |-> trim_step == $past(trim_step), clk_i, rst_ni)
+  `SHP_ASSERT(TrimStepEndsFirst_A, state_q inside {DvfsStart, DvfsOffPark} && $past
+                                   (state_q == DvfsIdle) |-> !trim_open_q && !$past(vreg_req_o),
               clk_i, rst_ni)
-  `SHP_ASSERT(TrimStepEndsFirst_A,
-              state_q inside {DvfsStart, DvfsOffPark} && $past(state_q == DvfsIdle)
-              |-> !trim_open_q && !$past(vreg_req_o), clk_i, rst_ni)
   `SHP_ASSERT(OneTrimStep_A, trim_start |-> !trim_open_q, clk_i, rst_ni)
   `SHP_ASSERT(StepEndAnswersStep_A, trim_rsp_o.step_end |-> trim_open_q, clk_i, rst_ni)
   `SHP_ASSERT(NoTrimBeforeBoot_A, $rose(trim_step) |-> boot_seen_q, clk_i, rst_ni)

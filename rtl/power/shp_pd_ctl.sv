@@ -541,8 +541,8 @@ module shp_pd_ctl
   `SHP_ASSERT(RestoreReleasedGated_A, $fell(soft_rst_hold_o) && restore_pending |-> clk_stop_req_o,
               clk_i, rst_ni)
   `SHP_ASSERT(NoReleaseOnTrim_A, $fell(soft_rst_hold_o) |-> !$past(trim_hold_i), clk_i, rst_ni)
-  `SHP_ASSERT(ResetHeldOnTrim_A,
-              $past(state_o == PD_RESET && trim_hold_i) |-> state_o == PD_RESET, clk_i, rst_ni)
+  `SHP_ASSERT(ResetHeldOnTrim_A, $past(state_o == PD_RESET && trim_hold_i) |-> state_o == PD_RESET,
+              clk_i, rst_ni)
   `SHP_ASSERT(PChannelOnInNormal_A, state_o == PD_NORMAL |-> p_req_state_o == PST_ON, clk_i, rst_ni)
 
   `SHP_ASSERT(SwitchOffIsolatedAndStopped_A,

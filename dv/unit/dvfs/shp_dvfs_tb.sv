@@ -1073,8 +1073,8 @@ module shp_dvfs_tb;
       @(negedge clk);
       n++;
     end
-    check(step_ends[rail] >= count, $sformatf("rail %0d: %0d trim step ends after %0d cycles", rail,
-                                              step_ends[rail], limit));
+    check(step_ends[rail] >= count, $sformatf(
+          "rail %0d: %0d trim step ends after %0d cycles", rail, step_ends[rail], limit));
     wait_cycles(4);
   endtask
 
@@ -1094,7 +1094,8 @@ module shp_dvfs_tb;
     for (int r = 0; r < NUM_RAILS; r++) wait_idle(r, 20000);
     wait_step_end(Compute, 1, 2000);
     check(codes_are(Compute, 30, 27), {"trim boot: COMPUTE codes", codes_text(Compute)});
-    check(req_cycles[Compute][1] > done_at[Compute], "trim boot: trim step after the boot DVFS_DONE");
+    check(req_cycles[Compute][1] > done_at[Compute],
+          "trim boot: trim step after the boot DVFS_DONE");
     check(trim_rsp[Compute].applied == -6'sd3 && step_ends[Compute] == 1,
           "trim boot: COMPUTE applied -3 after one step");
     check(codes_are(Noc, 32) && trim_rsp[Noc].applied == 6'sd2 && step_ends[Noc] == 0,
