@@ -943,6 +943,12 @@ module shp_dvfs_rail
 
   if (!Trimmed) begin : g_untrimmed_assert
     `SHP_ASSERT(NoTrimStep_A, !trim_step && trim_rsp_o == '0, clk_i, rst_ni)
+  end else begin : g_trim_cover
+    `SHP_COVER(TrimStep_C, trim_rsp_o.step_end && !trim_rsp_o.timeout, clk_i, rst_ni)
+    `SHP_COVER(TrimTimeout_C, trim_rsp_o.step_end && trim_rsp_o.timeout, clk_i, rst_ni)
+    `SHP_COVER(TrimBeforeTransition_C, trim_start && start, clk_i, rst_ni)
+    `SHP_COVER(NegativeTrimCleared_C, $fell(applied_q[TRIM_W-1]) && $past(state_q == DvfsVregReq),
+               clk_i, rst_ni)
   end
 
   if (Pair) begin : g_pair_assert

@@ -1245,6 +1245,46 @@ module shp_dvfs_tb;
           {"trim timeout: codes", codes_text(Compute)});
   endtask
 
+  // NOC: a raise clears a negative trim, and a trim step times out on this rail too
+  task automatic test_trim_noc();
+    clear_counts();
+    set_trim(Noc, -2);
+    wait_step_end(Noc, 1, 2000);
+    write_opp(Noc, 1);
+    wait_idle(Noc, 20000);
+    check(done_count[Noc] == 1 && done_applied[Noc] == 0, "trim noc: raise applies max(-2, 0)");
+    wait_step_end(Noc, 2, 2000);
+    check(codes_are(Noc, 28, 35, 33), {"trim noc: codes", codes_text(Noc)});
+
+    clear_counts();
+    cfg.vreg_timeout_us = 16'd3;
+    no_ack[Noc] = 1'b1;
+    avs_follow = 1'b1;
+    set_trim(Noc, 0);
+    wait_step_end(Noc, 1, 4000);
+    check(step_timeouts[Noc] == 1 && trim_rsp[Noc].applied == -6'sd2 && err_count[Noc] == 0,
+          "trim noc: timed-out step keeps applied -2 without DVFS_ERR");
+    no_ack[Noc] = 1'b0;
+    avs_follow = 1'b0;
+    cfg.vreg_timeout_us = VREG_TIMEOUT_US_RESET;
+    set_trim(Noc, 0);
+    wait_step_end(Noc, 2, 2000);
+    check(codes_are(Noc, 35, 35) && trim_rsp[Noc].applied == 6'sd0,
+          {"trim noc: codes after the timeout", codes_text(Noc)});
+
+    clear_counts();
+    settle_cycles[Noc] = 200;
+    set_trim(Noc, -1);
+    wait_cycles(20);
+    write_opp(Noc, 2);
+    wait_cycles(10);
+    set_trim(Noc, 1);
+    wait_idle(Noc, 20000);
+    settle_cycles[Noc] = 40;
+    check(codes_are(Noc, 34, 36, 41) && done_applied[Noc] == 1 && stat.rail[Noc].cur == 2,
+          {"trim noc: up step ahead of the raise, codes", codes_text(Noc)});
+  endtask
+
   // MAIN
   initial begin
     errors      = 0;
@@ -1311,6 +1351,7 @@ module shp_dvfs_tb;
     test_trim_lower_raise();
     test_trim_off();
     test_trim_timeout();
+    test_trim_noc();
 
     report("shp_dvfs_tb");
     $finish;
