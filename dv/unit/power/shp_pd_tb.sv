@@ -893,6 +893,25 @@ module shp_pd_tb;
     @(negedge clk);
     check(!soft_rst_hold[5], "trim hold: reset hold drops in the cycle after the trim hold");
     wait_state(bit_of(5), PD_NORMAL, 200, "CL5 NORMAL after the trim hold");
+
+    // A cancelled power-down unwinds through RESET with the reset already released and waits there
+    wait_state(bit_of(1), PD_NORMAL, 10, "CL1 on before the unwind");
+    set_latency(40, 6);
+    fw_set(bit_of(1), "CL1 off, slow clocks");
+    wait_state(bit_of(1), PD_CLK_STOP, 100, "CL1 in CLK_STOP");
+    trim_hold[1] = 1'b1;
+    fw_clr(bit_of(1), "CL1 back on under a trim hold");
+    wait_state(bit_of(1), PD_RESET, 300, "CL1 unwinds to RESET");
+    held = 0;
+    repeat (100) begin
+      @(negedge clk);
+      if (state[1] == PD_RESET && !soft_rst_hold[1]) held++;
+    end
+    check(held == 100, $sformatf("trim hold: unwind waits in RESET %0d of 100 cycles", held));
+    trim_hold[1] = 1'b0;
+    wait_state(bit_of(1), PD_NORMAL, 20, "CL1 NORMAL after the unwind");
+    set_latency(6, 6);
+    settle(20);
   endtask
 
   task automatic test_two_sources();
