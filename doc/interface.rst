@@ -5793,9 +5793,15 @@ them as follows.
 - The period counter is held at 0 while EN is 0 or the loop is stopped, so
   the first sample after EN is set or after a restart comes PERIOD ticks
   later.
-- A sample starts only while the applied trim equals the wanted trim. The
-  rail controller reports no busy flag for a trim step, so this level stands
-  for the step end of the rule above.
+- The rail controller reports no busy flag for a trim step, so the loop
+  counts a step as outstanding from any cycle in which the wanted and applied
+  trims differ outside a freeze (the idle controller starts its step in that
+  cycle) until the next ``step_end``. In a freeze, equal trims also end it,
+  because a transition applies the trim without a step end. A sample starts
+  only with no step outstanding and the two trims equal.
+- No sample starts in the first two cycles after a reset, while the ack
+  synchronizers fill, because a monitor can still hold the ack of a request
+  that the reset withdrew.
 - The decision on the minimum is taken 5 cycles after the last request of the
   sample has ended, because the minimum and the window compare are
   registered. A freeze, stop or EN clear in those cycles cancels it.

@@ -4,36 +4,36 @@
 module shp_avs
   import shp_pkg::*;
 (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  logic                                       us_tick_i,
-    input  avs_cfg_t                                   cfg_i,
-    output avs_stat_t                                  stat_o,
-    input  pd_state_e   [   NUM_DOMAINS-1:0]           pd_state_i,
-    input  slice_stat_t [    NUM_CLOCKS-1:0]           slice_stat_i,
-    input  logic        [ NUM_AVS_RAILS-1:0]           rail_busy_i,
-    input  logic                                       mode_busy_i,
-    input  logic                                       hot_shutdown_i,
-    output trim_t       [ NUM_AVS_RAILS-1:0]           trim_o,
-    input  trim_rsp_t   [ NUM_AVS_RAILS-1:0]           trim_rsp_i,
-    output logic        [      NUM_CPMS-1:0]           cpm_req_o,
-    input  logic        [      NUM_CPMS-1:0]           cpm_ack_i,
-    input  logic        [      NUM_CPMS-1:0][CPM_CODE_W-1:0] cpm_code_i
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            us_tick_i,
+    input  avs_cfg_t                                        cfg_i,
+    output avs_stat_t                                       stat_o,
+    input  pd_state_e   [  NUM_DOMAINS-1:0]                 pd_state_i,
+    input  slice_stat_t [   NUM_CLOCKS-1:0]                 slice_stat_i,
+    input  logic        [NUM_AVS_RAILS-1:0]                 rail_busy_i,
+    input  logic                                            mode_busy_i,
+    input  logic                                            hot_shutdown_i,
+    output trim_t       [NUM_AVS_RAILS-1:0]                 trim_o,
+    input  trim_rsp_t   [NUM_AVS_RAILS-1:0]                 trim_rsp_i,
+    output logic        [     NUM_CPMS-1:0]                 cpm_req_o,
+    input  logic        [     NUM_CPMS-1:0]                 cpm_ack_i,
+    input  logic        [     NUM_CPMS-1:0][CPM_CODE_W-1:0] cpm_code_i
 );
 
-  logic          [     NUM_CPMS-1:0]                 normal;
-  logic          [     NUM_CPMS-1:0]                 live;
-  logic          [NUM_AVS_RAILS-1:0][NUM_CLOCKS-1:0] rail_failover;
-  logic          [NUM_AVS_RAILS-1:0]                 failover_q;
-  logic          [NUM_AVS_RAILS-1:0]                 freeze;
-  logic          [NUM_AVS_RAILS-1:0]                 start;
-  logic          [NUM_AVS_RAILS-1:0]                 abort;
-  logic          [NUM_AVS_RAILS-1:0][CPM_CODE_W-1:0] crit;
-  logic          [     NUM_CPMS-1:0]                 cpm_busy;
-  logic          [     NUM_CPMS-1:0]                 cpm_valid;
-  logic          [     NUM_CPMS-1:0][CPM_CODE_W-1:0] cpm_code;
-  logic          [     NUM_CPMS-1:0]                 cpm_crit;
-  logic          [     NUM_CPMS-1:0]                 cpm_timeout;
+  logic [     NUM_CPMS-1:0]                 normal;
+  logic [     NUM_CPMS-1:0]                 live;
+  logic [NUM_AVS_RAILS-1:0][NUM_CLOCKS-1:0] rail_failover;
+  logic [NUM_AVS_RAILS-1:0]                 failover_q;
+  logic [NUM_AVS_RAILS-1:0]                 freeze;
+  logic [NUM_AVS_RAILS-1:0]                 start;
+  logic [NUM_AVS_RAILS-1:0]                 abort;
+  logic [NUM_AVS_RAILS-1:0][CPM_CODE_W-1:0] crit;
+  logic [     NUM_CPMS-1:0]                 cpm_busy;
+  logic [     NUM_CPMS-1:0]                 cpm_valid;
+  logic [     NUM_CPMS-1:0][CPM_CODE_W-1:0] cpm_code;
+  logic [     NUM_CPMS-1:0]                 cpm_crit;
+  logic [     NUM_CPMS-1:0]                 cpm_timeout;
 
   // LIVE MONITORS
   always_comb begin

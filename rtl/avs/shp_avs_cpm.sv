@@ -29,19 +29,20 @@ module shp_avs_cpm
     CpmReq     = 2'd2
   } cpm_state_e;
 
-  cpm_state_e              state_d;
-  cpm_state_e              state_q;
-  logic                    ack_sync;
-  logic                    capture;
-  logic                    drop;
-  logic                    expire;
-  logic      [  CNT_W-1:0] timer_d;
-  logic      [  CNT_W-1:0] timer_q;
-  logic                    valid_d;
-  logic                    valid_q;
-  logic      [CPM_CODE_W-1:0] code_q;
-  logic                    crit_q;
-  logic                    timeout_q;
+  cpm_state_e                  state_d;
+  cpm_state_e                  state_q;
+  logic                        ack_sync;
+  logic                        capture;
+  logic                        drop;
+  logic                        expire;
+  logic       [     CNT_W-1:0] timer_next;
+  logic       [     CNT_W-1:0] timer_d;
+  logic       [     CNT_W-1:0] timer_q;
+  logic                        valid_d;
+  logic                        valid_q;
+  logic       [CPM_CODE_W-1:0] code_q;
+  logic                        crit_q;
+  logic                        timeout_q;
 
   // ACK SYNCHRONIZER
   shp_sync_2ff #(
@@ -55,20 +56,21 @@ module shp_avs_cpm
   );
 
   // HANDSHAKE
-  assign busy_o  = state_q != CpmIdle;
-  assign drop    = busy_o && (abort_i || !normal_i);
+  assign busy_o = state_q != CpmIdle;
+  assign drop = busy_o && (abort_i || !normal_i);
   assign capture = (state_q == CpmReq) && ack_sync && !drop;
 
   // The timer counts the ticks of the wait and expires on the tick that brings it to the limit,
   // so a limit of 0 behaves as 1.
-  assign expire  = busy_o && !drop && !capture && us_tick_i && ((timer_q + CNT_W'(1)) >= timeout_us_i);
+  assign timer_next = timer_q + CNT_W'(1);
+  assign expire = busy_o && !drop && !capture && us_tick_i && (timer_next >= timeout_us_i);
 
   always_comb begin
     state_d = state_q;
     timer_d = timer_q;
     valid_d = valid_q;
     if (us_tick_i && busy_o && (timer_q != '1)) begin
-      timer_d = timer_q + CNT_W'(1);
+      timer_d = timer_next;
     end
 
     unique case (state_q)

@@ -6,27 +6,27 @@ module shp_avs_loop
 #(
     parameter int unsigned Rail = 0
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  us_tick_i,
-    input  avs_rail_cfg_t                         cfg_i,
-    input  logic                                  ctrl_we_i,
-    input  logic          [       NUM_CPMS-1:0]   cpm_mask_i,
-    input  pd_state_e     [    NUM_DOMAINS-1:0]   pd_state_i,
-    input  logic          [       NUM_CPMS-1:0]   live_i,
-    input  logic                                  freeze_i,
-    input  trim_rsp_t                             trim_rsp_i,
-    input  logic          [       NUM_CPMS-1:0]   cpm_busy_i,
-    input  logic          [       NUM_CPMS-1:0]   cpm_valid_i,
-    input  logic          [       NUM_CPMS-1:0][CPM_CODE_W-1:0] cpm_code_i,
-    input  logic          [       NUM_CPMS-1:0]   cpm_crit_i,
-    input  logic          [       NUM_CPMS-1:0]   cpm_timeout_i,
-    output logic                                  start_o,
-    output logic                                  abort_o,
-    output logic          [     CPM_CODE_W-1:0]   crit_o,
-    output trim_t                                 trim_o,
-    output avs_rail_stat_t                        stat_o,
-    output avs_err_t                              err_evt_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             us_tick_i,
+    input  avs_rail_cfg_t                                    cfg_i,
+    input  logic                                             ctrl_we_i,
+    input  logic           [   NUM_CPMS-1:0]                 cpm_mask_i,
+    input  pd_state_e      [NUM_DOMAINS-1:0]                 pd_state_i,
+    input  logic           [   NUM_CPMS-1:0]                 live_i,
+    input  logic                                             freeze_i,
+    input  trim_rsp_t                                        trim_rsp_i,
+    input  logic           [   NUM_CPMS-1:0]                 cpm_busy_i,
+    input  logic           [   NUM_CPMS-1:0]                 cpm_valid_i,
+    input  logic           [   NUM_CPMS-1:0][CPM_CODE_W-1:0] cpm_code_i,
+    input  logic           [   NUM_CPMS-1:0]                 cpm_crit_i,
+    input  logic           [   NUM_CPMS-1:0]                 cpm_timeout_i,
+    output logic                                             start_o,
+    output logic                                             abort_o,
+    output logic           [ CPM_CODE_W-1:0]                 crit_o,
+    output trim_t                                            trim_o,
+    output avs_rail_stat_t                                   stat_o,
+    output avs_err_t                                         err_evt_o
 );
 
   localparam logic [NUM_CPMS-1:0] RailCpms = CPM_OF_RAIL[Rail];
@@ -53,84 +53,88 @@ module shp_avs_loop
   localparam logic [NUM_DOMAINS-1:0][NUM_CPMS-1:0] DomainCpm = domain_cpm_table();
 
   // Sample control
-  logic                                running_d;
-  logic                                running_q;
-  logic          [              2:0]   flush_d;
-  logic          [              2:0]   flush_q;
-  logic          [AVS_PERIOD_W-1:0]    period_cnt_d;
-  logic          [AVS_PERIOD_W-1:0]    period_cnt_q;
-  logic                                early_d;
-  logic                                early_q;
-  logic                                stop_d;
-  logic                                stop_q;
-  logic                                crit_done_d;
-  logic                                crit_done_q;
-  logic          [  CPM_CODE_W-1:0]    crit_q;        // window and steps of the running sample
-  logic          [  CPM_CODE_W-1:0]    lo_q;
-  logic          [  CPM_CODE_W-1:0]    hi_q;
-  logic          [ AVS_COUNT_W-1:0]    down_count_q;
-  logic          [  AVS_STEP_W-1:0]    step_up_q;
-  logic          [TRIM_LIMIT_W-1:0]    max_down_q;
-  logic          [TRIM_LIMIT_W-1:0]    max_up_q;
-  logic                                settled;
-  logic                                abort;
-  logic                                start;
-  logic                                sample_end;
-  logic                                decide;
-  logic                                step_timeout;
+  logic                                     running_d;
+  logic                                     running_q;
+  logic        [             2:0]           flush_d;
+  logic        [             2:0]           flush_q;
+  logic        [AVS_PERIOD_W-1:0]           period_cnt_d;
+  logic        [AVS_PERIOD_W-1:0]           period_cnt_q;
+  logic                                     early_d;
+  logic                                     early_q;
+  logic        [             1:0]           ready_q;
+  logic                                     stop_d;
+  logic                                     stop_q;
+  logic                                     crit_done_d;
+  logic                                     crit_done_q;
+  logic        [  CPM_CODE_W-1:0]           crit_q;  // window and steps of the running sample
+  logic        [  CPM_CODE_W-1:0]           lo_q;
+  logic        [  CPM_CODE_W-1:0]           hi_q;
+  logic        [ AVS_COUNT_W-1:0]           down_count_q;
+  logic        [  AVS_STEP_W-1:0]           step_up_q;
+  logic        [TRIM_LIMIT_W-1:0]           max_down_q;
+  logic        [TRIM_LIMIT_W-1:0]           max_up_q;
+  logic                                     settled;
+  logic                                     step_pending_d;
+  logic                                     step_pending_q;
+  logic                                     abort;
+  logic                                     sample_due;
+  logic                                     start;
+  logic                                     sample_end;
+  logic                                     decide;
+  logic                                     step_timeout;
 
   // Minimum tree
-  logic          [  TreeLeaves-1:0][KeyW-1:0] leaf;
-  logic          [TreeLeaves/2-1:0][KeyW-1:0] level1_q;
-  logic          [TreeLeaves/4-1:0][KeyW-1:0] level2_q;
-  logic          [TreeLeaves/8-1:0][KeyW-1:0] level3_q;
-  logic          [        KeyW-1:0]    root_q;
-  logic                                none_q;
-  logic                                below_lo_q;
-  logic                                above_hi_q;
+  logic        [  TreeLeaves-1:0][KeyW-1:0] leaf;
+  logic        [TreeLeaves/2-1:0][KeyW-1:0] level1_q;
+  logic        [TreeLeaves/4-1:0][KeyW-1:0] level2_q;
+  logic        [TreeLeaves/8-1:0][KeyW-1:0] level3_q;
+  logic        [        KeyW-1:0]           root_q;
+  logic                                     none_q;
+  logic                                     below_lo_q;
+  logic                                     above_hi_q;
 
   // Power-up hold
-  logic          [ NUM_DOMAINS-1:0]    is_off;
-  logic          [ NUM_DOMAINS-1:0]    is_normal;
-  logic          [ NUM_DOMAINS-1:0]    off_q;
-  logic          [ NUM_DOMAINS-1:0]    normal_q;
-  logic          [ NUM_DOMAINS-1:0]    leave_off;
-  logic          [ NUM_DOMAINS-1:0]    watched;
-  logic          [ NUM_DOMAINS-1:0]    measured;
-  logic          [ NUM_DOMAINS-1:0]    hold_d;
-  logic          [ NUM_DOMAINS-1:0]    hold_q;
-  logic          [ NUM_DOMAINS-1:0]    seen_d;
-  logic          [ NUM_DOMAINS-1:0]    seen_q;
-  logic                                held;
-  logic                                powerup;
-  logic                                monitored_up;
+  logic        [ NUM_DOMAINS-1:0]           is_off;
+  logic        [ NUM_DOMAINS-1:0]           is_normal;
+  logic        [ NUM_DOMAINS-1:0]           off_q;
+  logic        [ NUM_DOMAINS-1:0]           normal_q;
+  logic        [ NUM_DOMAINS-1:0]           leave_off;
+  logic        [ NUM_DOMAINS-1:0]           watched;
+  logic        [ NUM_DOMAINS-1:0]           measured;
+  logic        [ NUM_DOMAINS-1:0]           hold_d;
+  logic        [ NUM_DOMAINS-1:0]           hold_q;
+  logic        [ NUM_DOMAINS-1:0]           seen_d;
+  logic        [ NUM_DOMAINS-1:0]           seen_q;
+  logic                                     held;
+  logic                                     powerup;
+  logic                                     monitored_up;
 
   // Decisions
-  logic                                crit_hit;
-  logic                                decide_up;
-  logic                                decide_down;
-  logic                                decide_clear;
-  logic                                run_full;
-  logic          [ AVS_COUNT_W-1:0]    run_d;
-  logic          [ AVS_COUNT_W-1:0]    run_q;
-  logic signed   [        SumW-1:0]    trim_wide;
-  logic signed   [        SumW-1:0]    trim_pos;
-  logic signed   [        SumW-1:0]    step_wide;
-  logic signed   [        SumW-1:0]    max_up_wide;
-  logic signed   [        SumW-1:0]    min_down_wide;
-  logic signed   [        SumW-1:0]    crit_sum;
-  logic signed   [        SumW-1:0]    up_sum;
-  logic signed   [        SumW-1:0]    down_sum;
-  logic signed   [        SumW-1:0]    new_wide;
-  logic                                ceiling;
-  trim_t                               trim_d;
-  trim_t                               trim_q;
+  logic                                     crit_hit;
+  logic                                     decide_up;
+  logic                                     decide_down;
+  logic                                     decide_clear;
+  logic                                     run_full;
+  logic        [ AVS_COUNT_W-1:0]           run_d;
+  logic        [ AVS_COUNT_W-1:0]           run_q;
+  logic signed [        SumW-1:0]           trim_wide;
+  logic signed [        SumW-1:0]           trim_pos;
+  logic signed [        SumW-1:0]           step_wide;
+  logic signed [        SumW-1:0]           max_up_wide;
+  logic signed [        SumW-1:0]           min_down_wide;
+  logic signed [        SumW-1:0]           crit_sum;
+  logic signed [        SumW-1:0]           up_sum;
+  logic signed [        SumW-1:0]           down_sum;
+  logic signed [        SumW-1:0]           new_wide;
+  logic                                     ceiling;
+  trim_t                                    trim_d;
+  trim_t                                    trim_q;
 
   // Status and events
-  logic          [  CPM_CODE_W-1:0]    margin_q;
-  logic          [    NUM_CPMS-1:0]    live_q;
-  avs_err_t                            err_d;
-  avs_err_t                            err_q;
+  logic        [  CPM_CODE_W-1:0]           margin_q;
+  logic        [    NUM_CPMS-1:0]           live_q;
+  avs_err_t                                 err_d;
+  avs_err_t                                 err_q;
 
   // POWER-UP HOLD
   always_comb begin
@@ -142,7 +146,13 @@ module shp_avs_loop
 
   assign leave_off = RailDoms & off_q & ~is_off;
 
-  // A domain whose monitor is masked is treated as a domain without one, so its hold ends at NORMAL
+  // A domain whose monitor is masked counts as a domain without one, so its hold ends at NORMAL
+  always_comb begin
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      watched[d] = (DomainCpm[d] & ~cpm_mask_i) != '0;
+    end
+  end
+
   always_comb begin
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       measured[d] = !watched[d] || seen_q[d];
@@ -161,24 +171,21 @@ module shp_avs_loop
     end
   end
 
-  assign held         = |hold_q;
-  assign powerup      = |leave_off;
-  always_comb begin
-    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
-      watched[d] = (DomainCpm[d] & ~cpm_mask_i) != '0;
-    end
-  end
-
+  assign held = |hold_q;
+  assign powerup = |leave_off;
   assign monitored_up = |(watched & ~normal_q & is_normal);
 
   // SAMPLE CONTROL
-  assign settled      = trim_q == trim_rsp_i.applied;
-  assign abort        = !cfg_i.en || stop_q || step_timeout || freeze_i;
+  // No sample starts in the first two cycles after reset, while the ack synchronizers still read
+  // their reset value and a monitor may hold the ack of a request that the reset withdrew.
+  assign settled = trim_q == trim_rsp_i.applied;
+  assign abort = !cfg_i.en || stop_q || step_timeout || freeze_i;
   assign step_timeout = trim_rsp_i.step_end && trim_rsp_i.timeout;
-  assign start        = !abort && !running_q && (flush_q == '0) && settled
-                      && ((period_cnt_q >= cfg_i.period_us) || early_q);
-  assign sample_end   = running_q && !abort && ((cpm_busy_i & RailCpms) == '0);
-  assign decide       = (flush_q == 3'd1) && !abort;
+  assign sample_due = (period_cnt_q >= cfg_i.period_us) || early_q;
+  assign start        = !abort && ready_q[1] && !running_q && (flush_q == '0) && settled
+                      && !step_pending_q && !powerup && !crit_hit && sample_due;
+  assign sample_end = running_q && ((cpm_busy_i & RailCpms) == '0);
+  assign decide = (flush_q == 3'd1) && !abort;
 
   always_comb begin
     running_d    = running_q;
@@ -218,6 +225,19 @@ module shp_avs_loop
     end
   end
 
+  // A trim step counts as outstanding from a cycle in which the trims differ outside a freeze,
+  // because the idle rail controller starts its step in that cycle, until the next step end. In a
+  // freeze, equal trims also end it, because a transition applies the trim without a step end.
+  always_comb begin
+    step_pending_d = step_pending_q;
+    if (trim_rsp_i.step_end || (freeze_i && settled)) begin
+      step_pending_d = 1'b0;
+    end
+    if (!freeze_i && !settled) begin
+      step_pending_d = 1'b1;
+    end
+  end
+
   always_comb begin
     stop_d = stop_q;
     if (ctrl_we_i) begin
@@ -230,35 +250,39 @@ module shp_avs_loop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q    <= 1'b0;
-      flush_q      <= '0;
-      period_cnt_q <= '0;
-      early_q      <= 1'b0;
-      stop_q       <= 1'b0;
-      crit_done_q  <= 1'b0;
-      crit_q       <= AVS_CRIT_RESET;
-      lo_q         <= AVS_LO_RESET;
-      hi_q         <= AVS_HI_RESET;
-      down_count_q <= AVS_DOWN_COUNT_RESET;
-      step_up_q    <= AVS_STEP_UP_RESET;
-      max_down_q   <= AVS_MAX_DOWN_RESET;
-      max_up_q     <= AVS_MAX_UP_RESET;
-      live_q       <= '0;
-      off_q        <= '0;
-      normal_q     <= '0;
-      hold_q       <= '0;
-      seen_q       <= '0;
+      ready_q        <= '0;
+      running_q      <= 1'b0;
+      flush_q        <= '0;
+      period_cnt_q   <= '0;
+      early_q        <= 1'b0;
+      stop_q         <= 1'b0;
+      step_pending_q <= 1'b0;
+      crit_done_q    <= 1'b0;
+      crit_q         <= AVS_CRIT_RESET;
+      lo_q           <= AVS_LO_RESET;
+      hi_q           <= AVS_HI_RESET;
+      down_count_q   <= AVS_DOWN_COUNT_RESET;
+      step_up_q      <= AVS_STEP_UP_RESET;
+      max_down_q     <= AVS_MAX_DOWN_RESET;
+      max_up_q       <= AVS_MAX_UP_RESET;
+      live_q         <= '0;
+      off_q          <= '0;
+      normal_q       <= '1;
+      hold_q         <= '0;
+      seen_q         <= '0;
     end else begin
-      running_q    <= running_d;
-      flush_q      <= flush_d;
-      period_cnt_q <= period_cnt_d;
-      early_q      <= early_d;
-      stop_q       <= stop_d;
-      crit_done_q  <= crit_done_d;
-      off_q        <= is_off;
-      normal_q     <= is_normal;
-      hold_q       <= hold_d & RailDoms;
-      seen_q       <= seen_d & RailDoms;
+      ready_q        <= {ready_q[0], 1'b1};
+      running_q      <= running_d;
+      flush_q        <= flush_d;
+      period_cnt_q   <= period_cnt_d;
+      early_q        <= early_d;
+      stop_q         <= stop_d;
+      step_pending_q <= step_pending_d;
+      crit_done_q    <= crit_done_d;
+      off_q          <= is_off;
+      normal_q       <= is_normal;
+      hold_q         <= hold_d & RailDoms;
+      seen_q         <= seen_d & RailDoms;
       if (start) begin
         crit_q       <= cfg_i.crit;
         lo_q         <= cfg_i.lo;
@@ -276,7 +300,7 @@ module shp_avs_loop
   always_comb begin
     leaf = '1;
     for (int unsigned m = 0; m < NUM_CPMS; m++) begin
-      if (RailCpms[m]) leaf[m] = {!cpm_valid_i[m], cpm_code_i[m]};
+      if (RailCpms[m] && cpm_valid_i[m]) leaf[m] = {1'b0, cpm_code_i[m]};
     end
   end
 
@@ -307,10 +331,10 @@ module shp_avs_loop
   end
 
   // DECISIONS
-  assign crit_hit      = |(cpm_crit_i & RailCpms) && !crit_done_q && cfg_i.en && !stop_q;
-  assign decide_clear  = decide && !crit_done_q && none_q;
-  assign decide_up     = decide && !crit_done_q && !none_q && below_lo_q;
-  assign run_full      = (run_q + AVS_COUNT_W'(1)) >= down_count_q;
+  assign crit_hit = |(cpm_crit_i & RailCpms) && !crit_done_q && cfg_i.en && !stop_q;
+  assign decide_clear = decide && !crit_done_q && none_q;
+  assign decide_up = decide && !crit_done_q && !none_q && below_lo_q;
+  assign run_full = (run_q + AVS_COUNT_W'(1)) >= down_count_q;
   assign decide_down   = decide && !crit_done_q && !none_q && !below_lo_q && above_hi_q && run_full
                        && !held;
 
@@ -405,25 +429,27 @@ module shp_avs_loop
     end
   end
 
-  assign start_o          = start;
-  assign abort_o          = abort;
-  assign crit_o           = crit_q;
-  assign trim_o           = trim_q;
-  assign stat_o.margin    = margin_q;
-  assign stat_o.live      = live_q;
-  assign stat_o.busy      = running_q || (flush_q != '0) || !settled;
-  assign stat_o.hold      = freeze_i || held || stop_q;
-  assign err_evt_o        = err_q;
+  assign start_o       = start;
+  assign abort_o       = abort;
+  assign crit_o        = crit_q;
+  assign trim_o        = trim_q;
+  assign stat_o.margin = margin_q;
+  assign stat_o.live   = live_q;
+  assign stat_o.busy   = running_q || (flush_q != '0) || !settled || step_pending_q;
+  assign stat_o.hold   = freeze_i || held || stop_q;
+  assign err_evt_o     = err_q;
 
   // ASSERTIONS
+  logic decision;
+  logic in_bounds;
+  assign decision  = crit_hit || decide_up || decide_down || decide_clear;
+  assign in_bounds = (trim_wide <= max_up_wide) && (trim_wide >= min_down_wide);
+
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
-  `SHP_ASSERT(OneStepOutstanding_A, start |-> settled, clk_i, rst_ni)
+  `SHP_ASSERT(OneStepOutstanding_A, start |-> (settled && !step_pending_q), clk_i, rst_ni)
   `SHP_ASSERT(NoSampleFrozen_A, start |-> (cfg_i.en && !freeze_i && !stop_q), clk_i, rst_ni)
   `SHP_ASSERT(NoStartWhileRunning_A, start |-> (!running_q && flush_q == '0), clk_i, rst_ni)
-  `SHP_ASSERT(TrimBounded_A,
-              (cfg_i.en && !step_timeout && (crit_hit || decide_up || decide_down || decide_clear))
-              |=> ((SumW'(trim_q) <= $past(max_up_wide)) && (SumW'(trim_q) >= $past(min_down_wide))),
-              clk_i, rst_ni)
+  `SHP_ASSERT(TrimBounded_A, (cfg_i.en && !step_timeout && decision) |=> in_bounds, clk_i, rst_ni)
   `SHP_ASSERT(NoNegativeFrozen_A, (freeze_i || held) |=> (trim_q >= 0), clk_i, rst_ni)
   `SHP_ASSERT(NoDownHeld_A, held |-> !decide_down, clk_i, rst_ni)
   `SHP_ASSERT(DisabledZero_A, !cfg_i.en |=> (trim_q == '0), clk_i, rst_ni)

@@ -17,7 +17,7 @@ module shp_avs_tb;
   logic mon_clk;
   logic rst_n;
   logic us_tick;
-  int   tick_count;
+  int tick_count;
   longint cycle;
 
   initial begin
@@ -85,16 +85,16 @@ module shp_avs_tb;
   // MONITOR MODELS
   // The code of a monitor is its base plus gain times the applied trim of its rail, plus jitter,
   // and garbage while the ack is low.
-  int  base        [NUM_CPMS];
-  int  gain;
-  int  jitter;
-  int  delay_max;
-  bit  hang        [NUM_CPMS];
-  bit  model_ack   [NUM_CPMS];
-  int  delay_cnt   [NUM_CPMS];
-  int  held_code   [NUM_CPMS];
-  realtime ack_time[NUM_CPMS];
-  logic [NUM_CPMS-1:0][CPM_CODE_W-1:0] garbage;
+  int                                     base      [NUM_CPMS];
+  int                                     gain;
+  int                                     jitter;
+  int                                     delay_max;
+  bit                                     hang      [NUM_CPMS];
+  bit                                     model_ack [NUM_CPMS];
+  int                                     delay_cnt [NUM_CPMS];
+  int                                     held_code [NUM_CPMS];
+  realtime                                ack_time  [NUM_CPMS];
+  logic    [NUM_CPMS-1:0][CPM_CODE_W-1:0] garbage;
 
   function automatic int margin_of(int m);
     int v;
@@ -138,11 +138,11 @@ module shp_avs_tb;
   // applied trim with step_end after a delay. A transition applies max(wanted, 0) at its end.
   int    step_delay_min;
   int    step_delay_max;
-  bit    step_fail     [NUM_AVS_RAILS];
-  bit    stepping      [NUM_AVS_RAILS];
-  int    step_cnt      [NUM_AVS_RAILS];
-  trim_t step_target   [NUM_AVS_RAILS];
-  int    steps_started [NUM_AVS_RAILS];
+  bit    step_fail      [NUM_AVS_RAILS];
+  bit    stepping       [NUM_AVS_RAILS];
+  int    step_cnt       [NUM_AVS_RAILS];
+  trim_t step_target    [NUM_AVS_RAILS];
+  int    steps_started  [NUM_AVS_RAILS];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,36 +180,39 @@ module shp_avs_tb;
   // LOOP MODEL
   // Follows each rail from what it sees at the ports on the falling edge: sample starts and
   // answers from the requests, the causes from the inputs, decisions from the interface rules.
-  int    m_trim       [NUM_AVS_RAILS];
-  int    m_run        [NUM_AVS_RAILS];
-  bit    m_stop       [NUM_AVS_RAILS];
-  bit    m_open       [NUM_AVS_RAILS];
-  bit    m_crit_taken [NUM_AVS_RAILS];
-  bit    m_set        [NUM_CPMS];  // requested by the open sample
-  bit    m_done       [NUM_CPMS];
-  bit    m_answered   [NUM_CPMS];
-  int    m_code       [NUM_CPMS];
-  int    m_pending    [NUM_AVS_RAILS];  // falling edges until the decision, 0 for none
-  int    m_min        [NUM_AVS_RAILS];
-  bit    m_any        [NUM_AVS_RAILS];
-  int    m_margin     [NUM_AVS_RAILS];
-  bit    m_hold       [NUM_DOMAINS];
-  bit    m_seen       [NUM_DOMAINS];
-  int    m_since      [NUM_AVS_RAILS];
-  int    m_msince     [NUM_AVS_RAILS];
-  bit    m_quiet      [NUM_AVS_RAILS];  // the test checks this rail itself
+  int m_trim[NUM_AVS_RAILS];
+  int m_run[NUM_AVS_RAILS];
+  bit m_stop[NUM_AVS_RAILS];
+  bit m_open[NUM_AVS_RAILS];
+  bit m_crit_taken[NUM_AVS_RAILS];
+  bit m_set[NUM_CPMS];  // requested by the open sample
+  bit m_done[NUM_CPMS];
+  bit m_answered[NUM_CPMS];
+  int m_code[NUM_CPMS];
+  int m_pending[NUM_AVS_RAILS];  // falling edges until the decision, 0 for none
+  int m_min[NUM_AVS_RAILS];
+  bit m_any[NUM_AVS_RAILS];
+  int m_margin[NUM_AVS_RAILS];
+  bit m_hold[NUM_DOMAINS];
+  bit m_seen[NUM_DOMAINS];
+  int m_since[NUM_AVS_RAILS];
+  int m_msince[NUM_AVS_RAILS];
+  bit m_quiet[NUM_AVS_RAILS];  // the test checks this rail itself
   avs_rail_cfg_t m_cfg[NUM_AVS_RAILS];  // latched at the sample start
-  bit    m_failover_q [NUM_AVS_RAILS];
-  int    exp_err      [NUM_AVS_RAILS][4];
-  int    got_err      [NUM_AVS_RAILS][4];
-  int    samples      [NUM_AVS_RAILS];
-  int    crit_latency_max;
-  int    crit_seen;
+  bit m_failover_q[NUM_AVS_RAILS];
+  bit m_abort_q[NUM_AVS_RAILS];
+  bit hold_last[NUM_AVS_RAILS];
+  int hold_age[NUM_AVS_RAILS];  // a cause seen on the last falling edge
+  int exp_err[NUM_AVS_RAILS][4];
+  int got_err[NUM_AVS_RAILS][4];
+  int samples[NUM_AVS_RAILS];
+  int crit_latency_max;
+  int crit_seen;
 
   logic [NUM_CPMS-1:0] req_q;
   pd_state_e [NUM_DOMAINS-1:0] state_q;
-  bit   live_q [NUM_CPMS];
-  bit   ack_q  [NUM_CPMS];
+  bit live_q[NUM_CPMS];
+  bit ack_q[NUM_CPMS];
 
   function automatic bit rail_domain(int r, int d);
     return RAIL_DOMAINS[r][d];
@@ -264,7 +267,7 @@ module shp_avs_tb;
       m_margin[r] = 0;
       m_msince[r] = Grace + 1;
       close_sample(r);
-      m_cfg[r].max_up = AVS_MAX_UP_RESET;
+      m_cfg[r].max_up   = AVS_MAX_UP_RESET;
       m_cfg[r].max_down = AVS_MAX_DOWN_RESET;
     end
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -301,8 +304,17 @@ module shp_avs_tb;
       if (rail_of(m) == r && m_answered[m]) m_seen[domain_of(m)] = 1'b1;
     end
     samples[r]++;
-    if ($test$plusargs("TRACE")) $display("%t model rail %0d decide: any %0d min %0d crit %0d trim %0d run %0d",
-                                          $realtime, r, m_any[r], m_min[r], m_crit_taken[r], m_trim[r], m_run[r]);
+    if ($test$plusargs("TRACE"))
+      $display(
+          "%t model rail %0d decide: any %0d min %0d crit %0d trim %0d run %0d",
+          $realtime,
+          r,
+          m_any[r],
+          m_min[r],
+          m_crit_taken[r],
+          m_trim[r],
+          m_run[r]
+      );
   endfunction
 
   always @(negedge clk) begin
@@ -315,6 +327,7 @@ module shp_avs_tb;
       for (int r = 0; r < NUM_AVS_RAILS; r++) begin
         bit abort;
         bit timed_out;
+        bit hold_now;
         timed_out = 1'b0;
         if (m_since[r] <= Grace) m_since[r]++;
         if (m_msince[r] <= Grace) m_msince[r]++;
@@ -324,7 +337,7 @@ module shp_avs_tb;
           if (rail_of(m) != r) continue;
           if (cpm_req[m] && !req_q[m]) begin
             if (!m_open[r]) begin
-              if (m_frozen(r) || m_stop[r] || !cfg.rail[r].en) begin
+              if (m_abort_q[r]) begin
                 fail($sformatf("rail %0d: sample started while frozen, stopped or off", r));
               end
               if (trim_rsp[r].applied != trim_t'(m_trim[r])) begin
@@ -343,11 +356,20 @@ module shp_avs_tb;
                 end
               end
             end
-            if (!m_set[m] || m_done[m]) fail($sformatf("monitor %0d requested out of its sample", m));
+            if (!m_set[m] || m_done[m])
+              fail($sformatf("monitor %0d requested out of its sample", m));
           end
           if ($test$plusargs("TRACE") && (cpm_req[m] != req_q[m]))
-            $display("%t req %0d -> %0d ack %0d open %0d set %0d done %0d", $realtime, m, cpm_req[m],
-                     cpm_ack[m], m_open[r], m_set[m], m_done[m]);
+            $display(
+                "%t req %0d -> %0d ack %0d open %0d set %0d done %0d",
+                $realtime,
+                m,
+                cpm_req[m],
+                cpm_ack[m],
+                m_open[r],
+                m_set[m],
+                m_done[m]
+            );
           if (!cpm_req[m] && req_q[m] && m_open[r] && m_set[m] && !m_done[m]) begin
             m_done[m] = 1'b1;
             // The monitor may drop its ack as soon as the request falls, so the answer is read
@@ -394,24 +416,20 @@ module shp_avs_tb;
           end
         end
 
-        // Timeouts of one cycle make one event
-        if (timed_out) exp_err[r][2]++;
-
-        // Power-up clear and hold of the rail's domains
-        for (int d = 0; d < NUM_DOMAINS; d++) begin
-          if (!rail_domain(r, d)) continue;
-          if (state_q[d] == PD_OFF && pd_state[d] != PD_OFF) begin
-            m_hold[d] = 1'b1;
-            m_seen[d] = 1'b0;
-            if (m_trim[r] < 0) set_trim(r, 0);
-          end else if (pd_state[d] == PD_OFF) begin
-            m_hold[d] = 1'b0;
-          end else if (pd_state[d] == PD_NORMAL) begin
-            int m;
-            m = monitor_of(d);
-            if (m < 0 || cfg.cpm_mask[m] || m_seen[d]) m_hold[d] = 1'b0;
+        // A monitor that waits for its old ack to fall is dropped without a request
+        for (int m = 0; m < NUM_CPMS; m++) begin
+          if (rail_of(
+                  m
+              ) == r && m_open[r] && m_set[m] && !m_done[m] && !cpm_req[m] && !req_q[m] &&
+                  pd_state[domain_of(
+                  m
+              )] != PD_NORMAL) begin
+            m_done[m] = 1'b1;
           end
         end
+
+        // Timeouts of one cycle make one event
+        if (timed_out) exp_err[r][2]++;
 
         // Regulator timeout stops the loop, a control write restarts it
         if (trim_rsp[r].step_end) begin
@@ -426,6 +444,7 @@ module shp_avs_tb;
 
         // Freeze, stop and disable abandon the sample
         abort = m_frozen(r) || m_stop[r] || !cfg.rail[r].en;
+        m_abort_q[r] = abort;
         if (abort) begin
           close_sample(r);
           m_run[r] = 0;
@@ -453,15 +472,43 @@ module shp_avs_tb;
           end
         end
 
+        // Power-up clear and hold of the rail's domains, after the decision, which sees the hold
+        // of the last cycle
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          if (!rail_domain(r, d)) continue;
+          if (state_q[d] == PD_OFF && pd_state[d] != PD_OFF) begin
+            m_hold[d] = 1'b1;
+            m_seen[d] = 1'b0;
+            if (m_trim[r] < 0) set_trim(r, 0);
+          end else if (pd_state[d] == PD_OFF) begin
+            m_hold[d] = 1'b0;
+          end else if (pd_state[d] == PD_NORMAL) begin
+            int m;
+            m = monitor_of(d);
+            if (m < 0 || cfg.cpm_mask[m] || m_seen[d]) m_hold[d] = 1'b0;
+          end
+        end
+
+        if ((m_frozen(r) || m_held(r)) && m_trim[r] < 0) set_trim(r, 0);
+
         // The wanted trim follows the model once its updates have had time to pass
         if (!m_quiet[r] && m_since[r] > Grace && trim[r] != trim_t'(m_trim[r])) begin
           fail($sformatf("rail %0d: wanted trim %0d, model %0d", r, trim[r], m_trim[r]));
           m_since[r] = 0;
         end
-        if (!m_quiet[r] && m_msince[r] > 2
-            && stat.rail[r].margin != CPM_CODE_W'(m_margin[r])) begin
+        if (!m_quiet[r] && m_msince[r] > 2 && stat.rail[r].margin != CPM_CODE_W'(m_margin[r])) begin
           fail($sformatf("rail %0d: margin %0d, model %0d", r, stat.rail[r].margin, m_margin[r]));
         end
+        if ((m_open[r] || trim[r] != trim_rsp[r].applied) && !stat.rail[r].busy) begin
+          fail($sformatf("rail %0d: BUSY low with a sample or step outstanding", r));
+        end
+        // The end of a power-up hold reaches HOLD two cycles after the model sees it
+        hold_now = m_frozen(r) || m_held(r) || m_stop[r];
+        hold_age[r] = (hold_now == hold_last[r]) ? hold_age[r] + 1 : 0;
+        if (hold_age[r] >= 3 && stat.rail[r].hold != hold_now) begin
+          fail($sformatf("rail %0d: HOLD %0d, model %0d", r, stat.rail[r].hold, hold_now));
+        end
+        hold_last[r] = hold_now;
         m_failover_q[r] = m_failover(r);
       end
 
@@ -502,15 +549,35 @@ module shp_avs_tb;
 
   task automatic check_errors(input string name);
     string cause[4] = '{"CRIT", "CEILING", "CPM_TIMEOUT", "VREG_TIMEOUT"};
+    bit same;
     wait_cycles(12);
+
+    // An event the model has just counted reaches the port within a few cycles
+    for (int i = 0; i < 6; i++) begin
+      same = 1'b1;
+      for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+        for (int e = 0; e < 4; e++) if (got_err[r][e] != exp_err[r][e]) same = 1'b0;
+      end
+      if (same) break;
+      @(negedge clk);
+    end
     for (int r = 0; r < NUM_AVS_RAILS; r++) begin
       for (int e = 0; e < 4; e++) begin
-        check(got_err[r][e] == exp_err[r][e], $sformatf("%s: rail %0d %s events %0d, model %0d",
-              name, r, cause[e], got_err[r][e], exp_err[r][e]));
+        check(
+            got_err[r][e] == exp_err[r][e], $sformatf(
+            "%s: rail %0d %s events %0d, model %0d", name, r, cause[e], got_err[r][e], exp_err[r][e]
+            ));
         got_err[r][e] = 0;
         exp_err[r][e] = 0;
       end
     end
+  endtask
+
+  // A hung monitor starts to answer only between requests, so that no answer meets a timeout
+  task automatic release_hang(input int m);
+    while (cpm_req[m]) @(posedge clk);
+    drive(0);
+    hang[m] = 1'b0;
   endtask
 
   task automatic ctrl_write(input int r);
@@ -527,7 +594,23 @@ module shp_avs_tb;
 
   // Up the sequence of a power-up, a few cycles a state
   task automatic power_up(input int d, input int dwell);
-    pd_state_e seq[7] = '{PD_TRICKLE, PD_MAIN, PD_WTGOOD, PD_ISO_OFF, PD_RESET, PD_RESTORE, PD_NORMAL};
+    pd_state_e seq[7] = '{
+        PD_TRICKLE,
+        PD_MAIN,
+        PD_WTGOOD,
+        PD_ISO_OFF,
+        PD_RESET,
+        PD_RESTORE,
+        PD_NORMAL
+    };
+    foreach (seq[i]) begin
+      set_state(d, seq[i]);
+      wait_cycles(dwell);
+    end
+  endtask
+
+  task automatic power_down(input int d, input int dwell);
+    pd_state_e seq[6] = '{PD_QUIESCE, PD_CLK_STOP, PD_ISO_EN, PD_SAVE, PD_POWEROFF, PD_OFF};
     foreach (seq[i]) begin
       set_state(d, seq[i]);
       wait_cycles(dwell);
@@ -537,7 +620,7 @@ module shp_avs_tb;
   task automatic do_reset();
     drive(0);
     rst_n = 1'b0;
-    cfg = '0;
+    cfg   = '0;
     for (int r = 0; r < NUM_AVS_RAILS; r++) begin
       cfg.rail[r].en = 1'b0;
       cfg.rail[r].period_us = 8'd2;
@@ -572,6 +655,19 @@ module shp_avs_tb;
     wait_cycles(2);
   endtask
 
+  task automatic begin_test(input string name);
+    $display("%t test: %s", $realtime, name);
+    do_reset();
+
+    // Events after the last test's own check are dropped with the reset
+    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+      for (int e = 0; e < 4; e++) begin
+        exp_err[r][e] = 0;
+        got_err[r][e] = 0;
+      end
+    end
+  endtask
+
   task automatic enable(input int r);
     drive(0);
     cfg.rail[r].en = 1'b1;
@@ -592,12 +688,13 @@ module shp_avs_tb;
   // TESTS
   // Codes fall with the trim at 4 a step: base 50 settles where 50 + 4t is not above HI 32
   task automatic test_converge_down();
-    do_reset();
+    begin_test("converge down");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = (rail_of(m) == Compute) ? 50 + 3 * m : 60;
     enable(Compute);
     enable(Noc);
     wait_us(400);
-    check(trim[Compute] == -5, $sformatf("converge down: COMPUTE trim %0d, expected -5", trim[Compute]));
+    check(trim[Compute] == -5, $sformatf(
+          "converge down: COMPUTE trim %0d, expected -5", trim[Compute]));
     check(trim[Noc] == -7, $sformatf("converge down: NOC trim %0d, expected -7", trim[Noc]));
     check(trim_rsp[Compute].applied == -5, "converge down: COMPUTE applied trim");
     check(stat.rail[Compute].live == CPM_OF_RAIL[Compute], "converge down: COMPUTE live set");
@@ -606,19 +703,41 @@ module shp_avs_tb;
 
   // Base 10 is below LO 16 and above CRIT 8: up by STEP_UP to 2, where 18 is inside the window
   task automatic test_converge_up();
-    do_reset();
+    begin_test("converge up");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 10 + m;
     enable(Compute);
     enable(Noc);
     wait_us(200);
-    check(trim[Compute] == 2, $sformatf("up below LO: COMPUTE trim %0d, expected 2", trim[Compute]));
+    check(trim[Compute] == 2, $sformatf("up below LO: COMPUTE trim %0d, expected 2", trim[Compute]
+          ));
+
+    // With the trim settled, samples follow each other by PERIOD ticks
+    drive(0);
+    cfg.rail[Compute].period_us = 8'd8;
+    wait_us(12);
+    for (int i = 0; i < 4; i++) begin
+      int waited;
+      while (cpm_req[0]) @(posedge clk);
+      while (!cpm_req[0]) @(posedge clk);
+      waited = 0;
+      while (cpm_req[0]) begin
+        @(posedge clk);
+        waited++;
+      end
+      while (!cpm_req[0]) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(waited > 7 * TickCycles && waited <= 8 * TickCycles + 4, $sformatf(
+            "period: samples %0d cycles apart with PERIOD 8", waited));
+    end
     check(trim[Noc] == 0, $sformatf("up below LO: NOC trim %0d, expected 0", trim[Noc]));
     check_errors("up below LO");
   endtask
 
   // MAX_DOWN 3 with codes far above HI
   task automatic test_max_down();
-    do_reset();
+    begin_test("max down");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 200;
     cfg.rail[Noc].max_down = 5'd3;
     enable(Noc);
@@ -630,7 +749,7 @@ module shp_avs_tb;
   // One monitor below CRIT and one hung: the step comes from the answer, not the sample end
   task automatic test_crit_hung();
     int crit_before;
-    do_reset();
+    begin_test("crit hung");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 30;
     gain = 0;
     hang[5] = 1'b1;
@@ -638,33 +757,42 @@ module shp_avs_tb;
     enable(Compute);
     wait_us(2);
     base[2] = 3;
+    base[3] = 5;
     crit_before = crit_seen;
     wait_us(60);
     check(crit_seen > crit_before, "CRIT with a hung monitor: no answer below CRIT was taken");
     check(trim[Compute] >= 2, $sformatf("CRIT with a hung monitor: trim %0d", trim[Compute]));
-    hang[5] = 1'b0;
+    release_hang(5);
     base[2] = 30;
+    base[3] = 30;
     wait_us(100);
     check_errors("CRIT with a hung monitor");
   endtask
 
   // Codes stay below LO, and MAX_UP 3 is reached with CEILING
   task automatic test_ceiling();
-    do_reset();
+    begin_test("ceiling");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 12;
     gain = 0;
     cfg.rail[Compute].max_up = 5'd3;
     cfg.rail[Compute].step_up = 3'd2;
+    cfg.rail[Noc].max_up = 5'd4;
+    cfg.rail[Noc].step_up = 3'd2;
     enable(Compute);
-    wait_us(100);
+    while (trim[Compute] != 3) @(posedge clk);
+    wait_cycles(12);
+    check(got_err[Compute][1] == 1, "CEILING: first step past MAX_UP");
+    enable(Noc);
+    wait_us(80);
     check(trim[Compute] == 3, $sformatf("CEILING: trim %0d, expected 3", trim[Compute]));
+    check(trim[Noc] == 4, $sformatf("CEILING: NOC trim %0d, expected 4", trim[Noc]));
     check(got_err[Compute][1] >= 2, "CEILING: no repeated ceiling event");
     check_errors("CEILING");
   endtask
 
   // Codes around HI with DOWN_COUNT 3: the run restarts on every sample not above HI
   task automatic test_down_count();
-    do_reset();
+    begin_test("down count");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 38;
     gain = 1;
     jitter = 6;
@@ -680,7 +808,7 @@ module shp_avs_tb;
   // Every NOC monitor hangs on a trimmed rail: the sample has no answer and clears the negative
   // part. With every NOC monitor masked, no monitor is live and the trim also returns to 0.
   task automatic test_no_answer();
-    do_reset();
+    begin_test("no answer");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 60;
     cfg.cpm_timeout_us = 16'd3;
     enable(Noc);
@@ -690,8 +818,8 @@ module shp_avs_tb;
     hang[9] = 1'b1;
     wait_us(40);
     check(trim[Noc] == 0, $sformatf("no answer: trim %0d after timeouts, expected 0", trim[Noc]));
-    hang[8] = 1'b0;
-    hang[9] = 1'b0;
+    release_hang(8);
+    release_hang(9);
     wait_us(150);
     check(trim[Noc] < 0, "no answer: NOC did not trim down again");
     m_quiet[Noc] = 1'b1;
@@ -700,7 +828,7 @@ module shp_avs_tb;
     wait_us(20);
     check(trim[Noc] == 0, $sformatf("no live monitor: trim %0d, expected 0", trim[Noc]));
     check(cpm_req[9:8] == '0, "no live monitor: masked monitor requested");
-    m_trim[Noc] = 0;
+    m_trim[Noc]  = 0;
     m_since[Noc] = 0;
     m_quiet[Noc] = 1'b0;
     wait_us(10);
@@ -709,12 +837,21 @@ module shp_avs_tb;
 
   // A hung COMPUTE monitor times out in every sample; masked, it is left out with no error
   task automatic test_mask_timeout();
-    do_reset();
+    int waited;
+    begin_test("mask timeout");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 40;
     base[1] = 2;  // would be CRIT if it were sampled
     hang[6] = 1'b1;
     cfg.cpm_mask[1] = 1'b1;
     enable(Compute);
+    while (!cpm_req[6]) @(posedge clk);
+    waited = 0;
+    while (cpm_req[6]) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited > 5 * TickCycles && waited <= 6 * TickCycles + 2, $sformatf(
+          "CPM_TIMEOUT: request of a hung monitor fell after %0d cycles", waited));
     wait_us(120);
     check(exp_err[Compute][2] > 2, "CPM_TIMEOUT: the hung monitor did not time out");
     check(exp_err[Compute][0] == 0, "mask: masked monitor was taken");
@@ -729,7 +866,7 @@ module shp_avs_tb;
   // A requested monitor whose domain leaves NORMAL is dropped without an error
   task automatic test_drop();
     int waited;
-    do_reset();
+    begin_test("drop");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 40;
     gain = 0;
     hang[4] = 1'b1;
@@ -754,10 +891,10 @@ module shp_avs_tb;
 
   // Power-up of a domain without a monitor and one with a monitor on a trimmed rail
   task automatic test_power_up();
-    do_reset();
+    begin_test("power up");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 56;
-    pd_state[D_CL0_MEM + 2] = PD_OFF;
-    pd_state[D_CL0 + 5] = PD_OFF;
+    pd_state[D_CL0_MEM+2] = PD_OFF;
+    pd_state[D_CL0+5] = PD_OFF;
     pd_state[D_L2] = PD_OFF;
     enable(Compute);
     enable(Noc);
@@ -765,11 +902,18 @@ module shp_avs_tb;
     check(trim[Compute] < -2, "power-up: COMPUTE did not trim down first");
 
     // No monitor: cleared at the power-up start, no down decision until NORMAL
+    set_state(D_CL0_MEM + 2, PD_TRICKLE);
+    @(posedge clk);
+    #0.1;
+    check(trim[Compute] >= 0, "power-up: negative part not cleared in the first cycle");
+    set_state(D_CL0_MEM + 2, PD_OFF);
+    wait_us(60);
+    check(trim[Compute] < -2, "power-up: COMPUTE did not trim down after a cancelled power-up");
     fork
       power_up(D_CL0_MEM + 2, 40);
       begin
         wait_cycles(4);
-        while (pd_state[D_CL0_MEM + 2] != PD_NORMAL) begin
+        while (pd_state[D_CL0_MEM+2] != PD_NORMAL) begin
           check(trim[Compute] >= 0, "power-up: negative trim during a power-up");
           @(posedge clk);
         end
@@ -779,19 +923,36 @@ module shp_avs_tb;
     wait_us(200);
     check(trim[Compute] < -2, "power-up: COMPUTE did not trim down again");
 
-    // With a monitor: the hold lasts until a sample with its answer has ended
+    // With a monitor: the hold lasts until a sample with its answer has ended, and the domain
+    // is sampled as soon as it is NORMAL, well ahead of the long period
     base[5] = 56;
+    drive(0);
+    cfg.rail[Compute].period_us = 8'd60;
     fork
-      power_up(D_CL0 + 5, 30);
+      begin
+        power_up(D_CL0 + 5, 30);
+      end
+      begin
+        int waited;
+        while (pd_state[D_CL0+5] != PD_NORMAL) @(posedge clk);
+        waited = 0;
+        while (!cpm_req[5] && waited < 200) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(cpm_req[5], "power-up with monitor: no sample at NORMAL");
+      end
       begin
         wait_cycles(4);
-        while (!(pd_state[D_CL0 + 5] == PD_NORMAL && m_seen[D_CL0 + 5])) begin
+        while (!(pd_state[D_CL0+5] == PD_NORMAL && m_seen[D_CL0+5])) begin
           check(trim[Compute] >= 0, "power-up with monitor: negative trim during the hold");
           @(posedge clk);
         end
       end
     join
     check(samples[Compute] > 0, "power-up with monitor: no sample");
+    drive(0);
+    cfg.rail[Compute].period_us = 8'd2;
 
     // A cancelled power-up ends its hold when the domain is OFF again
     wait_us(150);
@@ -805,10 +966,51 @@ module shp_avs_tb;
     check_errors("power-up");
   endtask
 
+  // A held loop takes no down decision from a positive trim. The monitor of CL5 hangs, so its
+  // power-up hold lasts while the other monitors read far above HI.
+  task automatic test_hold_positive();
+    begin_test("hold positive");
+    for (int m = 0; m < NUM_CPMS; m++) base[m] = 10;
+    cfg.rail[Compute].down_count = 4'd15;
+    enable(Compute);
+    wait_us(40);
+    check(trim[Compute] == 2, $sformatf("hold positive: trim %0d, expected 2", trim[Compute]));
+    power_down(D_CL0 + 5, 4);
+    hang[5] = 1'b1;
+    power_up(D_CL0 + 5, 4);
+    for (int m = 0; m < NUM_CPMS; m++) base[m] = 90;
+    wait_us(60);
+    check(stat.rail[Compute].hold, "hold positive: loop not held");
+    check(trim[Compute] == 2, $sformatf(
+          "hold positive: trim %0d while held, expected 2", trim[Compute]));
+    release_hang(5);
+    wait_us(100);
+    check(trim[Compute] < 2, "hold positive: no down decision after the hold");
+    check_errors("hold positive");
+  endtask
+
+  // Quick power cycles of a domain without a monitor under DOWN_COUNT 3 and slow steps: the
+  // clearing step ends after NORMAL, and its end restarts the run of samples above HI
+  task automatic test_run_restart();
+    begin_test("run restart");
+    for (int m = 0; m < NUM_CPMS; m++) base[m] = 70;
+    cfg.rail[Compute].down_count = 4'd3;
+    step_delay_min = 80;
+    step_delay_max = 120;
+    enable(Compute);
+    wait_us(60);
+    for (int i = 0; i < 8; i++) begin
+      power_down(D_CL0_MEM + 1, 2);
+      power_up(D_CL0_MEM + 1, 2);
+      wait_us(4 + $urandom_range(12));
+    end
+    check_errors("run restart");
+  endtask
+
   // Freeze by rail busy, system mode and hot shutdown, and by a failover of a slice
   task automatic test_freeze();
     int c_compute;
-    do_reset();
+    begin_test("freeze");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 60;
     delay_max = 30;
     enable(Compute);
@@ -866,7 +1068,7 @@ module shp_avs_tb;
   // A regulator timeout stops the loop with the applied trim until AVS_CTRL is written
   task automatic test_vreg_timeout();
     trim_t stopped;
-    do_reset();
+    begin_test("vreg timeout");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 200;
     enable(Noc);
     wait_us(20);
@@ -886,14 +1088,57 @@ module shp_avs_tb;
     base[8] = 0;
     base[9] = 0;
     ctrl_write(Noc);
-    wait_us(60);
-    check(trim[Noc] > stopped, "VREG timeout: loop did not restart after the control write");
+    for (int i = 0; i < 4 * TickCycles; i++) begin
+      if (cpm_req[9:8] != '0) begin
+        check(i >= TickCycles, $sformatf("VREG timeout: sample %0d cycles after the restart", i));
+        break;
+      end
+      @(posedge clk);
+    end
+    for (int i = 0; i < 60 * TickCycles && trim_rsp[Noc].applied <= stopped; i++) @(posedge clk);
+    check(trim_rsp[Noc].applied > stopped,
+          "VREG timeout: loop did not restart after the control write");
+
+    // An up step that times out leaves the lower, old trim applied and wanted
+    drive(0);
+    step_fail[Noc] = 1'b1;
+    wait_us(20);
+    check(exp_err[Noc][3] > 1, "VREG timeout: up step did not time out");
+    check(trim[Noc] == trim_rsp[Noc].applied, "VREG timeout: wanted trim after an up step timeout");
+    drive(0);
+    step_fail[Noc] = 1'b0;
     check_errors("VREG timeout");
+  endtask
+
+  // The clearing step of a power-up times out: the wanted trim stays at 0, so the step is
+  // retried and the applied trim reaches 0 once the regulator answers
+  task automatic test_vreg_timeout_held();
+    begin_test("vreg timeout held");
+    for (int m = 0; m < NUM_CPMS; m++) base[m] = 60;
+    pd_state[D_L2] = PD_OFF;
+    enable(Noc);
+    wait_us(60);
+    check(trim_rsp[Noc].applied < 0, "timeout in hold: NOC did not trim down first");
+    drive(0);
+    step_fail[Noc] = 1'b1;
+    set_state(D_L2, PD_TRICKLE);
+    wait_us(10);
+    check(exp_err[Noc][3] > 0, "timeout in hold: no step timed out");
+    check(trim[Noc] == 0, $sformatf("timeout in hold: wanted trim %0d, expected 0", trim[Noc]));
+    drive(0);
+    step_fail[Noc] = 1'b0;
+    wait_us(5);
+    check(trim_rsp[Noc].applied == 0, "timeout in hold: applied trim did not reach 0");
+    power_up(D_L2, 10);
+    ctrl_write(Noc);
+    wait_us(60);
+    check(trim[Noc] < 0, "timeout in hold: loop did not restart");
+    check_errors("timeout in hold");
   endtask
 
   // EN cleared: the trim returns to 0 and no sample starts
   task automatic test_disable();
-    do_reset();
+    begin_test("disable");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 60;
     enable(Compute);
     wait_us(100);
@@ -910,7 +1155,7 @@ module shp_avs_tb;
   // Reset in the middle of a sample, then a sample right after
   task automatic test_reset_mid();
     int waited;
-    do_reset();
+    begin_test("reset mid");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 60;
     delay_max = 40;
     enable(Compute);
@@ -936,7 +1181,8 @@ module shp_avs_tb;
 
   // Random answers, delays and causes on both rails
   task automatic test_random();
-    do_reset();
+    int domains[4] = '{D_CL0 + 3, D_CL0_MEM + 6, D_L2, D_MEMCTL};
+    begin_test("random");
     for (int m = 0; m < NUM_CPMS; m++) base[m] = 20 + $urandom_range(40);
     gain = 3;
     jitter = 8;
@@ -947,26 +1193,30 @@ module shp_avs_tb;
     for (int i = 0; i < 30; i++) begin
       wait_us(10 + $urandom_range(20));
       drive(0);
-      case ($urandom_range(5))
+      case ($urandom_range(
+          5
+      ))
         0: rail_busy[$urandom_range(1)] = 1'b1;
-        1: base[$urandom_range(NUM_CPMS - 1)] = 4 + $urandom_range(60);
+        1: base[$urandom_range(NUM_CPMS-1)] = 4 + $urandom_range(60);
         2: begin
           int m;
           m = $urandom_range(NUM_CPMS - 1);
           if (!cpm_req[m]) hang[m] = $urandom_range(1);
         end
         3: cfg.rail[$urandom_range(1)].step_up = 3'(1 + $urandom_range(6));
+        4: begin
+          int d;
+          d = domains[$urandom_range(3)];
+          if (pd_state[d] == PD_NORMAL) power_down(d, 1 + $urandom_range(8));
+          else power_up(d, 1 + $urandom_range(8));
+        end
         default: ;
       endcase
       wait_us(2);
       drive(0);
       rail_busy = '0;
     end
-    for (int m = 0; m < NUM_CPMS; m++) begin
-      while (cpm_req[m]) @(posedge clk);
-      drive(0);
-      hang[m] = 1'b0;
-    end
+    for (int m = 0; m < NUM_CPMS; m++) release_hang(m);
     wait_us(60);
     check_errors("random");
   endtask
@@ -1003,14 +1253,18 @@ module shp_avs_tb;
     test_mask_timeout();
     test_drop();
     test_power_up();
+    test_hold_positive();
+    test_run_restart();
     test_freeze();
     test_vreg_timeout();
+    test_vreg_timeout_held();
     test_disable();
     test_reset_mid();
     test_random();
 
     check(crit_seen > 0, "no CRIT latency was measured");
-    $display("CRIT latency: at most %0d cycles from the ack edge to the wanted trim", crit_latency_max);
+    $display("CRIT latency: at most %0d cycles from the ack edge to the wanted trim",
+             crit_latency_max);
     report("shp_avs_tb");
     $finish;
   end
