@@ -62,6 +62,11 @@ UNIT_TBS += pdformal
 pdformal_F   := formal/power/pd_formal_sim.f
 pdformal_TOP := shp_pd_formal_sim
 
+# The AVS harness with its properties as concurrent assertions, under random answers
+UNIT_TBS += avsformal
+avsformal_F   := formal/avs/avs_formal_sim.f
+avsformal_TOP := shp_avs_formal_sim
+
 # Most unit runs take seconds of CPU and their builds minutes, so their models are compiled
 # without optimization. The clkgen run takes minutes and keeps the default. The runtime library
 # keeps the flags of VERILATOR_OPT, and so its cached objects.
@@ -72,7 +77,7 @@ clkgen_OPT_FAST   := -Os
 UNIT_PLUSARGS ?=
 
 # Unit testbenches that fail on the design as it stands; each is listed in the README's known issues.
-UNIT_KNOWN :=
+UNIT_KNOWN := avsformal
 
 # unit_verdict NAME SIM LOG STATUS: writes PASS, FAIL or KNOWN beside the log; only FAIL fails.
 unit_verdict = if grep -q '^TEST PASSED' $(3) && ! grep -q '^TEST FAILED' $(3) && [ $(4) = 0 ]; then \

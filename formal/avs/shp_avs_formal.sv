@@ -2,57 +2,62 @@
 module shp_avs_formal
   import shp_pkg::*;
 (
-    input logic                               clk_i,
-    input logic                               us_tick_i,
-    input logic                               en_i,
-    input logic                               ctrl_we_i,
-    input logic      [                   1:0] period_i,
-    input logic      [                   1:0] down_count_i,
-    input logic      [        AVS_STEP_W-1:0] step_up_i,
-    input logic      [        CPM_CODE_W-1:0] crit_i,
-    input logic      [        CPM_CODE_W-1:0] lo_i,
-    input logic      [        CPM_CODE_W-1:0] hi_i,
-    input logic      [      TRIM_LIMIT_W-1:0] max_down_i,
-    input logic      [      TRIM_LIMIT_W-1:0] max_up_i,
-    input logic      [                   1:0] cpm_mask_i,
-    input logic      [                   1:0] cpm_timeout_i,
-    input pd_state_e [                   2:0] dom_state_i,  // NOC, MEMCTL, L2
-    input logic                               mode_busy_i,
-    input logic                               hot_shutdown_i,
-    input logic                               opp_we_i,
-    input opp_idx_t                           opp_req_i,
-    input logic                               off_i,
-    input logic                               pll_lock_i,
-    input logic                               phy_powered_i,
-    input clk_src_e  [                   1:0] slice_src_i,  // NOC and MEMCTL_PHY slices
-    input logic      [                   1:0] slice_busy_i,
-    input logic      [                   1:0] slice_parked_i,
-    input logic      [                   1:0] slice_failover_i,
-    input logic                               vreg_ack_i,
-    input logic      [                   1:0] cpm_ack_i,
-    input logic      [                   1:0][CPM_CODE_W-1:0] cpm_code_i
+    input logic clk_i,
+    input logic us_tick_i,
+    input logic en_i,
+    input logic ctrl_we_i,
+    input logic [1:0] period_i,
+    input logic [1:0] down_count_i,
+    input logic [AVS_STEP_W-1:0] step_up_i,
+    input logic [CPM_CODE_W-1:0] crit_i,
+    input logic [CPM_CODE_W-1:0] lo_i,
+    input logic [CPM_CODE_W-1:0] hi_i,
+    input logic [1:0] max_down_i,
+    input logic [1:0] max_up_i,
+    input logic [1:0] cpm_mask_i,
+    input logic [1:0] cpm_timeout_i,
+    input pd_state_e [2:0] dom_state_i,  // NOC, MEMCTL, L2
+    input logic mode_busy_i,
+    input logic hot_shutdown_i,
+    input logic opp_we_i,
+    input opp_idx_t opp_req_i,
+    input logic off_i,
+    input logic pll_lock_i,
+    input logic phy_powered_i,
+    input clk_src_e [1:0] slice_src_i,  // NOC and MEMCTL_PHY slices
+    input logic [1:0] slice_busy_i,
+    input logic [1:0] slice_parked_i,
+    input logic [1:0] slice_failover_i,
+    input logic vreg_ack_i,
+    input logic [1:0] cpm_ack_i,
+    input logic [1:0][CPM_CODE_W-1:0] cpm_code_i
 );
 
   localparam int unsigned NumMon = 2;
   localparam int unsigned Rail = 1;  // loop index of NOC
-  localparam logic [VCODE_W-1:0] BaseCode = 8'd128;
+  localparam logic [VCODE_W-1:0] BaseCode = 8'd100;
+  localparam logic [VCODE_W-1:0] CodeStep = 8'd8;
 
   // Monitor and domain of each harness monitor
   localparam int unsigned MonIndex[NumMon] = '{8, 9};
   localparam int unsigned DomIndex[3] = '{D_NOC, D_MEMCTL, D_L2};
 
-  // Every entry has the same code, so the trim carried by a request code is the code minus
-  // BaseCode. Even and odd entries differ in the PLL setting, so a transition may relock.
+  // Codes and PLL rates rise with the entry. The limits are at most 3, so every trim is within
+  // -3..3, and the trim in a request code is its distance to the nearest code of the table.
   function automatic opp_entry_t [NUM_OPPS-1:0] opp_table();
     opp_entry_t [NUM_OPPS-1:0] t;
     for (int unsigned e = 0; e < NUM_OPPS; e++) begin
-      t[e]            = '0;
-      t[e].vcode      = BaseCode;
-      t[e].pll.refdiv = 6'd1;
-      t[e].pll.fbdiv  = (e % 2 == 0) ? 12'd20 : 12'd24;
+      t[e]             = '0;
+      t[e].vcode       = BaseCode + VCODE_W'(e) * CodeStep;
+      t[e].pll.refdiv  = 6'd1;
+      t[e].pll.fbdiv   = 12'(16 + e);
       t[e].pll.postdiv = 3'd1;
     end
     return t;
+  endfunction
+
+  function automatic logic negative_code(logic [VCODE_W-1:0] code);
+    return 3'(code - BaseCode) >= 3'd5;
   endfunction
 
   localparam opp_entry_t [NUM_OPPS-1:0] Table = opp_table();
@@ -87,8 +92,8 @@ module shp_avs_formal
     cfg.crit       = crit_i;
     cfg.lo         = lo_i;
     cfg.hi         = hi_i;
-    cfg.max_down   = max_down_i;
-    cfg.max_up     = max_up_i;
+    cfg.max_down   = TRIM_LIMIT_W'(max_down_i);
+    cfg.max_up     = TRIM_LIMIT_W'(max_up_i);
   end
 
   always_comb begin
@@ -107,7 +112,7 @@ module shp_avs_formal
   dom_vec_t                     powered;
 
   always_comb begin
-    slice_stat = '0;
+    slice_stat                        = '0;
     slice_stat[C_NOC].src             = slice_src_i[0];
     slice_stat[C_NOC].busy            = slice_busy_i[0];
     slice_stat[C_NOC].parked          = slice_parked_i[0];
@@ -116,29 +121,29 @@ module shp_avs_formal
     slice_stat[C_MEMCTL_PHY].busy     = slice_busy_i[1];
     slice_stat[C_MEMCTL_PHY].parked   = slice_parked_i[1];
     slice_stat[C_MEMCTL_PHY].failover = slice_failover_i[1];
-    powered           = '0;
-    powered[D_MEMCTL] = phy_powered_i;
+    powered                           = '0;
+    powered[D_MEMCTL]                 = phy_powered_i;
   end
 
   // RAIL CONTROLLER
-  logic               vreg_ack_sync;
-  logic [VCODE_W-1:0] vreg_code;
-  logic               vreg_req;
-  rail_stat_t         rail_stat;
-  trim_t              trim;
-  trim_rsp_t          trim_rsp;
+  logic                         vreg_ack_sync;
+  logic       [    VCODE_W-1:0] vreg_code;
+  logic                         vreg_req;
+  rail_stat_t                   rail_stat;
+  trim_t                        trim;
+  trim_rsp_t                    trim_rsp;
 
-  logic               unused_off;
-  logic               unused_done;
-  logic               unused_err_evt;
-  dvfs_err_t          unused_err;
-  clk_vec_t           unused_park;
-  logic               unused_sel;
-  logic               unused_pll_en;
-  pll_cfg_t           unused_pll_cfg;
-  logic               unused_pll_mask;
-  logic [METER_CNT_W-1:0] unused_pll_lo;
-  logic [METER_CNT_W-1:0] unused_pll_hi;
+  logic                         unused_off;
+  logic                         unused_done;
+  logic                         unused_err_evt;
+  dvfs_err_t                    unused_err;
+  clk_vec_t                     unused_park;
+  logic                         unused_sel;
+  logic                         unused_pll_en;
+  pll_cfg_t                     unused_pll_cfg;
+  logic                         unused_pll_mask;
+  logic       [METER_CNT_W-1:0] unused_pll_lo;
+  logic       [METER_CNT_W-1:0] unused_pll_hi;
 
   shp_sync_2ff u_ack_sync (
       .clk_i (clk_i),
@@ -197,15 +202,15 @@ module shp_avs_formal
   assign freeze = rail_stat.busy || failover_q || mode_busy_i || hot_shutdown_i;
 
   // MONITORS
-  logic                  start;
-  logic                  abort;
-  logic [CPM_CODE_W-1:0] crit;
-  logic [  NUM_CPMS-1:0] cpm_busy;
-  logic [  NUM_CPMS-1:0] cpm_valid;
+  logic                                  start;
+  logic                                  abort;
+  logic [CPM_CODE_W-1:0]                 crit;
+  logic [  NUM_CPMS-1:0]                 cpm_busy;
+  logic [  NUM_CPMS-1:0]                 cpm_valid;
   logic [  NUM_CPMS-1:0][CPM_CODE_W-1:0] cpm_code;
-  logic [  NUM_CPMS-1:0] cpm_crit;
-  logic [  NUM_CPMS-1:0] cpm_timeout;
-  logic [    NumMon-1:0] cpm_req;
+  logic [  NUM_CPMS-1:0]                 cpm_crit;
+  logic [  NUM_CPMS-1:0]                 cpm_timeout;
+  logic [    NumMon-1:0]                 cpm_req;
 
   for (genvar m = 0; m < NumMon; m++) begin : g_cpm
     shp_avs_cpm u_cpm (
@@ -281,18 +286,20 @@ module shp_avs_formal
   localparam logic [4:0] StateTrimReq = 5'd18;
 
   logic rail_idle;
+  logic rail_booted;
   logic trim_owner;
   logic step_owner;
   logic leave_idle;
   logic trim_leave;
   logic decide;
 
-  assign rail_idle  = u_rail.state_q == StateIdle;
-  assign trim_owner = u_rail.trim_step;
-  assign step_owner = u_rail.state_q inside {StateVregCode, StateVregReq};
-  assign leave_idle = rail_idle && u_rail.state_d != StateIdle;
-  assign trim_leave = leave_idle && u_rail.state_d inside {StateTrimCode, StateTrimReq};
-  assign decide     = u_loop.decide;
+  assign rail_idle   = u_rail.state_q == StateIdle;
+  assign rail_booted = u_rail.booted_q;
+  assign trim_owner  = u_rail.trim_step;
+  assign step_owner  = u_rail.state_q inside {StateVregCode, StateVregReq};
+  assign leave_idle  = rail_idle && u_rail.state_d != StateIdle;
+  assign trim_leave  = leave_idle && u_rail.state_d inside {StateTrimCode, StateTrimReq};
+  assign decide      = u_loop.decide;
 
   // ENVIRONMENT
   // Each answer follows the four-phase protocol at the port: an ack rises only after a request
@@ -303,13 +310,13 @@ module shp_avs_formal
   // controller holds its reset code, which an OFF exit would return to. For the same reason no
   // slice runs on the rail's PLL before that request, as every slice boots on the ring
   // oscillator.
-  logic              started_q = 1'b0;
-  logic              vreg_req_q = 1'b0;
-  logic              vreg_ack_q = 1'b0;
-  logic              vreg_seen_q = 1'b0;
-  logic [NumMon-1:0] cpm_req_q = '0;
-  logic [NumMon-1:0] cpm_ack_q = '0;
-  logic [NumMon-1:0] cpm_seen_q = '0;
+  logic                              started_q = 1'b0;
+  logic                              vreg_req_q = 1'b0;
+  logic                              vreg_ack_q = 1'b0;
+  logic                              vreg_seen_q = 1'b0;
+  logic [NumMon-1:0]                 cpm_req_q = '0;
+  logic [NumMon-1:0]                 cpm_ack_q = '0;
+  logic [NumMon-1:0]                 cpm_seen_q = '0;
   logic [NumMon-1:0][CPM_CODE_W-1:0] cpm_code_q = '0;
 
   always_ff @(posedge clk_i) begin
@@ -355,8 +362,8 @@ module shp_avs_formal
 
   assign owner_ok = !(trim_owner && step_owner) && (!vreg_req || trim_owner || step_owner)
                  && (!(vreg_req && vreg_req_q) || trim_owner == trim_owner_q);
-  assign code_ok  = vreg_code == vreg_code_q || (!vreg_req && !vreg_req_q && !ack_sync_q);
-  assign rise_ok  = !vreg_req || vreg_req_q || !ack_sync_q;
+  assign code_ok = vreg_code == vreg_code_q || (!vreg_req && !vreg_req_q && !ack_sync_q);
+  assign rise_ok = !vreg_req || vreg_req_q || !ack_sync_q;
 
   // NO NEGATIVE TRIM AFTER A CHANGE
   // A transition start or a power-up start of a rail domain opens a guard. The guard of a
@@ -413,11 +420,11 @@ module shp_avs_formal
       if (decide && rail_sample_q) rail_guard_q <= 1'b0;
     end
 
-    if (leave_idle) step_guard_q <= (guard_q || !trim_leave) && u_rail.booted_q;
+    if (leave_idle) step_guard_q <= (guard_q || !trim_leave) && rail_booted;
   end
 
   assign guard_q  = rail_guard_q || ((dom_guard_q & ~is_off) != '0);
-  assign guard_ok = !(vreg_req && !vreg_req_q && step_guard_q) || vreg_code >= BaseCode;
+  assign guard_ok = !(vreg_req && !vreg_req_q && step_guard_q) || !negative_code(vreg_code);
 
   // ONE STEP OUTSTANDING
   logic step_ok;
@@ -440,7 +447,7 @@ module shp_avs_formal
       assert (step_ok);
 `endif
 `ifdef REACH
-      cover (trim_owner && vreg_req && vreg_code < BaseCode);
+      cover (trim_owner && vreg_req && negative_code(vreg_code));
       cover (step_owner && vreg_req && u_rail.raise_q);
       cover (start && rail_sample_q);
       cover (trim_leave && dom_guard_q[0] && trim > 0);
