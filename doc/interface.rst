@@ -5888,6 +5888,81 @@ Ports
 shp_dvfs gains ``trim_i`` and ``trim_rsp_o`` (``NUM_AVS_RAILS`` entries,
 COMPUTE and NOC), and shp_pd_ctl gains ``trim_hold_i``.
 
+Formal checks
+-------------
+
+The harness in ``formal/avs`` builds the NOC loop with its two monitors
+(NOC and MEMCTL) and the whole NOC rail controller, with the regulator ack
+through a two-flop synchronizer as in shp_dvfs. We use the controller itself
+rather than a model of its trim interface, because the ownership property is
+about the controller, and PDR still proves it in seconds. L2 stands for the
+domains without a monitor, and every other domain stays OFF. The OPP table is
+fixed: entry e has code 100 + 8e and a PLL rate that rises with e. MAX_DOWN
+and MAX_UP are free from 0 to 3, so every trim lies within -3 and +3 and the
+trim in a request code is its distance to the nearest code of the table. The
+lock and regulator timeouts are 2 microseconds.
+
+Every other input is free: each AVS_CTRL, AVS_WIN and AVS_LIMIT field
+(PERIOD and DOWN_COUNT from 0 to 3), the control write, CPM_MASK, CPM_TIMEOUT
+(0 to 3), the states of NOC, MEMCTL and L2, mode busy, hot shutdown, OPP
+requests, system OFF, PLL lock, the status of the NOC and MEMCTL_PHY slices
+(failover included), the microsecond tick, the regulator ack and the monitor
+acks and codes. The assumptions describe the environment only:
+
+- an ack rises only after its request has been seen high since the last
+  rise, and falls only after the request was seen low; no answer has to come;
+- a monitor holds its code while its ack is high;
+- system OFF and slices on the rail's PLL come only after the boot transition
+  has requested its first code.
+
+A step's trim is read when the controller leaves idle, so the guards of
+property (b) count from the following cycle. Steps that start before the
+boot transition has ended are left out, because their code comes from reset.
+Every property is also a concurrent assertion in ``shp_avs_formal_sva``,
+which the unit testbench ``avsformal`` binds into the harness and runs for
+400,000 cycles under random answers, together with checks of the
+assumptions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Engine
+     - Result
+   * - (a) a trim step and a transition or OFF step never own the regulator
+       handshake at once, a request always has an owner and keeps it while
+       high, the code changes only while the request and the synchronized
+       ack are low, and a request rises only with the synchronized ack low
+     - PDR
+     - proved, unbounded
+   * - (b) a step that the controller starts after a transition start or
+       after a rail domain leaves OFF carries no negative trim until a sample
+       started after the transition has ended, or for the domain until it is
+       OFF again or NORMAL and, where it has a watched monitor, a sample
+       started while it was NORMAL has ended
+     - PDR
+     - fails: an answer that a monitor gave before its domain went OFF and
+       came back, all within one sample, ends the new power-up hold, and a
+       sample without that monitor then steps down
+   * - (c) no sample starts unless the wanted trim equals the applied trim
+       and the rail controller is idle
+     - PDR
+     - fails: a trim step that the controller starts in the cycle in which a
+       freeze or an EN clear begins is not counted as outstanding, and a
+       sample starts while it runs
+   * - reachability of a negative trim request, a raise, a sample after a
+       transition and a power-up, a down decision after a transition and an
+       up step while a domain powers up
+     - smtbmc cover
+     - all reached within 21 steps
+
+With the answer of the first failure excluded, (b) is proved unbounded, and
+with the wanted trim held during trim steps (c) is proved too, so each
+failure has a single cause. Property (b) follows the rule of this section for
+domains without a monitor, whose hold ends at NORMAL. A stricter form that
+waits for a sample started after such a domain is NORMAL fails at once,
+because a sample begun during its power-up may decide down.
+
 Thermal monitor (shp_therm)
 ===========================
 

@@ -808,8 +808,17 @@ the cycles in which it held, summed over every instance.
        sys_clk domains a reset asserted while a transfer is in flight and
        the first access after the reset (see Resets in traffic)
    * - ``shp_cover_dvfs`` (``shp_dvfs_rail``)
-     - a completed raise and lower of each rail, and each DVFS_ERR cause;
-       the assertion ``ErrorHasFlag_A``
+     - a completed raise and lower of each rail, each DVFS_ERR cause, a trim
+       step and an up trim step taken ahead of a waiting transition; the
+       assertion ``ErrorHasFlag_A``
+   * - ``shp_cover_avs`` (``shp_avs``)
+     - each decision of a rail loop (up, down, hold, clear of a negative
+       trim, CRIT), each cause of a freeze starting with the loop enabled
+       (rail busy, mode busy, hot shutdown, failover), a power-up hold of a
+       domain with and without a watched monitor, the stop on a regulator
+       timeout, EN cleared with a trim other than 0, each AVS_ERR cause, an
+       up or CRIT decision at MAX_UP and a down decision at -MAX_DOWN, and a
+       requested monitor whose domain leaves NORMAL
    * - ``shp_cover_clk`` (``shp_clk_switch_ctl``)
      - switches between the source classes RO, REF and PLL in both
        directions and from one PLL to another, a lingering leg cleared by
@@ -831,6 +840,12 @@ the cycles in which it held, summed over every instance.
 
 Mux source pairs are counted by class because the four PLL legs differ
 only in their clock.
+
+``shp_cover_avs`` is bound by its own file, which both the top-level
+testbench and the ``avs`` unit testbench compile, so the unit testbench
+counts its points too. Its points sum over the COMPUTE and NOC loops. The
+two trim-step points of ``shp_cover_dvfs`` come from the top-level tests
+only, because the ``dvfs`` unit testbench compiles no cover module.
 
 An OFF entry refused has no cover point. The OFF request asks for every
 domain off from the mode source, so no parent check can fail and the

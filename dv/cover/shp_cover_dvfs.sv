@@ -7,7 +7,7 @@ module shp_cover_dvfs
     input logic      clk_i,
     input logic      rst_ni,
     input rail_e     rail_i,
-    input logic      finish_i,  // a transition ends without an error
+    input logic      finish_i,      // a transition ends without an error
     input opp_idx_t  dst_i,
     input opp_idx_t  cur_i,
     input logic      err_evt_i,
