@@ -74,8 +74,6 @@ module shp_avs_loop
   logic        [TRIM_LIMIT_W-1:0]           max_down_q;
   logic        [TRIM_LIMIT_W-1:0]           max_up_q;
   logic                                     settled;
-  logic                                     step_pending_d;
-  logic                                     step_pending_q;
   logic                                     abort;
   logic                                     sample_due;
   logic                                     start;
@@ -105,6 +103,8 @@ module shp_avs_loop
   logic        [ NUM_DOMAINS-1:0]           hold_q;
   logic        [ NUM_DOMAINS-1:0]           seen_d;
   logic        [ NUM_DOMAINS-1:0]           seen_q;
+  logic        [ NUM_DOMAINS-1:0]           asked_d;  // requested by a sample since the power-up start
+  logic        [ NUM_DOMAINS-1:0]           asked_q;
   logic                                     held;
   logic                                     powerup;
   logic                                     monitored_up;
@@ -157,10 +157,18 @@ module shp_avs_loop
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       measured[d] = !watched[d] || seen_q[d];
       seen_d[d]   = seen_q[d];
+      asked_d[d]  = asked_q[d];
       if (leave_off[d]) begin
-        seen_d[d] = 1'b0;
-      end else if (decide && |(DomainCpm[d] & cpm_valid_i)) begin
-        seen_d[d] = 1'b1;
+        seen_d[d]  = 1'b0;
+        asked_d[d] = 1'b0;
+      end else begin
+        // An answer captured before the power-up start does not end the hold
+        if (decide && asked_q[d] && |(DomainCpm[d] & cpm_valid_i)) begin
+          seen_d[d] = 1'b1;
+        end
+        if (start && |(DomainCpm[d] & live_i)) begin
+          asked_d[d] = 1'b1;
+        end
       end
       hold_d[d] = hold_q[d];
       if (leave_off[d]) begin
@@ -183,7 +191,7 @@ module shp_avs_loop
   assign step_timeout = trim_rsp_i.step_end && trim_rsp_i.timeout;
   assign sample_due = (period_cnt_q >= cfg_i.period_us) || early_q;
   assign start        = !abort && ready_q[1] && !running_q && (flush_q == '0) && settled
-                      && !step_pending_q && !powerup && !crit_hit && sample_due;
+                      && !trim_rsp_i.busy && !powerup && !crit_hit && sample_due;
   assign sample_end = running_q && ((cpm_busy_i & RailCpms) == '0);
   assign decide = (flush_q == 3'd1) && !abort;
 
@@ -225,19 +233,6 @@ module shp_avs_loop
     end
   end
 
-  // A trim step counts as outstanding from a cycle in which the trims differ outside a freeze,
-  // because the idle rail controller starts its step in that cycle, until the next step end. In a
-  // freeze, equal trims also end it, because a transition applies the trim without a step end.
-  always_comb begin
-    step_pending_d = step_pending_q;
-    if (trim_rsp_i.step_end || (freeze_i && settled)) begin
-      step_pending_d = 1'b0;
-    end
-    if (!freeze_i && !settled) begin
-      step_pending_d = 1'b1;
-    end
-  end
-
   always_comb begin
     stop_d = stop_q;
     if (ctrl_we_i) begin
@@ -256,7 +251,6 @@ module shp_avs_loop
       period_cnt_q   <= '0;
       early_q        <= 1'b0;
       stop_q         <= 1'b0;
-      step_pending_q <= 1'b0;
       crit_done_q    <= 1'b0;
       crit_q         <= AVS_CRIT_RESET;
       lo_q           <= AVS_LO_RESET;
@@ -270,6 +264,7 @@ module shp_avs_loop
       normal_q       <= '1;
       hold_q         <= '0;
       seen_q         <= '0;
+      asked_q        <= '0;
     end else begin
       ready_q        <= {ready_q[0], 1'b1};
       running_q      <= running_d;
@@ -277,12 +272,12 @@ module shp_avs_loop
       period_cnt_q   <= period_cnt_d;
       early_q        <= early_d;
       stop_q         <= stop_d;
-      step_pending_q <= step_pending_d;
       crit_done_q    <= crit_done_d;
       off_q          <= is_off;
       normal_q       <= is_normal;
       hold_q         <= hold_d & RailDoms;
       seen_q         <= seen_d & RailDoms;
+      asked_q        <= asked_d & RailDoms;
       if (start) begin
         crit_q       <= cfg_i.crit;
         lo_q         <= cfg_i.lo;
@@ -435,7 +430,7 @@ module shp_avs_loop
   assign trim_o        = trim_q;
   assign stat_o.margin = margin_q;
   assign stat_o.live   = live_q;
-  assign stat_o.busy   = running_q || (flush_q != '0) || !settled || step_pending_q;
+  assign stat_o.busy   = running_q || (flush_q != '0) || !settled || trim_rsp_i.busy;
   assign stat_o.hold   = freeze_i || held || stop_q;
   assign err_evt_o     = err_q;
 
@@ -446,7 +441,7 @@ module shp_avs_loop
   assign in_bounds = (trim_wide <= max_up_wide) && (trim_wide >= min_down_wide);
 
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
-  `SHP_ASSERT(OneStepOutstanding_A, start |-> (settled && !step_pending_q), clk_i, rst_ni)
+  `SHP_ASSERT(OneStepOutstanding_A, start |-> (settled && !trim_rsp_i.busy), clk_i, rst_ni)
   `SHP_ASSERT(NoSampleFrozen_A, start |-> (cfg_i.en && !freeze_i && !stop_q), clk_i, rst_ni)
   `SHP_ASSERT(NoStartWhileRunning_A, start |-> (!running_q && flush_q == '0), clk_i, rst_ni)
   `SHP_ASSERT(TrimBounded_A, (cfg_i.en && !step_timeout && decision) |=> in_bounds, clk_i, rst_ni)

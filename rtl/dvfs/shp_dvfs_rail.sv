@@ -809,6 +809,7 @@ module shp_dvfs_rail
   assign trim_rsp_o.applied  = applied_q;
   assign trim_rsp_o.step_end = step_end_q;
   assign trim_rsp_o.timeout  = step_timeout_q;
+  assign trim_rsp_o.busy     = trim_step | ((state_q == DvfsIdle) & (state_d inside {DvfsTrimCode, DvfsTrimReq}));
 
   for (genvar p = 0; p < NumPlls; p++) begin : g_pll
     assign pll_en_o[p]   = en_q[p];

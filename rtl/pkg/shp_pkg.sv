@@ -692,6 +692,7 @@ package shp_pkg;
     trim_t applied;   // trim in the code the regulator last settled to
     logic  step_end;  // one cycle, a trim step ended (settled or timed out)
     logic  timeout;   // with step_end, the step timed out
+    logic  busy;      // a trim step runs, or starts in this cycle
   } trim_rsp_t;
 
   // Interrupt causes, bit positions in IRQ_STATUS

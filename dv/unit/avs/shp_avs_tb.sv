@@ -51,6 +51,7 @@ module shp_avs_tb;
   logic hot_shutdown;
   trim_t [NUM_AVS_RAILS-1:0] trim;
   trim_rsp_t [NUM_AVS_RAILS-1:0] trim_rsp;
+  trim_rsp_t [NUM_AVS_RAILS-1:0] trim_rsp_dut;
   logic [NUM_CPMS-1:0] cpm_req;
   logic [NUM_CPMS-1:0] cpm_ack;
   logic [NUM_CPMS-1:0][CPM_CODE_W-1:0] cpm_code;
@@ -67,7 +68,7 @@ module shp_avs_tb;
       .mode_busy_i   (mode_busy),
       .hot_shutdown_i(hot_shutdown),
       .trim_o        (trim),
-      .trim_rsp_i    (trim_rsp),
+      .trim_rsp_i    (trim_rsp_dut),
       .cpm_req_o     (cpm_req),
       .cpm_ack_i     (cpm_ack),
       .cpm_code_i    (cpm_code)
@@ -174,6 +175,15 @@ module shp_avs_tb;
           steps_started[r]++;
         end
       end
+    end
+  end
+
+  // The rail controller reports a step from the cycle in which it starts it
+  always_comb begin
+    trim_rsp_dut = trim_rsp;
+    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+      trim_rsp_dut[r].busy = stepping[r]
+                           || (!rail_busy[r] && trim[r] != trim_rsp[r].applied && !trim_rsp[r].step_end);
     end
   end
 
