@@ -5720,7 +5720,9 @@ and the new value, and raises no DVFS error. Its wanted value is not tried
 again until the loop is restarted, because shp_avs stops the loop and takes
 the applied trim as its wanted trim. A regulator timeout in a transition or
 an OFF exit also leaves the lower of the two, and the OFF entry does not
-change the applied trim. ``step_end`` is raised only for trim steps.
+change the applied trim. ``step_end`` is raised only for trim steps. ``busy``
+is high while a trim step runs and in the cycle in which the idle controller
+starts one.
 
 In the cycle in which ``step_end`` is high the controller starts neither a
 trim step nor a transition, so that the wanted trim can answer the step end
@@ -5810,12 +5812,14 @@ them as follows.
 - The period counter is held at 0 while EN is 0 or the loop is stopped, so
   the first sample after EN is set or after a restart comes PERIOD ticks
   later.
-- The rail controller reports no busy flag for a trim step, so the loop
-  counts a step as outstanding from any cycle in which the wanted and applied
-  trims differ outside a freeze (the idle controller starts its step in that
-  cycle) until the next ``step_end``. In a freeze, equal trims also end it,
-  because a transition applies the trim without a step end. A sample starts
-  only with no step outstanding and the two trims equal.
+- A sample starts only while the wanted and applied trims are equal and the
+  rail controller reports no trim step (``trim_rsp.busy``, which is high from
+  the cycle in which the idle controller starts a step until it ends). A step
+  started in the cycle a freeze began therefore still holds the next sample
+  back, although the freeze has made the two trims equal again.
+- A power-up hold ends only on an answer to a request made after the
+  power-up start. An answer that a monitor gave before its domain was
+  powered down and up again, in a sample still running, does not count.
 - No sample starts in the first two cycles after a reset, while the ack
   synchronizers fill, because a monitor can still hold the ack of a request
   that the reset withdrew.
