@@ -5945,27 +5945,22 @@ assumptions.
        OFF again or NORMAL and, where it has a watched monitor, a sample
        started while it was NORMAL has ended
      - PDR
-     - fails: an answer that a monitor gave before its domain went OFF and
-       came back, all within one sample, ends the new power-up hold, and a
-       sample without that monitor then steps down
+     - proved, unbounded
    * - (c) no sample starts unless the wanted trim equals the applied trim
        and the rail controller is idle
      - PDR
-     - fails: a trim step that the controller starts in the cycle in which a
-       freeze or an EN clear begins is not counted as outstanding, and a
-       sample starts while it runs
+     - proved, unbounded
    * - reachability of a negative trim request, a raise, a sample after a
        transition and a power-up, a down decision after a transition and an
        up step while a domain powers up
      - smtbmc cover
      - all reached within 21 steps
 
-With the answer of the first failure excluded, (b) is proved unbounded, and
-with the wanted trim held during trim steps (c) is proved too, so each
-failure has a single cause. Property (b) follows the rule of this section for
-domains without a monitor, whose hold ends at NORMAL. A stricter form that
-waits for a sample started after such a domain is NORMAL fails at once,
-because a sample begun during its power-up may decide down.
+The four jobs take about 110 CPU seconds, most of it the PDR run of (b).
+Property (b) follows the rule of this section for domains without a monitor,
+whose hold ends at NORMAL. A stricter form that waits for a sample started
+after such a domain is NORMAL fails, because a sample begun during its
+power-up may end after it and decide down.
 
 Thermal monitor (shp_therm)
 ===========================
