@@ -276,9 +276,9 @@ module shp_avs_formal
   );
 
   // CONTROLLER STATE
-  // The state machine of the rail controller is read by name. A trim step owns the regulator in
-  // the two trim states, and a transition or OFF step in the two regulator states.
-  // Encodings of the controller's states, in the order of its enum
+  // The controller's state is read by name and compared with the encodings of its enum, in the
+  // enum's order. A trim step owns the regulator in the two trim states, and a transition or OFF
+  // step in the two regulator states.
   localparam logic [4:0] StateIdle = 5'd0;
   localparam logic [4:0] StateVregCode = 5'd2;
   localparam logic [4:0] StateVregReq = 5'd3;
