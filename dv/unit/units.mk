@@ -77,7 +77,7 @@ clkgen_OPT_FAST   := -Os
 UNIT_PLUSARGS ?=
 
 # Unit testbenches that fail on the design as it stands; each is listed in the README's known issues.
-UNIT_KNOWN := avsformal
+UNIT_KNOWN :=
 
 # unit_verdict NAME SIM LOG STATUS: writes PASS, FAIL or KNOWN beside the log; only FAIL fails.
 unit_verdict = if grep -q '^TEST PASSED' $(3) && ! grep -q '^TEST FAILED' $(3) && [ $(4) = 0 ]; then \

@@ -845,7 +845,8 @@ module shp_dvfs_rail
   assign same_clock = pll_en_o[active_pll] && pll_cfg_o[active_pll] == entry_q.pll;
 
   // A negative trim that a trim step carries was measured by the monitors at the running clock,
-  // so it lowers the need of that clock until the clock changes. A trim step also takes a lower
+  // so it lowers the need of that clock until the clock changes. A step up keeps the lower need
+  // until it ends, because a timed-out step leaves the lower applied trim. A trim step also takes a lower
   // code that firmware wrote into the running entry, as a transition on the same clock does.
   trim_t               measured_trim_q;
   logic  [VCODE_W-1:0] need_code;
@@ -898,7 +899,8 @@ module shp_dvfs_rail
       else if (trim_start && table_i[cur_q].vcode < run_code_q) run_code_q <= table_i[cur_q].vcode;
 
       if (freq_switch || move_back || state_q == DvfsOffPll) measured_trim_q <= '0;
-      else if (trim_start) measured_trim_q <= wanted[TRIM_W-1] ? wanted : '0;
+      else if (trim_start && wanted[TRIM_W-1] && wanted < measured_trim_q) measured_trim_q <= wanted;
+      else if (trim_rsp_o.step_end) measured_trim_q <= applied_q[TRIM_W-1] ? applied_q : '0;
 
       if (trim_start) after_step_q <= 1'b0;
       else if ($rose(vreg_req_o) && !trim_step) after_step_q <= 1'b1;
