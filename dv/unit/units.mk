@@ -64,6 +64,11 @@ pdformal_TOP := shp_pd_formal_sim
 UNIT_OPT_FAST     ?= -O0
 clkgen_OPT_FAST   := -Os
 
+# The clkgen model is split as the top-level one is, one generated file per compile and the
+# evaluation functions cut at 2000 statements. Its optimized compile costs a fifth less CPU that
+# way, and its run is no slower.
+clkgen_SPLIT      := --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
+
 # Plusargs of every unit run, for example +STOP_AT_FIRST_FAIL to end a run at its first failed check
 UNIT_PLUSARGS ?=
 
@@ -91,7 +96,7 @@ test-unit-$(1)-sim:
 
 test-unit-$(1)-verilator:
 	@mkdir -p $(BUILD)/unit/$(1)
-	$(VERILATOR_UNIT) -MAKEFLAGS OPT_FAST=$(or $($(1)_OPT_FAST),$(UNIT_OPT_FAST)) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $(BUILD)/unit/$(1)/obj > $(BUILD)/unit/$(1)/verilator-build.log 2>&1 \
+	$(VERILATOR_UNIT) -MAKEFLAGS OPT_FAST=$(or $($(1)_OPT_FAST),$(UNIT_OPT_FAST)) $($(1)_SPLIT) --top-module $($(1)_TOP) -f $($(1)_F) -Mdir $(BUILD)/unit/$(1)/obj > $(BUILD)/unit/$(1)/verilator-build.log 2>&1 \
 	  || { echo FAIL > $(BUILD)/unit/$(1)/verilator.verdict; tail -n 30 $(BUILD)/unit/$(1)/verilator-build.log; exit 1; }
 	@mkdir -p $(COVERAGE_DIR)/unit; rm -f $(COVERAGE_DIR)/unit/$(1).dat
 	$(BUILD)/unit/$(1)/obj/V$($(1)_TOP) +verilator+seed+$(SEED) \
