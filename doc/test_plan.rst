@@ -535,15 +535,18 @@ clock frequencies with the model's prediction.
    * - ``rob_meter_window_too_long``
      - MON_WINDOW above the longest window of meters 0, 4, 5, 8 and 12 and
        settings of an enabled meter are refused; the longest window counts
-       MGMT_CPU within two edges of the model; a window ten times longer
-       than its limits fails the meter and MGMT_CPU over
+       MGMT_CPU within two edges of the model, and two such windows in a
+       row leave CLK_FAIL clear; a window of 320 reference cycles (ten times
+       the floor) under limits for 32 fails the meter and MGMT_CPU over
    * - ``rob_meter_saturated``
      - a 500 MHz clock over the longest window reads 0xFFFF and fails its
        meter even under HI 0xFFFF; the clear returns the slice
    * - ``rob_meter_lost_failover``
-     - PLL2 stops under its meter: CLK_FAIL, MON_COUNT.LOST, the interrupt,
-       NOC and L2 on the RO with FAILOVER_DIV, held after the PLL resumes
-       and released by the clear
+     - no CLK_FAIL over two judged windows of the running PLL2 (the fewest
+       in which an out-of-range count fails); PLL2 stops under its meter:
+       CLK_FAIL, MON_COUNT.LOST, the interrupt, NOC and L2 on the RO with
+       FAILOVER_DIV, held over two windows after the PLL resumes and
+       released by the clear
    * - ``rob_lpi_timeout``
      - a device that holds its quiesce past LPI_TIMEOUT raises LPI_ERR and
        the interrupt no sooner than LPI_TIMEOUT - 1 microseconds; QREQn

@@ -374,7 +374,8 @@ task automatic test_rob_pll3_stop_sys();
   void'(rb_model.mon_limit_write(5, 32'hFFFF_0000));
   reg_write(REG_CLKMON_EN, 32'h30);
   void'(rb_model.clkmon_en_write(32'h30));
-  #(3 * Window * 10ns);
+  // Two judged windows, the fewest in which an out-of-range count can fail
+  #((2 * Window + 100) * 10ns);
   check(irq === 1'b0, "CLK_FAIL raised while PLL3 runs");
 
   bound           = shp_ref_clock::sys_source_loss(SRC_PLL3, ck_env).bound;
@@ -663,8 +664,9 @@ task automatic test_rob_meter_window_too_long();
   robust_steps::check_reg(REG_CLK_FAIL, 32'(rb_model.clk_fail), 32'h3FFF, "MGMT_CPU in range");
   robust_steps::rb_enable_meters(32'h0);
 
-  // A legal window ten times longer than its limits expect is out of range
-  window = longest / 10;
+  // A legal window ten times longer than its limits expect is out of range. Ten times the
+  // window floor is enough for that, and it fails within a few microseconds.
+  window = 10 * shp_ref_clock::METER_WINDOW_FLOOR;
   robust_steps::rb_window_write(12, window);
   robust_steps::rb_limit_write(12, ck_limits(mhz, window / 10));
   robust_steps::rb_enable_meters(32'h1000);
@@ -728,7 +730,8 @@ task automatic test_rob_meter_lost_failover();
   robust_steps::clear_flags(IRQ_CLK_FAIL);
   reg_write(REG_CLK_FAIL, 32'h3FFF);
   robust_steps::rb_enable_meters(32'h8);
-  #(4 * Window * 10ns);
+  // Two judged windows, the fewest in which an out-of-range count can fail
+  #((2 * Window + 100) * 10ns);
   check(irq === 1'b0, "CLK_FAIL raised while PLL2 runs");
   robust_steps::check_reg(REG_CLK_FAIL, 32'(rb_model.clk_fail), 32'h3FFF, "PLL2 running");
 
@@ -747,8 +750,9 @@ task automatic test_rob_meter_lost_failover();
   robust_steps::check_slice(C_NOC, "NOC failed over");
 
   // Held while the PLL runs again, released by the clear
+  // A whole window of the running PLL has been judged good by now
   ck_pll_resume(2);
-  #(3 * Window * 10ns);
+  #((2 * Window + 100) * 10ns);
   robust_steps::check_slice(C_L2, "L2 still failed over after the resume");
   robust_steps::rb_enable_meters(32'h0);
   reg_write(REG_CLK_FAIL, 32'h8);
