@@ -65,7 +65,7 @@ UNIT_OPT_FAST     ?= -O0
 clkgen_OPT_FAST   := -Os
 
 # The clkgen model is split as the top-level one is, one generated file per compile and the
-# evaluation functions cut at 2000 statements. Its optimized compile costs a fifth less CPU that
+# evaluation functions cut at 2000 statements. Its optimized compile costs about 14% less CPU that
 # way, and its run is no slower.
 clkgen_SPLIT      := --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
 
