@@ -749,8 +749,8 @@ task automatic test_rob_meter_lost_failover();
   robust_steps::check_slice(C_L2, "L2 failed over");
   robust_steps::check_slice(C_NOC, "NOC failed over");
 
-  // Held while the PLL runs again, released by the clear
-  // A whole window of the running PLL has been judged good by now
+  // Held while the PLL runs again, over two windows of which the second is whole and judged
+  // good, then released by the clear
   ck_pll_resume(2);
   #((2 * Window + 100) * 10ns);
   robust_steps::check_slice(C_L2, "L2 still failed over after the resume");
