@@ -101,7 +101,8 @@ test-sim-side: test-top-sim test-top-sim-start test-unit
 
 # Every list in the simulator as well, and the random runs at their full length, outside CI
 test-full:
-	$(MAKE) --no-print-directory test SIM_LISTS='$(TEST_LISTS)' RN_OPS=$(RN_OPS_FULL)
+	$(MAKE) --no-print-directory test SIM_LISTS='$(TEST_LISTS)' RN_OPS=$(RN_OPS_FULL) \
+	  RANDOM_START_SEEDS_VERILATOR='1 2 3 4' RANDOM_START_SEEDS_SIM='1 2 3 4'
 
 VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
                    $(VERILATOR_COV) $(VERILATOR_OPT) $(SHP_ROOT)/dv/tb/shp_tb.vlt
@@ -135,25 +136,29 @@ test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 	  +RN_OPS=$(RN_OPS) +verilator+coverage+file+$(COVERAGE_DIR)/verilator/{test}_seed{seed}.dat
 
 # RANDOM START
-# A named set of tests, each from a random start state on four seeds in both
-# simulators: the boot, reset and register tests, one test per unit path and
-# the random mix. Each run's seed also draws its start state.
+# A named set of tests, each from a random start state that its seed draws: the boot, reset and
+# register tests, one test per unit path and the random mix. Each simulator draws its own start
+# state from a seed, so CI runs seeds 1 and 2 under Verilator and 3 and 4 in the simulator, and
+# make test-full runs all four in both.
 RANDOM_START       := random_mix boot_blank clock_boot_ro32 reg_reset_values rst_por rst_sw_warm \
                       pd_cl3_down_up dvfs_compute_raise clock_noc_pll2_div3
-RANDOM_START_SEEDS := 1 2 3 4
-RANDOM_START_RUNS  := $(foreach t,$(RANDOM_START),$(foreach s,$(RANDOM_START_SEEDS),'$(t) seed=$(s)'))
+RANDOM_START_SEEDS_VERILATOR ?= 1 2
+RANDOM_START_SEEDS_SIM       ?= 3 4
+start_runs = $(foreach t,$(RANDOM_START),$(foreach s,$(1),'$(t) seed=$(s)'))
+RANDOM_START_RUNS_VERILATOR := $(call start_runs,$(RANDOM_START_SEEDS_VERILATOR))
+RANDOM_START_RUNS_SIM       := $(call start_runs,$(RANDOM_START_SEEDS_SIM))
 
 test-top-random-start: test-top-sim-start test-top-verilator-start
 
 test-top-sim-start: TWO_STATE_SEED = {seed}
 test-top-sim-start:
-	python3 dv/run_tests.py --label sim-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
+	python3 dv/run_tests.py --label sim-random-start --tests $(RANDOM_START_RUNS_SIM) --known $(KNOWN) \
 	  --cpu-table $(CPU_SIM) --logs $(BUILD)/top-sim-random-start --jobs $(JOBS) -- $(call sim_run,$(RTL_F) $(TB_F),shp_tb) \
 	  +RN_OPS=$(RN_OPS)
 
 test-top-verilator-start: $(BUILD)/top-verilator/Vshp_tb
 	@rm -rf $(COVERAGE_DIR)/verilator-random-start; mkdir -p $(COVERAGE_DIR)/verilator-random-start
-	python3 dv/run_tests.py --label verilator-random-start --tests $(RANDOM_START_RUNS) --known $(KNOWN) \
+	python3 dv/run_tests.py --label verilator-random-start --tests $(RANDOM_START_RUNS_VERILATOR) --known $(KNOWN) \
 	  --cpu-table $(CPU_VERILATOR) --logs $(BUILD)/top-verilator/random-start --jobs $(JOBS) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+rand+reset+2 +verilator+seed+{seed} \
 	  +verilator+error+limit+1000 +TEST={test} +RN_OPS=$(RN_OPS) \
@@ -166,7 +171,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 coverage:
 	python3 scripts/coverage.py --data $(COVERAGE_DIR) --lists $(VERILATOR_LISTS) \
-	  --random-start $(RANDOM_START_RUNS) --units $(UNIT_TBS) --seed $(SEED) --known $(KNOWN) \
+	  --random-start $(RANDOM_START_RUNS_VERILATOR) --units $(UNIT_TBS) --seed $(SEED) --known $(KNOWN) \
 	  --known-units $(UNIT_KNOWN) --filelist $(RTL_F) \
 	  --cover-dir dv/cover --exclusions dv/cover/exclusions.txt --known-unhit dv/cover/known_unhit.txt \
 	  --merge $(VERILATOR_COVERAGE) --out $(COVERAGE_DIR)/merged.dat
