@@ -6,7 +6,8 @@ module shp_tb_vreg_model #(
 ) (
   input  logic [7:0] code_i,
   input  logic       req_i,
-  output logic       ack_o
+  output logic       ack_o,
+  output logic [7:0] level_o  // code of the present output voltage
 );
 
   localparam int RELEASE_NS = 5;
@@ -30,6 +31,14 @@ module shp_tb_vreg_model #(
   initial begin
     ack_o        = 1'b0;
     applied_code = '0;
+    level_o      = '0;
+  end
+
+  // OUTPUT LEVEL
+  // While a step is in flight the output may sit anywhere between the two codes, so the lower
+  // one is reported until an acknowledge. A step withdrawn without one keeps the lower code.
+  always @(posedge req_i) begin
+    if (code_i < level_o) level_o = code_i;
   end
 
   // HANDSHAKE
@@ -54,6 +63,7 @@ module shp_tb_vreg_model #(
     #(settle_ns);
     if (req_i === 1'b1 && !no_ack && seq == request_seq) begin
       applied_code = code_i;
+      level_o      = code_i;
       ack_o        = 1'b1;
       ack_time     = $realtime;
       ack_count++;

@@ -76,6 +76,9 @@ module shp_tb;
   logic                                  ro_en;
   logic [RO_TRIM_W-1:0]                  ro_trim;
   logic                                  irq;
+  logic [NUM_CPMS-1:0]                   cpm_req;
+  logic [NUM_CPMS-1:0]                   cpm_ack;
+  logic [NUM_CPMS-1:0][CPM_CODE_W-1:0]   cpm_code;
 
   // The chip returns SYS through its clock tree
   assign sys_clk = gen_clk[C_SYS];
@@ -136,7 +139,10 @@ module shp_tb;
     .otp_err_i        (otp_err),
     .ro_en_o          (ro_en),
     .ro_trim_o        (ro_trim),
-    .irq_o            (irq)
+    .irq_o            (irq),
+    .cpm_req_o        (cpm_req),
+    .cpm_ack_i        (cpm_ack),
+    .cpm_code_i       (cpm_code)
   );
 
   // POWER-ON RESET
@@ -185,13 +191,16 @@ module shp_tb;
     always @(u_pll.cfg_change_errors) source_model_errors[p] = u_pll.cfg_change_errors;
   end
 
+  logic [NUM_RAILS-1:0][VCODE_W-1:0] vreg_level;
+
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_vreg
     shp_tb_vreg_model #(
       .Index (r)
     ) u_vreg (
-      .code_i (vreg_code[r]),
-      .req_i  (vreg_req[r]),
-      .ack_o  (vreg_ack[r])
+      .code_i  (vreg_code[r]),
+      .req_i   (vreg_req[r]),
+      .ack_o   (vreg_ack[r]),
+      .level_o (vreg_level[r])
     );
     always @(u_vreg.protocol_errors) begin
       source_model_errors[NUM_PLLS + r] = u_vreg.protocol_errors;
@@ -217,6 +226,113 @@ module shp_tb;
       .min_pulse_i (clk_min_pulse[c])
     );
   end
+
+  // CRITICAL-PATH MONITORS
+  // The COMPUTE monitors run on the pair's active PLL. The tracking follows the ping-pong: a PLL
+  // enabled alone becomes the active one, and the active one that is disabled while the other
+  // runs hands over to it.
+  bit                  compute_active = 1'b0;
+  logic                cpm_compute_clk;
+  int                  avs_offset[NUM_CPMS] = '{default: 0};
+  int unsigned         avs_offset_version = 0;
+  bit                  cpm_forced[NUM_CPMS] = '{default: 1'b0};
+  logic [7:0]          cpm_forced_code[NUM_CPMS] = '{default: '0};
+  bit                  cpm_hung[NUM_CPMS] = '{default: 1'b0};
+  int unsigned         cpm_delay_min[NUM_CPMS] = '{default: 2};
+  int unsigned         cpm_delay_max[NUM_CPMS] = '{default: 6};
+  logic [7:0]          cpm_margin[NUM_CPMS];
+  int                  die_code;
+
+  always @(posedge pll_en[0]) if (pll_en[1] !== 1'b1) compute_active = 1'b0;
+  always @(posedge pll_en[1]) if (pll_en[0] !== 1'b1) compute_active = 1'b1;
+  always @(negedge pll_en[0]) if (!compute_active && pll_en[1] === 1'b1) compute_active = 1'b1;
+  always @(negedge pll_en[1]) if (compute_active && pll_en[0] === 1'b1) compute_active = 1'b0;
+
+  assign cpm_compute_clk = compute_active ? pll_clk[1] : pll_clk[0];
+
+  function automatic real pll_run_mhz(int p);
+    if (pll_en[p] !== 1'b1) return 0.0;
+    return shp_ref_clock::pll_mhz(pll_cfg[p]);
+  endfunction
+
+  // Fastest PLL running on a trimmed rail
+  function automatic real rail_pll_mhz(int r);
+    real a;
+    real b;
+    if (r != RAIL_COMPUTE) return pll_run_mhz(2);
+    a = pll_run_mhz(0);
+    b = pll_run_mhz(1);
+    return a > b ? a : b;
+  endfunction
+
+  // Monitor standing for a domain's critical path: its own, its cluster's for a cluster memory,
+  // and the NOC monitor for L2 and DMA
+  function automatic int cpm_of_domain(int d);
+    if (d >= D_CL0 && d < D_CL0 + NUM_CLUSTERS) return d - D_CL0;
+    if (d >= D_CL0_MEM && d < D_CL0_MEM + NUM_CLUSTERS) return d - D_CL0_MEM;
+    if (d == D_NOC || d == D_L2 || d == D_DMA) return NUM_CLUSTERS;
+    if (d == D_MEMCTL) return NUM_CLUSTERS + 1;
+    return -1;
+  endfunction
+
+  always_comb begin
+    die_code = 0;
+    for (int s = 0; s < NUM_SENSORS; s++) if (int'(tsens_code[s]) > die_code) die_code = int'(tsens_code[s]);
+  end
+
+  always @(vreg_level or pll_en or pll_cfg or die_code or compute_active or avs_offset_version) begin
+    for (int m = 0; m < NUM_CPMS; m++) begin
+      real mhz;
+      int  r;
+      r   = int'(cpm_rail(m));
+      mhz = r == RAIL_COMPUTE ? pll_run_mhz(compute_active ? 1 : 0) : pll_run_mhz(2);
+      cpm_margin[m] = cpm_code_of(int'(vreg_level[r]), mhz, avs_offset[m], die_code);
+    end
+  end
+
+  for (genvar m = 0; m < NUM_CPMS; m++) begin : g_cpm
+    localparam int Domain = cpm_domain(m);
+    shp_tb_cpm_model #(
+      .Index (m)
+    ) u_cpm (
+      .clk_i         (m < NUM_CLUSTERS ? cpm_compute_clk : pll_clk[2]),
+      .powered_i     (sw_main_ack[Domain]),
+      .iso_en_i      (iso_en[Domain]),
+      .req_i         (cpm_req[m]),
+      .margin_i      (cpm_margin[m]),
+      .hang_i        (cpm_hung[m]),
+      .forced_i      (cpm_forced[m]),
+      .forced_code_i (cpm_forced_code[m]),
+      .delay_min_i   (cpm_delay_min[m]),
+      .delay_max_i   (cpm_delay_max[m]),
+      .ack_o         (cpm_ack[m]),
+      .code_o        (cpm_code[m])
+    );
+  end
+
+  // MONITOR CONTROL FOR TESTS
+  function automatic void cpm_set_code(int m, int code);
+    cpm_forced_code[m] = 8'(code);
+    cpm_forced[m]      = 1'b1;
+  endfunction
+
+  function automatic void cpm_release_code(int m);
+    cpm_forced[m] = 1'b0;
+  endfunction
+
+  function automatic void cpm_hang(int m, bit on);
+    cpm_hung[m] = on;
+  endfunction
+
+  function automatic void cpm_set_delay(int m, int min_cycles, int max_cycles);
+    cpm_delay_min[m] = min_cycles;
+    cpm_delay_max[m] = max_cycles < min_cycles ? min_cycles : max_cycles;
+  endfunction
+
+  function automatic void avs_set_offset(int m, int taps);
+    avs_offset[m] = taps;
+    avs_offset_version++;
+  endfunction
 
   // POWER-SIDE MODELS
   shp_tb_apb_master u_apb (
@@ -291,6 +407,55 @@ module shp_tb;
     for (int r = 0; r < NUM_RESETS; r++) begin
       if (rst_n[r] !== 1'b1) dom_rst_released[rst_domain(r)] = 1'b0;
     end
+  end
+
+  // AVS VOLTAGE CHECKER
+  // A trimmed rail must carry the fastest PLL running on it for the slowest domain out of reset
+  // on it, at the present die temperature. Slices on the RO or the reference are not scaled with
+  // the rail and are left out.
+  bit          avs_check_on = 1'b1;
+  bit          avs_check_failing[NUM_AVS_RAILS] = '{default: 1'b0};
+  int unsigned avs_check_fires = 0;
+  int          avs_worst_slack[NUM_AVS_RAILS] = '{default: 1000};
+
+  function automatic void avs_check_enable(bit on);
+    avs_check_on = on;
+  endfunction
+
+  function automatic void avs_check_rails();
+    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+      real mhz;
+      int  offset;
+      int  slack;
+      bit  any;
+      mhz = rail_pll_mhz(r);
+      any = 1'b0;
+      offset = 0;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        int m;
+        m = cpm_of_domain(d);
+        if (m < 0 || int'(cpm_rail(m)) != r || !dom_rst_released[d] || iso_en[d] !== 1'b0) continue;
+        if (!any || avs_offset[m] < offset) offset = avs_offset[m];
+        any = 1'b1;
+      end
+      if (!avs_check_on || !models_armed || mhz == 0.0 || !any) begin
+        avs_check_failing[r] = 1'b0;
+        continue;
+      end
+      slack = path_slack_taps(int'(vreg_level[r]), mhz, offset, die_code);
+      if (slack < avs_worst_slack[r]) avs_worst_slack[r] = slack;
+      if (slack < 0 && !avs_check_failing[r]) begin
+        avs_check_fires++;
+        fail($sformatf("rail %0d too slow for %0.1f MHz: code %0d, slowest offset %0d, sensor 'h%03h, slack %0d taps",
+                       r, mhz, vreg_level[r], offset, die_code, slack));
+      end
+      avs_check_failing[r] = slack < 0;
+    end
+  endfunction
+
+  always @(vreg_level or pll_en or pll_cfg or die_code or dom_rst_released or iso_en or avs_offset_version
+           or avs_check_on or models_armed) begin
+    avs_check_rails();
   end
 
   // RETENTION MODEL
@@ -629,6 +794,27 @@ module shp_tb;
   // RANDOM TESTS
   `include "shp_tests_random.svh"
 
+  // ADAPTIVE VOLTAGE SCALING
+  shp_ref_avs_sb u_ref_avs (
+    .sys_clk_i   (sys_clk),
+    .cpm_req_i   (cpm_req),
+    .cpm_ack_i   (cpm_ack),
+    .cpm_code_i  (cpm_code),
+    .vreg_req_i  (vreg_req),
+    .vreg_code_i (vreg_code),
+    .vreg_ack_i  (vreg_ack),
+    .psel_i      (psel),
+    .penable_i   (penable),
+    .pwrite_i    (pwrite),
+    .paddr_i     (paddr),
+    .pwdata_i    (pwdata),
+    .pready_i    (pready),
+    .pslverr_i   (pslverr)
+  );
+
+  `include "shp_tests_avs.svh"
+  `include "shp_tests_avs_rules.svh"
+
   // DISPATCH
   initial begin
     bit known;
@@ -658,6 +844,8 @@ module shp_tb;
     if (!known) run_gate_test(test_name, known);
     if (!known) run_reset_test(test_name, known);
     if (!known) run_corner_test(test_name, known);
+    if (!known) run_avs_test(test_name, known);
+    if (!known) run_avs_rules_test(test_name, known);
     if (!known) fail($sformatf("unknown test %s", test_name));
     tb_steps::report();
   end

@@ -241,4 +241,37 @@ package shp_tb_pkg;
     endcase
   endfunction
 
+  // CRITICAL-PATH SILICON MODEL
+  // The voltage a rail frequency needs rises linearly with the frequency and the die temperature
+  // and falls with the part's speed. The OPP table's codes (500 mV plus 0.5 mV per MHz) cover the
+  // slowest part at the hottest die with CPM_GUARD_TAPS to spare. One tap is one millivolt.
+  localparam int CPM_GUARD_TAPS   = 24;
+  localparam int CPM_HOT_CODE     = 'hC00;  // sensor code of the hottest die the table covers
+  localparam int CPM_CODES_PER_MV = 256;    // sensor codes per millivolt of need below it
+
+  function automatic int vreg_mv(int code);
+    return 400 + 5 * code;
+  endfunction
+
+  function automatic int nominal_mv(real mhz);
+    return 500 + int'($floor(mhz / 2.0));
+  endfunction
+
+  function automatic int cool_taps(int sensor_code);
+    return sensor_code >= CPM_HOT_CODE ? 0 : (CPM_HOT_CODE - sensor_code) / CPM_CODES_PER_MV;
+  endfunction
+
+  // Slack of the critical path in taps, negative when it fails
+  function automatic int path_slack_taps(int code, real mhz, int offset_taps, int sensor_code);
+    return CPM_GUARD_TAPS + vreg_mv(code) - nominal_mv(mhz) + offset_taps + cool_taps(sensor_code);
+  endfunction
+
+  function automatic logic [7:0] cpm_code_of(int code, real mhz, int offset_taps, int sensor_code);
+    int taps;
+    taps = path_slack_taps(code, mhz, offset_taps, sensor_code);
+    if (taps < 0) return 8'd0;
+    if (taps > 255) return 8'd255;
+    return 8'(taps);
+  endfunction
+
 endpackage
