@@ -414,6 +414,7 @@ module shp_tb;
   // on it, at the present die temperature. Slices on the RO or the reference are not scaled with
   // the rail and are left out.
   bit          avs_check_on = 1'b1;
+  bit          avs_check_count_only = 1'b0;  // a negative control counts the checker's fires
   bit          avs_check_failing[NUM_AVS_RAILS] = '{default: 1'b0};
   int unsigned avs_check_fires = 0;
   int          avs_worst_slack[NUM_AVS_RAILS] = '{default: 1000};
@@ -446,7 +447,7 @@ module shp_tb;
       if (slack < avs_worst_slack[r]) avs_worst_slack[r] = slack;
       if (slack < 0 && !avs_check_failing[r]) begin
         avs_check_fires++;
-        fail($sformatf("rail %0d too slow for %0.1f MHz: code %0d, slowest offset %0d, sensor 'h%03h, slack %0d taps",
+        if (!avs_check_count_only) fail($sformatf("rail %0d too slow for %0.1f MHz: code %0d, slowest offset %0d, sensor 'h%03h, slack %0d taps",
                        r, mhz, vreg_level[r], offset, die_code, slack));
       end
       avs_check_failing[r] = slack < 0;

@@ -242,19 +242,27 @@ package shp_tb_pkg;
   endfunction
 
   // CRITICAL-PATH SILICON MODEL
-  // The voltage a rail frequency needs rises linearly with the frequency and the die temperature
-  // and falls with the part's speed. The OPP table's codes (500 mV plus 0.5 mV per MHz) cover the
-  // slowest part at the hottest die with CPM_GUARD_TAPS to spare. One tap is one millivolt.
-  localparam int CPM_GUARD_TAPS   = 24;
-  localparam int CPM_HOT_CODE     = 'hC00;  // sensor code of the hottest die the table covers
-  localparam int CPM_CODES_PER_MV = 256;    // sensor codes per millivolt of need below it
+  // The voltage a path needs rises linearly with the frequency, a little faster than the OPP
+  // table's codes (500 mV plus 0.5 mV per MHz), and falls with the part's speed and as the die
+  // cools. The table covers the slowest part at the hottest die with CPM_GUARD_TAPS to spare at
+  // 100 MHz and none at 450 MHz, so a trim measured at a low OPP can be too low at a high one.
+  // One tap is one millivolt.
+  localparam int  CPM_GUARD_TAPS   = 24;
+  localparam real CPM_GUARD_LOW    = 100.0;  // MHz
+  localparam real CPM_GUARD_HIGH   = 450.0;
+  localparam int  CPM_HOT_CODE     = 'hC00;  // sensor code of the hottest die the table covers
+  localparam int  CPM_CODES_PER_MV = 256;    // sensor codes per millivolt of need below it
 
   function automatic int vreg_mv(int code);
     return 400 + 5 * code;
   endfunction
 
-  function automatic int nominal_mv(real mhz);
-    return 500 + int'($floor(mhz / 2.0));
+  function automatic real nominal_mv(real mhz);
+    return 500.0 + mhz / 2.0;
+  endfunction
+
+  function automatic real guard_mv(real mhz);
+    return real'(CPM_GUARD_TAPS) * (CPM_GUARD_HIGH - mhz) / (CPM_GUARD_HIGH - CPM_GUARD_LOW);
   endfunction
 
   function automatic int cool_taps(int sensor_code);
@@ -263,7 +271,9 @@ package shp_tb_pkg;
 
   // Slack of the critical path in taps, negative when it fails
   function automatic int path_slack_taps(int code, real mhz, int offset_taps, int sensor_code);
-    return CPM_GUARD_TAPS + vreg_mv(code) - nominal_mv(mhz) + offset_taps + cool_taps(sensor_code);
+    real slack;
+    slack = real'(vreg_mv(code)) - nominal_mv(mhz) + guard_mv(mhz);
+    return int'($floor(slack + 0.001)) + offset_taps + cool_taps(sensor_code);
   endfunction
 
   function automatic logic [7:0] cpm_code_of(int code, real mhz, int offset_taps, int sensor_code);

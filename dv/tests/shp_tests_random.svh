@@ -8,6 +8,7 @@ bit          rn_crit;             // sensor ramps may reach crit
 bit          rn_slow;             // some pin latencies run past their timeouts
 int unsigned rn_overlap_percent;  // power requests that overtake the one before
 int unsigned rn_check_every;
+bit          rn_avs = 1'b0;       // both AVS loops run, enabled again after every cold boot
 
 // Expected ordered events of each domain since the last comparison
 shp_ref_model::event_list_t rn_expected[NUM_DOMAINS];
@@ -161,6 +162,7 @@ class random_steps;
                                 6'd0, 2'd1, 8'd0}, 32'h1F_0300, "boot list rejected");
     end
     rn_moving = '0;
+    if (rn_avs) avs_random_enable();
     rn_settle("boot");
   endtask
 
@@ -365,7 +367,9 @@ class random_steps;
     rn_check_reg(REG_LPI_ERR, 32'(rn_model.lpi_err), 32'hFF_FFFF, what);
     rn_check_reg(REG_LPI_FORCED, 32'(rn_model.lpi_forced), 32'hFF_FFFF, what);
     for (int r = 0; r < NUM_RAILS; r++) begin
-      if (rn_model.vcode_sure[r]) begin
+      if (rn_model.vcode_sure[r] && rn_avs && r != RAIL_SOC) begin
+        avs_random_code_check(r, rn_model.vcode[r], what);
+      end else if (rn_model.vcode_sure[r]) begin
         check(vreg_code(r) == rn_model.vcode[r],
               $sformatf("random %s: rail %0d regulator at code %0d, model %0d", what, r,
                         vreg_code(r), rn_model.vcode[r]));
@@ -1172,11 +1176,19 @@ task automatic test_random_mix(bit crit, bit slow, int unsigned overlap_percent 
   end
 endtask
 
+// Both AVS loops running, the part speeds drawn from the seed
+task automatic test_random_mix_avs();
+  rn_avs = 1'b1;
+  for (int m = 0; m < NUM_CPMS; m++) avs_set_offset(m, $urandom_range(25, 0));
+  test_random_mix(1'b0, 1'b0);
+endtask
+
 // DISPATCH
 task automatic run_random_test(input string name, output bit known);
   known = 1'b1;
   case (name)
     "random_mix":     fork test_random_mix(1'b0, 1'b0); join
+    "random_mix_avs": fork test_random_mix_avs(); join
     "random_crit":    fork test_random_mix(1'b1, 1'b0); join
     "random_timeout": fork test_random_mix(1'b0, 1'b1); join
     "random_overtake": fork test_random_mix(1'b0, 1'b0, 70, 75, 60, 16); join
