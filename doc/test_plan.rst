@@ -51,6 +51,10 @@ Lists
        (below)
    * - ``random.list``
      - The random mixed-traffic test on fixed seeds (below)
+   * - ``avs.list``
+     - Adaptive voltage scaling: convergence, limits, CRIT latency, the
+       design review's AVS cases, the targets with AVS running and the
+       random mix with AVS on (below)
    * - ``gate.list``
      - Outputs known from an unknown start, and a boot, retention and
        clock-change run, both also run on the synthesized netlist (below).
@@ -706,6 +710,109 @@ were taken, and fails when no entry was accepted. The register unit bench
 earlier transition 0 to 2 cycles after the acknowledge, with the busy level
 6 cycles late. They fail on a hold that any SYS_MODE event ends.
 ``corner_mode_hold`` passes in both simulators.
+
+Adaptive voltage scaling
+------------------------
+
+Each of the ten critical-path monitors is a model in
+``dv/models/shp_tb_cpm_model.sv``. It runs on its rail's PLL model clock
+(the active PLL of the COMPUTE pair for monitors 0 to 7, PLL2 for 8 and 9),
+synchronizes the request on two flops and answers after a random delay of
+2 to 6 of its own cycles, drawn from the run's seed. The code is held while
+the ack is high. The ack and the code are clamped to 0 while the monitor's
+domain is isolated or its main switch is open, and the model loses its state
+with the switch. A test can force a monitor's code, hang it, or change its
+delay.
+
+The code comes from a silicon model. One tap is one millivolt of slack:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - value
+   * - rail voltage
+     - 400 mV + 5 mV per regulator code, the lower of the old and the new
+       code while a step is in flight
+   * - nominal voltage of a frequency
+     - 500 mV + 0.5 mV per MHz (the reset table's codes)
+   * - guard band at the hottest die
+     - 24 taps at 100 MHz, falling linearly to 0 at 450 MHz
+   * - cooling
+     - 1 tap per 256 sensor codes below 'hC00 (hottest sensor)
+   * - part speed
+     - a process offset per monitor domain, in taps (0 by default)
+   * - slack
+     - voltage - nominal + guard + cooling + offset, floored
+
+The code is the slack clamped to 0 to 255. So the reset table covers a part
+with offset 0 at the hottest die at every OPP, a fast part or a cool die
+reads above the AVS window and an aged part below it. Because the need rises
+a little faster with frequency than the table, a trim measured at a low OPP
+can fail at a high one, which is what the down-then-raise test needs to see.
+
+The voltage checker in ``shp_tb.sv`` evaluates the same model on every
+change of a regulator level, a PLL setting, a sensor code or a domain's
+isolation or reset. For COMPUTE and NOC it takes the fastest running PLL of
+the rail and the lowest offset among the domains on the rail that are out
+of reset (a cluster memory counts as its cluster, L2 and DMA as NOC), and
+fails when the slack is below 0. Slices on the RO or the reference are not
+scaled with the rail and are left out. The checker is on in every test, so
+the earlier lists run it too with AVS disabled. The convergence test ends
+with a negative control: every COMPUTE monitor is forced to read 200, the
+loop walks the rail to -MAX_DOWN, and the checker must see the rail fall
+below the silicon's need.
+
+Every AVS test also runs the AVS scoreboard (``dv/model/shp_ref_avs.sv``),
+which predicts each trim decision and regulator code from the monitor
+answers and the bus. The tests check their own end points against the
+silicon model: the trim each loop settles at, its MARGIN and LIVE, and the
+AVS_ERR bits on the way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``avs_converge``
+     - COMPUTE on fast parts settles inside the window, NOC on faster ones
+       at -MAX_DOWN (6), then the checker's negative control
+   * - ``avs_aged_ceiling``
+     - aged parts: COMPUTE rises above nominal, NOC needs more than a
+       MAX_UP of 1 and raises CEILING once
+   * - ``avs_crit_latency``
+     - SYS at 450 MHz, monitor 5 hung: a CRIT answer during the clearing
+       step of a power-up, then four CRIT answers at random ack phases.
+       Figures: request within 8 cycles of the ack edge, or of the fall of
+       the running step's request
+   * - ``avs_crit_therm_cap``
+     - CRIT answer 12 and 3 cycles before and 8 cycles after a warn sample
+       that caps COMPUTE from OPP 5 to 3 (design review A5)
+   * - ``avs_down_then_raise``
+     - the last down step at OPP 1 settles on a slow regulator when OPP 7 is
+       requested, and the raise must step to the nominal code (A3)
+   * - ``avs_slow_regulator``
+     - 5 us regulator settle against a 1 us period: exactly four up steps,
+       no ceiling, no CRIT (A4)
+   * - ``avs_tgt_power``
+     - CL3 power-down and power-up figures on the pair at 450 MHz with
+       COMPUTE trimmed below nominal, and the clearing step ahead of the
+       reset release
+   * - ``avs_tgt_all_on_waves``
+     - 21 domains on together with both rails trimmed. The other three
+       cannot be off while the chip runs, and at boot AVS is disabled.
+   * - ``avs_tgt_compute_raise``
+     - COMPUTE raise from OPP 2 to 6 with the rail trimmed, time and cluster
+       clock stops
+   * - ``avs_tgt_crit_throttle``
+     - crit sample to throttle at OPP 7 with COMPUTE trimmed
+   * - ``random_mix_avs``
+     - the random mix with both loops on and part offsets from the seed,
+       seeds 1 and 2. Its register check takes the applied trim into the
+       expected regulator code.
+
+The periods are 1 or 2 us and the regulator settles in 0.2 to 0.5 us except
+where slowness is the point, to keep each test short.
 
 Coverage
 --------

@@ -214,11 +214,14 @@ class avs_steps;
   static task av_converge(int r, int opp, int start, int crit, int lo, int hi, int step_up, int max_down,
                           int max_up, realtime limit, string what, output int trim,
                           output bit crit_seen, output bit ceiling);
+    string flags;
     trim = av_predict(r, opp, start, av_rail_monitors(r), crit, lo, hi, step_up, max_down, max_up,
                       crit_seen, ceiling);
-    info($sformatf("%s: rail %0d at OPP %0d predicted to settle at trim %0d, margin %0d%s%s", what, r,
-                   opp, trim, av_margin(r, opp, trim, av_rail_monitors(r)), crit_seen ? ", CRIT" : "",
-                   ceiling ? ", CEILING" : ""));
+    flags = "";
+    if (crit_seen) flags = {flags, ", CRIT"};
+    if (ceiling) flags = {flags, ", CEILING"};
+    info($sformatf("%s: rail %0d at OPP %0d predicted to settle at trim %0d, margin %0d%s", what, r,
+                   opp, trim, av_margin(r, opp, trim, av_rail_monitors(r)), flags));
     av_wait_trim(r, opp, trim, limit, what);
   endtask
 
@@ -389,6 +392,7 @@ task automatic test_avs_crit_latency();
   target_steps::tg_boot_450();
   power_steps::pd_set(dom_vec_t'(1) << (D_CL0 + 7));
   power_steps::wait_pd_state(D_CL0 + 7, PD_OFF);
+  avs_steps::av_limit(RAIL_COMPUTE, 8, 15);
   avs_steps::av_enable(RAIL_COMPUTE);
   avs_steps::av_wait_trim(RAIL_COMPUTE, 0, -1, 20us, "COMPUTE before the CRIT answers", 2);
   cpm_hang(5, 1'b1);
@@ -435,7 +439,6 @@ task automatic test_avs_crit_latency();
     cpm_release_code(2);
     avs_steps::av_stat(RAIL_COMPUTE, stat);
     expected = (stat.trim < 0 ? 0 : stat.trim) + 2;
-    if (expected > 8) expected = 8;
     index = -1;
     for (int k = 0; k < 100 && index < 0; k++) begin
       tb_steps::wait_sys(1);
@@ -484,6 +487,7 @@ task automatic test_avs_crit_therm_cap();
     realtime  sample_time;
     realtime  ack_time;
     realtime  crit_time;
+    longint   ack_cycle;
     int       first_request;
     int       index;
     int       crit_index;
@@ -504,16 +508,26 @@ task automatic test_avs_crit_therm_cap();
     clock_steps::ck_set_sensor(0, 'h810);
     av_spare_cfg_arm  = 1'b1;
     av_spare_cfg_time = 0;
-    tb_steps::wait_sys(64 + distances[i]);
-    cpm_hang(0, 1'b0);
-    target_steps::tg_next_sample(sample_time);
+    fork
+      begin
+        tb_steps::wait_sys(64 + distances[i]);
+        cpm_hang(0, 1'b0);
+      end
+      begin
+        target_steps::tg_next_sample(sample_time);
+        ack_to_sample = int'(sys_cycles);
+      end
+    join
     check(g_tsens[0].u_tsens.last_valid_code == 'h810, $sformatf("%s: warn code not sampled", what));
-    ack_time = av_ack_time[0];
-    ack_to_sample = int'(sys_cycles - av_ack_cycle[0]);
+    avs_steps::av_wait_crit_ack(0, 2, sample_time - 1us, 2us);
+    ack_time      = av_ack_time[0];
+    ack_cycle     = av_ack_cycle[0];
+    ack_to_sample = ack_to_sample - int'(ack_cycle);
     ck_therm.sample(0, 12'h810);
 
     // CRIT step and the lower, in either order
     ck_compute_req = 5;
+    tb_steps::wait_sys(16);
     clock_steps::ck_check_compute_opp(what);
     cpm_release_code(0);
     crit_index = -1;
@@ -539,7 +553,7 @@ task automatic test_avs_crit_therm_cap();
             && av_requests[0][crit_index].code == avs_steps::av_vcode(5) + expected,
             $sformatf("%s: a CRIT captured ahead of the cap did not step first at OPP 5", what));
       if (crit_index >= 0) figure($sformatf("avs_crit_beside_cap_%0d_cycles", i),
-                                  av_requests[0][crit_index].cycle - av_ack_cycle[0], AV_CRIT_LATENCY);
+                                  av_requests[0][crit_index].cycle - ack_cycle, AV_CRIT_LATENCY);
     end
 
     // Cool down and back to OPP 5
@@ -583,23 +597,33 @@ task automatic test_avs_down_then_raise();
         $sformatf("no down step to trim %0d", target));
   tb_steps::wait_sys(20);
   check(vreg_req[0] === 1'b1 && vreg_ack[0] === 1'b0, "the down step is no longer running at the raise");
+  // The raise may be preceded by the clearing step at OPP 1, and then steps to the nominal code
   clock_steps::ck_opp_request(RAIL_COMPUTE, 7);
-  avs_steps::av_wait_request(RAIL_COMPUTE, index + 1, 10us, index);
+  first_request = index + 1;
+  clock_steps::ck_wait_rail(RAIL_COMPUTE, "raise after the down step", opp_stat);
+  check(opp_stat.cur == 7, $sformatf("COMPUTE at OPP %0d after the raise", opp_stat.cur));
+  index = -1;
+  for (int k = first_request; k < av_requests[0].size(); k++) begin
+    int code;
+    code = av_requests[0][k].code;
+    if (index < 0 && code != avs_steps::av_vcode(1)) index = k;
+    check(code == avs_steps::av_vcode(1) && index < 0 || code >= avs_steps::av_vcode(7),
+          $sformatf("regulator request to code %0d at %0t after the raise was written", code,
+                    av_requests[0][k].time_ns));
+  end
   check(index >= 0 && av_requests[0][index].code == avs_steps::av_vcode(7),
         $sformatf("raise stepped to code %0d, expected the nominal %0d of OPP 7",
                   index >= 0 ? av_requests[0][index].code : -1, avs_steps::av_vcode(7)));
-  clock_steps::ck_wait_rail(RAIL_COMPUTE, "raise after the down step", opp_stat);
-  check(opp_stat.cur == 7, $sformatf("COMPUTE at OPP %0d after the raise", opp_stat.cur));
-  for (int k = first_request; k < av_requests[0].size(); k++) begin
-    check(av_requests[0][k].code >= avs_steps::av_vcode(7) || av_requests[0][k].time_ns < av_requests[0][index].time_ns,
-          $sformatf("regulator request to code %0d at %0t after the raise", av_requests[0][k].code,
-                    av_requests[0][k].time_ns));
-  end
+  first_request = av_requests[0].size();
 
   // At OPP 7 the loop measures again and settles from 0
   avs_steps::av_settle_ns(RAIL_COMPUTE, 300);
   avs_steps::av_converge(RAIL_COMPUTE, 7, 0, 4, 8, 14, 2, 8, 8, 30us, "COMPUTE at OPP 7", trim, crit_seen,
                          ceiling);
+  for (int k = first_request; k < av_requests[0].size(); k++) begin
+    check(av_requests[0][k].code >= avs_steps::av_vcode(7) + trim,
+          $sformatf("regulator request to code %0d at OPP 7 below the settled trim %0d", av_requests[0][k].code, trim));
+  end
   avs_steps::av_check_err(8'h00, "down step then raise");
   avs_steps::av_report_slack();
 endtask
@@ -682,6 +706,14 @@ task automatic test_avs_tgt_power();
     end
   end
   check(cleared, "CL3 released from reset without a clearing step of the trim ahead of it");
+  for (int k = first_request; k < av_requests[0].size(); k++) begin
+    info($sformatf("COMPUTE regulator request %0d to code %0d at %0t, %0d cycles after the PD_REQ_CLR setup",
+                   k - first_request, av_requests[0][k].code, av_requests[0][k].time_ns,
+                   av_requests[0][k].cycle - request_setup_cycle));
+  end
+  info($sformatf("CL3 trickle on %0d, main ack %0d, reset released %0d cycles after the PD_REQ_CLR setup",
+                 event_cycle(d, EV_TRICKLE_ON) - request_setup_cycle, event_cycle(d, EV_MAIN_ACK) - request_setup_cycle,
+                 event_cycle(d, EV_RST_OFF) - request_setup_cycle));
   figure("avs_power_down_cl3_pll_div1", down, TG_PD_BUDGET);
   figure("avs_power_up_cl3_pll_div1", up, TG_PU_BUDGET);
   avs_steps::av_wait_trim(RAIL_COMPUTE, 7, trim, 30us, "COMPUTE after CL3's power-up");
