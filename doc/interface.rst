@@ -1043,7 +1043,8 @@ Configuration outputs
 
 Every RW register outside the always-on window drives its unit directly from
 its flops (``pd_cfg_o``, ``clk_cfg_o.failover_div``, ``mon_cfg_o``,
-``dvfs_cfg_o``, ``therm_cfg_o``), so a new value reaches the unit in the cycle
+``dvfs_cfg_o``, ``therm_cfg_o`` and every field of ``avs_cfg_o`` but
+``ctrl_we``), so a new value reaches the unit in the cycle
 after the write. Meter settings change only while the meter is disabled,
 which the refused-value rule above enforces.
 
@@ -5694,11 +5695,17 @@ cleared is never applied late.
   clamp(VCODE[cur] + wanted, 0, 255). A wanted trim above the applied trim
   is stepped before a pending transition starts. A step already running is
   always finished before a transition starts, because a regulator handshake
-  cannot be withdrawn.
+  cannot be withdrawn. A trim step is not a transition and does not set
+  ``stat_o.rail[r].busy``, because busy freezes the loop that asked for the
+  step. VCODE[cur] is read from the table when the step starts, so a table
+  write to the running entry takes effect with the next trim step.
 - **Transitions.** A transition takes t = max(wanted, 0) when it starts. A
   raise steps to VCODE[b] + t before the frequency rises, and a lower steps
   to VCODE[b] + t after the frequency falls. A transition with no regulator
-  step left after an abort keeps its old applied trim.
+  step left after an abort keeps its old applied trim. The regulator step
+  back of an aborted raise returns to the old code with a negative applied
+  trim dropped (VCODE[a] in place of VCODE[a] + applied), like the OFF exit
+  below.
 - **System OFF.** The entry's park code carries no trim. The exit steps
   back to VCODE[cur] + max(applied, 0), where applied is the trim applied
   when the entry started.
@@ -5711,14 +5718,24 @@ or OFF exit ends its regulator step. A trim step that times out raises
 ``step_end`` with ``timeout``, sets the applied trim to the lower of the old
 and the new value, and raises no DVFS error. Its wanted value is not tried
 again until the loop is restarted, because shp_avs stops the loop and takes
-the applied trim as its wanted trim.
+the applied trim as its wanted trim. A regulator timeout in a transition or
+an OFF exit also leaves the lower of the two, and the OFF entry does not
+change the applied trim. ``step_end`` is raised only for trim steps.
+
+In the cycle in which ``step_end`` is high the controller starts neither a
+trim step nor a transition, so that the wanted trim can answer the step end
+first. When the rail is idle and the synchronized ack is low, the code of a
+trim step is driven in the cycle after ``trim_i`` changes, with the request
+low, and the request rises one cycle later.
 
 Reset release on a trimmed rail
 -------------------------------
 
 ``trim_hold_i`` of a domain controller is 1 while the applied trim of a rail
 on which the domain has a clock is below 0. A controller in PD_RESET keeps
-``soft_rst_hold_o`` asserted and does not leave PD_RESET while it is 1. The
+``soft_rst_hold_o`` asserted and does not leave PD_RESET while it is 1. A
+controller that reaches PD_RESET with the hold already released (the unwind
+of a cancelled power-down) keeps it released and only waits. The
 clearing step that makes it 0 is issued when the power-up starts, so it
 overlaps the switch ramp and the power-good count. With AVS disabled the
 applied trim is 0 and every power-up figure is unchanged.
@@ -5779,6 +5796,48 @@ Requests that meet
      - the new values act from the next sample; an EN clear freezes at once
    * - AVS_WIN write with CRIT < LO < HI broken
      - refused with PSLVERR, nothing changes
+
+Implementation rules
+--------------------
+
+The rules above leave a few choices to the implementation. shp_avs makes
+them as follows.
+
+- CRIT, LO, HI, DOWN_COUNT, STEP_UP, MAX_DOWN and MAX_UP are taken when a
+  sample starts. EN, PERIOD, CPM_MASK and CPM_TIMEOUT act at once. A limit
+  written between samples moves the trim only at the next decision, and every
+  decision result is bounded to the limits of its sample.
+- The period counter is held at 0 while EN is 0 or the loop is stopped, so
+  the first sample after EN is set or after a restart comes PERIOD ticks
+  later.
+- A sample starts only while the applied trim equals the wanted trim. The
+  rail controller reports no busy flag for a trim step, so this level stands
+  for the step end of the rule above.
+- The decision on the minimum is taken 5 cycles after the last request of the
+  sample has ended, because the minimum and the window compare are
+  registered. A freeze, stop or EN clear in those cycles cancels it.
+- The run of samples above HI also restarts on a freeze, a stop and an EN
+  clear. A sample that ends while the loop is held does not count towards it.
+- Only the answer that takes the CRIT step of a sample raises
+  ``err_evt.crit``. An answer captured in the cycle before a freeze still
+  takes its CRIT step.
+- A CPM_TIMEOUT value of 0 behaves as 1. Timeouts of several monitors of a
+  rail in one cycle give one ``err_evt.cpm_timeout`` pulse.
+- A monitored domain that enters NORMAL from any state starts an early
+  sample. A domain whose monitor is masked is treated as a domain without a
+  monitor, so its power-up hold ends when it reaches NORMAL.
+- A trim step that times out while the loop is frozen or held sets the wanted
+  trim to max(applied, 0) instead of the applied trim. Otherwise a timed-out
+  down step that was running when a power-up started would leave the applied
+  trim below 0 and hold the domain in PD_RESET until firmware writes AVS_CTRL.
+- ``failover`` passes one register before it freezes the loop.
+- AVS_STAT.LIVE is recorded when a sample starts, also for a sample that
+  gets no answer.
+
+The wanted trim changes on the fourth ``sys_clk`` edge after the monitor's
+ack edge (two synchronizer edges, capture with the CRIT compare, the wanted
+trim register), or on the fifth where the first synchronizer flop misses the
+ack. The latency table allows 5 cycles up to ``trim_o``.
 
 Ports
 -----
