@@ -30,9 +30,10 @@ for (genvar r = 0; r < NUM_AVS_RAILS; r++) begin : g_av_vreg
   always @(negedge vreg_req[r]) av_req_fall_cycle[r] = sys_cycles;
 end
 
+// The spare's enable marks a COMPUTE relock; its configuration may be unchanged from last time
 for (genvar p = 0; p < 2; p++) begin : g_av_pll
-  always @(pll_cfg[p]) begin
-    if (av_spare_cfg_arm && pll_en[p] !== 1'b1) begin
+  always @(posedge pll_en[p]) begin
+    if (av_spare_cfg_arm) begin
       av_spare_cfg_arm  = 1'b0;
       av_spare_cfg_time = $realtime;
     end
@@ -544,7 +545,7 @@ task automatic test_avs_crit_therm_cap();
       avs_steps::av_wait_request(RAIL_COMPUTE, av_requests[0].size(), 12us, index);
       if (index >= 0 && av_requests[0][index].code == avs_steps::av_vcode(3) + expected) crit_index = index;
     end
-    info($sformatf("%s: ack %0d cycles before the sample, CRIT step %s, spare PLL configured at %0t",
+    info($sformatf("%s: ack %0d cycles before the sample, CRIT step %s, spare PLL enabled at %0t",
                    what, ack_to_sample, crit_index < 0 ? "missing" : (crit_time != 0 && crit_time < av_spare_cfg_time ?
                    "ahead of the lower" : "after the lower"), av_spare_cfg_time));
     check(crit_index >= 0, $sformatf("%s: the CRIT trim %0d never reached the regulator", what, expected));
@@ -665,6 +666,9 @@ endtask
 task automatic test_avs_tgt_power();
   longint   down;
   longint   up;
+  longint   worst_down;
+  longint   worst_up;
+  av_stat_t stat_avs;
   int       trim;
   int       first_request;
   bit       crit_seen;
@@ -693,29 +697,39 @@ task automatic test_avs_tgt_power();
                          "COMPUTE at OPP 7", trim, crit_seen, ceiling);
   check(trim < 0, "COMPUTE not trimmed below nominal for the power figures");
 
-  target_steps::tg_power_down(d, "cl3_pll_div1_avs", clock, 0, down);
-  target_steps::tg_check_p_down(3, 1'b0, "cl3 with AVS");
-  tb_steps::wait_sys(64);
-  first_request = av_requests[0].size();
-  target_steps::tg_power_up(d, "cl3_pll_div1_avs", running, 0, up);
-  target_steps::tg_check_p_up(3, "cl3 with AVS");
-  cleared = 1'b0;
-  for (int k = first_request; k < av_requests[0].size(); k++) begin
-    if (av_requests[0][k].code == avs_steps::av_vcode(7) && av_requests[0][k].time_ns < event_time(d, EV_RST_OFF)) begin
-      cleared = 1'b1;
+  worst_down = 0;
+  worst_up   = 0;
+  for (int i = 0; i < 2; i++) begin
+    string label;
+    label = $sformatf("cl3_pll_div1_avs_%0d", i);
+    avs_steps::av_wait_trim(RAIL_COMPUTE, 7, trim, 30us, {label, ": COMPUTE before the power cycle"}, 0);
+    tb_steps::wait_sys(i * 211);
+    target_steps::tg_power_down(d, label, clock, 0, down);
+    target_steps::tg_check_p_down(3, 1'b0, label);
+    tb_steps::wait_sys(64);
+    first_request = av_requests[0].size();
+    avs_steps::av_stat(RAIL_COMPUTE, stat_avs);
+    info($sformatf("%s: at the power-up, COMPUTE trim %0d, BUSY %0b, HOLD %0b, regulator request %0b ack %0b",
+                   label, stat_avs.trim, stat_avs.busy, stat_avs.hold, vreg_req[0], vreg_ack[0]));
+    target_steps::tg_power_up(d, label, running, 0, up);
+    target_steps::tg_check_p_up(3, label);
+    cleared = 1'b0;
+    for (int k = first_request; k < av_requests[0].size(); k++) begin
+      if (av_requests[0][k].code == avs_steps::av_vcode(7) && av_requests[0][k].time_ns < event_time(d, EV_RST_OFF)) begin
+        cleared = 1'b1;
+      end
+      info($sformatf("%s: COMPUTE regulator request to code %0d, %0d cycles after the PD_REQ_CLR setup", label,
+                     av_requests[0][k].code, av_requests[0][k].cycle - request_setup_cycle));
     end
+    check(cleared, $sformatf("%s: CL3 released from reset without a clearing step ahead of it", label));
+    info($sformatf("%s: CL3 trickle on %0d, main ack %0d, reset released %0d cycles after the PD_REQ_CLR setup",
+                   label, event_cycle(d, EV_TRICKLE_ON) - request_setup_cycle,
+                   event_cycle(d, EV_MAIN_ACK) - request_setup_cycle, event_cycle(d, EV_RST_OFF) - request_setup_cycle));
+    if (down > worst_down) worst_down = down;
+    if (up > worst_up) worst_up = up;
   end
-  check(cleared, "CL3 released from reset without a clearing step of the trim ahead of it");
-  for (int k = first_request; k < av_requests[0].size(); k++) begin
-    info($sformatf("COMPUTE regulator request %0d to code %0d at %0t, %0d cycles after the PD_REQ_CLR setup",
-                   k - first_request, av_requests[0][k].code, av_requests[0][k].time_ns,
-                   av_requests[0][k].cycle - request_setup_cycle));
-  end
-  info($sformatf("CL3 trickle on %0d, main ack %0d, reset released %0d cycles after the PD_REQ_CLR setup",
-                 event_cycle(d, EV_TRICKLE_ON) - request_setup_cycle, event_cycle(d, EV_MAIN_ACK) - request_setup_cycle,
-                 event_cycle(d, EV_RST_OFF) - request_setup_cycle));
-  figure("avs_power_down_cl3_pll_div1", down, TG_PD_BUDGET);
-  figure("avs_power_up_cl3_pll_div1", up, TG_PU_BUDGET);
+  figure("avs_power_down_cl3_pll_div1", worst_down, TG_PD_BUDGET);
+  figure("avs_power_up_cl3_pll_div1", worst_up, TG_PU_BUDGET);
   avs_steps::av_wait_trim(RAIL_COMPUTE, 7, trim, 30us, "COMPUTE after CL3's power-up");
   avs_steps::av_report_slack();
 endtask
