@@ -495,6 +495,7 @@ task automatic test_avs_crit_therm_cap();
     int       expected;
     int       ack_to_sample;
     string    what;
+    string    order;
     what = $sformatf("CRIT %0d cycles from the warn sample", distances[i]);
     avs_steps::av_stat(RAIL_COMPUTE, stat);
     expected = (stat.trim < 0 ? 0 : stat.trim) + 2;
@@ -545,9 +546,11 @@ task automatic test_avs_crit_therm_cap();
       avs_steps::av_wait_request(RAIL_COMPUTE, av_requests[0].size(), 12us, index);
       if (index >= 0 && av_requests[0][index].code == avs_steps::av_vcode(3) + expected) crit_index = index;
     end
+    order = "after the lower";
+    if (crit_index < 0) order = "missing";
+    else if (crit_time != 0 && crit_time < av_spare_cfg_time) order = "ahead of the lower";
     info($sformatf("%s: ack %0d cycles before the sample, CRIT step %s, spare PLL enabled at %0t",
-                   what, ack_to_sample, crit_index < 0 ? "missing" : (crit_time != 0 && crit_time < av_spare_cfg_time ?
-                   "ahead of the lower" : "after the lower"), av_spare_cfg_time));
+                   what, ack_to_sample, order, av_spare_cfg_time));
     check(crit_index >= 0, $sformatf("%s: the CRIT trim %0d never reached the regulator", what, expected));
     if (ack_to_sample >= 0) begin
       check(crit_time != 0 && av_spare_cfg_time != 0 && crit_time < av_spare_cfg_time
