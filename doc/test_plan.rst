@@ -814,9 +814,8 @@ AVS_ERR bits on the way.
 The periods are 1 or 2 us and the regulator settles in 0.2 to 0.5 us except
 where slowness is the point, to keep each test short.
 
-We ran the list once under Verilator and once in the simulator, with the AVS
-RTL as first merged. The whole list costs 281 CPU seconds under Verilator
-and 181 in the simulator.
+We ran the list once under Verilator and once in the simulator. The whole
+list costs 311 CPU seconds under Verilator and 166 in the simulator.
 
 .. list-table:: AVS results (CPU seconds; figures with their limits)
    :header-rows: 1
@@ -826,57 +825,57 @@ and 181 in the simulator.
      - simulator
      - figures
    * - ``avs_converge``
-     - pass, 20
-     - pass, 13
+     - pass, 25
+     - pass, 9
      - COMPUTE at -3, NOC at -6; the negative control fired
    * - ``avs_aged_ceiling``
-     - pass, 11
-     - pass, 9
+     - pass, 13
+     - pass, 6
      - COMPUTE at +2, NOC at +1 with CEILING
    * - ``avs_crit_latency``
-     - pass, 18
-     - pass, 12
+     - pass, 20
+     - pass, 11
      - 6 cycles from the ack edge, 6 from the end of the running step (8)
    * - ``avs_crit_therm_cap``
-     - pass, 32
-     - fail, 15
+     - pass, 34
+     - fail, 12
      - 6 cycles at 12 and 3 cycles ahead of the sample; in the simulator the
        second point stepped after the lower (706 cycles)
    * - ``avs_down_then_raise``
-     - pass, 23
-     - pass, 14
+     - pass, 26
+     - pass, 10
      - raise to the nominal code of OPP 7
    * - ``avs_slow_regulator``
-     - pass, 22
-     - pass, 13
+     - pass, 23
+     - pass, 10
      - four steps of one code, no flag
    * - ``avs_tgt_power``
      - fail, 19
-     - fail, 12
+     - fail, 11
      - power-down 20 (32), power-up 71 and 74 (48)
    * - ``avs_tgt_all_on_waves``
-     - pass, 26
-     - pass, 15
+     - pass, 32
+     - pass, 13
      - 6 waves (6), at most 4 ramping
    * - ``avs_tgt_compute_raise``
-     - pass, 20
-     - pass, 10
+     - pass, 19
+     - pass, 9
      - 57 and 55 cycles beyond settle and lock (200), longest clock stop
        2.5 and 2.7 ns (20 ns)
    * - ``avs_tgt_crit_throttle``
      - pass, 12
-     - pass, 6
+     - pass, 9
      - 3 cycles (16)
    * - ``random_mix_avs`` seed 1
-     - pass, 44
-     - fail, 28
-     - the scoreboard's monitor-request check after a cold reset
+     - pass, 48
+     - pass, 30
+     -
    * - ``random_mix_avs`` seed 2
-     - pass, 38
+     - pass, 41
      - pass, 36
      -
 
-The three failures are known issues (see the README). The voltage checker
+The failures are known issues (see the README). The voltage checker
 did not fire in any run but the negative control.
 
 Coverage

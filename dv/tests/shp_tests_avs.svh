@@ -1,5 +1,4 @@
-// Adaptive voltage scaling tests of the PRCM top level: convergence, limits, CRIT latency, the
-// meeting cases of the design review and the earlier targets with AVS running.
+// Adaptive voltage scaling tests of the PRCM top level.
 
 localparam int AV_CRIT_LATENCY = 8;
 localparam int AV_RESET_CRIT   = 8;
@@ -30,7 +29,7 @@ for (genvar r = 0; r < NUM_AVS_RAILS; r++) begin : g_av_vreg
   always @(negedge vreg_req[r]) av_req_fall_cycle[r] = sys_cycles;
 end
 
-// The spare's enable marks a COMPUTE relock; its configuration may be unchanged from last time
+// The spare's enable marks a COMPUTE relock, as its configuration may be unchanged from last time
 for (genvar p = 0; p < 2; p++) begin : g_av_pll
   always @(posedge pll_en[p]) begin
     if (av_spare_cfg_arm) begin
