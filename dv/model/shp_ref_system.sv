@@ -69,6 +69,65 @@ package shp_ref_system;
 
   localparam int unsigned CLK_FAIL_REF = NUM_METERS;  // CLK_FAIL bit of the reference loss
 
+  // AVS REGISTERS
+  localparam int unsigned AVS_ERR_CRIT         = 0;
+  localparam int unsigned AVS_ERR_CEILING      = 1;
+  localparam int unsigned AVS_ERR_CPM_TIMEOUT  = 2;
+  localparam int unsigned AVS_ERR_VREG_TIMEOUT = 3;
+  localparam logic [31:0] AVS_ERR_MASK         = 32'hFF;
+
+  // Element index of a two-rail register array, when the address is one of its words
+  function automatic bit avs_reg_rail(logic [APB_ADDR_W-1:0] addr, logic [APB_ADDR_W-1:0] base,
+                                      output int unsigned rail);
+    rail = 0;
+    if (addr == base) return 1'b1;
+    if (addr == base + 12'h4) begin
+      rail = 1;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit avs_reg_mapped(logic [APB_ADDR_W-1:0] addr);
+    int unsigned r;
+    return avs_reg_rail(addr, REG_AVS_CTRL0, r) || avs_reg_rail(addr, REG_AVS_WIN0, r)
+        || avs_reg_rail(addr, REG_AVS_LIMIT0, r) || avs_reg_rail(addr, REG_AVS_STAT0, r)
+        || addr == REG_CPM_MASK || addr == REG_CPM_TIMEOUT || addr == REG_AVS_ERR;
+  endfunction
+
+  function automatic logic [31:0] avs_reg_reset(logic [APB_ADDR_W-1:0] addr);
+    int unsigned r;
+    if (avs_reg_rail(addr, REG_AVS_CTRL0, r)) begin
+      return (32'(AVS_STEP_UP_RESET) << 24) | (32'(AVS_DOWN_COUNT_RESET) << 16)
+           | (32'(AVS_PERIOD_RESET) << 8);
+    end
+    if (avs_reg_rail(addr, REG_AVS_WIN0, r)) begin
+      return (32'(AVS_HI_RESET) << 16) | (32'(AVS_LO_RESET) << 8) | 32'(AVS_CRIT_RESET);
+    end
+    if (avs_reg_rail(addr, REG_AVS_LIMIT0, r)) return (32'(AVS_MAX_UP_RESET) << 8) | 32'(AVS_MAX_DOWN_RESET);
+    if (addr == REG_CPM_TIMEOUT) return 32'(CPM_TIMEOUT_US_RESET);
+    return '0;
+  endfunction
+
+  // Bits that an RW register keeps
+  function automatic logic [31:0] avs_reg_mask(logic [APB_ADDR_W-1:0] addr);
+    int unsigned r;
+    if (avs_reg_rail(addr, REG_AVS_CTRL0, r)) return 32'h070F_FF01;
+    if (avs_reg_rail(addr, REG_AVS_WIN0, r)) return 32'h00FF_FFFF;
+    if (avs_reg_rail(addr, REG_AVS_LIMIT0, r)) return 32'h0000_1F1F;
+    if (addr == REG_CPM_MASK) return 32'h3FF;
+    if (addr == REG_CPM_TIMEOUT) return 32'hFFFF;
+    return '0;
+  endfunction
+
+  // AVS_CTRL needs PERIOD, DOWN_COUNT and STEP_UP above 0, AVS_WIN needs CRIT < LO < HI
+  function automatic bit avs_value_legal(logic [APB_ADDR_W-1:0] addr, logic [31:0] word);
+    int unsigned r;
+    if (avs_reg_rail(addr, REG_AVS_CTRL0, r)) return word[15:8] != 0 && word[19:16] != 0 && word[26:24] != 0;
+    if (avs_reg_rail(addr, REG_AVS_WIN0, r)) return word[7:0] < word[15:8] && word[15:8] < word[23:16];
+    return 1'b1;
+  endfunction
+
   class shp_system_model;
 
     shp_power_model power;
@@ -85,8 +144,8 @@ package shp_ref_system;
     logic [31:0]      dvfs_err;
     logic [2:0]       dvfs_done;
     dom_vec_t         pd_done;
-    logic [9:0]       irq_status;
-    logic [3:0]       lock;
+    logic [NUM_IRQ-1:0] irq_status;
+    logic [LOCK_AVS:0]  lock;
     rst_cause_e       cause;
     bit               hot;                   // hot shutdown held until a cold reset
     logic [DIV_W-1:0] failover_div;
@@ -128,7 +187,15 @@ package shp_ref_system;
     // Outcomes that depend on timing the model does not follow are masked until the next clear
     dom_vec_t         pd_done_unsure;
     logic [2:0]       dvfs_done_unsure;
-    logic [9:0]       irq_unsure;
+    logic [NUM_IRQ-1:0] irq_unsure;
+
+    // Adaptive voltage scaling registers
+    logic [31:0]      avs_ctrl [NUM_AVS_RAILS];
+    logic [31:0]      avs_win  [NUM_AVS_RAILS];
+    logic [31:0]      avs_limit[NUM_AVS_RAILS];
+    logic [31:0]      cpm_mask;
+    logic [31:0]      cpm_timeout;
+    logic [31:0]      avs_err;
 
     function new();
       power = new();
@@ -194,6 +261,14 @@ package shp_ref_system;
       pd_done_unsure   = '0;
       dvfs_done_unsure = '0;
       irq_unsure       = '0;
+      for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+        avs_ctrl[r]  = avs_reg_reset(REG_AVS_CTRL0);
+        avs_win[r]   = avs_reg_reset(REG_AVS_WIN0);
+        avs_limit[r] = avs_reg_reset(REG_AVS_LIMIT0);
+      end
+      cpm_mask    = avs_reg_reset(REG_CPM_MASK);
+      cpm_timeout = avs_reg_reset(REG_CPM_TIMEOUT);
+      avs_err     = '0;
     endfunction
 
     // Boot: every domain on and each rail's boot transition done, then the OTP list as an
@@ -751,8 +826,46 @@ package shp_ref_system;
       return word;
     endfunction
 
+    // ADAPTIVE VOLTAGE SCALING REGISTERS
+    // Returns 0 when the write is refused with PSLVERR
+    function bit avs_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] word);
+      int unsigned r;
+      if (!avs_reg_mapped(addr)) return 1'b0;
+      if (addr == REG_AVS_ERR) begin
+        avs_err &= ~(word & AVS_ERR_MASK);
+        return 1'b1;
+      end
+      if (avs_reg_rail(addr, REG_AVS_STAT0, r)) return 1'b0;
+      if (lock[LOCK_AVS] || !avs_value_legal(addr, word)) return 1'b0;
+      word &= avs_reg_mask(addr);
+      if (avs_reg_rail(addr, REG_AVS_CTRL0, r)) avs_ctrl[r] = word;
+      if (avs_reg_rail(addr, REG_AVS_WIN0, r)) avs_win[r] = word;
+      if (avs_reg_rail(addr, REG_AVS_LIMIT0, r)) avs_limit[r] = word;
+      if (addr == REG_CPM_MASK) cpm_mask = word;
+      if (addr == REG_CPM_TIMEOUT) cpm_timeout = word;
+      return 1'b1;
+    endfunction
+
+    // Value a read returns, for every AVS register but AVS_STAT
+    function logic [31:0] avs_read(logic [APB_ADDR_W-1:0] addr);
+      int unsigned r;
+      if (avs_reg_rail(addr, REG_AVS_CTRL0, r)) return avs_ctrl[r];
+      if (avs_reg_rail(addr, REG_AVS_WIN0, r)) return avs_win[r];
+      if (avs_reg_rail(addr, REG_AVS_LIMIT0, r)) return avs_limit[r];
+      if (addr == REG_CPM_MASK) return cpm_mask;
+      if (addr == REG_CPM_TIMEOUT) return cpm_timeout;
+      if (addr == REG_AVS_ERR) return avs_err;
+      return '0;
+    endfunction
+
+    // An AVS error sets its AVS_ERR bit and the AVS interrupt cause
+    function void avs_error(int unsigned rail, int unsigned cause);
+      avs_err[4 * rail + cause] = 1'b1;
+      irq_status[IRQ_AVS] = 1'b1;
+    endfunction
+
     // W1C CLEARS
-    function void clear_irq(logic [9:0] bits);
+    function void clear_irq(logic [NUM_IRQ-1:0] bits);
       irq_status &= ~bits;
       irq_unsure &= ~bits;
     endfunction
