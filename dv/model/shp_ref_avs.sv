@@ -68,6 +68,8 @@ module shp_ref_avs_sb
   bit          stopped     [RAILS];  // regulator timeout in a trim step
   bit          hold        [RAILS];  // power-up hold, declared by the test
   bit          freeze_maybe[RAILS];  // a freeze may cut the running sample
+  bit          clear_pending[RAILS]; // a freeze or power-up clear not yet seen as a step
+  realtime     last_request[RAILS];
   int unsigned cur         [RAILS];
   bit          cur_sure    [RAILS];
   bit          trans_pending[RAILS];
@@ -77,6 +79,7 @@ module shp_ref_avs_sb
   int          entry_lo    [RAILS];  // applied trim when the OFF entry started
   int          entry_hi    [RAILS];
   bit          boot_pending[RAILS];
+  bit          boot_strict;           // a cold reset was announced, so the boot step is checked
 
   // SAMPLE IN FLIGHT
   bit                  sampling   [RAILS];
@@ -186,6 +189,8 @@ module shp_ref_avs_sb
       stopped[r]       = 1'b0;
       hold[r]          = 1'b0;
       freeze_maybe[r]  = 1'b0;
+      clear_pending[r] = 1'b0;
+      last_request[r]  = $realtime;
       cur[r]           = 0;
       cur_sure[r]      = 1'b1;
       trans_pending[r] = 1'b0;
@@ -209,20 +214,22 @@ module shp_ref_avs_sb
     end
     caps_possible = 1'b0;
     off_pending   = 1'b0;
+    boot_strict   = 1'b1;
   endfunction
 
-  // Thermal caps, failovers, hot shutdowns and mode entries freeze the loop
+  // Thermal caps, failovers, hot shutdowns and mode entries freeze the loop. The test announces
+  // them a little ahead, so the clear is allowed from here on and taken when its step is seen.
   function automatic void freeze(int r);
-    freeze_maybe[r] = 1'b1;
-    clear_negative(r);
-    run_sure[r] = 1'b0;
+    freeze_maybe[r]  = 1'b1;
+    clear_pending[r] = 1'b1;
+    run_sure[r]      = 1'b0;
   endfunction
 
   // Power-up of a domain with a clock on the rail: one clear, then no down decision
   function automatic void hold_start(int r);
-    hold[r] = 1'b1;
-    clear_negative(r);
-    run_sure[r] = 1'b0;
+    hold[r]          = 1'b1;
+    clear_pending[r] = 1'b1;
+    run_sure[r]      = 1'b0;
   endfunction
 
   function automatic void hold_end(int r);
@@ -247,6 +254,7 @@ module shp_ref_avs_sb
       decisions[r]     = 0;
     end
     cold_reset();
+    boot_strict = 1'b0;
   end
 
   // INTERVAL STEPS
@@ -355,7 +363,9 @@ module shp_ref_avs_sb
     check(!off_parked[r], $sformatf("AVS scoreboard rail %0d: monitor %0d requested while the rail is parked", r, m));
     check(!(vreg_req_i[r] === 1'b1 && vreg_ack_i[r] !== 1'b1),
           $sformatf("AVS scoreboard rail %0d: sample started while a regulator step runs", r));
-    if (trim_sure(r)) begin
+    if (clear_pending[r] && want_lo[r] >= 0) clear_pending[r] = 1'b0;
+    last_request[r] = $realtime;
+    if (trim_sure(r) && !clear_pending[r]) begin
       check(want_lo[r] == applied_lo[r],
             $sformatf("AVS scoreboard rail %0d: sample started with wanted trim %0d not yet applied (%0d)",
                       r, want_lo[r], applied_lo[r]));
@@ -422,9 +432,16 @@ module shp_ref_avs_sb
       step_entry[r] = 0;
       return;
     end
+    if (boot_pending[r] && boot_strict) begin
+      step_kind[r] = STEP_NONE;
+      mismatch(r, $sformatf("boot step 'h%02h after a cold reset, expected entry 0 untrimmed 'h%02h",
+                            code, vcode_table[r][0]));
+      return;
+    end
 
     // system OFF park and exit
-    if (off_pending && !off_parked[r] && code == vcode_table[r][park_entry(r)]) begin
+    if (off_pending && !off_parked[r] && code == vcode_table[r][park_entry(r)]
+        && !(want_lo[r] != applied_lo[r] && explain(code, vcode_table[r][cur[r]], want_lo[r], want_hi[r], 1'b1, lo, hi))) begin
       step_kind[r] = STEP_PARK;
       entry_lo[r]  = applied_lo[r];
       entry_hi[r]  = applied_hi[r];
@@ -475,6 +492,20 @@ module shp_ref_avs_sb
       // Only a CRIT answer, a freeze or a power-up clear may start a step inside a sample
       check(!sampling[r] || abandoned[r] || crit_taken[r] || hold[r] || freeze_maybe[r],
             $sformatf("AVS scoreboard rail %0d: trim step to 'h%02h while a sample runs", r, code));
+      return;
+    end
+
+    // A clear with no sample seen: a freeze or power-up the test announced, or a sample with no
+    // live monitor, which raises no request at all
+    if ((clear_pending[r] || $realtime - last_request[r] >= real'(period_us[r]) * 1us - 50ns)
+        && explain(code, vcode_table[r][cur[r]], want_lo[r], want_hi[r], 1'b1, lo, hi)) begin
+      step_kind[r]     = STEP_TRIM;
+      step_lo[r]       = lo;
+      step_hi[r]       = hi;
+      want_lo[r]       = lo;
+      want_hi[r]       = hi;
+      clear_pending[r] = 1'b0;
+      decisions[r]++;
       return;
     end
 
@@ -622,6 +653,12 @@ module shp_ref_avs_sb
   logic [NUM_RAILS-1:0] vreg_ack_q = '0;
 
   always @(posedge sys_clk_i) begin
+    if (!models_armed) begin
+      cpm_req_q  <= cpm_req_i;
+      cpm_ack_q  <= cpm_ack_i;
+      vreg_req_q <= vreg_req_i;
+      vreg_ack_q <= vreg_ack_i;
+    end else begin
     // accepted writes
     if (psel_i === 1'b1 && penable_i === 1'b1 && pready_i === 1'b1 && pwrite_i === 1'b1
         && pslverr_i === 1'b0) begin
@@ -664,6 +701,7 @@ module shp_ref_avs_sb
     cpm_ack_q  <= cpm_ack_i;
     vreg_req_q <= vreg_req_i;
     vreg_ack_q <= vreg_ack_i;
+    end
   end
 
 endmodule
