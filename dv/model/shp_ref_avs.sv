@@ -74,7 +74,7 @@ module shp_ref_avs_sb
   bit          cur_sure    [RAILS];
   bit          trans_pending[RAILS];
   bit          caps_possible;         // thermal caps may move a rail below OPP_REQ
-  bit          off_pending;
+  bit          off_pending [RAILS];
   bit          off_parked  [RAILS];
   int          entry_lo    [RAILS];  // applied trim when the OFF entry started
   int          entry_hi    [RAILS];
@@ -194,6 +194,7 @@ module shp_ref_avs_sb
       cur[r]           = 0;
       cur_sure[r]      = 1'b1;
       trans_pending[r] = 1'b0;
+      off_pending[r]   = 1'b0;
       off_parked[r]    = 1'b0;
       entry_lo[r]      = 0;
       entry_hi[r]      = 0;
@@ -213,7 +214,6 @@ module shp_ref_avs_sb
       err_may[r]       = '0;
     end
     caps_possible = 1'b0;
-    off_pending   = 1'b0;
     boot_strict   = 1'b1;
   endfunction
 
@@ -238,8 +238,10 @@ module shp_ref_avs_sb
 
   // System OFF entry or hot shutdown: the next step of each rail may be its park
   function automatic void off_entry();
-    off_pending = 1'b1;
-    for (int r = 0; r < RAILS; r++) freeze(r);
+    for (int r = 0; r < RAILS; r++) begin
+      off_pending[r] = 1'b1;
+      freeze(r);
+    end
   endfunction
 
   function automatic void allow_caps(bit on);
@@ -371,6 +373,7 @@ module shp_ref_avs_sb
                       r, want_lo[r], applied_lo[r]));
     end
     freeze_maybe[r]      = 1'b0;
+    off_pending[r]       = 1'b0;
     sampling[r]          = 1'b1;
     requested[r]         = '0;
     answered[r]          = '0;
@@ -422,6 +425,7 @@ module shp_ref_avs_sb
     int lo;
     int hi;
     bit matched;
+    bit trim_due;
     matched = 1'b0;
     step_code[r]  = code;
     step_acked[r] = 1'b0;
@@ -439,9 +443,12 @@ module shp_ref_avs_sb
       return;
     end
 
-    // system OFF park and exit
-    if (off_pending && !off_parked[r] && code == vcode_table[r][park_entry(r)]
-        && !(want_lo[r] != applied_lo[r] && explain(code, vcode_table[r][cur[r]], want_lo[r], want_hi[r], 1'b1, lo, hi))) begin
+    // System OFF park and exit. A freeze clears a negative trim through a step of its own
+    // before the park, and both can carry the same code.
+    trim_due = want_lo[r] != applied_lo[r] || want_hi[r] != applied_hi[r]
+            || (clear_pending[r] && applied_lo[r] < 0);
+    if (off_pending[r] && !off_parked[r] && code == vcode_table[r][park_entry(r)]
+        && !(trim_due && explain(code, vcode_table[r][cur[r]], want_lo[r], want_hi[r], 1'b1, lo, hi))) begin
       step_kind[r] = STEP_PARK;
       entry_lo[r]  = applied_lo[r];
       entry_hi[r]  = applied_hi[r];
@@ -567,7 +574,7 @@ module shp_ref_avs_sb
   // A request withdrawn without an acknowledge timed out
   function automatic void step_timed_out(int r);
     case (step_kind[r])
-      STEP_TRIM: begin
+      STEP_TRIM: if (en[r]) begin
         int old_lo;
         int old_hi;
         old_lo = applied_lo[r];
@@ -580,10 +587,10 @@ module shp_ref_avs_sb
         err_must[r][ERR_VREG_TIMEOUT] = 1'b1;
       end
       STEP_TRANSITION: begin
-        // the voltage lies between the two codes, so the applied trim is not known
+        // the voltage lies between the two codes, so either trim may count as applied
         if (step_entry[r] < cur[r]) cur[r] = step_entry[r];
-        applied_lo[r] = lower_bound(r);
-        applied_hi[r] = int'(max_up[r]);
+        if (step_lo[r] < applied_lo[r]) applied_lo[r] = step_lo[r];
+        if (step_hi[r] > applied_hi[r]) applied_hi[r] = step_hi[r];
         trans_pending[r] = 1'b0;
       end
       STEP_PARK: off_parked[r] = 1'b1;
@@ -639,8 +646,10 @@ module shp_ref_avs_sb
         reaches_ref[r][(offset % 12'h80) / 16] = int'(word[19:8]) >= int'(word[5:0]) * int'(word[26:24]);
       end
     end else if (addr == REG_SYS_MODE) begin
-      if (word[1:0] == MODE_OFF) off_pending = 1'b1;
-      for (int rail = 0; rail < RAILS; rail++) freeze(rail);
+      for (int rail = 0; rail < RAILS; rail++) begin
+        if (word[1:0] == MODE_OFF) off_pending[rail] = 1'b1;
+        freeze(rail);
+      end
     end else if (addr >= REG_THERM_TRIP0 && addr < REG_THERM_TEMP0) begin
       caps_possible = 1'b1;
     end
@@ -672,7 +681,7 @@ module shp_ref_avs_sb
         step_settled(r);
       end
       if (vreg_req_i[r] !== 1'b1 && vreg_req_q[r] === 1'b1 && !step_acked[r]) step_timed_out(r);
-      if (vreg_req_i[r] !== 1'b1 && vreg_req_q[r] === 1'b1 && step_kind[r] == STEP_PARK) off_pending = 1'b0;
+      if (vreg_req_i[r] !== 1'b1 && vreg_req_q[r] === 1'b1 && step_kind[r] == STEP_PARK) off_pending[r] = 1'b0;
     end
 
     // monitor handshakes

@@ -39,7 +39,7 @@ class avs_rules_steps;
 
   // SETUP
   static task boot();
-    u_avs_sb.cold_reset();
+    u_ref_avs.cold_reset();
     avr_model.reset_cold();
     power_steps::boot();
     avs_check_enable(1'b0);
@@ -94,10 +94,10 @@ class avs_rules_steps;
   static task check_err(string what);
     logic [31:0] word;
     tb_steps::reg_read(REG_AVS_ERR, word);
-    check((word & u_avs_sb.err_expected()) == u_avs_sb.err_expected(),
-          $sformatf("%s: AVS_ERR 'h%02h lacks 'h%02h", what, word, u_avs_sb.err_expected()));
-    check((word & ~u_avs_sb.err_possible()) == 0,
-          $sformatf("%s: AVS_ERR 'h%02h has bits outside 'h%02h", what, word, u_avs_sb.err_possible()));
+    check((word & u_ref_avs.err_expected()) == u_ref_avs.err_expected(),
+          $sformatf("%s: AVS_ERR 'h%02h lacks 'h%02h", what, word, u_ref_avs.err_expected()));
+    check((word & ~u_ref_avs.err_possible()) == 0,
+          $sformatf("%s: AVS_ERR 'h%02h has bits outside 'h%02h", what, word, u_ref_avs.err_possible()));
   endtask
 
   static task check_err_exact(logic [31:0] expected, string what);
@@ -106,8 +106,8 @@ class avs_rules_steps;
 
   // The scoreboard must have compared trimmed steps on the rail
   static function void check_scored(int r, string what);
-    check(u_avs_sb.checked_steps(r) > 0, $sformatf("%s: the scoreboard checked no step on rail %0d", what, r));
-    check(u_avs_sb.sample_count(r) > 0, $sformatf("%s: the scoreboard saw no sample on rail %0d", what, r));
+    check(u_ref_avs.checked_steps(r) > 0, $sformatf("%s: the scoreboard checked no step on rail %0d", what, r));
+    check(u_ref_avs.sample_count(r) > 0, $sformatf("%s: the scoreboard saw no sample on rail %0d", what, r));
   endfunction
 
   // Last settled code of a rail at or before a time, or -1
@@ -159,7 +159,7 @@ class avs_rules_steps;
     realtime start;
     realtime cleared;
     realtime released;
-    u_avs_sb.hold_start(r);
+    u_ref_avs.hold_start(r);
     start = $realtime;
     clear_log(d);
     power_steps::pd_clr(dom_vec_t'(1) << d);
@@ -176,7 +176,7 @@ class avs_rules_steps;
                     settled_before(r, released)));
     check(dom_rst_released[d], $sformatf("%s: %s held in reset", what, dom_name(d)));
     tb_steps::wait_sys(3 * 450 * AVR_PERIOD_US);
-    u_avs_sb.hold_end(r);
+    u_ref_avs.hold_end(r);
   endtask
 endclass
 
@@ -288,7 +288,7 @@ task automatic test_avr_monitor_drop();
   check(cpm_req[5] === 1'b0, "monitor 5 requested again with CL5 off");
   avs_rules_steps::check_err_exact(32'h0, "dropped monitor");
   tb_steps::reg_read_check(REG_IRQ_STATUS, 32'h0, 32'(1) << IRQ_AVS);
-  check(u_avs_sb.sample_count(RAIL_COMPUTE) >= 2, "fewer than two COMPUTE samples scored");
+  check(u_ref_avs.sample_count(RAIL_COMPUTE) >= 2, "fewer than two COMPUTE samples scored");
   cpm_hang(5, 1'b0);
 endtask
 
@@ -303,8 +303,8 @@ task automatic test_avr_vreg_timeout();
   g_vreg[0].u_vreg.set_no_ack(1'b1);
   avs_rules_steps::configure(RAIL_COMPUTE, 4, 2);
   deadline = $realtime + 20us;
-  while (!u_avs_sb.loop_stopped(RAIL_COMPUTE) && $realtime < deadline) tb_steps::wait_sys(20);
-  check(u_avs_sb.loop_stopped(RAIL_COMPUTE), "no trim step timed out");
+  while (!u_ref_avs.loop_stopped(RAIL_COMPUTE) && $realtime < deadline) tb_steps::wait_sys(20);
+  check(u_ref_avs.loop_stopped(RAIL_COMPUTE), "no trim step timed out");
   g_vreg[0].u_vreg.set_no_ack(1'b0);
   avs_rules_steps::check_quiet(RAIL_COMPUTE, 5us, "loop stopped");
   avr_model.avs_error(RAIL_COMPUTE, shp_ref_system::AVS_ERR_VREG_TIMEOUT);
@@ -338,7 +338,7 @@ task automatic test_avr_failover_hold();
   // meter 6 watches CL0_CORE, and limits of 0 to 1 edge fail its first window
   tb_steps::reg_write(REG_MON_WINDOW0 + 12'(16 * 6), 32'd100);
   tb_steps::reg_write(REG_MON_LIMIT0 + 12'(16 * 6), 32'h0001_0000);
-  u_avs_sb.freeze(RAIL_COMPUTE);
+  u_ref_avs.freeze(RAIL_COMPUTE);
   tb_steps::reg_write(REG_CLKMON_EN, 32'h40);
   deadline = $realtime + 20us;
   do begin
@@ -391,8 +391,8 @@ task automatic test_avr_sys_off();
 
   // the wake pin ends OFF; the exit steps back to the applied trims, negative part cleared,
   // and powers every domain on, which holds both loops
-  u_avs_sb.hold_start(RAIL_COMPUTE);
-  u_avs_sb.hold_start(RAIL_NOC);
+  u_ref_avs.hold_start(RAIL_COMPUTE);
+  u_ref_avs.hold_start(RAIL_NOC);
   wake_pin = 1'b1;
   tb_steps::wait_ref(4);
   wake_pin = 1'b0;
@@ -406,8 +406,8 @@ task automatic test_avr_sys_off();
   check(avs_rules_steps::settle_at_least(RAIL_NOC, entry, AVR_NOMINAL + 2) > 0, "NOC exit without its trim");
   avs_rules_steps::wait_request(RAIL_COMPUTE, "after OFF");
   #(3us);
-  u_avs_sb.hold_end(RAIL_COMPUTE);
-  u_avs_sb.hold_end(RAIL_NOC);
+  u_ref_avs.hold_end(RAIL_COMPUTE);
+  u_ref_avs.hold_end(RAIL_NOC);
   avs_rules_steps::wait_trim(RAIL_COMPUTE, -2, "COMPUTE after OFF", 60us);
   avs_rules_steps::wait_trim(RAIL_NOC, 2, "NOC after OFF");
   avs_rules_steps::check_scored(RAIL_COMPUTE, "system OFF");
@@ -428,7 +428,7 @@ task automatic test_avr_hot_shutdown();
   avs_rules_steps::check_err("before the hot shutdown");
   for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
   for (int c = 0; c < NUM_CLUSTERS; c++) u_pdev.allow_forced[c] = 1'b1;
-  u_avs_sb.off_entry();
+  u_ref_avs.off_entry();
   md_crit();
   deadline = $realtime + 150us;
   while (pll_en !== '0 && $realtime < deadline) tb_steps::wait_sys(100);
@@ -438,7 +438,7 @@ task automatic test_avr_hot_shutdown();
   avs_rules_steps::check_quiet(RAIL_NOC, 2us, "hot shutdown");
 
   // cool-down and a wake cold-boot the chip with AVS at reset
-  u_avs_sb.cold_reset();
+  u_ref_avs.cold_reset();
   avr_model.reset_cold();
   model.reset_cold();
   ck_set_sensor(0, 'h900);
@@ -503,7 +503,7 @@ task automatic test_avr_cold_reset();
   avs_rules_steps::check_err("before the cold reset");
   avs_rules_steps::check_scored(RAIL_COMPUTE, "before the cold reset");
 
-  u_avs_sb.cold_reset();
+  u_ref_avs.cold_reset();
   avr_model.reset_cold();
   power_steps::cold_reset_by_software();
   for (int r = 0; r < NUM_AVS_RAILS; r++) begin
@@ -531,7 +531,7 @@ task automatic test_avr_first_access();
   tb_steps::set_watchdog(400_000);
   otp_blank();
   model.reset_cold();
-  u_avs_sb.cold_reset();
+  u_ref_avs.cold_reset();
   mon_en = 1'b0;
   por_n  = 1'b0;
   tb_steps::wait_ref(20);
@@ -548,7 +548,7 @@ task automatic test_avr_first_access();
   power_steps::wait_boot_done();
 
   // and the registers after a software cold reset
-  u_avs_sb.cold_reset();
+  u_ref_avs.cold_reset();
   power_steps::cold_reset_by_software();
   tb_steps::reg_read_check(REG_AVS_ERR, 32'h0);
   tb_steps::reg_write(REG_CPM_TIMEOUT, 32'd9);
@@ -637,7 +637,7 @@ task automatic test_avr_registers();
   tb_steps::reg_write(REG_VREG_TIMEOUT, 32'd150);
   tb_steps::reg_read_check(REG_VREG_TIMEOUT, 32'd150);
   foreach (addresses[i]) tb_steps::reg_read_check(addresses[i], avr_model.avs_read(addresses[i]));
-  u_avs_sb.cold_reset();
+  u_ref_avs.cold_reset();
   avr_model.reset_cold();
   power_steps::cold_reset_by_software();
   tb_steps::reg_read_check(REG_LOCK, 32'h0);
