@@ -175,7 +175,7 @@ class avs_rules_steps;
           $sformatf("%s: code 'h%02h settled at the reset release, below nominal", what,
                     settled_before(r, released)));
     check(dom_rst_released[d], $sformatf("%s: %s held in reset", what, dom_name(d)));
-    tb_steps::wait_sys(3 * 450 * AVR_PERIOD_US);
+    #(3us);
     u_ref_avs.hold_end(r);
   endtask
 endclass
