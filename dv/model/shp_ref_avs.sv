@@ -22,6 +22,7 @@ module shp_ref_avs_sb
 );
 
   localparam int unsigned RAILS = NUM_AVS_RAILS;
+  localparam int unsigned AVS_RESET_VCODE0 = 30;  // OPP 0 of the reset table
 
   // AVS_ERR bit of each cause within a rail's nibble
   localparam int unsigned ERR_CRIT         = 0;
@@ -80,6 +81,8 @@ module shp_ref_avs_sb
   int          entry_hi    [RAILS];
   bit          boot_pending[RAILS];
   bit          boot_strict;           // a cold reset was announced, so the boot step is checked
+  bit          strict;                // the test announces every freeze, hold and reset
+  logic [1:0]  rst_cfg;               // WDOG_COLD and DBG_COLD, kept over a cold reset
 
   // SAMPLE IN FLIGHT
   bit                  sampling   [RAILS];
@@ -176,7 +179,7 @@ module shp_ref_avs_sb
       max_down[r]   = AVS_MAX_DOWN_RESET;
       max_up[r]     = AVS_MAX_UP_RESET;
       for (int e = 0; e < NUM_OPPS; e++) begin
-        vcode_table[r][e] = 30 + 5 * e;
+        vcode_table[r][e] = AVS_RESET_VCODE0 + 5 * e;
         reaches_ref[r][e] = 1'b1;
       end
       opp_req[r]       = 0;
@@ -244,6 +247,27 @@ module shp_ref_avs_sb
     end
   endfunction
 
+  // Without strict mode the scoreboard takes every freeze, power-up hold and clear that it
+  // cannot see as possible: down decisions and samples cut short are maybes, and a clear is
+  // accepted at any step. Up, CRIT, ceiling and every step code are still checked.
+  function automatic void strict_mode(bit on);
+    strict = on;
+  endfunction
+
+  // POR and brownout also clear RST_CFG
+  function automatic void power_on();
+    rst_cfg = '0;
+    cold_reset();
+  endfunction
+
+  function automatic bit wdog_cold();
+    return rst_cfg[0];
+  endfunction
+
+  function automatic bit dbg_cold();
+    return rst_cfg[1];
+  endfunction
+
   function automatic void allow_caps(bit on);
     caps_possible = on;
   endfunction
@@ -255,6 +279,8 @@ module shp_ref_avs_sb
       samples_seen[r]  = 0;
       decisions[r]     = 0;
     end
+    strict  = 1'b0;
+    rst_cfg = '0;
     cold_reset();
     boot_strict = 1'b0;
   end
@@ -330,7 +356,7 @@ module shp_ref_avs_sb
   function automatic void end_sample(int r);
     bit maybe;
     sampling[r] = 1'b0;
-    maybe = freeze_maybe[r];
+    maybe = freeze_maybe[r] || (!strict && (requested[r] & ~answered[r]) != '0);
     if (abandoned[r]) return;
     if (crit_taken[r]) return;
     if (answered[r] == '0) begin
@@ -345,7 +371,7 @@ module shp_ref_avs_sb
       take_up(r, 1'b0, sample_step_up[r], maybe);
     end else if (sample_min[r] > hi_code[r]) begin
       run[r]++;
-      if (!run_sure[r] || hold[r] || maybe) begin
+      if (!run_sure[r] || hold[r] || maybe || !strict) begin
         take_down(r, 1'b1);
       end else if (run[r] >= int'(sample_down_count[r])) begin
         take_down(r, 1'b0);
@@ -367,7 +393,7 @@ module shp_ref_avs_sb
           $sformatf("AVS scoreboard rail %0d: sample started while a regulator step runs", r));
     if (clear_pending[r] && want_lo[r] >= 0) clear_pending[r] = 1'b0;
     last_request[r] = $realtime;
-    if (trim_sure(r) && !clear_pending[r]) begin
+    if (trim_sure(r) && !clear_pending[r] && (strict || want_lo[r] > applied_lo[r])) begin
       check(want_lo[r] == applied_lo[r],
             $sformatf("AVS scoreboard rail %0d: sample started with wanted trim %0d not yet applied (%0d)",
                       r, want_lo[r], applied_lo[r]));
@@ -504,7 +530,7 @@ module shp_ref_avs_sb
 
     // A clear with no sample seen: a freeze or power-up the test announced, or a sample with no
     // live monitor, which raises no request at all
-    if ((clear_pending[r] || $realtime - last_request[r] >= real'(period_us[r]) * 1us - 50ns)
+    if ((clear_pending[r] || !strict || $realtime - last_request[r] >= real'(period_us[r]) * 1us - 50ns)
         && explain(code, vcode_table[r][cur[r]], want_lo[r], want_hi[r], 1'b1, lo, hi)) begin
       step_kind[r]     = STEP_TRIM;
       step_lo[r]       = lo;
@@ -519,6 +545,20 @@ module shp_ref_avs_sb
     // regulator step back after an aborted raise
     if (step_kind[r] == STEP_TRANSITION && code == back_code[r]) begin
       step_kind[r] = STEP_BACK;
+      return;
+    end
+
+    // A hot shutdown parks like OFF, and its cold boot starts from the park
+    if (!strict && caps_possible && !off_parked[r] && code == vcode_table[r][park_entry(r)]) begin
+      step_kind[r] = STEP_PARK;
+      entry_lo[r]  = applied_lo[r];
+      entry_hi[r]  = applied_hi[r];
+      return;
+    end
+    if (!strict && off_parked[r] && code == AVS_RESET_VCODE0) begin
+      cold_reset();
+      step_kind[r]  = STEP_BOOT;
+      step_entry[r] = 0;
       return;
     end
 
@@ -650,6 +690,10 @@ module shp_ref_avs_sb
         if (word[1:0] == MODE_OFF) off_pending[rail] = 1'b1;
         freeze(rail);
       end
+    end else if (addr == REG_RST_REQ) begin
+      if (word[1:0] == RST_REQ_COLD) cold_reset();
+    end else if (addr == REG_RST_CFG) begin
+      rst_cfg = word[1:0];
     end else if (addr >= REG_THERM_TRIP0 && addr < REG_THERM_TEMP0) begin
       caps_possible = 1'b1;
     end

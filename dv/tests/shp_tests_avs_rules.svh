@@ -35,6 +35,12 @@ for (genvar m = 0; m < NUM_CPMS; m++) begin : g_avr_cpm
   end
 end
 
+// Resets the scoreboard cannot see at its pins
+always @(negedge por_n) u_ref_avs.power_on();
+always @(posedge brownout) u_ref_avs.power_on();
+always @(posedge wdog_req) if (u_ref_avs.wdog_cold()) u_ref_avs.cold_reset();
+always @(posedge dbg_req) if (u_ref_avs.dbg_cold()) u_ref_avs.cold_reset();
+
 class avs_rules_steps;
 
   // SETUP
@@ -42,6 +48,7 @@ class avs_rules_steps;
     u_ref_avs.cold_reset();
     avr_model.reset_cold();
     power_steps::boot();
+    u_ref_avs.strict_mode(1'b1);
     avs_check_enable(1'b0);
     for (int r = 0; r < NUM_AVS_RAILS; r++) avr_settles[r].delete();
     foreach (avr_req_rises[m]) avr_req_rises[m] = 0;
