@@ -49,6 +49,8 @@ Lists
    * - ``corner.list``
      - Corner cases of the mode, domain controller and scheduler rules
        (below)
+   * - ``avs_rules.list``
+     - Adaptive voltage scaling rules, errors, resets and registers (below)
    * - ``random.list``
      - The random mixed-traffic test on fixed seeds (below)
    * - ``gate.list``
@@ -1360,6 +1362,108 @@ and writes the reset window back once the meter is off, because the random
 test checks the failover, not the window. A sensor ramp settles for 32
 samples, in which the reset filter brings a step of the full code range to
 within 4 codes, and every trip level is kept more than 16 codes away.
+
+Adaptive voltage scaling rules
+------------------------------
+
+The AVS scoreboard (``shp_ref_avs_sb``) watches the monitor handshakes, the
+COMPUTE and NOC regulator ports and the accepted APB writes. From the AVS
+registers, the VCODE column of the OPP tables and OPP_REQ it predicts each
+rail's wanted trim: up and CRIT decisions with their ceiling, down after
+DOWN_COUNT samples above HI, hold, and the clear of a sample with no
+answer. Every regulator request on the two rails must then be one of:
+
+- a trim step, clamp(VCODE[cur] + wanted, 0, 255);
+- a transition step, VCODE[b] + max(wanted, 0);
+- the boot step after a cold reset, VCODE[0] with no trim;
+- a system OFF park, untrimmed, or the exit, VCODE[cur] + max(trim at
+  entry, 0);
+- the step back of an aborted raise, to the code settled before it.
+
+A code that fits none of them fails the test. The scoreboard also fails a
+sample that starts while AVS_CTRL.EN is clear, after a regulator timeout
+has stopped the loop, while a rail is parked or while a step is still
+outstanding, a masked monitor that is requested, and a request raised
+while the monitor's ack is high. Tests read the predicted trim, the
+AVS_ERR bits that must and may be set, and the number of samples and
+checked steps, so that a test fails when nothing was scored.
+
+Some events do not show at these pins: a domain power-up (clear and hold),
+a failover, a thermal cap, a hot shutdown, and whether a request that fell
+without an answer was dropped or timed out. We keep the wanted and applied
+trims as intervals, which a step's code narrows again. A request that falls
+without an answer may set CPM_TIMEOUT. The AVS rule tests run the
+scoreboard in strict mode and announce each power-up hold, freeze and cold
+reset, so only what they announce widens the prediction. Without strict
+mode a down decision, a sample cut short and a clear at any step are
+possible outcomes, while up, CRIT, ceiling and every step code are still
+checked. Cold resets from RST_REQ and RST_CFG writes, POR, brownout and the
+reset request pins are taken without an announcement.
+
+Each test sets a period of 1 us, DOWN_COUNT 1 and STEP_UP 2, and forces
+the monitor codes (60 above HI, 24 inside the window, 12 below LO).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Review row
+   * - ``avs_cluster_powerup``
+     - CL3 powered up on COMPUTE trimmed to -4: the clearing step settles
+       before CL3's reset release, no code below nominal at the release, no
+       hang, and the loop trims down again with CL3 sampled
+     - A1
+   * - ``avs_unmonitored_powerup``
+     - L2 on NOC and CL2_MEM on COMPUTE, both rails at -5: the clearing
+       step settles before the reset release
+     - A2
+   * - ``avs_no_live_clear``
+     - every cluster off with CLn_MEM on: the sample with no answer clears
+       the trim, LIVE reads 0 and no monitor is requested
+     - A2
+   * - ``avs_cpm_timeout_mask``
+     - a hung monitor sets CPM_TIMEOUT and the AVS interrupt, a masked one
+       is never requested, LIVE and MARGIN
+     -
+   * - ``avs_monitor_drop``
+     - CL5 powered down while its monitor is requested: the request falls,
+       no error, no new request while CL5 is off
+     -
+   * - ``avs_vreg_timeout``
+     - a trim step without an ack: VREG_TIMEOUT, no DVFS error, trim
+       unchanged, HOLD and no request until an AVS_CTRL write, then the
+       step again
+     -
+   * - ``avs_failover_hold``
+     - a CL0_CORE meter failure on COMPUTE at -3: trim back to 0, HOLD and
+       no request until CLK_FAIL is cleared, then down again
+     -
+   * - ``avs_sys_off``
+     - system OFF with COMPUTE at -2 and NOC at +2: untrimmed park, NOC
+       exit at +2, both loops back
+     -
+   * - ``avs_hot_shutdown``
+     - a crit trip with NOC at +2: untrimmed park, and the cold boot after
+       the wake leaves AVS at reset
+     -
+   * - ``avs_warm_mid_step``
+     - a software warm reset during a 3 us trim step: the step ends, the
+       registers keep their values and the loop goes on
+     -
+   * - ``avs_cold_reset``
+     - a software cold reset with both rails trimmed and LOCK.AVS set:
+       trims, codes, registers and LOCK back to reset, no request
+     -
+   * - ``avs_first_access``
+     - AVS registers read in the first cycle after POR, and after a
+       software cold reset
+     -
+   * - ``avs_registers``
+     - reset values, read-back through the field masks, refused AVS_CTRL,
+       AVS_WIN and AVS_STAT writes, IRQ_ENABLE 11 bits wide, AVS_ERR W1C,
+       the AVS cause and ``irq_o``, and lock group 4
+     -
 
 Rules the model does not predict
 --------------------------------
