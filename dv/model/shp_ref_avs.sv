@@ -103,7 +103,6 @@ module shp_ref_avs_sb
   int unsigned step_entry  [RAILS];
   bit          step_acked  [RAILS];
   int unsigned settled_code[RAILS];
-  int unsigned back_code   [RAILS];  // settled code before the last transition step
   int unsigned back_cur    [RAILS];
   int          back_lo     [RAILS];
   int          back_hi     [RAILS];
@@ -209,7 +208,6 @@ module shp_ref_avs_sb
       step_kind[r]     = STEP_NONE;
       step_acked[r]    = 1'b0;
       settled_code[r]  = vcode_table[r][0];
-      back_code[r]     = vcode_table[r][0];
       back_cur[r]      = 0;
       back_lo[r]       = 0;
       back_hi[r]       = 0;
@@ -504,7 +502,6 @@ module shp_ref_avs_sb
         end
       end
       if (matched) begin
-        back_code[r] = settled_code[r];
         back_cur[r]  = cur[r];
         back_lo[r]   = applied_lo[r];
         back_hi[r]   = applied_hi[r];
@@ -542,9 +539,12 @@ module shp_ref_avs_sb
       return;
     end
 
-    // regulator step back after an aborted raise
-    if (step_kind[r] == STEP_TRANSITION && code == back_code[r]) begin
+    // Step back of an aborted raise: the old entry with a negative applied trim dropped
+    if (step_kind[r] == STEP_TRANSITION
+        && explain(code, vcode_table[r][back_cur[r]], back_lo[r], back_hi[r], 1'b1, lo, hi)) begin
       step_kind[r] = STEP_BACK;
+      step_lo[r]   = lo;
+      step_hi[r]   = hi;
       return;
     end
 
@@ -595,8 +595,8 @@ module shp_ref_avs_sb
       end
       STEP_BACK: begin
         cur[r]        = back_cur[r];
-        applied_lo[r] = back_lo[r];
-        applied_hi[r] = back_hi[r];
+        applied_lo[r] = step_lo[r];
+        applied_hi[r] = step_hi[r];
         trans_pending[r] = 1'b0;
       end
       STEP_PARK: begin
