@@ -426,6 +426,7 @@ endtask
 task automatic test_avr_hot_shutdown();
   logic [31:0] word;
   realtime deadline;
+  realtime wake;
   tb_steps::set_watchdog(800_000);
   avs_rules_steps::boot();
   avs_rules_steps::rail_codes(RAIL_NOC, AVR_LOW_CODE);
@@ -444,13 +445,15 @@ task automatic test_avr_hot_shutdown();
   check(vreg_code[RAIL_NOC] == 8'(AVR_NOMINAL), $sformatf("NOC park code 'h%02h carries a trim", vreg_code[RAIL_NOC]));
   avs_rules_steps::check_quiet(RAIL_NOC, 2us, "hot shutdown");
 
-  // cool-down and a wake cold-boot the chip with AVS at reset
-  u_ref_avs.cold_reset();
+  // Cool-down and a wake cold-boot the chip with AVS at reset. The rails leave their park
+  // with the applied trims before the core reset, so the NOC exit is checked here.
   avr_model.reset_cold();
   model.reset_cold();
   ck_set_sensor(0, 'h900);
   tb_steps::wait_ref(200);
+  wake = $realtime;
   wake_pin = 1'b1;
+  u_ref_avs.cold_reset();
   tb_steps::wait_ref(4);
   wake_pin = 1'b0;
   tb_steps::wait_mgmt_released(30_000);
@@ -459,6 +462,7 @@ task automatic test_avr_hot_shutdown();
   power_steps::wait_targets(DOM_ALL, model.target);
   for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
   for (int c = 0; c < NUM_CLUSTERS; c++) u_pdev.allow_forced[c] = 1'b0;
+  check(avs_rules_steps::settle_at_least(RAIL_NOC, wake, AVR_NOMINAL + 2) > 0, "NOC left its park without its trim");
   tb_steps::reg_read_check(REG_AVS_CTRL0 + 12'h4, shp_ref_system::avs_reg_reset(REG_AVS_CTRL0));
   avs_rules_steps::read_stat(RAIL_NOC, word);
   check(avs_rules_steps::trim_of(word) == 0, $sformatf("NOC trim %0d after the cold boot", avs_rules_steps::trim_of(word)));
@@ -480,9 +484,13 @@ task automatic test_avr_warm_mid_step();
   check(vreg_req[RAIL_COMPUTE] === 1'b1, "no trim step started");
   tb_steps::reg_write(REG_RST_REQ, 32'(RST_REQ_WARM));
   wait (rst_n[R_MGMT] === 1'b0);
-  power_steps::wait_boot_done();
-  check(vreg_ack[RAIL_COMPUTE] === 1'b1 || avr_settles[RAIL_COMPUTE].size() > 0,
+  deadline = $realtime + 5us;
+  while (vreg_req[RAIL_COMPUTE] === 1'b1 && vreg_ack[RAIL_COMPUTE] !== 1'b1 && $realtime < deadline) begin
+    @(posedge sys_clk);
+  end
+  check(avr_settles[RAIL_COMPUTE].size() > 0 && avr_settles[RAIL_COMPUTE][0].code == AVR_NOMINAL + 2,
         "the trim step was withdrawn by the warm reset");
+  power_steps::wait_boot_done();
   tb_steps::reg_read_check(REG_AVS_CTRL0, avs_rules_steps::ctrl_word(1'b1, AVR_PERIOD_US, 1, 2));
   tb_steps::reg_read_check(REG_AVS_WIN0, AVR_WIN_WORD);
   avs_rules_steps::wait_trim(RAIL_COMPUTE, 2, "after the warm reset");
@@ -551,7 +559,7 @@ task automatic test_avr_first_access();
   check(!err && data == shp_ref_system::avs_reg_reset(REG_AVS_WIN0),
         $sformatf("second access AVS_WIN[1]: err %0b data 'h%08h", err, data));
   u_apb.read_now(REG_AVS_STAT0, data, err);
-  check(!err && data[5:0] == 6'h0, $sformatf("third access AVS_STAT[0]: err %0b data 'h%08h", err, data));
+  check(!err && (data & 32'h13FF_FF3F) == 0, $sformatf("third access AVS_STAT[0]: err %0b data 'h%08h", err, data));
   power_steps::wait_boot_done();
 
   // and the registers after a software cold reset
@@ -572,8 +580,9 @@ task automatic test_avr_registers();
   addresses = '{REG_AVS_CTRL0, REG_AVS_CTRL0 + 12'h4, REG_AVS_WIN0, REG_AVS_WIN0 + 12'h4,
                 REG_AVS_LIMIT0, REG_AVS_LIMIT0 + 12'h4, REG_CPM_MASK, REG_CPM_TIMEOUT, REG_AVS_ERR};
   foreach (addresses[i]) tb_steps::reg_read_check(addresses[i], avr_model.avs_read(addresses[i]));
-  tb_steps::reg_read_check(REG_AVS_STAT0, 32'h0, 32'h3000_003F);
-  tb_steps::reg_read_check(REG_AVS_STAT0 + 12'h4, 32'h0, 32'h3000_003F);
+  // HOLD is left out: the boot's power-ups hold both loops until a sample has every monitor
+  tb_steps::reg_read_check(REG_AVS_STAT0, 32'h0, 32'h13FF_FF3F);
+  tb_steps::reg_read_check(REG_AVS_STAT0 + 12'h4, 32'h0, 32'h13FF_FF3F);
   tb_steps::reg_read_check(REG_IRQ_STATUS, 32'h0, 32'(1) << IRQ_AVS);
 
   // read-back through the field masks, with EN clear
