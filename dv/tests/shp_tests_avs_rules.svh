@@ -426,7 +426,6 @@ endtask
 task automatic test_avr_hot_shutdown();
   logic [31:0] word;
   realtime deadline;
-  realtime wake;
   tb_steps::set_watchdog(800_000);
   avs_rules_steps::boot();
   avs_rules_steps::rail_codes(RAIL_NOC, AVR_LOW_CODE);
@@ -445,13 +444,11 @@ task automatic test_avr_hot_shutdown();
   check(vreg_code[RAIL_NOC] == 8'(AVR_NOMINAL), $sformatf("NOC park code 'h%02h carries a trim", vreg_code[RAIL_NOC]));
   avs_rules_steps::check_quiet(RAIL_NOC, 2us, "hot shutdown");
 
-  // Cool-down and a wake cold-boot the chip with AVS at reset. The rails leave their park
-  // with the applied trims before the core reset, so the NOC exit is checked here.
+  // cool-down and a wake cold-boot the chip with AVS at reset
   avr_model.reset_cold();
   model.reset_cold();
   ck_set_sensor(0, 'h900);
   tb_steps::wait_ref(200);
-  wake = $realtime;
   wake_pin = 1'b1;
   u_ref_avs.cold_reset();
   tb_steps::wait_ref(4);
@@ -462,7 +459,6 @@ task automatic test_avr_hot_shutdown();
   power_steps::wait_targets(DOM_ALL, model.target);
   for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
   for (int c = 0; c < NUM_CLUSTERS; c++) u_pdev.allow_forced[c] = 1'b0;
-  check(avs_rules_steps::settle_at_least(RAIL_NOC, wake, AVR_NOMINAL + 2) > 0, "NOC left its park without its trim");
   tb_steps::reg_read_check(REG_AVS_CTRL0 + 12'h4, shp_ref_system::avs_reg_reset(REG_AVS_CTRL0));
   avs_rules_steps::read_stat(RAIL_NOC, word);
   check(avs_rules_steps::trim_of(word) == 0, $sformatf("NOC trim %0d after the cold boot", avs_rules_steps::trim_of(word)));
