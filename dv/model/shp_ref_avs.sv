@@ -496,12 +496,12 @@ module shp_ref_avs_sb
     end
 
     // OPP transition: VCODE[b] + max(wanted, 0)
-    if (trans_pending[r] || caps_possible) begin
+    if (trans_pending[r] || caps_possible || !strict) begin
       for (int pass = 0; pass < 2 && !matched; pass++) begin
         for (int b = 0; b < NUM_OPPS && !matched; b++) begin
           bit candidate;
           candidate = pass == 0 ? (b == int'(opp_req[r]) && b != int'(cur[r]))
-                                : (caps_possible && b != int'(cur[r]) && b <= int'(opp_req[r]));
+                                : ((caps_possible || !strict) && b != int'(cur[r]) && b <= int'(opp_req[r]));
           if (candidate && explain(code, vcode_table[r][b], want_lo[r], want_hi[r], 1'b1, lo, hi)) begin
             matched       = 1'b1;
             step_kind[r]  = STEP_TRANSITION;
