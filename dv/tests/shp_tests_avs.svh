@@ -496,14 +496,15 @@ task automatic test_avs_crit_therm_cap();
     string    what;
     string    order;
     what = $sformatf("CRIT %0d cycles from the warn sample", distances[i]);
-    avs_steps::av_stat(RAIL_COMPUTE, stat);
-    expected = (stat.trim < 0 ? 0 : stat.trim) + 2;
 
-    // Monitor 0 held in the next sample with a CRIT code
+    // Monitor 0 held in the next sample with a CRIT code. The sample before it can still step
+    // the trim, so the trim is read once the held sample has started.
     cpm_hang(0, 1'b1);
     cpm_set_delay(0, 0, 0);
     cpm_set_code(0, 2);
     avs_steps::av_wait_posedge_req(0, 10us, what);
+    avs_steps::av_stat(RAIL_COMPUTE, stat);
+    expected = (stat.trim < 0 ? 0 : stat.trim) + 2;
     first_request = av_requests[0].size();
     target_steps::tg_next_sample(sample_time);
     clock_steps::ck_set_sensor(0, 'h810);
@@ -708,6 +709,8 @@ task automatic test_avs_tgt_power();
     tb_steps::wait_sys(i * 211);
     target_steps::tg_power_down(d, label, clock, 0, down);
     target_steps::tg_check_p_down(3, 1'b0, label);
+    // The chains open 200 and 300 ns after their enables drop, and the power-up waits for both
+    while (sw_trickle_ack[d] || sw_main_ack[d]) tb_steps::wait_sys(1);
     tb_steps::wait_sys(64);
     first_request = av_requests[0].size();
     avs_steps::av_stat(RAIL_COMPUTE, stat_avs);
