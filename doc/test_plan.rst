@@ -843,9 +843,8 @@ list costs 311 CPU seconds under Verilator and 166 in the simulator.
      - 6 cycles from the ack edge, 6 from the end of the running step (8)
    * - ``avs_crit_therm_cap``
      - pass, 34
-     - fail, 12
-     - 6 cycles at 12 and 3 cycles ahead of the sample; in the simulator the
-       second point stepped after the lower (706 cycles)
+     - pass, 12
+     - 6 cycles at 12 and 3 cycles ahead of the sample
    * - ``avs_down_then_raise``
      - pass, 26
      - pass, 10
@@ -855,9 +854,9 @@ list costs 311 CPU seconds under Verilator and 166 in the simulator.
      - pass, 10
      - four steps of one code, no flag
    * - ``avs_tgt_power``
-     - fail, 19
-     - fail, 11
-     - power-down 20 (32), power-up 71 and 74 (48)
+     - pass, 19
+     - pass, 11
+     - power-down 20 (32), power-up 26 and 28 (48)
    * - ``avs_tgt_all_on_waves``
      - pass, 32
      - pass, 13
@@ -880,8 +879,13 @@ list costs 311 CPU seconds under Verilator and 166 in the simulator.
      - pass, 36
      -
 
-The failures are known issues (see the README). The voltage checker
-did not fire in any run but the negative control.
+Two runs failed at first on their own expectations and were corrected. The
+power figure had requested the power-up while the main switch chain of the
+power-down was still closed, so the domain controller waited in OFF for its
+ack to fall. The CRIT beside a cap read the trim before the last sample ahead
+of the held one had decided. The voltage checker did not fire in any run but
+the negative control. Seeds 3 to 9 of ``random_mix_avs`` also pass under
+Verilator.
 
 Coverage
 --------
