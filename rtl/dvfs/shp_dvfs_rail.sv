@@ -280,6 +280,7 @@ module shp_dvfs_rail
   trim_t wanted;
   logic trim_go;
   logic trim_step;
+  logic trim_begin;
   logic [VCODE_W-1:0] trim_start_code;
   logic [VCODE_W-1:0] old_code;
 
@@ -303,6 +304,9 @@ module shp_dvfs_rail
   assign wanted = Trimmed ? trim_i : '0;
   assign trim_go = Trimmed & booted_q & (wanted != applied_q) & (~start | (wanted > applied_q));
   assign trim_step = state_q inside {DvfsTrimCode, DvfsTrimReq};
+  // Idle controller starting a trim step. It is written out rather than decoded from the next
+  // state, which would put the timeout compares of every state in front of the step registers.
+  assign trim_begin = (state_q == DvfsIdle) & ~off_i & ~step_end_q & trim_go;
   assign trim_start_code = trimmed_code(table_i[cur_q].vcode, wanted);
 
   // A negative trim was measured at the old clock only, so a step back or an OFF exit drops it
@@ -335,7 +339,7 @@ module shp_dvfs_rail
                        | ((state_d != state_q)
                           & (state_d inside {DvfsVregCode, DvfsPllCfg, DvfsPark, DvfsMove, DvfsReturn,
                                              DvfsOffPark}))
-                       | ((state_q == DvfsIdle) & (state_d inside {DvfsTrimCode, DvfsTrimReq}));
+                       | trim_begin;
 
   // Step after the regulator in an OFF entry or exit
   function automatic rail_state_e off_after_vreg(logic settled);
@@ -550,11 +554,11 @@ module shp_dvfs_rail
             pending_q          <= 1'b0;
             err_evt_q          <= '0;
             off_mode_q         <= OffEntry;
-          end else if (state_d inside {DvfsTrimCode, DvfsTrimReq}) begin
+          end else if (!step_end_q && trim_go) begin
             step_trim_q <= wanted;
             trim_code_q <= trim_start_code;
             if (!vreg_ack_i) vcode_q <= trim_start_code;
-          end else if (state_d == DvfsStart) begin
+          end else if (!step_end_q && start) begin
             dst_q              <= eff_q;
             entry_q            <= start_entry;
             entry_q.vcode      <= trimmed_code(start_entry.vcode, positive_part(wanted));
@@ -809,7 +813,7 @@ module shp_dvfs_rail
   assign trim_rsp_o.applied  = applied_q;
   assign trim_rsp_o.step_end = step_end_q;
   assign trim_rsp_o.timeout  = step_timeout_q;
-  assign trim_rsp_o.busy     = trim_step | ((state_q == DvfsIdle) & (state_d inside {DvfsTrimCode, DvfsTrimReq}));
+  assign trim_rsp_o.busy     = trim_step | trim_begin;
 
   for (genvar p = 0; p < NumPlls; p++) begin : g_pll
     assign pll_en_o[p]   = en_q[p];
@@ -829,7 +833,7 @@ module shp_dvfs_rail
   logic               trim_start;
 
   assign freq_switch = (state_q == DvfsSwitch) & ~lock_abort;
-  assign trim_start  = (state_q == DvfsIdle) & (state_d inside {DvfsTrimCode, DvfsTrimReq});
+  assign trim_start  = trim_begin;
 
   // Untrimmed codes taken from the table and from the record itself, never from the step codes
   logic [VCODE_W-1:0] dst_base_q;  // entry the transition goes to
