@@ -100,11 +100,11 @@ picoseconds, after detailed routing and extraction.
      - WC
      - BC
    * - Worst setup slack
-     - 145.5
-     - 242.9
+     - 107.5
+     - 242.0
    * - Worst hold slack
-     - 34.3
-     - 19.1
+     - 3.1
+     - 8.0
    * - Endpoints failing setup or hold
      - 0
      - 0
@@ -115,13 +115,13 @@ picoseconds, after detailed routing and extraction.
    * - Figure
      - Value
    * - Cells, without fill, decap and tap cells
-     - 121,249 (108,617 after synthesis)
+     - 127,329 (112,177 after synthesis)
    * - Registers, after synthesis
-     - 25,599
+     - 26,153
    * - Fill, decap and tap cells
-     - 137,875
+     - 140,637
    * - Cell area
-     - 18,545 um2
+     - 19,276 um2
    * - Core utilisation
      - 54 %
    * - Router DRC violations
@@ -129,11 +129,12 @@ picoseconds, after detailed routing and extraction.
    * - Unrouted nets
      - 0
 
-Hold repair after global routing added 843 buffers. On the shared
-eight-core build machine, with four threads and later two, the whole
-``make pnr`` (synthesis, flow, report and equivalence) took 12 minutes. An
-earlier RTL passed with 200.5 and 19.5 ps as the worst setup (WC) and hold
-(BC) slacks.
+Hold repair added 3,623 buffers after clock tree synthesis and 1,487 after
+global routing. On the shared eight-core build machine, with four threads,
+the whole ``make pnr`` (synthesis, flow, report and equivalence) took 5
+minutes for the RTL with adaptive voltage scaling. Release 1.0 passed with
+145.5 and 19.1 ps as the worst setup (WC) and hold (BC) slacks, and an
+earlier RTL with 200.5 and 19.5 ps.
 
 Equivalence
 -----------
@@ -152,7 +153,7 @@ that synthesis as hints. The proof covers the whole design at once.
 - The reference has x where an index can pass the end of an array. The
   proof is made with the netlist held to every value that x can take.
 
-The routed netlist was proved equal in about 2 minutes on four threads. The synthesized netlist alone was also proved
+The routed netlist of release 1.0 was proved equal in about 2 minutes on four threads, and that of the RTL with adaptive voltage scaling within its 5-minute ``make pnr``. The synthesized netlist alone was also proved
 equal in 6 minutes on two threads. The wall-clock budget is 50 minutes, and a run that reaches it
 without a proof fails.
 
