@@ -33,6 +33,7 @@ class gate_steps;
     check(!$isunknown(pll_cfg), $sformatf("%s: pll_cfg_o = %b", when, pll_cfg));
     check(!$isunknown(vreg_req), $sformatf("%s: vreg_req_o = %b", when, vreg_req));
     check(!$isunknown(vreg_code), $sformatf("%s: vreg_code_o = %b", when, vreg_code));
+    check(!$isunknown(cpm_req), $sformatf("%s: cpm_req_o = %b", when, cpm_req));
     check(!$isunknown(gen_clk), $sformatf("%s: gen_clk_o = %b", when, gen_clk));
     check(!$isunknown(otp_req), $sformatf("%s: otp_req_o = %b", when, otp_req));
     check(!$isunknown(ro_en), $sformatf("%s: ro_en_o = %b", when, ro_en));
