@@ -8,8 +8,9 @@ models flag bus traffic while their domain is quiesced or isolated. The
 reference model in ``dv/model`` predicts each domain's ordered pin events and
 the register outcomes, and a clock checker on all 40 generated clocks fails
 any pulse narrower than half the period of the fastest legal source. Every
-test has a cycle watchdog. The lists below say where each one runs, and the
-random-start set runs on four seeds in both simulators.
+test has a cycle watchdog. The lists below say where each one runs. In CI
+the random-start set runs seeds 1 and 2 under Verilator and seeds 3 and 4 in
+the simulator, and ``make test-full`` runs all four in both.
 
 Expected values come from the specification and the model, never from the
 design. A test that fails on the design as it stands is listed with its
@@ -72,7 +73,8 @@ simulator runs:
 - the unit testbenches, which also run under Verilator;
 - the gate list;
 - the random list, which also runs under Verilator;
-- the random-start set, which also runs under Verilator;
+- the random-start set on seeds 3 and 4, which runs under Verilator on
+  seeds 1 and 2;
 - the tests of ``SIM_TESTS``.
 
 ``SIM_TESTS`` names the top-level tests of every property that uses a
