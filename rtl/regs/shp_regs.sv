@@ -54,11 +54,6 @@ module shp_regs
   localparam int unsigned OPP_STAT_TARGET = 4;
   localparam int unsigned OPP_STAT_BUSY = 8;
   localparam int unsigned OPP_STAT_PLL = 9;
-  localparam int unsigned AVS_PERIOD_LSB = 8;
-  localparam int unsigned AVS_DOWN_COUNT_LSB = 16;
-  localparam int unsigned AVS_STEP_UP_LSB = 24;
-  localparam int unsigned AVS_LO_LSB = 8;
-  localparam int unsigned AVS_HI_LSB = 16;
 
   localparam logic [DIV_W-1:0] DIV_MAX = 7'd64;
   localparam logic [METER_CNT_W-1:0] MON_WINDOW_RESET = 16'd2000;

@@ -63,6 +63,13 @@ package shp_regs_pkg;
   localparam int unsigned REG_IDX_W = 6;
   localparam int unsigned NUM_LOCKS = 5;
 
+  // AVS_CTRL and AVS_WIN fields, read by the refusal checks and the AVS registers
+  localparam int unsigned AVS_PERIOD_LSB = 8;
+  localparam int unsigned AVS_DOWN_COUNT_LSB = 16;
+  localparam int unsigned AVS_STEP_UP_LSB = 24;
+  localparam int unsigned AVS_LO_LSB = 8;
+  localparam int unsigned AVS_HI_LSB = 16;
+
   typedef struct packed {
     reg_kind_e            kind;
     logic [REG_IDX_W-1:0] index;       // element of an array register

@@ -40,11 +40,6 @@ module shp_regs_tables
   localparam int unsigned STAT_CRIT_LSB = 8;
   localparam int unsigned STAT_FAULT_LSB = 16;
   localparam int unsigned MAP_W = NUM_SENSORS * NUM_RAILS;
-  localparam int unsigned AVS_PERIOD_LSB = 8;
-  localparam int unsigned AVS_DOWN_COUNT_LSB = 16;
-  localparam int unsigned AVS_STEP_UP_LSB = 24;
-  localparam int unsigned AVS_LO_LSB = 8;
-  localparam int unsigned AVS_HI_LSB = 16;
   localparam int unsigned AVS_MAX_UP_LSB = 8;
   localparam int unsigned AVS_MARGIN_LSB = 8;
   localparam int unsigned AVS_LIVE_LSB = 16;
