@@ -695,6 +695,46 @@ package shp_pkg;
     logic  busy;      // a trim step runs, or starts in this cycle
   } trim_rsp_t;
 
+  // DROOP-TRIGGERED CLOCK STRETCHING
+  localparam int unsigned DROOP_HOLD_W = 8;
+  localparam int unsigned DROOP_STEP_W = 8;
+  localparam int unsigned DROOP_CNT_W = 16;
+  localparam int unsigned DROOP_LEVEL_W = 3;  // 0 none, 1..7 removes one edge of every 9 - level
+
+  localparam logic [DROOP_STEP_W-1:0] DROOP_STEP_MIN = 8'd8;
+  localparam logic [DROOP_HOLD_W-1:0] DROOP_HOLD_RESET = 8'd16;
+  localparam logic [DROOP_STEP_W-1:0] DROOP_STEP_RESET = 8'd16;
+  localparam logic [VCODE_W-1:0] DROOP_MARGIN_RESET = 8'd8;
+  localparam logic [CNT_W-1:0] DROOP_LIMIT_US_RESET = 16'd50;
+
+  typedef logic [NUM_CLUSTERS-1:0] cl_vec_t;
+
+  // Register block to shp_droop (sys_clk)
+  typedef struct packed {
+    cl_vec_t                              en;
+    logic                                 evt_irq_en;
+    logic [DROOP_HOLD_W-1:0]              hold;
+    logic [DROOP_STEP_W-1:0]              step;
+    logic [NUM_CLUSTERS-1:0][VCODE_W-1:0] margin;
+    logic [CNT_W-1:0]                     limit_us;
+    cl_vec_t                              cnt_clr;  // one cycle, DROOP_CNT write
+  } droop_cfg_t;
+
+  typedef struct packed {
+    cl_vec_t                                  stretching;
+    cl_vec_t                                  level;      // synchronized detector outputs
+    logic [NUM_CLUSTERS-1:0][DROOP_CNT_W-1:0] count;
+    cl_vec_t                                  stuck_evt;  // one cycle
+    logic                                     irq_evt;    // one cycle
+  } droop_stat_t;
+
+  // shp_droop to the COMPUTE slices, static while a slice runs a stretch
+  typedef struct packed {
+    cl_vec_t                 en;
+    logic [DROOP_HOLD_W-1:0] hold;
+    logic [DROOP_STEP_W-1:0] step;
+  } droop_slice_cfg_t;
+
   // Interrupt causes, bit positions in IRQ_STATUS
   localparam int unsigned IRQ_PD_DONE = 0;
   localparam int unsigned IRQ_PD_ERR = 1;
@@ -707,6 +747,7 @@ package shp_pkg;
   localparam int unsigned IRQ_THERM_FAULT = 8;
   localparam int unsigned IRQ_SYS_MODE = 9;
   localparam int unsigned IRQ_AVS = 10;
+  localparam int unsigned IRQ_DROOP = 11;
   localparam int unsigned NUM_IRQ = 11;
 
   // REGISTER MAP
@@ -786,12 +827,20 @@ package shp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_AVS_STAT0 = 12'h940;  // 2 words
   localparam logic [APB_ADDR_W-1:0] REG_AVS_ERR = 12'h950;
 
+  localparam logic [APB_ADDR_W-1:0] REG_DROOP_CTRL = 12'hA00;
+  localparam logic [APB_ADDR_W-1:0] REG_DROOP_LIMIT = 12'hA04;
+  localparam logic [APB_ADDR_W-1:0] REG_DROOP_STAT = 12'hA08;
+  localparam logic [APB_ADDR_W-1:0] REG_DROOP_ERR = 12'hA0C;
+  localparam logic [APB_ADDR_W-1:0] REG_DROOP_MARGIN0 = 12'hA20;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_DROOP_CNT0 = 12'hA40;  // 8 words
+
   // Lock groups, bit positions in LOCK
   localparam int unsigned LOCK_CLK = 0;
   localparam int unsigned LOCK_DVFS = 1;
   localparam int unsigned LOCK_THERM = 2;
   localparam int unsigned LOCK_RST = 3;
   localparam int unsigned LOCK_AVS = 4;
+  localparam int unsigned LOCK_DROOP = 5;
 
   localparam logic [31:0] PRCM_ID = 32'h5348_0100;
 
