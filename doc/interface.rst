@@ -396,6 +396,24 @@ synchronized inside the PRCM. Reset values are those seen while
      - monitor
      - 
      - margin code, held while ``cpm_ack_i`` is high
+   * - ``droop_i``
+     - in
+     - 8
+     - async
+     - 
+     - droop detector output per cluster, isolation clamp 0
+   * - ``droop_en_o``
+     - out
+     - 8
+     - sys_clk
+     - 0
+     - droop detector enable per cluster
+   * - ``droop_thresh_o``
+     - out
+     - 8 x 8
+     - sys_clk
+     - 0
+     - droop threshold code per cluster
    * - ``tsens_code_i``
      - in
      - 8 x 12
@@ -5961,6 +5979,267 @@ Property (b) follows the rule of this section for domains without a monitor,
 whose hold ends at NORMAL. A stricter form that waits for a sample started
 after such a domain is NORMAL fails, because a sample begun during its
 power-up may end after it and decide down.
+
+Droop-triggered clock stretching (shp_droop)
+============================================
+
+A load step in a cluster pulls its local supply down for tens of
+nanoseconds, faster than the regulator can answer. Each cluster CLn has one
+droop detector on its supply. The detector compares the local voltage with
+a threshold code from the PRCM and raises ``droop_i[n]`` while the voltage
+is below it. The PRCM answers by removing rising edges of that cluster's
+two clocks (CLn_CORE and CLn_MEM) within a few source periods, so the
+cycles that run through the droop get more time, and then gives the rate
+back in steps so that the return does not cause a second droop. NOC and
+SOC have no detector.
+
+The work is split by speed. The attack and the release run in the 16
+COMPUTE slices of shp_clkgen, on each slice's undivided clock. shp_droop,
+on ``sys_clk``, drives the detectors, counts the droops, finds stuck
+detectors and masks the clock meters.
+
+Detector port
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Meaning
+   * - ``droop_en_o``
+     - out
+     - 8
+     - sys_clk
+     - detector enable, ``DROOP_CTRL.EN[n]``
+   * - ``droop_thresh_o``
+     - out
+     - 8 x 8
+     - sys_clk
+     - threshold on the regulator's code scale
+   * - ``droop_i``
+     - in
+     - 8
+     - async
+     - high while the local supply is below the threshold
+
+The isolation clamp of ``droop_i`` is 0, so a cluster that is off never
+reports a droop. The PRCM does not require a disabled detector to hold its
+output low, and it treats ``droop_i`` the same whatever ``droop_en_o``
+shows.
+
+Threshold
+---------
+
+The COMPUTE voltage moves with every OPP step, thermal cap and AVS trim, so
+the threshold is kept a margin below the rail's code:
+
+``droop_thresh_o[n]`` = max(code - ``DROOP_MARGIN[n]``, 0)
+
+where code is the COMPUTE rail's lowest code of the moment, reported by
+shp_dvfs (``compute_code_o``). On a regulator step down the code is the new
+code from the cycle the request is raised, so the threshold falls before
+the voltage does. On a step up it is the old code until the ack has been
+seen, so the threshold rises only once the voltage has. Every regulator
+step of the rail counts, AVS trim steps and the system OFF park included.
+The threshold follows a code or margin change within 2 ``sys_clk`` cycles.
+
+Stretch levels
+--------------
+
+A clock is stretched by removing rising edges at the slice's gate, the same
+gate and falling-edge enable that the thermal throttle uses. The cycle in
+which an edge is removed lasts two divided periods, and no pulse is
+shortened.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Pattern
+   * - 7 (deepest)
+     - one edge of every 2 removed
+   * - 6 to 1
+     - one edge of every N removed, N = 9 - level (3 to 8)
+   * - 0 (none)
+     - no edge removed
+
+Two divided edges in a row are never removed. A pattern counts the divided
+edges that pass the mux and divider; a removed edge is the last of its
+group of N. The slice reports a stretching flag while its level is not 0.
+
+Attack
+------
+
+On each COMPUTE slice (CLn_CORE and CLn_MEM take ``droop_i[n]``) a rising
+edge of ``droop_i`` sets a pulse catcher, which holds the edge until the
+undivided clock has sampled it and is cleared from that clock. A droop
+shorter than an undivided period is therefore caught. The caught level is synchronized on the undivided clock
+and, while the cluster's ``DROOP_CTRL.EN`` bit is set, selects level 7
+through the throttle's own path. ``EN`` reaches the slice as a static value
+through a synchronizer. From D + 2 undivided periods after ``droop_i``
+rises, where D is the slice's divider, no two divided edges in a row pass,
+whatever level or phase the pattern was in.
+
+A detector that is already high when ``EN`` is set starts the attack as if
+it had risen then.
+
+Release
+-------
+
+Level 7 holds while the caught droop is high and for ``HOLD`` divided
+periods after it falls. The pattern then gets one level lighter every
+``STEP`` divided periods (levels 6, 5 and so on down to 1), and then goes to
+0. A full release takes ``HOLD`` + 6 x ``STEP`` divided periods after the
+droop falls. A droop during the release returns the slice to level 7 as in
+the attack. ``STEP`` is at least 8, so every level removes at least one
+edge. ``HOLD`` and ``STEP`` count divided periods, so their time scales with
+the divider.
+
+``HOLD`` and ``STEP`` reach the slices through synchronizers and are taken
+only from two equal samples, like the divider value. Clearing ``EN`` ends
+the attack and the slice releases as if the droop had fallen in that cycle.
+While a slice is stopped no divided period passes, so its level and release
+count hold until it runs again.
+
+Each level lasts exactly ``STEP`` divided periods (``HOLD`` for level 7
+after the droop falls), give or take one divided period for the
+synchronizer, and no level is skipped.
+
+Throttle, stop and mux switch
+-----------------------------
+
+- The thermal throttle is level 7. The slice runs the deeper of the
+  throttle's level and the droop's level, so a throttle during a release
+  removes every other edge at once, and the release goes on under it.
+- A stop (clock-stop handshake or ``gated``) takes priority over both, and
+  the first pulse after a restart always passes, as without droop.
+- No edge is removed from the time a mux switch request is seen in the
+  divider's clock until the first edge on the new source has passed,
+  because the switch gap already stretches that cycle. The pattern then
+  restarts with a pass at the level it had. This holds for every switch:
+  CLK_CFG, the COMPUTE ping-pong move of a DVFS transition, a failover and
+  the boot and cold-reset moves.
+
+Stretching flag
+---------------
+
+Each COMPUTE slice's flag passes a two-flop synchronizer into ``sys_clk``.
+``DROOP_STAT.STRETCHING[n]`` is the OR of the CLn_CORE and CLn_MEM flags.
+
+Events, counts and the stuck error
+----------------------------------
+
+shp_droop has its own pulse catcher on each ``droop_i``, synchronized into
+``sys_clk``. While CLn is NORMAL (``pd_state``), each caught rising edge
+adds 1 to ``DROOP_CNT[n]``, which saturates at 0xFFFF, and raises the DROOP
+interrupt cause when ``DROOP_CTRL.EVT_IE`` is set. Outside NORMAL the
+detector is ignored: no count, no interrupt and no stuck timer. A write to
+``DROOP_CNT[n]`` clears it, and an event in the same cycle as the write
+leaves the count at 1.
+
+A detector whose synchronized level stays high while CLn is NORMAL sets
+``DROOP_ERR.STUCK[n]`` and the DROOP cause once the level has been high for
+more than ``DROOP_LIMIT`` microseconds, counted on the microsecond tick. The
+bit is set between ``DROOP_LIMIT`` and ``DROOP_LIMIT`` + 1 microseconds
+after the later of the level's rise and the cluster's entry to NORMAL, and
+once per high period: the timer restarts only when the level falls or the
+cluster leaves NORMAL. Stretching goes on, because a real droop may be
+long. Firmware gives the rate back by clearing ``EN``.
+
+``DROOP_STAT.LEVEL[n]`` is the synchronized detector output.
+
+Meter mask
+----------
+
+Stretching lowers the average rate of a cluster clock, so shp_droop masks
+the meters of CLn_CORE and CLn_MEM (only CL0_CORE and CL7_CORE are
+metered). A meter window is not judged if it overlaps the time from a
+caught droop edge to a fixed number of ``sys_clk`` cycles later, or any time
+the cluster's stretching flag is high. The fixed time is longer than the
+attack bound at the slowest legal source and divider plus the flag's
+synchronizer delay, so a droop that a slice catches is masked until its
+flag holds the mask. Its length is given with the shp_droop ports below.
+
+Registers and reset
+-------------------
+
+The registers are listed in the register map: ``DROOP_CTRL``,
+``DROOP_LIMIT``, ``DROOP_STAT``, ``DROOP_ERR``, ``DROOP_MARGIN[n]`` and
+``DROOP_CNT[n]``, with lock group 5 and interrupt cause 11. Under the lock,
+firmware can still clear an ``EN`` bit, ``DROOP_CNT`` and ``DROOP_ERR``, so
+it can always give the rate back from a stuck detector.
+
+The slice parts are reset by ``aon_rst_n`` like the divider, and shp_droop
+and its registers by ``core_rst_n``. A warm reset therefore reaches neither,
+and the protection runs through it. A cold reset returns the registers to
+their reset values, so ``EN`` clears and every slice releases with the reset
+``HOLD`` and ``STEP``.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - droop while throttled
+     - the deeper level runs, so the pattern stays at level 7; the release
+       continues under the throttle and shows once it ends
+   * - droop while the slice is stopped
+     - nothing is removed while stopped; the first pulse after the restart
+       passes, then the slice runs the level it holds
+   * - droop during a mux switch (CLK_CFG, COMPUTE raise or lower, failover)
+     - no edge removed from the switch request until the first edge on the
+       new source; the pattern restarts with a pass
+   * - droop after a failover
+     - stretching applies on the failover source as on any source
+   * - droop during a cluster power-down
+     - counted while the cluster is still NORMAL; the slice stretches until
+       its clock stop; after isolation the clamp holds ``droop_i`` low
+   * - droop during a cluster power-up
+     - not counted before NORMAL; the slices stretch as soon as they run
+   * - warm reset in mid-stretch
+     - no effect on the stretch, the counts or the registers
+   * - cold reset in mid-stretch
+     - registers reset, ``EN`` clears, the slices release with the reset
+       ``HOLD`` and ``STEP``; counts and errors are 0
+   * - ``EN`` cleared in mid-stretch
+     - the release starts as if the droop fell in that cycle
+   * - ``EN`` set while ``droop_i`` is high
+     - the attack starts as if the droop rose then
+   * - ``HOLD`` or ``STEP`` written in mid-stretch
+     - the running level ends after either the old or the new count (the
+       order with the synchronizer is free); every later level uses the new
+       value
+   * - ``DROOP_MARGIN`` written in mid-stretch, or a threshold move during
+       a droop
+     - the threshold moves; the slices follow ``droop_i`` whatever moved it
+   * - ``DROOP_CNT`` write and a counted event in one cycle
+     - the count is 1
+   * - ``DROOP_ERR`` clear while the detector is still stuck
+     - the bit stays clear until the level falls and stays high again for
+       longer than the limit
+
+Targets
+-------
+
+These are the project's own targets for this feature.
+
+- From D + 2 undivided periods after ``droop_i[n]`` rises, no two divided
+  edges in a row pass on CLn_CORE and CLn_MEM, at every divider and phase
+  and from every release level, except across a mux switch as stated above.
+- Each release level lasts exactly ``STEP`` divided periods (``HOLD`` for
+  level 7 after the droop falls), give or take the synchronizer's
+  uncertainty, and no level is skipped.
+- With ``EN`` clear, or with no droop and no throttle, no edge is removed.
+- Every earlier target holds with droop enabled and idle. The COMPUTE raise
+  keeps its limit of 4 slow-clock periods on clock gaps with a droop landing
+  in the switch, and the critical sample reaches the throttle within 16
+  cycles.
 
 Thermal monitor (shp_therm)
 ===========================
