@@ -15,6 +15,7 @@ module shp_clkmon
     output mon_stat_t                                     stat_o,
     input  slice_stat_t [NUM_CLOCKS-1:0]                  slice_stat_i,
     input  clk_vec_t                                      gen_mask_i,
+    input  clk_vec_t                                      droop_mask_i,
     input  logic        [  NUM_SRCS-1:0]                  src_mask_i,
     input  logic        [  NUM_PLLS-1:0][METER_CNT_W-1:0] pll_lo_i,
     input  logic        [  NUM_PLLS-1:0][METER_CNT_W-1:0] pll_hi_i,
@@ -79,7 +80,8 @@ module shp_clkmon
       for (int k = 0; k < NUM_PLLS; k++) begin
         if (pll == 2'(k)) pll_masked = src_mask_i[int'(SRC_PLL0)+k];
       end
-      mask_d[MeterGen0+g] = gen_mask_i[MON_CLK[g]] || (on_pll && pll_masked);
+      mask_d[MeterGen0+g] = gen_mask_i[MON_CLK[g]] || droop_mask_i[MON_CLK[g]]
+                         || (on_pll && pll_masked);
       if (on_pll) begin
         lo[MeterGen0+g]    = pll_lo_i[pll];
         hi[MeterGen0+g]    = pll_hi_i[pll];

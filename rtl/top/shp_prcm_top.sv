@@ -502,6 +502,7 @@ module shp_prcm_top
     .stat_o        (mon_stat),
     .slice_stat_i  (slice_stat),
     .gen_mask_i    (gen_mon_mask),
+    .droop_mask_i  ('0),
     .src_mask_i    (src_mon_mask),
     .pll_lo_i      (pll_mon_lo),
     .pll_hi_i      (pll_mon_hi),

@@ -97,6 +97,7 @@ module shp_clkmon_tb;
   mon_cfg_t cfg;
   mon_stat_t stat;
   clk_vec_t gen_mask;
+  clk_vec_t droop_mask;
   logic [NUM_SRCS-1:0] src_mask;
   logic [NUM_PLLS-1:0][METER_CNT_W-1:0] pll_lo;
   logic [NUM_PLLS-1:0][METER_CNT_W-1:0] pll_hi;
@@ -115,6 +116,7 @@ module shp_clkmon_tb;
       .stat_o      (stat),
       .slice_stat_i(slice_stat),
       .gen_mask_i  (gen_mask),
+      .droop_mask_i(droop_mask),
       .src_mask_i  (src_mask),
       .pll_lo_i    (pll_lo),
       .pll_hi_i    (pll_hi),
@@ -197,6 +199,7 @@ module shp_clkmon_tb;
     core_rst_n = 0;
     cfg = '0;
     gen_mask = '0;
+    droop_mask = '0;
     src_mask = '0;
     ref_run = 1;
     ro_run = 1;
@@ -374,6 +377,36 @@ module shp_clkmon_tb;
     expect_fail(1, t0, 3.0, 4.5, 1, "PLL0 still stopped after the mask");
   endtask
 
+  // A droop mask keeps a stretched cluster clock from being judged, one clock bit at a time
+  task automatic test_droop_mask();
+    realtime t0;
+    restart();
+    enable_all();
+    #(2 * WindowNs);
+
+    // CL0_CORE and CL7_CORE at half rate under their own masks
+    droop_mask[C_CL0_CORE]   = 1;
+    droop_mask[C_CL0_CORE+7] = 1;
+    real_div[1]              = 2;
+    real_div[2]              = 8;
+    #(3 * WindowNs);
+    real_div[1] = 1;
+    real_div[2] = 4;
+    #(100);
+    droop_mask = '0;
+    #(6 * WindowNs);
+    expect_no_fail("droop mask over half-rate CL0_CORE and CL7_CORE");
+
+    // The mask of the cluster's memory clock leaves CL0_CORE judged
+    droop_mask[C_CL0_MEM]   = 1;
+    droop_mask[C_CL0_MEM+7] = 1;
+    t0                      = $realtime;
+    real_div[1]             = 2;
+    expect_fail(6, t0, 1.0, 3.0, 0, "half-rate CL0_CORE under the CL0_MEM mask");
+    check(gen_fail == (clk_vec_t'(1) << C_CL0_CORE) && stat.fail == (13'h1 << 6),
+          "only CL0_CORE fails over");
+  endtask
+
   task automatic test_disabled();
     restart();
     cfg.enable = '1;
@@ -519,6 +552,7 @@ module shp_clkmon_tb;
     test_lost();
     test_range();
     test_mask();
+    test_droop_mask();
     test_disabled();
     test_ref_loss();
     test_core_reset();
