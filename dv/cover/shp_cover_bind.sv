@@ -131,3 +131,23 @@ bind shp_clkmon_eval shp_cover_meter u_cover_meter (
     .fail_evt_i    (fail_evt_o),
     .fail_clr_i    (fail_clr_i && fail_q)
 );
+
+bind shp_droop shp_cover_droop #(
+    .MaskW(MaskW)
+) u_cover_droop (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .caught_i   (caught),
+    .normal_i   (normal),
+    .clear_i    (cfg_i.cnt_clr),
+    .count_i    (count_q),
+    .stuck_i    (stuck_q),
+    .fired_i    (fired_q),
+    .running_i  (running),
+    .rail_code_i(rail_code_i),
+    .margin_i   (cfg_i.margin),
+    .thresh_d_i (thresh_d),
+    .thresh_q_i (thresh_q),
+    .left_i     (left_q),
+    .stretch_i  (stretch_i)
+);

@@ -52,6 +52,10 @@ UNIT_TBS += therm
 therm_F   := dv/unit/montherm/therm.f
 therm_TOP := shp_therm_tb
 
+UNIT_TBS += droop
+droop_F   := dv/unit/droop/droop.f
+droop_TOP := shp_droop_tb
+
 # The progress harness with its concurrent assertions, under random answers
 UNIT_TBS += progress
 progress_F   := formal/progress/progress_sim.f
