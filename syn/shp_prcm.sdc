@@ -143,13 +143,13 @@ set_false_path -from [get_cells u_clkgen.u_seq_clock.u_seq_rst/out_q*] \
 
 # PORTS
 set sys_in  [get_ports {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i* tsens_code_i* tsens_valid_i*}]
-set sys_out [get_ports {pready_o prdata_o* pslverr_o irq_o sw_trickle_en_o* sw_main_en_o* iso_en_o* ret_save_o* ret_restore_o* sram_pm_o* qreqn_o* preq_o* pstate_o* pll_en_o* pll_cfg_o* vreg_code_o* vreg_req_o* cpm_req_o*}]
+set sys_out [get_ports {pready_o prdata_o* pslverr_o irq_o sw_trickle_en_o* sw_main_en_o* iso_en_o* ret_save_o* ret_restore_o* sram_pm_o* qreqn_o* preq_o* pstate_o* pll_en_o* pll_cfg_o* vreg_code_o* vreg_req_o* cpm_req_o* droop_en_o* droop_thresh_o*}]
 set ref_in  [get_ports {otp_ack_i otp_rdata_i* otp_err_i}]
 set ref_out [get_ports {otp_req_o otp_addr_o* ro_en_o ro_trim_o*}]
 # Asynchronous inputs enter through synchronizers. Only their wire to the first
 # stage is timed, against the clock that samples them.
 set async_ref [get_ports {por_ni brownout_i wdog_rst_req_i dbg_rst_req_i wake_pin_i host_wake_i}]
-set async_sys [get_ports {sw_trickle_ack_i* sw_main_ack_i* qacceptn_i* qdeny_i* qactive_i* paccept_i* pdeny_i* pactive_i* pll_lock_i* vreg_ack_i* cpm_ack_i*}]
+set async_sys [get_ports {sw_trickle_ack_i* sw_main_ack_i* qacceptn_i* qdeny_i* qactive_i* paccept_i* pdeny_i* pactive_i* pll_lock_i* vreg_ack_i* cpm_ack_i* droop_i*}]
 set async_delay 200.0
 # A monitor code comes from the monitor's clock but is held from before its ack
 # rises until after the request falls, and it is captured only once the ack has
@@ -172,6 +172,15 @@ set_input_delay  -max $async_delay -clock sys_clk $async_sys
 set_input_delay  -min 0.0 -clock sys_clk $async_sys
 set_input_delay  -max $async_delay -clock sys_clk $held_sys
 set_input_delay  -min 0.0 -clock sys_clk $held_sys
+
+# The droop detector outputs are also caught in the COMPUTE slices on each
+# slice's undivided clock (slices 1 to 16), so their wire to those catchers is
+# timed against the slice clocks as well as sys_clk.
+set droop_in [get_ports {droop_i*}]
+for {set c 1} {$c <= 16} {incr c} {
+  set_input_delay -max $async_delay -clock slice$c -add_delay $droop_in
+  set_input_delay -min 0.0 -clock slice$c -add_delay $droop_in
+}
 
 # Each functional reset leaves in the clock of its own slice (the reset table of
 # the specification).
