@@ -6241,6 +6241,138 @@ These are the project's own targets for this feature.
   in the switch, and the critical sample reaches the throttle within 16
   cycles.
 
+shp_droop
+---------
+
+shp_droop runs on ``sys_clk`` and is reset by ``core_rst_n``. Each cluster
+has a pulse catcher cell on ``droop_i[n]``, and the catcher's synchronized
+output is the level that the unit counts, times and reports as
+``DROOP_STAT.LEVEL``. Every output is a register except
+``stat_o.stretching``, which is ``stretch_i`` itself, and ``stat_o.level``,
+which is the catcher output.
+
+.. list-table:: shp_droop
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``us_tick_i``
+     - in
+     - microsecond tick in ``sys_clk``
+   * - ``cfg_i``
+     - in
+     - ``droop_cfg_t`` from shp_regs; ``cnt_clr[n]`` is high for one cycle
+       on a write of ``DROOP_CNT[n]``
+   * - ``stat_o``
+     - out
+     - ``droop_stat_t`` to shp_regs; ``stuck_evt[n]`` and ``irq_evt`` are
+       one-cycle events
+   * - ``pd_state_i``
+     - in
+     - ``pd_state_e`` of every domain, of which CL0 to CL7 are read
+   * - ``rail_code_i``
+     - in
+     - ``compute_code_o`` of shp_dvfs
+   * - ``droop_i``
+     - in
+     - detector outputs of the top, asynchronous
+   * - ``droop_en_o``, ``droop_thresh_o``
+     - out
+     - detector port of the top
+   * - ``slice_cfg_o``
+     - out
+     - ``EN``, ``HOLD`` and ``STEP`` to shp_clkgen
+   * - ``stretch_i``
+     - in
+     - ``stretch_o`` of shp_clkgen
+   * - ``mon_mask_o``
+     - out
+     - meter mask to ``droop_mask_i`` of shp_clkmon, bits CLn_CORE and
+       CLn_MEM of every cluster, 0 elsewhere
+
+Latency
+~~~~~~~
+
+E1 is the first ``sys_clk`` edge after ``droop_i[n]`` rises. Where the
+first synchronizer flop misses the rise, every figure below is one edge
+later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Changes on
+   * - ``stat_o.level[n]``
+     - E2
+   * - ``stat_o.count[n]`` (``DROOP_CNT[n]``)
+     - E3
+   * - ``stat_o.irq_evt``, high for one cycle
+     - E3
+   * - ``mon_mask_o``, caught-edge part
+     - E3, and it falls 2048 edges later
+   * - ``stat_o.stuck_evt[n]``, high for one cycle
+     - the edge that samples the ``DROOP_LIMIT`` + 1-th tick of the timer
+   * - ``mon_mask_o``, flag part
+     - the edge after ``stretch_i[n]`` changes
+   * - ``droop_thresh_o``, ``droop_en_o`` and ``slice_cfg_o``
+     - the edge after ``rail_code_i`` or ``cfg_i`` changes
+
+A droop is therefore counted, and its interrupt event raised, 2 to 3
+``sys_clk`` cycles after it rises. The NORMAL check uses ``pd_state_i`` of
+the cycle before E3, and a ``cnt_clr[n]`` in that cycle leaves the count
+at 1.
+
+The stuck timer counts the ticks that find the level high and CLn NORMAL,
+and it restarts at 0 in every cycle in which either is false. STUCK is
+raised by the tick that finds ``DROOP_LIMIT`` ticks already counted, once
+per run of the timer. The first tick can come in the first cycle of the
+run, so STUCK follows the later of E2 and the entry to NORMAL by
+``DROOP_LIMIT`` to ``DROOP_LIMIT`` + 1 microseconds. The timer saturates at
+0xFFFF, so the largest limit still fires. A limit of 0, which shp_regs
+refuses, fires on the first tick.
+
+The catcher holds an edge until its synchronized copy has been seen for a
+cycle, and it clears only with the detector low. Two rises of ``droop_i``
+are therefore counted twice when the second comes more than 5 cycles after
+the first and more than 2 cycles after the fall between them. Closer rises
+can be counted once. A droop shorter than a cycle holds LEVEL high for 4
+cycles. A detector that is high when ``core_rst_n`` is released is counted
+as a droop that rose then.
+
+Meter mask length
+~~~~~~~~~~~~~~~~~
+
+The caught-edge part of the mask lasts 2048 ``sys_clk`` cycles, 4.55 µs at
+450 MHz. It must last until the slice's stretching flag holds the mask.
+The slowest legal source of a COMPUTE slice is RO/64 of a 1 GHz RO, with a
+64 ns period, while the reference gives 10 ns. At a divider of 64 the
+attack bound is 66 periods, 4224 ns or 1901 cycles at 450 MHz. The flag's
+two-flop synchronizer adds at most 3 cycles, so the flag holds the mask no
+later than 1904 cycles after ``droop_i`` rises, and the caught-edge part,
+which starts at E3, covers that with 144 cycles to spare. A slower
+``sys_clk`` only lengthens the mask.
+
+Note that the mask reaches ``sys_clk`` 2 to 3 cycles after ``droop_i``
+rises, while a slice on a 450 MHz source can remove its first edge within
+2 undivided periods. Such an edge falls in at most one judged window, and
+a single out-of-range window never fails a meter, because a range failure
+needs two in a row and the masked window after it clears the history.
+
+Reset
+~~~~~
+
+``core_rst_n`` clears every count, timer, event and mask and drives
+``droop_en_o`` and ``droop_thresh_o`` to 0. ``slice_cfg_o`` resets to
+``EN`` 0 with the reset ``HOLD`` and ``STEP`` (16 each), the values that the
+registers take in the same reset. The catchers are emptied while the reset
+is asserted and LEVEL reads 0. A warm reset does not reach the unit.
+
+The unit's concurrent assertions check that a threshold never exceeds the
+rail code minus the margin (saturating at 0), that a count changes only by
+one step up or on a clear, that no count changes outside NORMAL, and that
+STUCK comes only after the limit.
+
 Thermal monitor (shp_therm)
 ===========================
 
