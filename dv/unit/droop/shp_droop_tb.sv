@@ -249,6 +249,13 @@ module shp_droop_tb;
     return 0.1 + ($urandom_range(0, 1000) / 1000.0) * (Period - 0.2 - room);
   endfunction
 
+  // The time itself, or 0.12 ns later where it lies within 0.06 ns of a rising edge
+  function automatic realtime clear_of_edges(realtime t);
+    realtime phase;
+    phase = t - Half - Period * $floor((t - Half) / Period);
+    return (phase < 0.06 || phase > Period - 0.06) ? t + 0.12 : t;
+  endfunction
+
   function automatic void clear_records();
     for (int n = 0; n < Clusters; n++) begin
       events[n]  = 0;
@@ -416,6 +423,40 @@ module shp_droop_tb;
     droop[6] = 1'b0;
     cycles(10);
     check(stat.count[6] == 16'd4, $sformatf("counts: spaced droops give %0d of 4", stat.count[6]));
+
+    // Rises just past the separation rule are two events
+    for (int k = 0; k < 48; k++) begin
+      realtime rise;
+      realtime fall;
+      realtime width;
+      int start_count;
+      start_count = int'(stat.count[6]);
+      cycles(10);
+      to_phase(any_phase());
+      rise     = $realtime;
+      droop[6] = 1'b1;
+      case (k % 4)
+        0: width = 0.1;
+        1: width = 1.5 * Period;
+        2: width = 3.3 * Period;
+        default: width = 9.7 * Period;
+      endcase
+      fall = clear_of_edges(rise + width);
+      #(fall - $realtime);
+      droop[6] = 1'b0;
+      rise = (rise + 5.0 * Period > fall + 2.0 * Period) ? rise + 5.0 * Period : fall + 2.0 * Period;
+      rise = clear_of_edges(rise + 0.05 + ($urandom_range(0, 100) / 100.0) * 0.3);
+      #(rise - $realtime);
+      droop[6] = 1'b1;
+      #(clear_of_edges($realtime + 0.3) - $realtime);
+      droop[6] = 1'b0;
+      cycles(12);
+      check(int'(stat.count[6]) == start_count + 2, $sformatf(
+            "counts: droop of %0.2f ns and a rise just past the rule give %0d events",
+            width,
+            int'(stat.count[6]) - start_count
+            ));
+    end
 
     // Without EVT_IE a counted droop raises no interrupt
     cfg.evt_irq_en = 1'b0;
