@@ -52,7 +52,6 @@ module shp_droop
 
   logic             [NUM_CLUSTERS-1:0][    VCODE_W-1:0] thresh_d;
   logic             [NUM_CLUSTERS-1:0][    VCODE_W-1:0] thresh_q;
-  cl_vec_t                                              en_q;
   droop_slice_cfg_t                                     slice_cfg_q;
 
   // DETECTOR EDGES
@@ -183,11 +182,9 @@ module shp_droop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       thresh_q    <= '0;
-      en_q        <= '0;
       slice_cfg_q <= '{en: '0, hold: DROOP_HOLD_RESET, step: DROOP_STEP_RESET};
     end else begin
       thresh_q         <= thresh_d;
-      en_q             <= cfg_i.en;
       slice_cfg_q.en   <= cfg_i.en;
       slice_cfg_q.hold <= cfg_i.hold;
       slice_cfg_q.step <= cfg_i.step;
@@ -195,7 +192,7 @@ module shp_droop
   end
 
   // OUTPUTS
-  assign droop_en_o        = en_q;
+  assign droop_en_o        = slice_cfg_q.en;
   assign droop_thresh_o    = thresh_q;
   assign slice_cfg_o       = slice_cfg_q;
 
@@ -270,7 +267,7 @@ module shp_droop
   end
 
   `SHP_ASSERT(IrqOnlyCounted_A, irq_q |-> irq_cause_prev, clk_i, rst_ni)
-  `SHP_ASSERT_KNOWN(OutputsKnown_A, {count_q, irq_q, stuck_q, mask_q, thresh_q, en_q, slice_cfg_q},
+  `SHP_ASSERT_KNOWN(OutputsKnown_A, {count_q, irq_q, stuck_q, mask_q, thresh_q, slice_cfg_q},
                     clk_i, rst_ni)
 
 endmodule
