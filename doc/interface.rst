@@ -663,7 +663,8 @@ request, no window crossing). The cases are:
   including an address with ``PADDR[1:0]`` not zero;
 - a write with ``PSTRB`` other than ``4'hF``;
 - a write to a register marked RO;
-- a write to a register of a locked group (see `Lock groups`_);
+- a write to a register of a locked group that the group's rule refuses
+  (see `Lock groups`_);
 - a write whose value is refused (the *refused values* column of each
   register), listed together here:
 
@@ -759,7 +760,8 @@ Lock groups
 
 LOCK holds one bit per group. A bit is set by writing 1 and stays set until
 the next cold reset (any reset of ``core_rst_n``). While a bit is set, a
-write to any register of the group ends with PSLVERR and changes nothing.
+write to a register of the group ends with PSLVERR and changes nothing,
+except for the control register writes that the group's rule below takes.
 Reads are never locked.
 
 ===== ====== ========================================================
@@ -772,8 +774,23 @@ bit   group  registers
 2     THERM  THERM_TRIP, THERM_MAP, THERM_CAP, THERM_CFG, THERM_RANGE,
              THERM_STALE
 3     RST    RST_CFG, RST_STAGE_CYCLES
-4     AVS    AVS_CTRL, AVS_WIN, AVS_LIMIT, CPM_MASK, CPM_TIMEOUT
+4     AVS    AVS_CTRL (partly), AVS_WIN, AVS_LIMIT, CPM_MASK,
+             CPM_TIMEOUT
 ===== ====== ========================================================
+
+The AVS lock refuses every write of AVS_WIN, AVS_LIMIT, CPM_MASK and
+CPM_TIMEOUT. It takes an AVS_CTRL write only when the written PERIOD,
+DOWN_COUNT and STEP_UP equal the register's and the write does not set EN
+from 0 to 1. Every other AVS_CTRL write ends with PSLVERR and changes
+nothing. Firmware can therefore still stop a loop by clearing EN, and it can
+restart a loop that a regulator timeout stopped by writing the current value
+back with EN set. Such a write is accepted like any other and pulses
+``avs_cfg_o.ctrl_we``. AVS_ERR is outside the group and stays writable.
+
+A write ends with PSLVERR when any check refuses it, so a value check and a
+lock give the same outcome and neither takes precedence. A locked AVS_CTRL
+write that keeps the three fields cannot fail a value check, because the
+register never holds a zero field.
 
 The lock of RO_TRIM, RO_DIV, RST_CFG and RST_STAGE_CYCLES is checked in
 shp_regs before the window crossing, because the lock bits live on
@@ -1034,9 +1051,12 @@ Rails are 0 COMPUTE and 1 NOC. A write of AVS_CTRL with PERIOD, DOWN_COUNT
 or STEP_UP 0, or of AVS_WIN that breaks CRIT < LO < HI, is refused with
 PSLVERR and changes nothing. Every accepted AVS_CTRL write pulses
 ``avs_cfg_o.ctrl_we`` for its rail, which restarts a loop stopped by a
-regulator timeout. MARGIN is the minimum of the last sample that had an
-answer, and LIVE the monitors that sample requested. The AVS registers reset
-with ``core_rst_n`` like the rest of the register file.
+regulator timeout. Under the AVS lock only an AVS_CTRL write that keeps
+PERIOD, DOWN_COUNT and STEP_UP and does not set EN from 0 is accepted (see
+`Lock groups`_), so the restart and the EN clear remain available. MARGIN is
+the minimum of the last sample that had an answer, and LIVE the monitors
+that sample requested. The AVS registers reset with ``core_rst_n`` like the
+rest of the register file.
 
 Configuration outputs
 ---------------------

@@ -131,6 +131,8 @@ module shp_regs
   logic         [      DIV_W-1:0] wr_div;
   logic                           div_bad;
   logic                           src_bad;
+  logic                           locked;
+  logic                           avs_ctrl_kept;
   logic                           lock_bad;
   logic                           meter_on;
   logic                           window_bad;
@@ -146,14 +148,27 @@ module shp_regs
   assign wr_div = wdata_q[CLK_CFG_DIV_LSB+:DIV_W];
 
   always_comb begin
-    index_clk_ok = dec_q.index < REG_IDX_W'(NUM_CLOCKS);
-    slice_rail   = index_clk_ok ? rail_e'(CLK_RAIL[dec_q.index]) : RAIL_SOC;
-    div_bad      = (wr_div == '0) || (wr_div > DIV_MAX);
-    src_bad      = !rail_owns_src(slice_rail, wr_src);
-    lock_bad     = |(dec_q.lock_group & lock_q);
+    index_clk_ok  = dec_q.index < REG_IDX_W'(NUM_CLOCKS);
+    slice_rail    = index_clk_ok ? rail_e'(CLK_RAIL[dec_q.index]) : RAIL_SOC;
+    div_bad       = (wr_div == '0) || (wr_div > DIV_MAX);
+    src_bad       = !rail_owns_src(slice_rail, wr_src);
 
-    meter_on     = 1'b0;
-    window_bad   = 1'b0;
+    // A locked AVS_CTRL still takes a write that keeps PERIOD, DOWN_COUNT and STEP_UP and sets no
+    // clear EN, so firmware can stop the loop or restart one that a regulator timeout stopped.
+    avs_ctrl_kept = 1'b0;
+    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+      if (dec_q.index == REG_IDX_W'(r)) begin
+        avs_ctrl_kept = wdata_q[AVS_PERIOD_LSB+:AVS_PERIOD_W] == avs_cfg_o.rail[r].period_us
+                        && wdata_q[AVS_DOWN_COUNT_LSB+:AVS_COUNT_W] == avs_cfg_o.rail[r].down_count
+                        && wdata_q[AVS_STEP_UP_LSB+:AVS_STEP_W] == avs_cfg_o.rail[r].step_up
+                        && (avs_cfg_o.rail[r].en || !wdata_q[AVS_EN_BIT]);
+      end
+    end
+    locked     = |(dec_q.lock_group & lock_q);
+    lock_bad   = locked && !(dec_q.kind == RK_AVS_CTRL && avs_ctrl_kept);
+
+    meter_on   = 1'b0;
+    window_bad = 1'b0;
     for (int m = 0; m < NUM_METERS; m++) begin
       if (dec_q.index == REG_IDX_W'(m)) begin
         meter_on = clkmon_en_q[m];
@@ -699,6 +714,21 @@ module shp_regs
   assign unused_inputs = ^{pprot_i, pd_stat_i.rsp.accepted};
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // AVS settings that the lock holds: everything but EN, which may still be cleared
+  avs_cfg_t                     avs_held;
+  logic     [NUM_AVS_RAILS-1:0] avs_en;
+
+  always_comb begin
+    avs_held         = avs_cfg_o;
+    avs_held.ctrl_we = '0;
+    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+      avs_en[r]           = avs_cfg_o.rail[r].en;
+      avs_held.rail[r].en = 1'b0;
+    end
+  end
+`endif
+
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(ReadyOnlyInAccess_A, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
   `SHP_ASSERT(ReadyOneCycle_A, pready_o |=> !pready_o, clk_i, rst_ni)
@@ -718,6 +748,8 @@ module shp_regs
       rail_e'(CLK_RAIL[clk_cfg_o.cfg_idx]), clk_cfg_o.cfg_src), clk_i, rst_ni)
   `SHP_ASSERT(RushLimitLegal_A, pd_cfg_o.rush_limit <= RUSH_LIMIT_MAX, clk_i, rst_ni)
   `SHP_ASSERT(LockNeverClears_A, ($past(lock_q) & ~lock_q) == '0, clk_i, rst_ni)
+  `SHP_ASSERT(AvsLockHolds_A, lock_q[LOCK_AVS] |=> $stable(avs_held) && (avs_en & ~$past(avs_en)
+                              ) == '0, clk_i, rst_ni)
   `SHP_ASSERT(ApbAddrStable_A, psel_i && penable_i && !pready_o |=> $stable(paddr_i) && $stable
                                (pwrite_i), clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(PreadyKnown_A, pready_o, clk_i, rst_ni)

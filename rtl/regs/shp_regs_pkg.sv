@@ -64,6 +64,7 @@ package shp_regs_pkg;
   localparam int unsigned NUM_LOCKS = 5;
 
   // AVS_CTRL and AVS_WIN fields, read by the refusal checks and the AVS registers
+  localparam int unsigned AVS_EN_BIT = 0;
   localparam int unsigned AVS_PERIOD_LSB = 8;
   localparam int unsigned AVS_DOWN_COUNT_LSB = 16;
   localparam int unsigned AVS_STEP_UP_LSB = 24;

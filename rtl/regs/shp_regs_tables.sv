@@ -168,7 +168,7 @@ module shp_regs_tables
         if (index_i == REG_IDX_W'(r)) begin
           case (kind_i)
             RK_AVS_CTRL: begin
-              avs_rail_q[r].en         <= wdata_i[0];
+              avs_rail_q[r].en         <= wdata_i[AVS_EN_BIT];
               avs_rail_q[r].period_us  <= wdata_i[AVS_PERIOD_LSB+:AVS_PERIOD_W];
               avs_rail_q[r].down_count <= wdata_i[AVS_DOWN_COUNT_LSB+:AVS_COUNT_W];
               avs_rail_q[r].step_up    <= wdata_i[AVS_STEP_UP_LSB+:AVS_STEP_W];
@@ -259,7 +259,7 @@ module shp_regs_tables
           if (index_i == REG_IDX_W'(r)) begin
             case (kind_i)
               RK_AVS_CTRL: begin
-                rdata_o[0]                               = avs_rail_q[r].en;
+                rdata_o[AVS_EN_BIT]                      = avs_rail_q[r].en;
                 rdata_o[AVS_PERIOD_LSB+:AVS_PERIOD_W]    = avs_rail_q[r].period_us;
                 rdata_o[AVS_DOWN_COUNT_LSB+:AVS_COUNT_W] = avs_rail_q[r].down_count;
                 rdata_o[AVS_STEP_UP_LSB+:AVS_STEP_W]     = avs_rail_q[r].step_up;

@@ -263,7 +263,7 @@ module shp_regs_tb;
   int          busy_lag_set[] = '{0, 1, 2, 8, -1};
   int          stale_evt_lag = -1;  // SYS_MODE event of an earlier transition after the acknowledge
   logic [31:0] model_value[int];  // expected contents of RW registers outside the window
-  logic [ 3:0] model_lock;
+  logic [ 5:0] model_lock;  // LOCK bits the testbench has set since the last reset
 
   // Longest MON_WINDOW of each meter: the RO meter sees up to 1.5 GHz, the others 450 MHz
   function automatic int window_max(input int meter);
@@ -288,6 +288,23 @@ module shp_regs_tb;
     if (is_avs_ctrl(addr)) return data[15:8] == 0 || data[19:16] == 0 || data[26:24] == 0;
     if (is_avs_win(addr)) return !(data[7:0] < data[15:8] && data[15:8] < data[23:16]);
     return 1'b0;
+  endfunction
+
+  function automatic logic [31:0] model_of(input int addr);
+    return model_value.exists(addr) ? model_value[addr] : map[addr].reset;
+  endfunction
+
+  // A write that a set LOCK bit refuses. Under the AVS lock AVS_CTRL still takes a write that
+  // keeps PERIOD, DOWN_COUNT and STEP_UP and does not set EN from 0 to 1.
+  function automatic bit lock_refused(input int addr, input logic [31:0] data);
+    logic [31:0] now;
+    if (!map.exists(addr) || map[addr].lock < 0 || !model_lock[map[addr].lock]) return 1'b0;
+    now = model_of(addr);
+    if (is_avs_ctrl(addr)) begin
+      return data[15:8] != now[15:8] || data[19:16] != now[19:16] || data[26:24] != now[26:24]
+             || (data[0] && !now[0]);
+    end
+    return 1'b1;
   endfunction
 
   // APB MASTER
@@ -1381,6 +1398,145 @@ module shp_regs_tb;
     avs_stat = '0;
   endtask
 
+  // AVS LOCK
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    model_value.delete();
+    model_lock = '0;
+  endtask
+
+  // One write against the lock and value rules, expected outcome from the model above
+  task automatic model_write(input int addr, input logic [31:0] value, input string what);
+    bit refused;
+    refused = lock_refused(addr, value) || value_refused(addr, value);
+    apb(1'b1, addr, value, rdata, err, waits);
+    check(err == refused, $sformatf("%s: %s write %h error %0d, expected %0d", what,
+                                    map[addr].name, value, err, refused));
+    if (!refused && map[addr].acc == AccRW) model_value[addr] = value & map[addr].mask;
+    if (map[addr].acc == AccRW) begin
+      apb_read(addr, rdata, err);
+      check(!err && rdata == model_of(addr), $sformatf(
+            "%s: %s reads %h, expected %h", what, map[addr].name, rdata, model_of(addr)));
+    end
+  endtask
+
+  task automatic avs_ctrl_model_write(input int rail, input logic [31:0] value, input bit taken,
+                                      input string what);
+    int          addr;
+    int          pulses;
+    logic [31:0] expected;
+    addr   = 'h900 + 4 * rail;
+    pulses = avs_we_count[rail];
+    check(taken == !(lock_refused(addr, value) || value_refused(addr, value)), $sformatf(
+          "AVS_CTRL%0d %s: case agrees with the lock rule", rail, what));
+    model_write(addr, value, $sformatf("AVS_CTRL%0d %s", rail, what));
+    expected = model_of(addr);
+    check(avs_we_count[rail] == pulses + (taken ? 1 : 0), $sformatf(
+          "AVS_CTRL%0d %s: %0d ctrl_we pulses", rail, what, avs_we_count[rail] - pulses));
+    check(avs_cfg.rail[rail].en == expected[0] && avs_cfg.rail[rail].period_us == expected[15:8]
+          && avs_cfg.rail[rail].down_count == expected[19:16]
+          && avs_cfg.rail[rail].step_up == expected[26:24], $sformatf(
+          "AVS_CTRL%0d %s: the loop sees the expected value", rail, what));
+  endtask
+
+  task automatic test_avs_lock();
+    logic [31:0] now;
+    logic [31:0] value;
+    int          rail;
+    bit          expect_taken;
+    int          taken;
+    int          refused;
+    reset_dut();
+
+    // settings away from their reset values, EN set on both rails
+    for (int r = 0; r < 2; r++) begin
+      value = {5'h0, 3'($urandom_range(1, 7)), 4'h0, 4'($urandom_range(1, 15)),
+               8'($urandom_range(1, 255)), 8'h01};
+      model_write('h900 + 4 * r, value, "before the lock");
+      model_write('h910 + 4 * r, 32'h0040_2010, "before the lock");
+      model_write('h920 + 4 * r, 32'h0000_0A05, "before the lock");
+    end
+    model_write('h930, 32'h0000_0155, "before the lock");
+    model_write('h934, 32'h0000_0020, "before the lock");
+
+    apb_write('h004, 32'h10, err);
+    model_lock[4] = 1'b1;
+    apb_read('h004, rdata, err);
+    check(!err && rdata == 32'h10, "LOCK AVS alone set");
+
+    for (int r = 0; r < 2; r++) begin
+      now = model_of('h900 + 4 * r);
+      avs_ctrl_model_write(r, now, 1'b1, "same value with EN set");
+      avs_ctrl_model_write(r, now | 32'hF8F0_00FE, 1'b1, "same fields, other bits set");
+      avs_ctrl_model_write(r, {now[31:16], 8'((now[15:8] % 255) + 1), now[7:0]}, 1'b0,
+                           "PERIOD changed");
+      avs_ctrl_model_write(r, {now[31:20], 4'((now[19:16] % 15) + 1), now[15:0]}, 1'b0,
+                           "DOWN_COUNT changed");
+      avs_ctrl_model_write(r, {now[31:27], 3'((now[26:24] % 7) + 1), now[23:0]}, 1'b0,
+                           "STEP_UP changed");
+      avs_ctrl_model_write(r, {now[31:16], 8'h00, now[7:0]}, 1'b0, "PERIOD 0");
+      avs_ctrl_model_write(r, {now[31:1], 1'b0}, 1'b1, "EN cleared");
+      avs_ctrl_model_write(r, {now[31:1], 1'b0}, 1'b1, "same value with EN clear");
+      avs_ctrl_model_write(r, now, 1'b0, "EN set from 0");
+      avs_ctrl_model_write(r, {now[31:27], 3'((now[26:24] % 7) + 1), now[23:1], 1'b1}, 1'b0,
+                           "EN set with STEP_UP changed");
+      avs_ctrl_model_write(r, {now[31:27], 3'((now[26:24] % 7) + 1), now[23:1], 1'b0}, 1'b0,
+                           "EN clear with STEP_UP changed");
+      check(avs_cfg.rail[1-r].en == model_of('h900 + 4 * (1 - r))
+            [0], $sformatf("AVS_CTRL%0d writes leave the other rail", r));
+
+      model_write('h910 + 4 * r, 32'h0050_3020, $sformatf("AVS_WIN%0d locked", r));
+      model_write('h910 + 4 * r, model_of('h910 + 4 * r), $sformatf("AVS_WIN%0d same value", r));
+      model_write('h910 + 4 * r, 32'h0000_0000, $sformatf("AVS_WIN%0d broken window", r));
+      model_write('h920 + 4 * r, 32'h0000_0306, $sformatf("AVS_LIMIT%0d locked", r));
+      model_write('h920 + 4 * r, model_of('h920 + 4 * r), $sformatf("AVS_LIMIT%0d same value",
+                                                                   r));
+      check(avs_cfg.rail[r].crit == 8'h10 && avs_cfg.rail[r].lo == 8'h20
+            && avs_cfg.rail[r].hi == 8'h40 && avs_cfg.rail[r].max_down == 5'd5
+            && avs_cfg.rail[r].max_up == 5'd10, $sformatf("AVS_WIN%0d and AVS_LIMIT%0d held", r,
+                                                           r));
+    end
+    model_write('h930, 32'h0000_00AA, "CPM_MASK locked");
+    model_write('h934, 32'h0000_0001, "CPM_TIMEOUT locked");
+    check(avs_cfg.cpm_mask == 10'h155 && avs_cfg.cpm_timeout_us == 16'h20,
+          "CPM_MASK and CPM_TIMEOUT held");
+
+    // AVS_ERR stays writable
+    pulse_avs(1, '{crit: 1'b0, ceiling: 1'b0, cpm_timeout: 1'b0, vreg_timeout: 1'b1});
+    repeat (3) @(negedge clk);
+    apb_read('h950, rdata, err);
+    check(rdata == 32'h80, $sformatf("AVS_ERR VREG_TIMEOUT of rail 1 under the lock (%h)", rdata));
+    apb(1'b1, 'h950, 32'h80, rdata, err, waits);
+    check(!err, "AVS_ERR clear taken under the lock");
+    apb_read('h950, rdata, err);
+    check(rdata == 32'h0, "AVS_ERR cleared under the lock");
+    apb_write('h008, 32'hFFF, err);
+
+    // random AVS_CTRL writes, half of them keeping the fields
+    taken   = 0;
+    refused = 0;
+    for (int i = 0; i < 80; i++) begin
+      rail  = $urandom_range(0, 1);
+      now   = model_of('h900 + 4 * rail);
+      value = $urandom();
+      if (i % 2 == 0) value = {value[31:27], now[26:24], value[23:20], now[19:8], value[7:0]};
+      expect_taken = !(lock_refused('h900 + 4 * rail, value)
+                       || value_refused('h900 + 4 * rail, value));
+      if (expect_taken) taken++;
+      else refused++;
+      avs_ctrl_model_write(rail, value, expect_taken, "random");
+    end
+    check(taken > 10 && refused > 10, $sformatf("random writes: %0d taken, %0d refused", taken,
+                                                refused));
+
+    // other groups stay open
+    model_write('h820, 32'h00_0123, "THERM_MAP with only AVS locked");
+    check(therm_cfg.map[0] == 3'b011, "THERM_MAP taken with only AVS locked");
+  endtask
+
   task automatic test_reset_during_transfer();
     int cycles;
     // an access that starts during reset completes after release
@@ -1478,6 +1634,7 @@ module shp_regs_tb;
     test_avs_status();
     test_lock();
     test_reset_during_transfer();
+    test_avs_lock();
 
     report("regs");
     $finish;
