@@ -46,7 +46,6 @@ module shp_regs
 );
 
   // FIELD LAYOUTS AND RESET VALUES
-  localparam int unsigned CLK_CFG_DIV_LSB = 8;
   localparam int unsigned PD_STAT_TARGET = 8;
   localparam int unsigned LIMIT_HI_LSB = 16;
   localparam int unsigned MON_COUNT_FAIL = 16;
@@ -55,15 +54,8 @@ module shp_regs
   localparam int unsigned OPP_STAT_BUSY = 8;
   localparam int unsigned OPP_STAT_PLL = 9;
 
-  localparam logic [DIV_W-1:0] DIV_MAX = 7'd64;
   localparam logic [METER_CNT_W-1:0] MON_WINDOW_RESET = 16'd2000;
   localparam logic [METER_CNT_W-1:0] LIMIT_HI_RESET = 16'hFFFF;
-
-  // Longest windows whose count stays below the saturated value for the fastest legal clock
-  // of the meter: the pre-divided RO at 1.5 GHz, every other clock at 450 MHz
-  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX_RO = 16'd4368;
-  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX = 16'd14562;
-  localparam int unsigned METER_RO = 0;
 
 
   // APB TRANSFER STATE
@@ -125,20 +117,8 @@ module shp_regs
 
   // WRITE CHECKS
   // Evaluated in ApbExec from the captured transfer, so nothing below reads the APB pins.
-  logic                           index_clk_ok;
-  rail_e                          slice_rail;
   clk_src_e                       wr_src;
   logic         [      DIV_W-1:0] wr_div;
-  logic                           div_bad;
-  logic                           src_bad;
-  logic                           locked;
-  logic                           avs_ctrl_kept;
-  logic                           lock_bad;
-  logic                           meter_on;
-  logic                           window_bad;
-  logic                           avs_ctrl_bad;
-  logic                           avs_win_bad;
-  logic                           value_bad;
   logic                           err;
   logic                           exec;
   logic                           wr_en;
@@ -147,65 +127,18 @@ module shp_regs
   assign wr_src = clk_src_e'(wdata_q[SRC_W-1:0]);
   assign wr_div = wdata_q[CLK_CFG_DIV_LSB+:DIV_W];
 
-  always_comb begin
-    index_clk_ok  = dec_q.index < REG_IDX_W'(NUM_CLOCKS);
-    slice_rail    = index_clk_ok ? rail_e'(CLK_RAIL[dec_q.index]) : RAIL_SOC;
-    div_bad       = (wr_div == '0) || (wr_div > DIV_MAX);
-    src_bad       = !rail_owns_src(slice_rail, wr_src);
-
-    // A locked AVS_CTRL still takes a write that keeps PERIOD, DOWN_COUNT and STEP_UP and sets no
-    // clear EN, so firmware can stop the loop or restart one that a regulator timeout stopped.
-    avs_ctrl_kept = 1'b0;
-    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
-      if (dec_q.index == REG_IDX_W'(r)) begin
-        avs_ctrl_kept = wdata_q[AVS_PERIOD_LSB+:AVS_PERIOD_W] == avs_cfg_o.rail[r].period_us
-                        && wdata_q[AVS_DOWN_COUNT_LSB+:AVS_COUNT_W] == avs_cfg_o.rail[r].down_count
-                        && wdata_q[AVS_STEP_UP_LSB+:AVS_STEP_W] == avs_cfg_o.rail[r].step_up
-                        && (avs_cfg_o.rail[r].en || !wdata_q[AVS_EN_BIT]);
-      end
-    end
-    locked     = |(dec_q.lock_group & lock_q);
-    lock_bad   = locked && !(dec_q.kind == RK_AVS_CTRL && avs_ctrl_kept);
-
-    meter_on   = 1'b0;
-    window_bad = 1'b0;
-    for (int m = 0; m < NUM_METERS; m++) begin
-      if (dec_q.index == REG_IDX_W'(m)) begin
-        meter_on = clkmon_en_q[m];
-        if (m == METER_RO) begin
-          window_bad = wdata_q[METER_CNT_W-1:0] > MON_WINDOW_MAX_RO;
-        end else begin
-          window_bad = wdata_q[METER_CNT_W-1:0] > MON_WINDOW_MAX;
-        end
-      end
-    end
-
-    avs_ctrl_bad = wdata_q[AVS_PERIOD_LSB+:AVS_PERIOD_W] == '0
-                   || wdata_q[AVS_DOWN_COUNT_LSB+:AVS_COUNT_W] == '0
-                   || wdata_q[AVS_STEP_UP_LSB+:AVS_STEP_W] == '0;
-    avs_win_bad  = wdata_q[CPM_CODE_W-1:0] >= wdata_q[AVS_LO_LSB+:CPM_CODE_W]
-                   || wdata_q[AVS_LO_LSB+:CPM_CODE_W] >= wdata_q[AVS_HI_LSB+:CPM_CODE_W];
-
-    value_bad = 1'b0;
-    case (dec_q.kind)
-      RK_CLK_CFG: value_bad = div_bad || src_bad;
-      RK_FAILOVER_DIV: value_bad = (wdata_q[DIV_W-1:0] == '0) || (wdata_q > APB_DATA_W'(DIV_MAX));
-      RK_RUSH_LIMIT: value_bad = wdata_q > APB_DATA_W'(RUSH_LIMIT_MAX);
-      RK_OPP_REQ: value_bad = wdata_q > APB_DATA_W'(NUM_OPPS - 1);
-      RK_MON_WINDOW: value_bad = meter_on || window_bad;
-      RK_MON_LIMIT: value_bad = meter_on;
-      RK_AVS_CTRL: value_bad = avs_ctrl_bad;
-      RK_AVS_WIN: value_bad = avs_win_bad;
-      default: value_bad = 1'b0;
-    endcase
-
-    err = 1'b0;
-    if (dec_q.kind == RK_NONE) begin
-      err = 1'b1;
-    end else if (write_q) begin
-      err = !strobe_ok_q || dec_q.read_only || lock_bad || value_bad;
-    end
-  end
+  shp_regs_check u_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .dec_i      (dec_q),
+      .write_i    (write_q),
+      .strobe_ok_i(strobe_ok_q),
+      .wdata_i    (wdata_q),
+      .lock_i     (lock_q),
+      .meter_en_i (clkmon_en_q),
+      .avs_cfg_i  (avs_cfg_o),
+      .err_o      (err)
+  );
 
   assign wr_en = exec && write_q && !err;
 
@@ -714,21 +647,6 @@ module shp_regs
   assign unused_inputs = ^{pprot_i, pd_stat_i.rsp.accepted};
 
   // ASSERTIONS
-`ifndef SYNTHESIS
-  // AVS settings that the lock holds: everything but EN, which may still be cleared
-  avs_cfg_t                     avs_held;
-  logic     [NUM_AVS_RAILS-1:0] avs_en;
-
-  always_comb begin
-    avs_held         = avs_cfg_o;
-    avs_held.ctrl_we = '0;
-    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
-      avs_en[r]           = avs_cfg_o.rail[r].en;
-      avs_held.rail[r].en = 1'b0;
-    end
-  end
-`endif
-
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(ReadyOnlyInAccess_A, pready_o |-> psel_i && penable_i, clk_i, rst_ni)
   `SHP_ASSERT(ReadyOneCycle_A, pready_o |=> !pready_o, clk_i, rst_ni)
@@ -748,8 +666,6 @@ module shp_regs
       rail_e'(CLK_RAIL[clk_cfg_o.cfg_idx]), clk_cfg_o.cfg_src), clk_i, rst_ni)
   `SHP_ASSERT(RushLimitLegal_A, pd_cfg_o.rush_limit <= RUSH_LIMIT_MAX, clk_i, rst_ni)
   `SHP_ASSERT(LockNeverClears_A, ($past(lock_q) & ~lock_q) == '0, clk_i, rst_ni)
-  `SHP_ASSERT(AvsLockHolds_A, lock_q[LOCK_AVS] |=> $stable(avs_held) && (avs_en & ~$past(avs_en)
-                              ) == '0, clk_i, rst_ni)
   `SHP_ASSERT(ApbAddrStable_A, psel_i && penable_i && !pready_o |=> $stable(paddr_i) && $stable
                                (pwrite_i), clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(PreadyKnown_A, pready_o, clk_i, rst_ni)

@@ -63,6 +63,10 @@ package shp_regs_pkg;
   localparam int unsigned REG_IDX_W = 6;
   localparam int unsigned NUM_LOCKS = 5;
 
+  // CLK_CFG divider field, read by the refusal checks and the clock registers
+  localparam int unsigned CLK_CFG_DIV_LSB = 8;
+  localparam logic [DIV_W-1:0] DIV_MAX = 7'd64;
+
   // AVS_CTRL and AVS_WIN fields, read by the refusal checks and the AVS registers
   localparam int unsigned AVS_EN_BIT = 0;
   localparam int unsigned AVS_PERIOD_LSB = 8;
