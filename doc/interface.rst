@@ -677,6 +677,7 @@ request, no window crossing). The cases are:
   * MON_WINDOW or MON_LIMIT of a meter whose CLKMON_EN bit is 1;
   * MON_WINDOW whose WINDOW field is above the meter's longest window, 4368
     for meter 0 and 14562 for meters 1 to 12 (see the clock monitor);
+  * DROOP_CTRL with STEP below 8, and DROOP_LIMIT whose LIMIT field is 0;
   * RST_REQ with the value 3.
 
 A read of an unmapped address returns PRDATA 0 with PSLVERR. A read of a WO
@@ -776,6 +777,7 @@ bit   group  registers
 3     RST    RST_CFG, RST_STAGE_CYCLES
 4     AVS    AVS_CTRL (partly), AVS_WIN, AVS_LIMIT, CPM_MASK,
              CPM_TIMEOUT
+5     DROOP  DROOP_CTRL (partly), DROOP_LIMIT, DROOP_MARGIN
 ===== ====== ========================================================
 
 The AVS lock refuses every write of AVS_WIN, AVS_LIMIT, CPM_MASK and
@@ -787,10 +789,20 @@ restart a loop that a regulator timeout stopped by writing the current value
 back with EN set. Such a write is accepted like any other and pulses
 ``avs_cfg_o.ctrl_we``. AVS_ERR is outside the group and stays writable.
 
+The droop lock follows the same pattern. It refuses every write of
+DROOP_LIMIT and DROOP_MARGIN. It takes a DROOP_CTRL write only when the
+written HOLD and STEP equal the register's and no EN bit that is 0 in the
+register is written 1. Such a write may clear any EN bits and may change
+EVT_IE. Every other DROOP_CTRL write ends with PSLVERR and changes nothing.
+DROOP_CNT and DROOP_ERR are outside the group, so under the lock firmware
+can still give a cluster its rate back from a stuck detector, clear the
+error and clear the counts.
+
 A write ends with PSLVERR when any check refuses it, so a value check and a
 lock give the same outcome and neither takes precedence. A locked AVS_CTRL
 write that keeps the three fields cannot fail a value check, because the
-register never holds a zero field.
+register never holds a zero field, and neither can a locked DROOP_CTRL write
+that keeps STEP.
 
 The lock of RO_TRIM, RO_DIV, RST_CFG and RST_STAGE_CYCLES is checked in
 shp_regs before the window crossing, because the lock bits live on
@@ -823,6 +835,8 @@ bit   cause        set by
 8     THERM_FAULT  a sensor fault (range or stale)
 9     SYS_MODE     shp_aon_ctl ending a mode transition (see the always-on notes)
 10    AVS          any AVS_ERR bit set
+11    DROOP        any DROOP_ERR bit set, or a droop event counted while
+                   DROOP_CTRL.EVT_IE is 1 (``droop_stat_i.irq_evt``)
 ===== ============ ===============================================================
 
 Clearing a unit flag (for example a bit of PD_DONE) does not clear
@@ -843,9 +857,9 @@ offset name         access reset         lock  fields
 ====== ============ ====== ============= ===== ================================
 0x000  ID           RO     0x53480100    -     [31:0] block identifier
 0x004  LOCK         W1S    0x0           -     [0] CLK, [1] DVFS, [2] THERM,
-                                                 [3] RST, [4] AVS
-0x008  IRQ_STATUS   W1C    0x0           -     [10:0] causes (table above)
-0x00C  IRQ_ENABLE   RW     0x0           -     [10:0] enables
+                                                 [3] RST, [4] AVS, [5] DROOP
+0x008  IRQ_STATUS   W1C    0x0           -     [11:0] causes (table above)
+0x00C  IRQ_ENABLE   RW     0x0           -     [11:0] enables
 ====== ============ ====== ============= ===== ================================
 
 Power
@@ -1058,14 +1072,47 @@ the minimum of the last sample that had an answer, and LIVE the monitors
 that sample requested. The AVS registers reset with ``core_rst_n`` like the
 rest of the register file.
 
+Droop
+~~~~~
+
+====== ================== ====== ============ ===== ==========================================
+offset name               access reset        lock  fields
+====== ================== ====== ============ ===== ==========================================
+0xA00  DROOP_CTRL         RW     0x10100000   DROOP [7:0] EN per cluster, [8] EVT_IE,
+                                                    [23:16] HOLD 0 to 255, [31:24] STEP 8 to
+                                                    255 (divided periods)
+0xA04  DROOP_LIMIT        RW     0x32         DROOP [15:0] LIMIT, stuck detector limit in
+                                                    microseconds, 1 to 65535
+0xA08  DROOP_STAT         RO     -            -     [7:0] STRETCHING, [15:8] LEVEL
+0xA0C  DROOP_ERR          W1C    0x0          -     [7:0] STUCK per cluster
+0xA20  DROOP_MARGIN[n]    RW     0x8          DROOP [7:0] margin in regulator code steps;
+                                                    n = 0..7, stride 4
+0xA40  DROOP_CNT[n]       RW     0x0          -     [15:0] droop events counted (0xFFFF
+                                                    saturated); n = 0..7, stride 4
+====== ================== ====== ============ ===== ==========================================
+
+Cluster n of every field and array is CLn. The droop registers drive
+``droop_cfg_o`` and reset with ``core_rst_n``, so only a cold reset returns
+them to the values above, and a warm reset leaves the protection running.
+DROOP_STAT reads the live ``droop_stat_i.stretching`` and
+``droop_stat_i.level`` (the synchronized detector outputs). A
+``droop_stat_i.stuck_evt`` bit sets its STUCK bit, and a set wins over a
+W1C in the same cycle as for every other flag.
+
+DROOP_CNT[n] reads ``droop_stat_i.count[n]``, because the count itself is
+kept in shp_droop. Any accepted write of DROOP_CNT[n] clears it, whatever
+the data. The write pulses ``droop_cfg_o.cnt_clr[n]`` for one cycle, in the
+cycle after the write takes effect. A clear and a counted event in the same
+cycle leave the count at 1.
+
 Configuration outputs
 ---------------------
 
 Every RW register outside the always-on window drives its unit directly from
 its flops (``pd_cfg_o``, ``clk_cfg_o.failover_div``, ``mon_cfg_o``,
-``dvfs_cfg_o``, ``therm_cfg_o`` and every field of ``avs_cfg_o`` but
-``ctrl_we``), so a new value reaches the unit in the cycle
-after the write. Meter settings change only while the meter is disabled,
+``dvfs_cfg_o``, ``therm_cfg_o``, every field of ``avs_cfg_o`` but
+``ctrl_we`` and every field of ``droop_cfg_o`` but ``cnt_clr``), so a new
+value reaches the unit in the cycle after the write. Meter settings change only while the meter is disabled,
 which the refused-value rule above enforces.
 
 Always-on control

@@ -15,6 +15,7 @@
 #define SHP_PRCM_LOCK_THERM             (1u << 2)
 #define SHP_PRCM_LOCK_RST               (1u << 3)
 #define SHP_PRCM_LOCK_AVS               (1u << 4)
+#define SHP_PRCM_LOCK_DROOP             (1u << 5)
 #define SHP_PRCM_IRQ_STATUS             0x008u
 #define SHP_PRCM_IRQ_ENABLE             0x00Cu
 #define SHP_PRCM_IRQ_PD_DONE            (1u << 0)
@@ -28,7 +29,8 @@
 #define SHP_PRCM_IRQ_THERM_FAULT        (1u << 8)
 #define SHP_PRCM_IRQ_SYS_MODE           (1u << 9)
 #define SHP_PRCM_IRQ_AVS                (1u << 10)
-#define SHP_PRCM_IRQ_ALL                0x7FFu
+#define SHP_PRCM_IRQ_DROOP              (1u << 11)
+#define SHP_PRCM_IRQ_ALL                0xFFFu
 
 /* DOMAINS (bit positions in every domain vector) */
 #define SHP_PRCM_DOM_CL(n)              (n)
@@ -308,5 +310,28 @@
 #define SHP_PRCM_AVS_ERR_CEILING(r)     (1u << (4u * (r) + 1u))
 #define SHP_PRCM_AVS_ERR_CPM_TIMEOUT(r) (1u << (4u * (r) + 2u))
 #define SHP_PRCM_AVS_ERR_VREG_TIMEOUT(r) (1u << (4u * (r) + 3u))
+
+/* DROOP (clusters 0 to 7); any write of DROOP_CNT clears that count */
+#define SHP_PRCM_DROOP_CLUSTER_COUNT    8u
+#define SHP_PRCM_DROOP_CTRL             0xA00u
+#define SHP_PRCM_DROOP_CTRL_EN(n)       (1u << (n))
+#define SHP_PRCM_DROOP_CTRL_EN_MASK     0xFFu
+#define SHP_PRCM_DROOP_CTRL_EVT_IE      (1u << 8)
+#define SHP_PRCM_DROOP_CTRL_HOLD_SHIFT  16u
+#define SHP_PRCM_DROOP_CTRL_HOLD_MASK   (0xFFu << 16)
+#define SHP_PRCM_DROOP_CTRL_STEP_SHIFT  24u
+#define SHP_PRCM_DROOP_CTRL_STEP_MASK   (0xFFu << 24)
+#define SHP_PRCM_DROOP_STEP_MIN         8u      /* lower values are refused */
+#define SHP_PRCM_DROOP_LIMIT            0xA04u
+#define SHP_PRCM_DROOP_LIMIT_MASK       0xFFFFu /* microseconds, 0 is refused */
+#define SHP_PRCM_DROOP_STAT             0xA08u
+#define SHP_PRCM_DROOP_STAT_STRETCHING(n) (1u << (n))
+#define SHP_PRCM_DROOP_STAT_LEVEL(n)    (1u << (8u + (n)))
+#define SHP_PRCM_DROOP_ERR              0xA0Cu
+#define SHP_PRCM_DROOP_ERR_STUCK(n)     (1u << (n))
+#define SHP_PRCM_DROOP_MARGIN(n)        (0xA20u + 4u * (n))
+#define SHP_PRCM_DROOP_MARGIN_MASK      0xFFu
+#define SHP_PRCM_DROOP_CNT(n)           (0xA40u + 4u * (n))
+#define SHP_PRCM_DROOP_CNT_MASK         0xFFFFu
 
 #endif /* SHP_PRCM_REGS_H */

@@ -42,6 +42,8 @@ module shp_regs
     output avs_cfg_t                         avs_cfg_o,
     input  avs_stat_t                        avs_stat_i,
     input  trim_t        [NUM_AVS_RAILS-1:0] avs_trim_i,
+    output droop_cfg_t                       droop_cfg_o,
+    input  droop_stat_t                      droop_stat_i,
     output logic                             irq_o
 );
 
@@ -137,6 +139,7 @@ module shp_regs
       .lock_i     (lock_q),
       .meter_en_i (clkmon_en_q),
       .avs_cfg_i  (avs_cfg_o),
+      .droop_cfg_i(droop_cfg_o),
       .err_o      (err)
   );
 
@@ -394,15 +397,37 @@ module shp_regs
       .avs_cfg_o(avs_cfg_o)
   );
 
+  // DROOP REGISTERS
+  logic [APB_DATA_W-1:0] rd_droop;
+  logic [APB_DATA_W-1:0] rd_droop_q;
+  logic                  droop_write;
+  logic                  droop_irq_evt;
+
+  assign droop_write = wr_en && dec_q.kind inside {RK_DROOP_CTRL, RK_DROOP_LIMIT, RK_DROOP_ERR,
+                                                   RK_DROOP_MARGIN, RK_DROOP_CNT};
+
+  shp_regs_droop u_droop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (droop_write),
+      .kind_i      (dec_q.kind),
+      .index_i     (dec_q.index),
+      .wdata_i     (wdata_q),
+      .rdata_o     (rd_droop),
+      .droop_cfg_o (droop_cfg_o),
+      .droop_stat_i(droop_stat_i),
+      .irq_evt_o   (droop_irq_evt)
+  );
+
   // EVENTS AND INTERRUPT
-  logic     [   NUM_IRQ-1:0] irq_status;
-  logic     [   NUM_IRQ-1:0] irq_enable;
-  dom_vec_t                  pd_done;
-  logic     [APB_DATA_W-1:0] pd_err_word;
-  dom_vec_t                  lpi_err;
-  dom_vec_t                  lpi_forced;
+  logic     [NUM_IRQ_BITS-1:0] irq_status;
+  logic     [NUM_IRQ_BITS-1:0] irq_enable;
+  dom_vec_t                    pd_done;
+  logic     [  APB_DATA_W-1:0] pd_err_word;
+  dom_vec_t                    lpi_err;
+  dom_vec_t                    lpi_forced;
   // The reference-loss level has no register of its own; its rising edge sets CLK_FAIL bit 13.
-  logic                      unused_ref_fail;
+  logic                        unused_ref_fail;
   assign unused_ref_fail = mon_stat_i.ref_fail;
 
   logic [NUM_FAIL_BITS-1:0] clk_fail;
@@ -433,6 +458,7 @@ module shp_regs
       .therm_fault_evt_i(therm_stat_i.fault_evt),
       .aon_irq_evt_i    (aon_irq_evt_i),
       .avs_err_evt_i    (avs_stat_i.err_evt),
+      .droop_evt_i      (droop_irq_evt),
       .write_i          (wr_en),
       .kind_i           (dec_q.kind),
       .wdata_i          (wdata_q),
@@ -479,8 +505,8 @@ module shp_regs
     case (dec_q.kind)
       RK_ID:           rd_scalar = PRCM_ID;
       RK_LOCK:         rd_scalar[NUM_LOCKS-1:0] = lock_q;
-      RK_IRQ_STATUS:   rd_scalar[NUM_IRQ-1:0] = irq_status;
-      RK_IRQ_ENABLE:   rd_scalar[NUM_IRQ-1:0] = irq_enable;
+      RK_IRQ_STATUS:   rd_scalar[NUM_IRQ_BITS-1:0] = irq_status;
+      RK_IRQ_ENABLE:   rd_scalar[NUM_IRQ_BITS-1:0] = irq_enable;
       RK_PD_TARGET:    rd_scalar[NUM_DOMAINS-1:0] = pd_stat_i.target;
       RK_PD_ERR:       rd_scalar = pd_err_word;
       RK_PD_DONE:      rd_scalar[NUM_DOMAINS-1:0] = pd_done;
@@ -571,6 +597,7 @@ module shp_regs
       rd_mon_q      <= '0;
       rd_opp_rail_q <= '0;
       rd_tables_q   <= '0;
+      rd_droop_q    <= '0;
     end else if (exec) begin
       rd_scalar_q   <= rd_scalar;
       rd_pd_stat_q  <= rd_pd_stat;
@@ -579,6 +606,7 @@ module shp_regs
       rd_mon_q      <= rd_mon;
       rd_opp_rail_q <= rd_opp_rail;
       rd_tables_q   <= rd_tables;
+      rd_droop_q    <= rd_droop;
     end
   end
 
@@ -595,6 +623,8 @@ module shp_regs
       RK_THERM_RANGE, RK_THERM_STALE, RK_THERM_TEMP, RK_AVS_CTRL, RK_AVS_WIN, RK_AVS_LIMIT,
       RK_CPM_MASK, RK_CPM_TIMEOUT, RK_AVS_STAT:
       read_word = rd_tables_q;
+      RK_DROOP_CTRL, RK_DROOP_LIMIT, RK_DROOP_STAT, RK_DROOP_ERR, RK_DROOP_MARGIN, RK_DROOP_CNT:
+      read_word = rd_droop_q;
       RK_AON: read_word = aon_rdata_q;
       default: read_word = rd_scalar_q;
     endcase

@@ -15,9 +15,10 @@ module shp_regs_check
     input logic     [APB_DATA_W-1:0] wdata_i,
 
     // STATE THE CHECKS READ
-    input logic     [ NUM_LOCKS-1:0] lock_i,
-    input logic     [NUM_METERS-1:0] meter_en_i,
-    input avs_cfg_t                  avs_cfg_i,
+    input logic       [ NUM_LOCKS-1:0] lock_i,
+    input logic       [NUM_METERS-1:0] meter_en_i,
+    input avs_cfg_t                    avs_cfg_i,
+    input droop_cfg_t                  droop_cfg_i,
 
     output logic err_o  // the transfer ends with PSLVERR
 );
@@ -68,6 +69,7 @@ module shp_regs_check
   // LOCK GROUPS
   logic locked;
   logic avs_ctrl_kept;
+  logic droop_ctrl_kept;
   logic lock_bad;
 
   // A locked AVS_CTRL still takes a write that keeps PERIOD, DOWN_COUNT and STEP_UP and sets no
@@ -83,8 +85,18 @@ module shp_regs_check
       end
     end
 
-    locked   = |(dec_i.lock_group & lock_i);
-    lock_bad = locked && !(dec_i.kind == RK_AVS_CTRL && avs_ctrl_kept);
+    // Likewise a locked DROOP_CTRL takes a write that keeps HOLD and STEP and sets no clear EN
+    // bit, so firmware can always give the rate back from a stuck detector.
+    droop_ctrl_kept = wdata_i[DROOP_HOLD_LSB+:DROOP_HOLD_W] == droop_cfg_i.hold
+                      && wdata_i[DROOP_STEP_LSB+:DROOP_STEP_W] == droop_cfg_i.step
+                      && (wdata_i[NUM_CLUSTERS-1:0] & ~droop_cfg_i.en) == '0;
+
+    locked = |(dec_i.lock_group & lock_i);
+    case (dec_i.kind)
+      RK_AVS_CTRL: lock_bad = locked && !avs_ctrl_kept;
+      RK_DROOP_CTRL: lock_bad = locked && !droop_ctrl_kept;
+      default: lock_bad = locked;
+    endcase
   end
 
   // REFUSED VALUES
@@ -109,6 +121,8 @@ module shp_regs_check
       RK_MON_LIMIT: value_bad = meter_on;
       RK_AVS_CTRL: value_bad = avs_ctrl_bad;
       RK_AVS_WIN: value_bad = avs_win_bad;
+      RK_DROOP_CTRL: value_bad = wdata_i[DROOP_STEP_LSB+:DROOP_STEP_W] < DROOP_STEP_MIN;
+      RK_DROOP_LIMIT: value_bad = wdata_i[CNT_W-1:0] == '0;
       default: value_bad = 1'b0;
     endcase
   end
@@ -125,9 +139,11 @@ module shp_regs_check
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // AVS settings that the lock holds: everything but EN, which may still be cleared
-  avs_cfg_t                     avs_held;
-  logic     [NUM_AVS_RAILS-1:0] avs_en;
+  // Settings that the AVS and droop locks hold: everything but the EN bits, which may still be
+  // cleared, and the one-cycle pulses
+  avs_cfg_t                       avs_held;
+  logic       [NUM_AVS_RAILS-1:0] avs_en;
+  droop_cfg_t                     droop_held;
 
   always_comb begin
     avs_held         = avs_cfg_i;
@@ -136,6 +152,10 @@ module shp_regs_check
       avs_en[r]           = avs_cfg_i.rail[r].en;
       avs_held.rail[r].en = 1'b0;
     end
+    droop_held            = droop_cfg_i;
+    droop_held.en         = '0;
+    droop_held.evt_irq_en = 1'b0;
+    droop_held.cnt_clr    = '0;
   end
 `endif
 
@@ -144,5 +164,7 @@ module shp_regs_check
   `SHP_ASSERT(ReadNeverLocked_A, !write_i && dec_i.kind != RK_NONE |-> !err_o, clk_i, rst_ni)
   `SHP_ASSERT(AvsLockHolds_A, lock_i[LOCK_AVS] |=> $stable(avs_held) && (avs_en & ~$past(avs_en)
                               ) == '0, clk_i, rst_ni)
+  `SHP_ASSERT(DroopLockHolds_A, lock_i[LOCK_DROOP] |=> $stable(droop_held)
+                                && (droop_cfg_i.en & ~$past(droop_cfg_i.en)) == '0, clk_i, rst_ni)
 
 endmodule

@@ -28,6 +28,7 @@ module shp_regs_events
     input logic                            therm_fault_evt_i,
     input logic                            aon_irq_evt_i,
     input avs_err_t    [NUM_AVS_RAILS-1:0] avs_err_evt_i,
+    input logic                            droop_evt_i,
 
     // REGISTER WRITE
     input logic                       write_i,  // one cycle
@@ -35,8 +36,8 @@ module shp_regs_events
     input logic      [APB_DATA_W-1:0] wdata_i,
 
     // READ BACK
-    output logic     [      NUM_IRQ-1:0] irq_status_o,
-    output logic     [      NUM_IRQ-1:0] irq_enable_o,
+    output logic     [ NUM_IRQ_BITS-1:0] irq_status_o,
+    output logic     [ NUM_IRQ_BITS-1:0] irq_enable_o,
     output dom_vec_t                     pd_done_o,
     output logic     [   APB_DATA_W-1:0] pd_err_o,
     output dom_vec_t                     lpi_err_o,
@@ -296,10 +297,10 @@ module shp_regs_events
   end
 
   // INTERRUPT STATUS
-  logic [NUM_IRQ-1:0] irq_set;
-  logic [NUM_IRQ-1:0] irq_status_q;
-  logic [NUM_IRQ-1:0] irq_enable_q;
-  logic               irq_q;
+  logic [NUM_IRQ_BITS-1:0] irq_set;
+  logic [NUM_IRQ_BITS-1:0] irq_status_q;
+  logic [NUM_IRQ_BITS-1:0] irq_enable_q;
+  logic                    irq_q;
 
   always_comb begin
     irq_set                  = '0;
@@ -314,6 +315,7 @@ module shp_regs_events
     irq_set[IRQ_THERM_FAULT] = fault_evt_q;
     irq_set[IRQ_SYS_MODE]    = aon_evt_q;
     irq_set[IRQ_AVS]         = |avs_err_set;
+    irq_set[IRQ_DROOP]       = droop_evt_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,8 +324,8 @@ module shp_regs_events
       irq_enable_q <= '0;
       irq_q        <= 1'b0;
     end else begin
-      irq_status_q <= (irq_status_q & ~(clear_irq ? wdata_i[NUM_IRQ-1:0] : '0)) | irq_set;
-      if (write_enable) irq_enable_q <= wdata_i[NUM_IRQ-1:0];
+      irq_status_q <= (irq_status_q & ~(clear_irq ? wdata_i[NUM_IRQ_BITS-1:0] : '0)) | irq_set;
+      if (write_enable) irq_enable_q <= wdata_i[NUM_IRQ_BITS-1:0];
       irq_q <= |(irq_status_q & irq_enable_q);
     end
   end

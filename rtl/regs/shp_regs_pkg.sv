@@ -57,11 +57,20 @@ package shp_regs_pkg;
     RK_CPM_MASK,
     RK_CPM_TIMEOUT,
     RK_AVS_STAT,
-    RK_AVS_ERR
+    RK_AVS_ERR,
+    RK_DROOP_CTRL,
+    RK_DROOP_LIMIT,
+    RK_DROOP_STAT,
+    RK_DROOP_ERR,
+    RK_DROOP_MARGIN,
+    RK_DROOP_CNT
   } reg_kind_e;
 
   localparam int unsigned REG_IDX_W = 6;
-  localparam int unsigned NUM_LOCKS = 5;
+  localparam int unsigned NUM_LOCKS = 6;
+
+  // IRQ_STATUS and IRQ_ENABLE width, up to the droop cause
+  localparam int unsigned NUM_IRQ_BITS = IRQ_DROOP + 1;
 
   // CLK_CFG divider field, read by the refusal checks and the clock registers
   localparam int unsigned CLK_CFG_DIV_LSB = 8;
@@ -74,6 +83,11 @@ package shp_regs_pkg;
   localparam int unsigned AVS_STEP_UP_LSB = 24;
   localparam int unsigned AVS_LO_LSB = 8;
   localparam int unsigned AVS_HI_LSB = 16;
+
+  // DROOP_CTRL fields, EN per cluster from bit 0
+  localparam int unsigned DROOP_EVT_IE_BIT = 8;
+  localparam int unsigned DROOP_HOLD_LSB = 16;
+  localparam int unsigned DROOP_STEP_LSB = 24;
 
   typedef struct packed {
     reg_kind_e            kind;
@@ -138,6 +152,10 @@ package shp_regs_pkg;
       REG_CPM_MASK: dec.kind = RK_CPM_MASK;
       REG_CPM_TIMEOUT: dec.kind = RK_CPM_TIMEOUT;
       REG_AVS_ERR: dec.kind = RK_AVS_ERR;
+      REG_DROOP_CTRL: dec.kind = RK_DROOP_CTRL;
+      REG_DROOP_LIMIT: dec.kind = RK_DROOP_LIMIT;
+      REG_DROOP_STAT: dec.kind = RK_DROOP_STAT;
+      REG_DROOP_ERR: dec.kind = RK_DROOP_ERR;
       // always-on window
       REG_RST_REQ, REG_SYS_MODE, REG_IDLE_MASK, REG_SLEEP_MASK, REG_WAKE_EN, REG_AON_TIMER:
       dec.kind = RK_AON;
@@ -245,6 +263,18 @@ package shp_regs_pkg;
       dec.index = REG_IDX_W'(word);
     end
 
+    word = array_word(addr, REG_DROOP_MARGIN0, NUM_CLUSTERS);
+    if (word >= 0) begin
+      dec.kind  = RK_DROOP_MARGIN;
+      dec.index = REG_IDX_W'(word);
+    end
+
+    word = array_word(addr, REG_DROOP_CNT0, NUM_CLUSTERS);
+    if (word >= 0) begin
+      dec.kind  = RK_DROOP_CNT;
+      dec.index = REG_IDX_W'(word);
+    end
+
     // ACCESS AND LOCK ATTRIBUTES
     case (dec.kind)
       RK_ID,
@@ -256,7 +286,8 @@ package shp_regs_pkg;
       RK_OPP_STAT,
       RK_THERM_STAT,
       RK_THERM_TEMP,
-      RK_AVS_STAT:
+      RK_AVS_STAT,
+      RK_DROOP_STAT:
       dec.read_only = 1'b1;
       RK_CLK_CFG, RK_FAILOVER_DIV, RK_CLKMON_EN, RK_MON_WINDOW, RK_MON_LIMIT:
       dec.lock_group = NUM_LOCKS'(1 << LOCK_CLK);
@@ -266,6 +297,7 @@ package shp_regs_pkg;
       dec.lock_group = NUM_LOCKS'(1 << LOCK_THERM);
       RK_AVS_CTRL, RK_AVS_WIN, RK_AVS_LIMIT, RK_CPM_MASK, RK_CPM_TIMEOUT:
       dec.lock_group = NUM_LOCKS'(1 << LOCK_AVS);
+      RK_DROOP_CTRL, RK_DROOP_LIMIT, RK_DROOP_MARGIN: dec.lock_group = NUM_LOCKS'(1 << LOCK_DROOP);
       default: ;
     endcase
     return dec;

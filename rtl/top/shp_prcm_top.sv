@@ -584,6 +584,8 @@ module shp_prcm_top
   );
 
   // REGISTERS
+  droop_cfg_t unused_droop_cfg;
+
   shp_regs u_regs (
     .clk_i        (sys_clk_i),
     .rst_ni       (core_rst_n),
@@ -622,6 +624,8 @@ module shp_prcm_top
     .avs_cfg_o    (avs_cfg),
     .avs_stat_i   (avs_stat),
     .avs_trim_i   (avs_trim_applied),
+    .droop_cfg_o  (unused_droop_cfg),
+    .droop_stat_i ('0),
     .irq_o        (irq_o)
   );
 

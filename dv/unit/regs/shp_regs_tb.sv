@@ -50,6 +50,8 @@ module shp_regs_tb;
   avs_cfg_t                      avs_cfg;
   avs_stat_t                     avs_stat;
   trim_t     [NUM_AVS_RAILS-1:0] avs_trim;
+  droop_cfg_t                    droop_cfg;
+  droop_stat_t                   droop_stat;
   logic                          irq;
 
   shp_regs u_dut (
@@ -90,6 +92,8 @@ module shp_regs_tb;
       .avs_cfg_o       (avs_cfg),
       .avs_stat_i      (avs_stat),
       .avs_trim_i      (avs_trim),
+      .droop_cfg_o     (droop_cfg),
+      .droop_stat_i    (droop_stat),
       .irq_o           (irq)
   );
 
@@ -101,7 +105,8 @@ module shp_regs_tb;
     AccWO,
     AccW1C,
     AccW1S,
-    AccStatus
+    AccStatus,
+    AccClear   // reads status, any write clears it
   } acc_e;
 
   typedef struct {
@@ -130,9 +135,9 @@ module shp_regs_tb;
 
   function automatic void build_map();
     add("ID", 'h000, AccRO, 32'h5348_0100, 32'hFFFF_FFFF, -1);
-    add("LOCK", 'h004, AccW1S, 0, 32'h1F, -1);
-    add("IRQ_STATUS", 'h008, AccW1C, 0, 32'h7FF, -1);
-    add("IRQ_ENABLE", 'h00C, AccRW, 0, 32'h7FF, -1);
+    add("LOCK", 'h004, AccW1S, 0, 32'h3F, -1);
+    add("IRQ_STATUS", 'h008, AccW1C, 0, 32'hFFF, -1);
+    add("IRQ_ENABLE", 'h00C, AccRW, 0, 32'hFFF, -1);
     add("PD_REQ_SET", 'h040, AccWO, 0, 32'hFF_FFFF, -1);
     add("PD_REQ_CLR", 'h044, AccWO, 0, 32'hFF_FFFF, -1);
     add("PD_TARGET", 'h048, AccStatus, 0, 32'hFF_FFFF, -1);
@@ -222,6 +227,15 @@ module shp_regs_tb;
     add("CPM_MASK", 'h930, AccRW, 0, 32'h3FF, 4);
     add("CPM_TIMEOUT", 'h934, AccRW, 4, 32'hFFFF, 4);
     add("AVS_ERR", 'h950, AccW1C, 0, 32'hFF, -1);
+
+    add("DROOP_CTRL", 'hA00, AccRW, 32'h1010_0000, 32'hFFFF_01FF, 5);
+    add("DROOP_LIMIT", 'hA04, AccRW, 'h32, 32'hFFFF, 5);
+    add("DROOP_STAT", 'hA08, AccStatus, 0, 32'hFFFF, -1);
+    add("DROOP_ERR", 'hA0C, AccW1C, 0, 32'hFF, -1);
+    for (int n = 0; n < 8; n++) begin
+      add($sformatf("DROOP_MARGIN%0d", n), 'hA20 + 4 * n, AccRW, 'h08, 32'hFF, 5);
+      add($sformatf("DROOP_CNT%0d", n), 'hA40 + 4 * n, AccClear, 0, 32'hFFFF, -1);
+    end
   endfunction
 
   function automatic bit is_avs_ctrl(input int addr);
@@ -230,6 +244,10 @@ module shp_regs_tb;
 
   function automatic bit is_avs_win(input int addr);
     return addr == 'h910 || addr == 'h914;
+  endfunction
+
+  function automatic bit is_droop_ctrl(input int addr);
+    return addr == 'hA00;
   endfunction
 
   // A legal AVS_WIN: CRIT < LO < HI
@@ -287,6 +305,8 @@ module shp_regs_tb;
     if (addr == 'h100) return data[1:0] == 3;
     if (is_avs_ctrl(addr)) return data[15:8] == 0 || data[19:16] == 0 || data[26:24] == 0;
     if (is_avs_win(addr)) return !(data[7:0] < data[15:8] && data[15:8] < data[23:16]);
+    if (is_droop_ctrl(addr)) return data[31:24] < 8;
+    if (addr == 'hA04) return data[15:0] == 0;
     return 1'b0;
   endfunction
 
@@ -295,7 +315,8 @@ module shp_regs_tb;
   endfunction
 
   // A write that a set LOCK bit refuses. Under the AVS lock AVS_CTRL still takes a write that
-  // keeps PERIOD, DOWN_COUNT and STEP_UP and does not set EN from 0 to 1.
+  // keeps PERIOD, DOWN_COUNT and STEP_UP and does not set EN from 0 to 1. Under the droop lock
+  // DROOP_CTRL still takes a write that keeps HOLD and STEP and sets no EN bit that is clear.
   function automatic bit lock_refused(input int addr, input logic [31:0] data);
     logic [31:0] now;
     if (!map.exists(addr) || map[addr].lock < 0 || !model_lock[map[addr].lock]) return 1'b0;
@@ -303,6 +324,9 @@ module shp_regs_tb;
     if (is_avs_ctrl(addr)) begin
       return data[15:8] != now[15:8] || data[19:16] != now[19:16] || data[26:24] != now[26:24]
              || (data[0] && !now[0]);
+    end
+    if (is_droop_ctrl(addr)) begin
+      return data[31:16] != now[31:16] || (data[7:0] & ~now[7:0]) != 0;
     end
     return 1'b1;
   endfunction
@@ -439,6 +463,8 @@ module shp_regs_tb;
   int clk_we_count;
   int opp_we_count;
   int avs_we_count[2];
+  int cnt_clr_count[8];
+  int cnt_clr_wide;  // cycles with more than one clear, or a clear two cycles long
   logic [NUM_METERS-1:0] fail_clr_seen;
   logic                  ref_fail_clr_seen;
 
@@ -446,6 +472,8 @@ module shp_regs_tb;
     if (rst_n && clk_cfg.cfg_we) clk_we_count++;
     if (rst_n && |dvfs_cfg.opp_we) opp_we_count++;
     for (int r = 0; r < 2; r++) if (rst_n && avs_cfg.ctrl_we[r]) avs_we_count[r]++;
+    for (int n = 0; n < 8; n++) if (rst_n && droop_cfg.cnt_clr[n]) cnt_clr_count[n]++;
+    if (rst_n && !$onehot0(droop_cfg.cnt_clr)) cnt_clr_wide++;
     if (rst_n) fail_clr_seen |= mon_cfg.fail_clr;
     if (rst_n) ref_fail_clr_seen |= mon_cfg.ref_fail_clr;
   end
@@ -462,6 +490,12 @@ module shp_regs_tb;
       check(!err, $sformatf("%s read without error", map[a].name));
       check(rdata == map[a].reset, $sformatf(
             "%s reset value %h, expected %h", map[a].name, rdata, map[a].reset));
+    end
+    check(droop_cfg.en == '0 && !droop_cfg.evt_irq_en && droop_cfg.hold == 8'd16
+          && droop_cfg.step == 8'd16 && droop_cfg.limit_us == 16'd50 && droop_cfg.cnt_clr == '0,
+          "droop outputs at reset");
+    for (int n = 0; n < 8; n++) begin
+      check(droop_cfg.margin[n] == 8'd8, $sformatf("droop margin %0d at reset", n));
     end
   endtask
 
@@ -498,6 +532,8 @@ module shp_regs_tb;
           value[26:24] = 3'($urandom_range(1, 7));
         end
         if (is_avs_win(a) && pass == 2) value = avs_win_legal();
+        if (is_droop_ctrl(a) && pass == 2) value[31:24] = 8'($urandom_range(8, 255));
+        if (a == 'hA04 && pass == 2) value[15:0] = 16'($urandom_range(1, 'hFFFF));
         count_before = clk_we_count;
         avs_count_before = avs_we_count[(a - 'h900) / 4 % 2];
         apb_write(a, value, err);
@@ -714,9 +750,11 @@ module shp_regs_tb;
           "locked CPM_TIMEOUT refused");
     apb_write('h950, 32'hFF, err);
     check(!err, "AVS_ERR is not in the lock group");
-    apb_write('h004, 32'hE, err);
+    apb_write('hA24, 32'h0000_0013, err);
+    check(!err && droop_cfg.margin[1] == 8'h13, "DROOP_MARGIN open while CLK and AVS are locked");
+    apb_write('h004, 32'h2E, err);
     apb_read('h004, rdata, err);
-    check(rdata == 32'h1F, "every group locked");
+    check(rdata == 32'h3F, "every group locked");
     foreach (map[a]) begin
       if (map[a].lock < 0 || map[a].acc != AccRW) continue;
       count_before = aon_requests;
@@ -1258,11 +1296,15 @@ module shp_regs_tb;
   int       cycle_count;
   int       avs_clear_cycle;
   int       avs_set_cycle;
+  int       droop_clear_cycle;
+  int       droop_set_cycle;
 
   always @(posedge clk) begin
     cycle_count++;
     if (u_dut.u_events.clear_avs_err && u_dut.u_events.wdata_i[0]) avs_clear_cycle = cycle_count;
     if (u_dut.u_events.avs_err_set[0]) avs_set_cycle = cycle_count;
+    if (u_dut.u_droop.clear_err && u_dut.u_droop.wdata_i[2]) droop_clear_cycle = cycle_count;
+    if (u_dut.u_droop.stuck_evt_q[2]) droop_set_cycle = cycle_count;
   end
 
   task automatic pulse_avs(input int rail, input avs_err_t cause);
@@ -1396,6 +1438,318 @@ module shp_regs_tb;
     end
     avs_trim = '0;
     avs_stat = '0;
+  endtask
+
+  // DROOP REGISTERS
+  task automatic test_droop_outputs();
+    logic [31:0] value;
+    // DROOP_CTRL fields reach the droop unit
+    apb_write('hA00, 32'hA5C3_01E7, err);
+    check(!err && droop_cfg.en == 8'hE7 && droop_cfg.evt_irq_en && droop_cfg.hold == 8'hC3
+          && droop_cfg.step == 8'hA5, "DROOP_CTRL fields drive the droop unit");
+    apb_read('hA00, rdata, err);
+    check(rdata == 32'hA5C3_01E7, $sformatf("DROOP_CTRL reads %h", rdata));
+    apb_write('hA00, 32'hFFFF_FFFF, err);
+    apb_read('hA00, rdata, err);
+    check(!err && rdata == 32'hFFFF_01FF, $sformatf("DROOP_CTRL takes its largest fields (%h)",
+                                                    rdata));
+
+    // STEP below 8 is refused, 8 is taken
+    for (int step = 0; step < 8; step++) begin
+      apb_write('hA00, {8'(step), 8'h20, 8'h01, 8'h0F}, err);
+      check(err, $sformatf("DROOP_CTRL STEP %0d refused", step));
+      apb_read('hA00, rdata, err);
+      check(rdata == 32'hFFFF_01FF && droop_cfg.step == 8'hFF, $sformatf(
+            "refused DROOP_CTRL STEP %0d changes nothing", step));
+    end
+    apb_write('hA00, 32'h0820_010F, err);
+    check(!err && droop_cfg.step == 8'd8 && droop_cfg.hold == 8'h20 && droop_cfg.en == 8'h0F,
+          "DROOP_CTRL STEP 8 taken");
+    apb_write('hA00, 32'h0800_0000, err);
+    check(!err && droop_cfg.hold == 8'd0 && droop_cfg.en == '0 && !droop_cfg.evt_irq_en,
+          "DROOP_CTRL HOLD 0 with every EN clear taken");
+
+    // DROOP_LIMIT 0 is refused, judged on the field
+    apb_write('hA04, 32'h0000_0001, err);
+    check(!err && droop_cfg.limit_us == 16'd1, "DROOP_LIMIT 1 taken");
+    apb_write('hA04, 32'h0000_0000, err);
+    check(err && droop_cfg.limit_us == 16'd1, "DROOP_LIMIT 0 refused");
+    apb_write('hA04, 32'hFFFF_0000, err);
+    check(err && droop_cfg.limit_us == 16'd1, "DROOP_LIMIT 0 with upper bits set refused");
+    apb_write('hA04, 32'h1234_FFFF, err);
+    apb_read('hA04, rdata, err);
+    check(rdata == 32'hFFFF && droop_cfg.limit_us == 16'hFFFF, "DROOP_LIMIT takes its field");
+
+    // margins, each to its own cluster
+    for (int n = 0; n < 8; n++) apb_write('hA20 + 4 * n, 32'hFFFF_FF00 | (8'h31 + n), err);
+    for (int n = 0; n < 8; n++) begin
+      apb_read('hA20 + 4 * n, rdata, err);
+      check(!err && rdata == 32'(8'h31 + n) && droop_cfg.margin[n] == 8'h31 + n, $sformatf(
+            "DROOP_MARGIN%0d reads %h", n, rdata));
+    end
+
+    // read-only status and strobes
+    apb_write('hA08, 32'h0, err);
+    check(err, "DROOP_STAT write refused");
+    value = droop_cfg.margin[3];
+    apb_write('hA2C, 32'h0000_0077, err, 4'h1);
+    check(err && droop_cfg.margin[3] == value[7:0], "DROOP_MARGIN partial strobe refused");
+    apb_write('hA00, 32'h1010_0000, err);
+    apb_write('hA04, 32'h32, err);
+    for (int n = 0; n < 8; n++) apb_write('hA20 + 4 * n, 32'h08, err);
+  endtask
+
+  task automatic test_droop_status();
+    logic [15:0] counts[8];
+    // the count read mux, every cluster on its own index
+    for (int i = 0; i < 6; i++) begin
+      for (int n = 0; n < 8; n++) begin
+        counts[n] = (i == 0) ? 16'hFFFF : (i == 1) ? 16'h0000 : 16'($urandom());
+        droop_stat.count[n] = counts[n];
+      end
+      droop_stat.stretching = 8'($urandom());
+      droop_stat.level      = 8'($urandom());
+      @(negedge clk);
+      for (int n = 0; n < 8; n++) begin
+        apb_read('hA40 + 4 * n, rdata, err);
+        check(!err && rdata == {16'h0, counts[n]}, $sformatf(
+              "DROOP_CNT%0d reads %h, expected %h", n, rdata, counts[n]));
+      end
+      apb_read('hA08, rdata, err);
+      check(!err && rdata == {16'h0, droop_stat.level, droop_stat.stretching}, $sformatf(
+            "DROOP_STAT reads %h", rdata));
+    end
+
+    // any write of DROOP_CNT pulses one clear of its cluster for one cycle
+    cnt_clr_wide = 0;
+    for (int n = 0; n < 8; n++) begin
+      int clears_before[8];
+      clears_before = cnt_clr_count;
+      apb_write('hA40 + 4 * n, (n % 2) ? 32'h0 : $urandom(), err);
+      check(!err, $sformatf("DROOP_CNT%0d write taken", n));
+      for (int k = 0; k < 8; k++) begin
+        check(cnt_clr_count[k] == clears_before[k] + (k == n ? 1 : 0), $sformatf(
+              "DROOP_CNT%0d write: %0d clears of cluster %0d", n, cnt_clr_count[k] - clears_before[k], k));
+      end
+      apb_read('hA40 + 4 * n, rdata, err);
+      apb_write('hA40 + 4 * n, 32'hFFFF_FFFF, err, 4'h3);
+      check(err, $sformatf("DROOP_CNT%0d partial strobe refused", n));
+      check(cnt_clr_count[n] == clears_before[n] + 1, $sformatf(
+            "DROOP_CNT%0d: no clear on a read or a refused write", n));
+    end
+    check(cnt_clr_wide == 0, "every clear lasts one cycle and names one cluster");
+
+    // the clear leaves in the cycle after the write takes effect
+    fork
+      apb_write('hA48, 32'h1, err);
+      begin
+        @(posedge clk iff u_dut.apb_state_q == u_dut.ApbExec);
+        @(negedge clk);
+        check(droop_cfg.cnt_clr == 8'h04, "cnt_clr of cluster 2 in the cycle after the write");
+        @(negedge clk);
+        check(droop_cfg.cnt_clr == 8'h00, "cnt_clr lasts one cycle");
+      end
+    join
+    droop_stat = '0;
+  endtask
+
+  task automatic pulse_droop(input cl_vec_t stuck, input bit event_irq);
+    @(negedge clk);
+    droop_stat.stuck_evt = stuck;
+    droop_stat.irq_evt   = event_irq;
+    @(negedge clk);
+    droop_stat.stuck_evt = '0;
+    droop_stat.irq_evt   = 1'b0;
+  endtask
+
+  task automatic test_droop_errors();
+    int meets;
+    apb_write('h00C, 32'h0, err);
+    apb_write('hA0C, 32'hFF, err);
+    apb_write('h008, 32'hFFF, err);
+
+    // each STUCK bit alone, with the droop cause
+    for (int n = 0; n < 8; n++) begin
+      pulse_droop(cl_vec_t'(1 << n), 1'b0);
+      repeat (3) @(negedge clk);
+      apb_read('hA0C, rdata, err);
+      check(!err && rdata == 32'(1 << n), $sformatf("DROOP_ERR STUCK %0d alone (%h)", n, rdata));
+      apb_read('h008, rdata, err);
+      check(rdata == 32'h800, $sformatf("STUCK %0d sets cause 11 alone (%h)", n, rdata));
+      apb_write('hA0C, 32'(1 << n), err);
+      apb_read('hA0C, rdata, err);
+      check(!err && rdata == 0, $sformatf("DROOP_ERR STUCK %0d W1C", n));
+      apb_read('h008, rdata, err);
+      check(rdata == 32'h800, "clearing DROOP_ERR keeps IRQ_STATUS");
+      apb_write('h008, 32'h800, err);
+      apb_read('h008, rdata, err);
+      check(rdata == 32'h0, "IRQ_STATUS droop cause W1C");
+    end
+
+    // a counted event sets the cause and no flag
+    pulse_droop('0, 1'b1);
+    repeat (3) @(negedge clk);
+    apb_read('h008, rdata, err);
+    check(rdata == 32'h800, $sformatf("droop event sets cause 11 (%h)", rdata));
+    apb_read('hA0C, rdata, err);
+    check(rdata == 32'h0, "droop event sets no DROOP_ERR bit");
+    apb_write('h008, 32'h800, err);
+
+    // several clusters, then a partial clear
+    pulse_droop(8'hA5, 1'b0);
+    repeat (3) @(negedge clk);
+    apb_read('hA0C, rdata, err);
+    check(rdata == 32'hA5, $sformatf("DROOP_ERR of several clusters (%h)", rdata));
+    apb_write('hA0C, 32'hFFFF_FF81, err);
+    apb_read('hA0C, rdata, err);
+    check(rdata == 32'h24, $sformatf("DROOP_ERR W1C clears only written bits (%h)", rdata));
+    apb_write('hA0C, 32'h0, err);
+    apb_read('hA0C, rdata, err);
+    check(rdata == 32'h24, "DROOP_ERR write of 0 clears nothing");
+
+    // irq_o rises in the third cycle after the event and falls after the clear
+    apb_write('h008, 32'hFFF, err);
+    apb_write('h00C, 32'h800, err);
+    repeat (3) @(negedge clk);
+    check(!irq, "droop cause clear, irq low");
+    @(negedge clk);
+    droop_stat.irq_evt = 1'b1;
+    @(negedge clk);
+    droop_stat.irq_evt = 1'b0;
+    check(!irq, "irq low one cycle after the droop event");
+    @(negedge clk);
+    check(!irq, "irq low two cycles after the droop event");
+    @(negedge clk);
+    check(irq, "irq high in the third cycle after the droop event");
+    apb_write('h008, 32'h800, err);
+    repeat (2) @(negedge clk);
+    check(!irq, "W1C of the droop cause drops irq");
+    apb_write('h00C, 32'h7FF, err);
+    pulse_droop(8'h01, 1'b1);
+    repeat (4) @(negedge clk);
+    check(!irq, "droop cause disabled, irq low");
+    apb_write('h00C, 32'h0, err);
+
+    // a STUCK set that meets a W1C of its bit is kept, one before it is cleared
+    meets = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      apb_write('hA0C, 32'hFF, err);
+      repeat (3) @(negedge clk);
+      droop_clear_cycle = -1;
+      droop_set_cycle   = -1;
+      fork
+        apb_write('hA0C, 32'h4, err);
+        begin
+          repeat (offset) @(negedge clk);
+          droop_stat.stuck_evt[2] = 1'b1;
+          @(negedge clk);
+          droop_stat.stuck_evt = '0;
+        end
+      join
+      repeat (3) @(negedge clk);
+      apb_read('hA0C, rdata, err);
+      check(droop_clear_cycle > 0 && droop_set_cycle > 0, "droop clear and set both seen");
+      if (droop_set_cycle == droop_clear_cycle) meets++;
+      check(rdata[2] == (droop_set_cycle >= droop_clear_cycle), $sformatf(
+            "DROOP_ERR STUCK 2 with the set %0d cycles from the clear reads %0d",
+            droop_set_cycle - droop_clear_cycle, rdata[2]));
+    end
+    check(meets > 0, "a STUCK set met a clear in the same cycle");
+    apb_write('hA0C, 32'hFF, err);
+    apb_write('h008, 32'hFFF, err);
+  endtask
+
+  // DROOP LOCK
+  task automatic droop_ctrl_model_write(input logic [31:0] value, input bit taken,
+                                        input string what);
+    logic [31:0] expected;
+    check(taken == !(lock_refused('hA00, value) || value_refused('hA00, value)), $sformatf(
+          "DROOP_CTRL %s: case agrees with the lock rule", what));
+    model_write('hA00, value, $sformatf("DROOP_CTRL %s", what));
+    expected = model_of('hA00);
+    check(droop_cfg.en == expected[7:0] && droop_cfg.evt_irq_en == expected[8]
+          && droop_cfg.hold == expected[23:16] && droop_cfg.step == expected[31:24], $sformatf(
+          "DROOP_CTRL %s: the droop unit sees the expected value", what));
+  endtask
+
+  task automatic test_droop_lock();
+    logic [31:0] now;
+    logic [31:0] value;
+    bit          expect_taken;
+    int          taken;
+    int          refused;
+    int          clears_before[8];
+    reset_dut();
+
+    model_write('hA00, 32'h2A30_0196, "before the lock");
+    model_write('hA04, 32'h0000_0123, "before the lock");
+    for (int n = 0; n < 8; n++) model_write('hA20 + 4 * n, 32'h10 + n, "before the lock");
+    model_write('h900, 32'h0304_0501, "before the lock");
+
+    apb_write('h004, 32'h20, err);
+    model_lock[5] = 1'b1;
+    apb_read('h004, rdata, err);
+    check(!err && rdata == 32'h20, "LOCK DROOP alone set");
+
+    now = model_of('hA00);
+    droop_ctrl_model_write(now, 1'b1, "same value");
+    droop_ctrl_model_write(now | 32'h0000_FE00, 1'b1, "same fields, other bits set");
+    droop_ctrl_model_write({now[31:9], 1'b0, now[7:0]}, 1'b1, "EVT_IE cleared");
+    droop_ctrl_model_write({now[31:9], 1'b1, now[7:0]}, 1'b1, "EVT_IE set");
+    droop_ctrl_model_write({now[31:8], now[7:0] & 8'h14}, 1'b1, "EN bits 1 and 7 cleared");
+    droop_ctrl_model_write({now[31:8], 8'h14}, 1'b1, "EN rewritten");
+    droop_ctrl_model_write({now[31:8], 8'h15}, 1'b0, "EN 0 set");
+    droop_ctrl_model_write({now[31:8], 8'h94}, 1'b0, "EN 7 set again");
+    droop_ctrl_model_write({now[31:24], 8'h31, now[15:8], 8'h14}, 1'b0, "HOLD changed");
+    droop_ctrl_model_write({8'h2B, now[23:8], 8'h14}, 1'b0, "STEP changed");
+    droop_ctrl_model_write({8'h07, now[23:8], 8'h14}, 1'b0, "STEP 7");
+    droop_ctrl_model_write({8'hFF, now[23:8], 8'h00}, 1'b0, "STEP changed and every EN cleared");
+    droop_ctrl_model_write({now[31:8], 8'h00}, 1'b1, "every EN cleared");
+    droop_ctrl_model_write({now[31:8], 8'h00}, 1'b1, "same value with every EN clear");
+
+    model_write('hA04, 32'h0000_0456, "DROOP_LIMIT locked");
+    model_write('hA04, model_of('hA04), "DROOP_LIMIT same value");
+    model_write('hA04, 32'h0, "DROOP_LIMIT 0");
+    check(droop_cfg.limit_us == 16'h123, "DROOP_LIMIT held");
+    for (int n = 0; n < 8; n++) begin
+      model_write('hA20 + 4 * n, 32'h40 + n, $sformatf("DROOP_MARGIN%0d locked", n));
+      check(droop_cfg.margin[n] == 8'h10 + n, $sformatf("DROOP_MARGIN%0d held", n));
+    end
+
+    // counts and stuck flags stay writable
+    clears_before = cnt_clr_count;
+    apb(1'b1, 'hA4C, 32'h0, rdata, err, waits);
+    check(!err && cnt_clr_count[3] == clears_before[3] + 1, "DROOP_CNT clear taken under the lock");
+    pulse_droop(8'h40, 1'b0);
+    repeat (3) @(negedge clk);
+    apb(1'b1, 'hA0C, 32'h40, rdata, err, waits);
+    check(!err, "DROOP_ERR clear taken under the lock");
+    apb_read('hA0C, rdata, err);
+    check(rdata == 32'h0, "DROOP_ERR cleared under the lock");
+    apb_write('h008, 32'hFFF, err);
+
+    // random DROOP_CTRL writes from every EN set, most of them keeping HOLD and STEP
+    reset_dut();
+    model_write('hA00, 32'h1020_01FF, "before the lock");
+    apb_write('h004, 32'h20, err);
+    model_lock[5] = 1'b1;
+    taken   = 0;
+    refused = 0;
+    for (int i = 0; i < 80; i++) begin
+      now   = model_of('hA00);
+      value = $urandom();
+      if (i % 4 != 0) value = {now[31:16], value[15:8], value[7:0] & (i % 2 ? now[7:0] : 8'hFF)};
+      expect_taken = !(lock_refused('hA00, value) || value_refused('hA00, value));
+      if (expect_taken) taken++;
+      else refused++;
+      droop_ctrl_model_write(value, expect_taken, "random");
+    end
+    check(taken > 10 && refused > 10, $sformatf("random writes: %0d taken, %0d refused", taken,
+                                                refused));
+
+    // the AVS group stays open
+    model_write('h900, 32'h0203_0400, "AVS_CTRL with only DROOP locked");
+    check(avs_cfg.rail[0].period_us == 8'h04, "AVS_CTRL taken with only DROOP locked");
   endtask
 
   // AVS LOCK
@@ -1535,6 +1889,8 @@ module shp_regs_tb;
     // other groups stay open
     model_write('h820, 32'h00_0123, "THERM_MAP with only AVS locked");
     check(therm_cfg.map[0] == 3'b011, "THERM_MAP taken with only AVS locked");
+    model_write('hA04, 32'h0000_0077, "DROOP_LIMIT with only AVS locked");
+    check(droop_cfg.limit_us == 16'h77, "DROOP_LIMIT taken with only AVS locked");
   endtask
 
   task automatic test_reset_during_transfer();
@@ -1594,6 +1950,9 @@ module shp_regs_tb;
     avs_we_count = '{0, 0};
     avs_stat = '0;
     avs_trim = '0;
+    droop_stat = '0;
+    cnt_clr_count = '{default: 0};
+    cnt_clr_wide = 0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1635,6 +1994,10 @@ module shp_regs_tb;
     test_lock();
     test_reset_during_transfer();
     test_avs_lock();
+    test_droop_outputs();
+    test_droop_status();
+    test_droop_errors();
+    test_droop_lock();
 
     report("regs");
     $finish;
