@@ -233,45 +233,20 @@ module shp_regs
   end
 
   // MODE HOLD OF FIRMWARE POWER REQUESTS
-  // An accepted SYS_MODE write of IDLE, SLEEP or OFF refuses firmware power requests from its
-  // acknowledge on. The hold covers the crossing of the busy level and ends once that level is
-  // seen. It also ends on a SYS_MODE event, because an entry aborted in its first cycles can
-  // raise the busy level for too short a time to be seen on a slow sys_clk. The event of an
-  // earlier transition can cross after the acknowledge, so an event ends the hold only once the
-  // busy level of the new entry has had MODE_HOLD_MIN cycles to cross.
-  localparam int unsigned MODE_HOLD_MIN = 8;
-  localparam int unsigned MODE_AGE_W = $clog2(MODE_HOLD_MIN + 1);
-
-  logic                  mode_hold_q;
-  logic                  mode_evt_seen_q;
-  logic [MODE_AGE_W-1:0] mode_hold_age_q;
-  logic                  mode_hold_ripe;
-  logic                  entry_accepted;
+  logic entry_accepted;
 
   assign entry_accepted = apb_state_q == ApbWaitAon && aon_done_i && !aon_rsp_i.err
                           && aon_req_q.write && aon_req_q.addr == REG_SYS_MODE
                           && sys_mode_e'(aon_req_q.wdata[1:0]) != MODE_ACTIVE;
-  assign mode_hold_ripe = mode_hold_age_q == MODE_AGE_W'(MODE_HOLD_MIN);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mode_hold_q     <= 1'b0;
-      mode_evt_seen_q <= 1'b0;
-      mode_hold_age_q <= '0;
-    end else if (entry_accepted) begin
-      mode_hold_q     <= 1'b1;
-      mode_evt_seen_q <= 1'b0;
-      mode_hold_age_q <= '0;
-    end else if (mode_hold_q) begin
-      if (mode_busy_i || (mode_hold_ripe && (mode_evt_seen_q || aon_irq_evt_i))) begin
-        mode_hold_q <= 1'b0;
-      end
-      if (aon_irq_evt_i) mode_evt_seen_q <= 1'b1;
-      if (!mode_hold_ripe) mode_hold_age_q <= mode_hold_age_q + 1'b1;
-    end
-  end
-
-  assign mode_busy_o = mode_busy_i || mode_hold_q;
+  shp_regs_mode_hold u_mode_hold (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .entry_accepted_i(entry_accepted),
+      .mode_busy_i     (mode_busy_i),
+      .mode_evt_i      (aon_irq_evt_i),
+      .mode_busy_o     (mode_busy_o)
+  );
 
   // GLOBAL AND POWER REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -687,9 +662,6 @@ module shp_regs
   `SHP_ASSERT(AonReqHeld_A, aon_valid_o && !aon_done_i |=> aon_valid_o && $stable(aon_req_o),
               clk_i, rst_ni)
   `SHP_ASSERT(ClkWeOneCycle_A, clk_cfg_o.cfg_we |=> !clk_cfg_o.cfg_we, clk_i, rst_ni)
-  `SHP_ASSERT(EntryRefusesRequests_A, entry_accepted |=> mode_busy_o, clk_i, rst_ni)
-  `SHP_ASSERT(HoldOutlastsCrossing_A,
-              mode_hold_q && !mode_hold_ripe && !mode_busy_i |=> mode_hold_q, clk_i, rst_ni)
   `SHP_ASSERT(
       ClkWeLegal_A,
       clk_cfg_o.cfg_we |-> clk_cfg_o.cfg_div != '0 && clk_cfg_o.cfg_div <= DIV_MAX && rail_owns_src(
