@@ -1096,8 +1096,7 @@ Cluster n of every field and array is CLn. The droop registers drive
 them to the values above, and a warm reset leaves the protection running.
 DROOP_STAT reads the live ``droop_stat_i.stretching`` and
 ``droop_stat_i.level`` (the synchronized detector outputs). A
-``droop_stat_i.stuck_evt`` bit sets its STUCK bit, and a set wins over a
-W1C in the same cycle as for every other flag.
+``droop_stat_i.stuck_evt`` bit sets its STUCK bit.
 
 DROOP_CNT[n] reads ``droop_stat_i.count[n]``, because the count itself is
 kept in shp_droop. Any accepted write of DROOP_CNT[n] clears it, whatever
@@ -1112,8 +1111,9 @@ Every RW register outside the always-on window drives its unit directly from
 its flops (``pd_cfg_o``, ``clk_cfg_o.failover_div``, ``mon_cfg_o``,
 ``dvfs_cfg_o``, ``therm_cfg_o``, every field of ``avs_cfg_o`` but
 ``ctrl_we`` and every field of ``droop_cfg_o`` but ``cnt_clr``), so a new
-value reaches the unit in the cycle after the write. Meter settings change only while the meter is disabled,
-which the refused-value rule above enforces.
+value reaches the unit in the cycle after the write. Meter settings change
+only while the meter is disabled, which the refused-value rule above
+enforces.
 
 Always-on control
 =================

@@ -1529,7 +1529,8 @@ module shp_regs_tb;
       check(!err, $sformatf("DROOP_CNT%0d write taken", n));
       for (int k = 0; k < 8; k++) begin
         check(cnt_clr_count[k] == clears_before[k] + (k == n ? 1 : 0), $sformatf(
-              "DROOP_CNT%0d write: %0d clears of cluster %0d", n, cnt_clr_count[k] - clears_before[k], k));
+              "DROOP_CNT%0d write: %0d clears of cluster %0d", n,
+              cnt_clr_count[k] - clears_before[k], k));
       end
       apb_read('hA40 + 4 * n, rdata, err);
       apb_write('hA40 + 4 * n, 32'hFFFF_FFFF, err, 4'h3);
