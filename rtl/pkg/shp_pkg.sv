@@ -748,7 +748,7 @@ package shp_pkg;
   localparam int unsigned IRQ_SYS_MODE = 9;
   localparam int unsigned IRQ_AVS = 10;
   localparam int unsigned IRQ_DROOP = 11;
-  localparam int unsigned NUM_IRQ = 11;
+  localparam int unsigned NUM_IRQ = 12;
 
   // REGISTER MAP
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;

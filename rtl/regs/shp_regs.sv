@@ -395,8 +395,8 @@ module shp_regs
   );
 
   // EVENTS AND INTERRUPT
-  logic     [NUM_IRQ_BITS-1:0] irq_status;
-  logic     [NUM_IRQ_BITS-1:0] irq_enable;
+  logic     [NUM_IRQ-1:0] irq_status;
+  logic     [NUM_IRQ-1:0] irq_enable;
   dom_vec_t                    pd_done;
   logic     [  APB_DATA_W-1:0] pd_err_word;
   dom_vec_t                    lpi_err;
@@ -480,8 +480,8 @@ module shp_regs
     case (dec_q.kind)
       RK_ID:           rd_scalar = PRCM_ID;
       RK_LOCK:         rd_scalar[NUM_LOCKS-1:0] = lock_q;
-      RK_IRQ_STATUS:   rd_scalar[NUM_IRQ_BITS-1:0] = irq_status;
-      RK_IRQ_ENABLE:   rd_scalar[NUM_IRQ_BITS-1:0] = irq_enable;
+      RK_IRQ_STATUS:   rd_scalar[NUM_IRQ-1:0] = irq_status;
+      RK_IRQ_ENABLE:   rd_scalar[NUM_IRQ-1:0] = irq_enable;
       RK_PD_TARGET:    rd_scalar[NUM_DOMAINS-1:0] = pd_stat_i.target;
       RK_PD_ERR:       rd_scalar = pd_err_word;
       RK_PD_DONE:      rd_scalar[NUM_DOMAINS-1:0] = pd_done;

@@ -36,8 +36,8 @@ module shp_regs_events
     input logic      [APB_DATA_W-1:0] wdata_i,
 
     // READ BACK
-    output logic     [ NUM_IRQ_BITS-1:0] irq_status_o,
-    output logic     [ NUM_IRQ_BITS-1:0] irq_enable_o,
+    output logic     [ NUM_IRQ-1:0] irq_status_o,
+    output logic     [ NUM_IRQ-1:0] irq_enable_o,
     output dom_vec_t                     pd_done_o,
     output logic     [   APB_DATA_W-1:0] pd_err_o,
     output dom_vec_t                     lpi_err_o,
@@ -297,9 +297,9 @@ module shp_regs_events
   end
 
   // INTERRUPT STATUS
-  logic [NUM_IRQ_BITS-1:0] irq_set;
-  logic [NUM_IRQ_BITS-1:0] irq_status_q;
-  logic [NUM_IRQ_BITS-1:0] irq_enable_q;
+  logic [NUM_IRQ-1:0] irq_set;
+  logic [NUM_IRQ-1:0] irq_status_q;
+  logic [NUM_IRQ-1:0] irq_enable_q;
   logic                    irq_q;
 
   always_comb begin
@@ -324,8 +324,8 @@ module shp_regs_events
       irq_enable_q <= '0;
       irq_q        <= 1'b0;
     end else begin
-      irq_status_q <= (irq_status_q & ~(clear_irq ? wdata_i[NUM_IRQ_BITS-1:0] : '0)) | irq_set;
-      if (write_enable) irq_enable_q <= wdata_i[NUM_IRQ_BITS-1:0];
+      irq_status_q <= (irq_status_q & ~(clear_irq ? wdata_i[NUM_IRQ-1:0] : '0)) | irq_set;
+      if (write_enable) irq_enable_q <= wdata_i[NUM_IRQ-1:0];
       irq_q <= |(irq_status_q & irq_enable_q);
     end
   end

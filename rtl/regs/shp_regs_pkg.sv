@@ -69,9 +69,6 @@ package shp_regs_pkg;
   localparam int unsigned REG_IDX_W = 6;
   localparam int unsigned NUM_LOCKS = 6;
 
-  // IRQ_STATUS and IRQ_ENABLE width, up to the droop cause
-  localparam int unsigned NUM_IRQ_BITS = IRQ_DROOP + 1;
-
   // CLK_CFG divider field, read by the refusal checks and the clock registers
   localparam int unsigned CLK_CFG_DIV_LSB = 8;
   localparam logic [DIV_W-1:0] DIV_MAX = 7'd64;
