@@ -28,10 +28,12 @@ ${SHP_ROOT}/rtl/lpi/shp_pch_ctl.sv
 ${SHP_ROOT}/rtl/lpi/shp_lpi.sv
 ${SHP_ROOT}/rtl/clk/shp_ro_prediv.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_glitchfree_mux.sv
+${SHP_ROOT}/rtl/clk/shp_clk_stretch.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_div.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_timer.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_watch.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_switch_ctl.sv
+${SHP_ROOT}/rtl/clk/shp_clk_switch_hold.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_seq_clock.sv
 ${SHP_ROOT}/rtl/clk/shp_clk_slice.sv
 ${SHP_ROOT}/rtl/clk/shp_clkgen.sv

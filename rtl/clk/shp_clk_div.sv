@@ -1,4 +1,4 @@
-// Slice divider 1..64 with the stop, run and throttle gate, all on the undivided clock.
+// Slice divider 1..64 with the stop, run, throttle and droop gate, all on the undivided clock.
 `include "shp_assert.svh"
 
 module shp_clk_div
@@ -7,19 +7,26 @@ module shp_clk_div
   parameter bit Gateable  = 1'b1,
   parameter bit Throttled = 1'b0
 ) (
-  input  logic             clk_i,          // undivided
-  input  logic             rst_ni,         // aon reset released in clk_i
-  input  logic [DIV_W-1:0] div_i,          // sequencer clock, 1..64, held until echoed
-  input  logic             div_tag_i,      // sequencer clock, flips with each new value
-  output logic [DIV_W-1:0] div_o,          // running value
-  output logic             div_tag_o,      // tag taken with the running value
-  input  logic             stop_req_i,     // sys_clk
-  input  logic             stop_arm_i,     // sys_clk
-  input  logic             qacceptn_i,     // device
-  input  logic             throttle_i,     // sys_clk
-  output logic             gated_o,
-  output logic             rst_safe_o,     // the next undivided edge raises no divided edge
-  output logic             clk_o
+  input  logic                    clk_i,         // undivided
+  input  logic                    rst_ni,        // aon reset released in clk_i
+  input  logic [       DIV_W-1:0] div_i,         // sequencer clock, 1..64, held until echoed
+  input  logic                    div_tag_i,     // sequencer clock, flips with each new value
+  output logic [       DIV_W-1:0] div_o,         // running value
+  output logic                    div_tag_o,     // tag taken with the running value
+  input  logic                    stop_req_i,    // sys_clk
+  input  logic                    stop_arm_i,    // sys_clk
+  input  logic                    qacceptn_i,    // device
+  input  logic                    throttle_i,    // sys_clk
+  input  logic                    droop_i,       // asynchronous
+  input  logic                    droop_en_i,    // sys_clk, static
+  input  logic [DROOP_HOLD_W-1:0] droop_hold_i,  // sys_clk, static
+  input  logic [DROOP_STEP_W-1:0] droop_step_i,  // sys_clk, static
+  input  logic                    hush_i,        // sequencer clock, no removal once acknowledged
+  output logic                    hush_ack_o,
+  output logic                    stretch_o,     // a droop level runs
+  output logic                    gated_o,
+  output logic                    rst_safe_o,    // the next undivided edge raises no divided edge
+  output logic                    clk_o
 );
 
   localparam int unsigned CntW = DIV_W - 1;
@@ -35,6 +42,9 @@ module shp_clk_div
 
   logic             stop;
   logic             throttle;
+  logic             droop_seen;
+
+  logic [DROOP_LEVEL_W-1:0] stretch_level;
 
   logic [DIV_W-1:0] cur_div_d;
   logic [DIV_W-1:0] cur_div_q;
@@ -55,7 +65,6 @@ module shp_clk_div
   logic             gated_q;
   logic             rst_safe_q;
   logic             gate_en_q;
-  logic             phase_q;
 
   logic             reload;
   logic             fall;
@@ -97,7 +106,7 @@ module shp_clk_div
   assign next_div = take_q ? div_prev_q : cur_div_q;
   assign next_tag = take_q ? tag_prev_q : cur_tag_q;
 
-  // STOP AND THROTTLE
+  // STOP, THROTTLE AND DROOP
   if (Gateable) begin : g_stop
     logic [2:0] dom_sync;
 
@@ -126,11 +135,34 @@ module shp_clk_div
       .d_i   (throttle_i),
       .q_o   (throttle)
     );
+
+    shp_clk_stretch u_stretch (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .droop_i   (droop_i),
+      .en_i      (droop_en_i),
+      .hold_i    (droop_hold_i),
+      .step_i    (droop_step_i),
+      .hush_i    (hush_i),
+      .hush_ack_o(hush_ack_o),
+      .throttle_i(throttle),
+      .stop_i    (stop),
+      .decide_i  (rise_next),
+      .remove_o  (swallow),
+      .droop_o   (droop_seen),
+      .level_o   (stretch_level),
+      .stretch_o (stretch_o)
+    );
   end else begin : g_no_throttle
     logic unused_throttle;
 
-    assign unused_throttle = throttle_i;
+    assign unused_throttle = ^{throttle_i, droop_i, droop_en_i, droop_hold_i, droop_step_i, hush_i};
     assign throttle        = 1'b0;
+    assign droop_seen      = 1'b0;
+    assign stretch_level   = '0;
+    assign swallow         = 1'b0;
+    assign hush_ack_o      = 1'b0;
+    assign stretch_o       = 1'b0;
   end
 
   // PERIOD POINTS
@@ -235,21 +267,17 @@ module shp_clk_div
   // GATE ENABLE
   // The enable is a falling-edge flop, half an undivided period away from every divided edge, so
   // the gate latch never sees it move near a divided edge. It is set for each rising edge in the
-  // cycle before it, from the stop and throttle seen in that cycle, so the first pulse after a
-  // stop or throttle is already removed. A stop leaves the pattern on a passed pulse, so the first
-  // pulse after a restart always passes, also under the throttle.
-  assign swallow = throttle && !phase_q;
-
+  // cycle before it, from the stop and the removal decided in that cycle, so the first pulse
+  // after a throttle or a caught droop is already removed. The pattern that decides removals
+  // runs on the rising edge and restarts with a pass after a stop, so the first pulse after a
+  // restart always passes.
   always_ff @(negedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gate_en_q <= !Gateable;
-      phase_q   <= 1'b0;
     end else if (stop) begin
       gate_en_q <= 1'b0;
-      phase_q   <= 1'b1;
     end else if (rise_next) begin
       gate_en_q <= !swallow;
-      phase_q   <= swallow;
     end
   end
 
@@ -291,9 +319,14 @@ module shp_clk_div
   `SHP_ASSERT(GatedMeansClosed_A, gated_q |-> !gate_en_q, clk_i, rst_ni)
   `SHP_ASSERT(NoRiseWhenSafe_A, rst_safe_q |=> !$rose(div_q), clk_i, rst_ni)
   `SHP_ASSERT(SafeAtDivideOne_A, bypass_q |-> rst_safe_q, clk_i, rst_ni)
+  `SHP_ASSERT(DecideWhileLow_A, rise_next |-> !div_q, clk_i, rst_ni)
+  `SHP_ASSERT(NoRemovalUnthrottled_A, Throttled || !swallow, clk_i, rst_ni)
+  `SHP_ASSERT(NoStretchUnthrottled_A, Throttled || !(throttle || droop_seen
+              || stretch_level != '0 || stretch_o || hush_ack_o), clk_i, rst_ni)
+  `SHP_ASSERT(RemoveWhenStretched_A, rise_next && swallow |-> throttle || droop_seen
+              || stretch_level != '0, clk_i, rst_ni)
   `SHP_ASSERT_NEG(StopCloses_A, stop |=> !gate_en_q, clk_i, rst_ni)
-  `SHP_ASSERT_NEG(OpenWhenFree_A, rise_next && !throttle |=> gate_en_q, clk_i, rst_ni)
-  `SHP_ASSERT_NEG(ThrottleAlternates_A, rise_next && throttle |=> phase_q != $past(phase_q),
-                  clk_i, rst_ni)
+  `SHP_ASSERT_NEG(OpenWhenFree_A, rise_next && !swallow |=> gate_en_q, clk_i, rst_ni)
+  `SHP_ASSERT_NEG(RemoveCloses_A, rise_next && swallow |=> !gate_en_q, clk_i, rst_ni)
 
 endmodule

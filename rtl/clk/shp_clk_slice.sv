@@ -11,37 +11,43 @@ module shp_clk_slice
   parameter int unsigned RoSecond  = 512,
   parameter int unsigned WatchLimit = 32   // sequencer cycles for a round trip through a source
 ) (
-  input  logic        [NUM_SRCS-1:0] src_clk_i,          // RO after its pre-divider, REF, PLL0..3
-  input  logic        [NUM_SRCS-1:0] src_rst_ni,         // aon reset released in each source
-  input  logic                       aon_rst_ni,
-  input  logic                       sys_clk_i,
-  input  logic                       sys_rst_ni,         // aon reset released in sys_clk
-  input  logic                       seq_clk_i,          // sequencer clock of a self-clocked slice
-  input  logic                       seq_rst_ni,         // aon reset released in seq_clk
-  input  logic                       core_rst_ni,
+  input  logic        [    NUM_SRCS-1:0] src_clk_i,          // pre-divided RO, REF, PLL0..3
+  input  logic        [    NUM_SRCS-1:0] src_rst_ni,         // aon reset released in each source
+  input  logic                           aon_rst_ni,
+  input  logic                           sys_clk_i,
+  input  logic                           sys_rst_ni,         // aon reset released in sys_clk
+  input  logic                           seq_clk_i,          // sequencer clock when self-clocked
+  input  logic                           seq_rst_ni,         // aon reset released in seq_clk
+  input  logic                           core_rst_ni,
   // SETTINGS AND OVERRIDES, SYS_CLK
-  input  logic                       cfg_we_i,
-  input  clk_src_e                   cfg_src_i,
-  input  logic        [   DIV_W-1:0] cfg_div_i,
-  input  logic        [   DIV_W-1:0] failover_div_i,
-  input  logic                       cold_i,
-  input  logic        [NUM_SRCS-1:0] src_fail_i,
-  input  logic                       gen_fail_i,
-  input  logic                       park_i,
-  input  logic                       compute_pll_sel_i,
+  input  logic                           cfg_we_i,
+  input  clk_src_e                       cfg_src_i,
+  input  logic        [       DIV_W-1:0] cfg_div_i,
+  input  logic        [       DIV_W-1:0] failover_div_i,
+  input  logic                           cold_i,
+  input  logic        [    NUM_SRCS-1:0] src_fail_i,
+  input  logic                           gen_fail_i,
+  input  logic                           park_i,
+  input  logic                           compute_pll_sel_i,
   // GATE
-  input  logic                       stop_req_i,
-  input  logic                       stop_arm_i,
-  input  logic                       qacceptn_i,
-  input  logic                       throttle_i,
+  input  logic                           stop_req_i,
+  input  logic                           stop_arm_i,
+  input  logic                           qacceptn_i,
+  input  logic                           throttle_i,
+  // DROOP, COMPUTE SLICES ONLY
+  input  logic                           droop_i,            // asynchronous
+  input  logic                           droop_en_i,         // sys_clk, static
+  input  logic        [DROOP_HOLD_W-1:0] droop_hold_i,       // sys_clk, static
+  input  logic        [DROOP_STEP_W-1:0] droop_step_i,       // sys_clk, static
+  output logic                           stretch_o,          // sys_clk
   // STATUS, SYS_CLK
-  output slice_stat_t                stat_o,
-  output logic                       mon_mask_o,
-  output logic                       gated_o,
-  output logic                       at_boot_o,
-  output logic                       slice_clk_o,        // mux output, before the divider
-  output logic                       rst_safe_o,         // slice_clk_o domain
-  output logic                       clk_o
+  output slice_stat_t                    stat_o,
+  output logic                           mon_mask_o,
+  output logic                           gated_o,
+  output logic                           at_boot_o,
+  output logic                           slice_clk_o,        // mux output, before the divider
+  output logic                           rst_safe_o,         // slice_clk_o domain
+  output logic                           clk_o
 );
 
   localparam bit Gateable = CLK_DOMAIN[Index] != DOM_IDX_W'(D_AON);
@@ -150,6 +156,11 @@ module shp_clk_slice
   logic [DIV_W-1:0] div_run;           // divider clock from here on
   logic             div_tag_run;
   logic             div_gated;
+  src_vec_t         hold_tgt;          // the target after the switch hold
+  logic             hold_busy;
+  logic             hush;
+  logic             hush_ack;
+  logic             stretch_run;
 
   src_vec_t         stat_req;          // sys_clk from here on
   logic             stat_switch_busy;
@@ -389,6 +400,33 @@ module shp_clk_slice
     assign unused_seq       = seq_clk_i ^ seq_rst_ni ^ cfg_toggle_q;
   end
 
+  // SWITCH HOLD
+  // A COMPUTE slice may remove edges, and a removal beside a switch would lengthen the switch
+  // gap. Its new target therefore waits until the divider acknowledges that it removes none.
+  if (IsCompute) begin : g_hold
+    shp_clk_switch_hold #(
+      .NumSrc (NUM_SRCS),
+      .BootIdx(32'(SRC_RO))
+    ) u_hold (
+      .clk_i   (ctl_clk),
+      .rst_ni  (ctl_rst_n),
+      .tgt_i   (ctl_tgt),
+      .urgent_i(tgt_fail_q),
+      .busy_i  (switch_busy),
+      .tgt_o   (hold_tgt),
+      .hush_o  (hush),
+      .ack_i   (hush_ack),
+      .busy_o  (hold_busy)
+    );
+  end else begin : g_no_hold
+    logic unused_hush_ack;
+
+    assign hold_tgt        = ctl_tgt;
+    assign hush            = 1'b0;
+    assign hold_busy       = 1'b0;
+    assign unused_hush_ack = hush_ack;
+  end
+
   // SEQUENCER AND TIMERS
   src_vec_t       up_raw;
   src_vec_t       on_raw;
@@ -452,7 +490,7 @@ module shp_clk_slice
   ) u_ctl (
     .clk_i      (ctl_clk),
     .rst_ni     (ctl_rst_n),
-    .tgt_i      (ctl_tgt),
+    .tgt_i      (hold_tgt),
     .up_i       (up_sync),
     .on_i       (on_sync),
     .src_fail_i (ctl_src_fail),
@@ -495,19 +533,26 @@ module shp_clk_slice
     .Gateable (Gateable),
     .Throttled(IsCompute)
   ) u_div (
-    .clk_i     (mux_clk),
-    .rst_ni    (mux_rst_n),
-    .div_i     (send_div_q),
-    .div_tag_i (send_tag_q),
-    .div_o     (div_run),
-    .div_tag_o (div_tag_run),
-    .stop_req_i(stop_req_i),
-    .stop_arm_i(stop_arm_i),
-    .qacceptn_i(qacceptn_i),
-    .throttle_i(throttle_i),
-    .gated_o   (div_gated),
-    .rst_safe_o(rst_safe_o),
-    .clk_o     (clk_o)
+    .clk_i       (mux_clk),
+    .rst_ni      (mux_rst_n),
+    .div_i       (send_div_q),
+    .div_tag_i   (send_tag_q),
+    .div_o       (div_run),
+    .div_tag_o   (div_tag_run),
+    .stop_req_i  (stop_req_i),
+    .stop_arm_i  (stop_arm_i),
+    .qacceptn_i  (qacceptn_i),
+    .throttle_i  (throttle_i),
+    .droop_i     (droop_i),
+    .droop_en_i  (droop_en_i),
+    .droop_hold_i(droop_hold_i),
+    .droop_step_i(droop_step_i),
+    .hush_i      (hush),
+    .hush_ack_o  (hush_ack),
+    .stretch_o   (stretch_run),
+    .gated_o     (div_gated),
+    .rst_safe_o  (rst_safe_o),
+    .clk_o       (clk_o)
   );
 
   assign slice_clk_o = mux_clk;
@@ -561,6 +606,21 @@ module shp_clk_slice
     .q_o   (gated_sync)
   );
 
+  // STRETCH FLAG INTO SYS_CLK
+  if (IsCompute) begin : g_stretch
+    shp_sync_2ff u_stretch_sync (
+      .clk_i (sys_clk_i),
+      .rst_ni(sys_rst_ni),
+      .d_i   (stretch_run),
+      .q_o   (stretch_o)
+    );
+  end else begin : g_no_stretch
+    logic unused_stretch;
+
+    assign unused_stretch = stretch_run;
+    assign stretch_o      = 1'b0;
+  end
+
   // STATUS
   clk_src_e cur_src;
   logic     busy;
@@ -574,7 +634,7 @@ module shp_clk_slice
     end
   end
 
-  assign busy = stat_switch_busy || stat_div_busy;
+  assign busy = stat_switch_busy || stat_div_busy || hold_busy;
 
   slice_stat_t stat_q;
   logic        mon_mask_q;
@@ -623,5 +683,6 @@ module shp_clk_slice
   `SHP_ASSERT(DivSentChanges_A, $changed(send_tag_q) |-> $changed(send_div_q), ctl_clk, ctl_rst_n)
   `SHP_ASSERT(TargetOwnRail_A, rail_owns_src(rail_e'(CLK_RAIL[Index]), tgt_src_q), sys_clk_i,
               sys_rst_ni)
+  `SHP_ASSERT(StretchOnlyCompute_A, IsCompute || !stretch_o, sys_clk_i, sys_rst_ni)
 
 endmodule

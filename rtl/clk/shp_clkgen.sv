@@ -22,6 +22,9 @@ module shp_clkgen
   input  clk_vec_t                     park_i,
   input  logic                         compute_pll_sel_i,
   input  logic                         throttle_i,
+  input  cl_vec_t                      droop_i,  // asynchronous
+  input  droop_slice_cfg_t             droop_cfg_i,  // static
+  output cl_vec_t                      stretch_o,
   input  dom_vec_t                     clk_stop_req_i,
   input  dom_vec_t                     clk_stop_arm_i,
   input  dom_vec_t                     dev_qacceptn_i,
@@ -113,8 +116,11 @@ module shp_clkgen
   end
 
   // SLICES
+  localparam clk_vec_t ComputeClocks = clk_vec_t'({(2 * NUM_CLUSTERS) {1'b1}}) << C_CL0_CORE;
+
   clk_vec_t gated;
   clk_vec_t at_boot;
+  clk_vec_t stretch;
 
   for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_slice
     localparam int unsigned Dom = 32'(CLK_DOMAIN[c]);
@@ -123,6 +129,8 @@ module shp_clkgen
     logic stop_req;
     logic stop_arm;
     logic qacceptn;
+    logic droop;
+    logic droop_en;
 
     if (InDomain) begin : g_dom
       assign stop_req = clk_stop_req_i[Dom];
@@ -132,6 +140,18 @@ module shp_clkgen
       assign stop_req = 1'b0;
       assign stop_arm = 1'b0;
       assign qacceptn = 1'b1;
+    end
+
+    // CLn_CORE and CLn_MEM take the droop of cluster n
+    if (c >= C_CL0_CORE && c < C_CL0_CORE + NUM_CLUSTERS) begin : g_core_droop
+      assign droop    = droop_i[c-C_CL0_CORE];
+      assign droop_en = droop_cfg_i.en[c-C_CL0_CORE];
+    end else if (c >= C_CL0_MEM && c < C_CL0_MEM + NUM_CLUSTERS) begin : g_mem_droop
+      assign droop    = droop_i[c-C_CL0_MEM];
+      assign droop_en = droop_cfg_i.en[c-C_CL0_MEM];
+    end else begin : g_no_droop
+      assign droop    = 1'b0;
+      assign droop_en = 1'b0;
     end
 
     // The REF leg of SYS is timed on the RO with shorter timeouts, which still exceed three
@@ -162,6 +182,11 @@ module shp_clkgen
       .stop_arm_i       (stop_arm),
       .qacceptn_i       (qacceptn),
       .throttle_i       (throttle_i),
+      .droop_i          (droop),
+      .droop_en_i       (droop_en),
+      .droop_hold_i     (droop_cfg_i.hold),
+      .droop_step_i     (droop_cfg_i.step),
+      .stretch_o        (stretch[c]),
       .stat_o           (slice_stat_o[c]),
       .mon_mask_o       (mon_mask_o[c]),
       .gated_o          (gated[c]),
@@ -202,6 +227,9 @@ module shp_clkgen
   assign clk_stopped_o = stopped_q;
   assign clk_running_o = running_q;
 
+  // STRETCH FLAGS
+  assign stretch_o = stretch[C_CL0_CORE+:NUM_CLUSTERS] | stretch[C_CL0_MEM+:NUM_CLUSTERS];
+
   // BOOT SETTING REACHED
   logic boot_done_q;
   logic ref_rst_n;
@@ -231,6 +259,7 @@ module shp_clkgen
   `SHP_ASSERT_DOMAIN(sys_clk_i, core_rst_ni)
   `SHP_ASSERT_DOMAIN(ref_clk_i, ref_rst_n)
   `SHP_ASSERT(StoppedNotRunning_A, !(|(stopped_q & running_q)), sys_clk_i, core_rst_ni)
+  `SHP_ASSERT(StretchOnlyCompute_A, (stretch & ~ComputeClocks) == '0, sys_clk_i, core_rst_ni)
   `SHP_ASSERT_KNOWN(BootDoneKnown_A, clk_boot_done_o, ref_clk_i, ref_rst_n)
 
 endmodule
