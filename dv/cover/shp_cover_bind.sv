@@ -78,12 +78,17 @@ bind shp_clk_switch_ctl shp_cover_clk u_cover_clk (
 );
 
 bind shp_clk_div shp_cover_div u_cover_div (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .div_q_i   (cur_div_q),
-    .div_d_i   (cur_div_d),
-    .stop_i    (stop),
-    .throttle_i(throttle)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .div_q_i     (cur_div_q),
+    .div_d_i     (cur_div_d),
+    .stop_i      (stop),
+    .throttle_i  (throttle),
+    .droop_i     (droop_i),
+    .en_i        (droop_en_i),
+    .droop_seen_i(droop_seen),
+    .level_i     (stretch_level),
+    .hush_ack_i  (hush_ack_o)
 );
 
 bind shp_therm shp_cover_therm u_cover_therm (
