@@ -52,6 +52,13 @@ module shp_clkdiv_tb;
   logic             tag_run;
   logic             stop_req;
   logic             throttle;
+  logic             droop;
+  logic             droop_en;
+  logic [DROOP_HOLD_W-1:0] droop_hold;
+  logic [DROOP_STEP_W-1:0] droop_step;
+  logic             hush;
+  logic             hush_ack;
+  logic             stretch;
   logic             gated;
   logic             rst_safe;
   logic             clk_out;
@@ -60,19 +67,26 @@ module shp_clkdiv_tb;
     .Gateable (1'b1),
     .Throttled(1'b1)
   ) u_dut (
-    .clk_i     (src_clk),
-    .rst_ni    (rst_n),
-    .div_i     (div),
-    .div_tag_i (div_tag),
-    .div_o     (div_run),
-    .div_tag_o (tag_run),
-    .stop_req_i(stop_req),
-    .stop_arm_i(1'b0),
-    .qacceptn_i(1'b1),
-    .throttle_i(throttle),
-    .gated_o   (gated),
-    .rst_safe_o(rst_safe),
-    .clk_o     (clk_out)
+    .clk_i       (src_clk),
+    .rst_ni      (rst_n),
+    .div_i       (div),
+    .div_tag_i   (div_tag),
+    .div_o       (div_run),
+    .div_tag_o   (tag_run),
+    .stop_req_i  (stop_req),
+    .stop_arm_i  (1'b0),
+    .qacceptn_i  (1'b1),
+    .throttle_i  (throttle),
+    .droop_i     (droop),
+    .droop_en_i  (droop_en),
+    .droop_hold_i(droop_hold),
+    .droop_step_i(droop_step),
+    .hush_i      (hush),
+    .hush_ack_o  (hush_ack),
+    .stretch_o   (stretch),
+    .gated_o     (gated),
+    .rst_safe_o  (rst_safe),
+    .clk_o       (clk_out)
   );
 
   // SOURCE EDGES AND OUTPUT PULSES
@@ -390,6 +404,7 @@ module shp_clkdiv_tb;
     bit      same;
     period = src_period * real'(n);
     @(posedge clk_out);
+    model_check = 1'b1;
     ref_rise = $realtime;
     #(period - src_period * real'(n - offset_cycles) + 0.05);
     rises.delete();
@@ -429,6 +444,7 @@ module shp_clkdiv_tb;
     @(posedge sys_clk);
     throttle <= 1'b0;
     src_cycles(4 * n + 8);
+    model_check = 1'b0;
   endtask
 
   task automatic test_throttle(input realtime source, input string opp);
@@ -573,6 +589,435 @@ module shp_clkdiv_tb;
     wait (gated === 1'b0);
   endtask
 
+  // DROOP STRETCHING
+  // Every edge of the divided clock is checked against the reference model while a droop case
+  // runs, and each case adds the bounds of the specification that the model does not state.
+  bit model_check;
+
+  shp_stretch_model u_model (
+    .clk_i     (src_clk),
+    .rst_ni    (rst_n),
+    .out_i     (clk_out),
+    .rst_safe_i(rst_safe),
+    .gated_i   (gated),
+    .div_i     (div_run),
+    .droop_i   (droop),
+    .en_i      (droop_en),
+    .hold_i    (droop_hold),
+    .step_i    (droop_step),
+    .throttle_i(throttle),
+    .stop_i    (stop_req),
+    .hush_i    (hush),
+    .stretch_i (stretch),
+    .check_i   (model_check),
+    .record_i  (model_check),
+    .level_o   (),
+    .seen_o    (),
+    .passes_o  (),
+    .errors_o  (),
+    .decided_o ()
+  );
+
+  localparam int DroopLevels[8] = '{0, 7, 6, 5, 4, 3, 2, 1};
+  localparam int DroopDividers[5] = '{1, 2, 3, 16, 64};
+
+  task automatic set_droop(input bit en, input int hold, input int step);
+    @(posedge sys_clk);
+    droop_en   <= en;
+    droop_hold <= DROOP_HOLD_W'(hold);
+    droop_step <= DROOP_STEP_W'(step);
+    src_cycles(6);
+  endtask
+
+  // The model's state is read only between edges, where it is settled. A release level counts
+  // once the caught droop is gone, an idle slice once 7 edges have passed.
+  task automatic wait_model(input int level, input bit idle, input string what);
+    realtime t0;
+    bit      reached;
+    t0 = $realtime;
+    do begin
+      @(negedge src_clk);
+      reached = u_model.level == level && (level == 0 || !u_model.seen)
+              && (!idle || u_model.passes == 7);
+    end while (!reached && $realtime - t0 < 40000.0);
+    check(reached, $sformatf("%s: level %0d reached", what, level));
+  endtask
+
+  task automatic droop_pulse(input realtime width);
+    droop = 1'b1;
+    #(width);
+    droop = 1'b0;
+  endtask
+
+  // Brings the stretch to a level: 0 idle, 7 the hold after a droop, or a release level
+  task automatic reach_level(input int n, input int level, input string what);
+    if (level == 0) begin
+      wait_model(0, 1'b1, what);
+    end else begin
+      if (u_model.level < level || u_model.seen) begin
+        @(posedge clk_out);
+        #(0.29 * src_period);
+        droop_pulse(real'(2 * n + 3) * src_period);
+      end
+      wait_model(level, 1'b0, what);
+    end
+  endtask
+
+  // Edges that pass two in a row with the first at or after from_t and the second by to_t
+  function automatic int passed_pairs(input realtime from_t, input realtime to_t,
+                                      output realtime last_start);
+    int pairs;
+    pairs      = 0;
+    last_start = -1.0;
+    for (int i = 1; i < u_model.edge_time.size(); i++) begin
+      if (u_model.edge_passed[i-1] && u_model.edge_passed[i]) begin
+        if (u_model.edge_time[i-1] > last_start) last_start = u_model.edge_time[i-1];
+        if (u_model.edge_time[i-1] >= from_t && u_model.edge_time[i] <= to_t) pairs++;
+      end
+    end
+    return pairs;
+  endfunction
+
+  function automatic int removed_between(input realtime from_t, input realtime to_t);
+    int removed;
+    removed = 0;
+    foreach (u_model.edge_time[i]) begin
+      if (u_model.edge_time[i] >= from_t && u_model.edge_time[i] <= to_t && !u_model.edge_passed[i])
+        removed++;
+    end
+    return removed;
+  endfunction
+
+  task automatic model_verdict(input string what);
+    check(u_model.mismatches == 0 && u_model.flag_errors == 0 && u_model.decided > 0, $sformatf(
+          "%s: %0d edges differ from the model, %0d stretching flag errors", what,
+          u_model.mismatches, u_model.flag_errors));
+    u_model.mismatches  = 0;
+    u_model.flag_errors = 0;
+    u_model.decided     = 0;
+  endtask
+
+  // ATTACK
+  // From every level and at every undivided cycle of the divided period the droop rises at a
+  // fraction of a cycle that moves from case to case. From D + 2 undivided periods after it
+  // rises until it falls no two edges in a row may pass.
+  task automatic test_attack(input int n);
+    realtime t0;
+    realtime t1;
+    realtime start;
+    realtime worst;
+    int      bad;
+    int      cases;
+    set_div(n);
+    set_droop(1'b1, 4, 8);
+    u_model.clear_results();
+    model_check = 1'b1;
+    worst = 0.0;
+    bad   = 0;
+    cases = 0;
+    foreach (DroopLevels[l]) begin
+      for (int phase = 0; phase < n || phase < 3; phase++) begin
+        real frac;
+        frac = 0.11 + 0.1 * real'((phase * 7 + l * 3) % 8);
+        reach_level(n, DroopLevels[l], $sformatf("attack at divider %0d", n));
+        @(posedge clk_out);
+        #((real'(phase % n) + frac) * src_period);
+        u_model.clear_results();
+        droop = 1'b1;
+        t0    = $realtime;
+        #(real'(3 * n + 6) * src_period);
+        droop = 1'b0;
+        t1    = $realtime;
+        @(negedge src_clk);
+        while (u_model.seen) @(negedge src_clk);
+        src_cycles(2 * n);
+        if (passed_pairs(t0 + real'(n + 2) * src_period, t1, start) != 0) begin
+          bad++;
+          $error("attack at divider %0d from level %0d, phase %0d: two edges passed from %0.3f ns, droop at %0.3f ns",
+                 n, DroopLevels[l], phase, start, t0);
+        end
+        if (start >= t0 && (start - t0) / src_period > worst) worst = (start - t0) / src_period;
+        cases++;
+      end
+    end
+    model_check = 1'b0;
+    check(bad == 0, $sformatf("attack at divider %0d: %0d of %0d cases let two edges pass", n,
+                              bad, cases));
+    model_verdict($sformatf("attack at divider %0d", n));
+    $display("FIGURE droop_last_pass_pair_div%0d_periods %0.2f %0d", n, worst, n + 2);
+    wait_model(0, 1'b1, "attack done");
+  endtask
+
+  // SHORT DROOPS
+  // A droop shorter than an undivided period is caught at every phase.
+  task automatic test_short_droop(input int n);
+    realtime t0;
+    realtime start;
+    int      bad;
+    int      missed;
+    set_div(n);
+    set_droop(1'b1, 8, 8);
+    u_model.clear_results();
+    model_check = 1'b1;
+    bad    = 0;
+    missed = 0;
+    for (int phase = 0; phase < n || phase < 4; phase++) begin
+      for (int w = 0; w < 2; w++) begin
+        wait_model(0, 1'b1, "short droop");
+        @(posedge clk_out);
+        #((real'(phase % n) + 0.13 + 0.21 * real'(phase % 4)) * src_period);
+        u_model.clear_results();
+        t0 = $realtime;
+        droop_pulse((w == 0 ? 0.3 : 0.8) * src_period);
+        #(real'(8 * n) * src_period);
+        if (removed_between(t0, $realtime) == 0) missed++;
+        if (passed_pairs(t0 + real'(n + 2) * src_period, $realtime, start) != 0) bad++;
+      end
+    end
+    model_check = 1'b0;
+    check(missed == 0 && bad == 0, $sformatf(
+          "short droops at divider %0d: %0d missed, %0d let two edges pass", n, missed, bad));
+    model_verdict($sformatf("short droops at divider %0d", n));
+    wait_model(0, 1'b1, "short droops done");
+  endtask
+
+  // RELEASE
+  // After the droop falls the deepest level holds HOLD edges and each of the six lighter levels
+  // STEP edges. The gaps between removed edges grow from 2 to 8 without a skip, and the
+  // stretching flag falls HOLD + 6 STEP edges after the caught droop falls, which is up to three
+  // undivided edges after the pin.
+  task automatic test_release(input int n, input int hold, input int step);
+    realtime t1;
+    realtime flag_fall;
+    int      last_removed;
+    int      gap;
+    int      prev_gap;
+    int      seen_gaps[9];
+    int      after;
+    int      per_level[8];
+    int      order_errors;
+    int      spread;
+    set_div(n);
+    set_droop(1'b1, hold, step);
+    wait_model(0, 1'b1, "release");
+    u_model.clear_results();
+    model_check = 1'b1;
+    @(posedge clk_out);
+    #(0.41 * src_period);
+    droop_pulse(real'(5 * n) * src_period);
+    t1 = $realtime;
+    @(negedge stretch);
+    flag_fall = $realtime;
+    src_cycles(16 * n);
+    model_check = 1'b0;
+
+    // Gaps between removals, and the edges after the droop fell
+    last_removed = -1;
+    prev_gap     = 2;
+    order_errors = 0;
+    after        = 0;
+    foreach (seen_gaps[i]) seen_gaps[i] = 0;
+    foreach (per_level[i]) per_level[i] = 0;
+    foreach (u_model.edge_time[i]) begin
+      if (u_model.edge_time[i] > t1 && u_model.edge_time[i] <= flag_fall) after++;
+      if (u_model.edge_time[i] > t1) per_level[u_model.edge_level[i]]++;
+      if (!u_model.edge_passed[i]) begin
+        if (last_removed >= 0) begin
+          gap = i - last_removed;
+          if (gap < 2 || gap > 8 || gap < prev_gap || gap > prev_gap + 1) order_errors++;
+          else seen_gaps[gap]++;
+          prev_gap = gap;
+        end
+        last_removed = i;
+      end
+    end
+    for (int g = 2; g <= 8; g++) if (seen_gaps[g] == 0) order_errors++;
+    spread = (3 + n - 1) / n;
+    check(order_errors == 0, $sformatf(
+          "release at divider %0d, HOLD %0d, STEP %0d: removal gaps out of order or skipped (%0d)",
+          n, hold, step, order_errors));
+    check(after >= hold + 6 * step && after <= hold + 6 * step + spread, $sformatf(
+          "release at divider %0d, HOLD %0d, STEP %0d: flag fell %0d edges after the droop, expected %0d to %0d",
+          n, hold, step, after, hold + 6 * step, hold + 6 * step + spread));
+    check(per_level[7] >= hold && per_level[7] <= hold + spread, $sformatf(
+          "release at divider %0d: the deepest level ran %0d edges after the droop, HOLD %0d", n,
+          per_level[7], hold));
+    $display("FIGURE droop_level7_div%0d_edges %0d %0d", n, per_level[7], hold);
+    for (int k = 1; k <= 6; k++) begin
+      check(per_level[k] == step, $sformatf("release at divider %0d: level %0d ran %0d edges, STEP %0d",
+                                            n, k, per_level[k], step));
+      $display("FIGURE droop_level%0d_div%0d_edges %0d %0d", k, n, per_level[k], step);
+    end
+    $display("FIGURE droop_release_div%0d_edges %0d %0d", n, after, hold + 6 * step);
+    model_verdict($sformatf("release at divider %0d", n));
+  endtask
+
+  // THROTTLE, STOP AND EN
+  task automatic test_droop_mix(input int n);
+    realtime t0;
+    set_div(n);
+    set_droop(1'b1, 3, 8);
+    u_model.clear_results();
+    model_check = 1'b1;
+
+    // Throttle under a droop, dropped during the droop and raised again in the release
+    wait_model(0, 1'b1, "throttle mix");
+    @(posedge sys_clk);
+    throttle <= 1'b1;
+    src_cycles(6 * n);
+    #(0.37 * src_period);
+    droop = 1'b1;
+    src_cycles(6 * n);
+    @(posedge sys_clk);
+    throttle <= 1'b0;
+    src_cycles(6 * n);
+    #(0.61 * src_period);
+    droop = 1'b0;
+    wait_model(4, 1'b0, "throttle mix");
+    @(posedge sys_clk);
+    throttle <= 1'b1;
+    src_cycles(6 * n);
+    @(posedge sys_clk);
+    throttle <= 1'b0;
+    wait_model(0, 1'b1, "throttle mix");
+
+    // A droop during a stop, and a stop in the middle of a release level
+    @(posedge sys_clk);
+    stop_req <= 1'b1;
+    wait (gated === 1'b1);
+    #(0.43 * src_period);
+    droop_pulse(0.6 * src_period);
+    src_cycles(10);
+    u_model.clear_results();
+    @(posedge sys_clk);
+    stop_req <= 1'b0;
+    wait (gated === 1'b0);
+    src_cycles(4 * n + 4);
+    check(u_model.edge_passed.size() >= 2 && u_model.edge_passed[0] && !u_model.edge_passed[1],
+          $sformatf("droop during a stop at divider %0d: the first edge passes, the second is removed", n));
+    wait_model(3, 1'b0, "stop in a release");
+    @(posedge sys_clk);
+    stop_req <= 1'b1;
+    wait (gated === 1'b1);
+    src_cycles(20);
+    @(posedge sys_clk);
+    stop_req <= 1'b0;
+    wait (gated === 1'b0);
+    wait_model(0, 1'b1, "stop in a release");
+
+    // EN cleared in a droop that stays high: the stretch releases and then nothing is removed
+    #(0.19 * src_period);
+    droop = 1'b1;
+    src_cycles(8 * n);
+    set_droop(1'b0, 3, 8);
+    wait_model(0, 1'b1, "EN cleared");
+    u_model.clear_results();
+    t0 = $realtime;
+    src_cycles(24 * n);
+    check(removed_between(t0, $realtime) == 0 && stretch === 1'b0,
+          $sformatf("EN cleared at divider %0d: an edge removed or the flag set while the droop stays high", n));
+    droop = 1'b0;
+
+    // No removal with EN clear, whatever the droop does
+    for (int i = 0; i < 8; i++) begin
+      #((0.23 + real'(i)) * src_period);
+      droop_pulse((i % 2 == 0 ? 0.4 : 3.0 * real'(n)) * src_period);
+    end
+    src_cycles(8 * n);
+    check(removed_between(t0, $realtime) == 0, $sformatf(
+          "droops with EN clear at divider %0d: an edge was removed", n));
+
+    // HOLD and STEP written in the middle of a stretch take effect at the next level change
+    set_droop(1'b1, 3, 8);
+    #(0.29 * src_period);
+    droop = 1'b1;
+    src_cycles(4 * n);
+    @(posedge sys_clk);
+    droop_hold <= DROOP_HOLD_W'(9);
+    src_cycles(6 * n);
+    droop = 1'b0;
+    wait_model(5, 1'b0, "STEP written");
+    @(posedge sys_clk);
+    droop_step <= DROOP_STEP_W'(12);
+    wait_model(2, 1'b0, "STEP written");
+    @(posedge sys_clk);
+    droop_step <= DROOP_STEP_W'(3);  // below the minimum, acts as 8
+    wait_model(0, 1'b1, "STEP written");
+    model_check = 1'b0;
+    model_verdict($sformatf("throttle, stop and EN at divider %0d", n));
+    set_droop(1'b1, 3, 8);
+  endtask
+
+  // SWITCH HUSH
+  // The slice raises the hush before a switch and starts it once the acknowledge is back in
+  // sys_clk. From then until the hush has dropped and an edge has passed, none is removed, and
+  // the pattern restarts with that pass. Every other case runs under the throttle instead of the
+  // droop.
+  task automatic test_hush(input int n);
+    realtime t_start;
+    realtime t_drop;
+    realtime t_end;
+    int      removed;
+    int      restart_bad;
+    set_div(n);
+    set_droop(1'b1, 3, 8);
+    u_model.clear_results();
+    model_check = 1'b1;
+    removed     = 0;
+    restart_bad = 0;
+    for (int phase = 0; phase < n || phase < 4; phase++) begin
+      @(posedge sys_clk);
+      throttle <= phase % 2 == 1;
+      #(0.31 * src_period);
+      droop = phase % 2 == 0;
+      src_cycles(3 * n);
+      @(posedge clk_out);
+      #((real'(phase % n) + 0.2) * src_period);
+      @(posedge sys_clk);
+      hush <= 1'b1;
+      while (hush_ack !== 1'b1) @(posedge sys_clk);
+      sys_cycles(2);
+      t_start = $realtime;
+      src_cycles(4 * n + phase % 5);
+      @(posedge sys_clk);
+      hush <= 1'b0;
+      t_drop = $realtime;
+      while (hush_ack !== 1'b0) @(posedge sys_clk);
+      sys_cycles(2);
+      src_cycles(2 * n + 2);
+      t_end = $realtime;
+      removed += removed_between(t_start, t_drop);
+      // After the hush the deepest pattern restarts with a pass: the edges decided while the drop
+      // crosses the synchronizer pass, one more passes, and then every other one is removed.
+      begin
+        int  run;
+        bit  removing;
+        run      = 0;
+        removing = 1'b0;
+        foreach (u_model.edge_time[i]) begin
+          if (u_model.edge_time[i] <= t_drop || u_model.edge_time[i] > t_end) continue;
+          if (!removing) begin
+            if (u_model.edge_passed[i]) run++;
+            else removing = 1'b1;
+          end else if (u_model.edge_passed[i] && u_model.edge_passed[i-1]) begin
+            restart_bad++;
+          end
+        end
+        if (!removing || run > (3 + n - 1) / n + 1) restart_bad++;
+      end
+      u_model.clear_results();
+    end
+    droop = 1'b0;
+    @(posedge sys_clk);
+    throttle <= 1'b0;
+    wait_model(0, 1'b1, "hush");
+    model_check = 1'b0;
+    check(removed == 0 && restart_bad == 0, $sformatf(
+          "hush at divider %0d: %0d edges removed inside the switch, %0d bad restarts", n, removed,
+          restart_bad));
+    model_verdict($sformatf("hush at divider %0d", n));
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -585,6 +1030,7 @@ module shp_clkdiv_tb;
     count_en     = 1'b0;
     record_rises = 1'b0;
     period_check_en = 1'b0;
+    model_check  = 1'b0;
     rise_time    = 0.0;
     foreach (edge_time[i]) edge_time[i] = -1.0;
     out_rise_q   = 0.0;
@@ -595,6 +1041,11 @@ module shp_clkdiv_tb;
     model_en     = 1'b0;
     stop_req     = 1'b1;
     throttle     = 1'b0;
+    droop        = 1'b0;
+    droop_en     = 1'b0;
+    droop_hold   = DROOP_HOLD_RESET;
+    droop_step   = DROOP_STEP_RESET;
+    hush         = 1'b0;
     model_rst_n  = 1'b1;
 `ifdef VERILATOR
     rst_n        = 1'b1;
@@ -632,6 +1083,27 @@ module shp_clkdiv_tb;
     test_throttle(FastSrc, "opp7");
     $display("%0.1f ns: throttle at the lowest OPP", $realtime);
     test_throttle(SlowSrc, "opp0");
+    model_verdict("throttle cases against the stretch model");
+    set_source(FastSrc);
+    $display("%0.1f ns: droop attack", $realtime);
+    foreach (DroopDividers[i]) test_attack(DroopDividers[i]);
+    $display("%0.1f ns: short droops", $realtime);
+    foreach (DroopDividers[i]) test_short_droop(DroopDividers[i]);
+    $display("%0.1f ns: release levels", $realtime);
+    test_release(1, 6, 8);
+    test_release(1, 0, 13);
+    test_release(16, 6, 8);
+    test_release(16, 1, 9);
+    $display("%0.1f ns: throttle, stop, EN, HOLD and STEP", $realtime);
+    foreach (DroopDividers[i]) test_droop_mix(DroopDividers[i]);
+    $display("%0.1f ns: switch hush", $realtime);
+    foreach (DroopDividers[i]) test_hush(DroopDividers[i]);
+    $display("%0.1f ns: switch hush and mix with sys_clk faster than the source", $realtime);
+    set_source(SlowSrc);
+    test_hush(1);
+    test_hush(3);
+    test_droop_mix(2);
+    set_source(FastSrc);
 
     report("clkdiv");
     $finish;
@@ -639,7 +1111,7 @@ module shp_clkdiv_tb;
 
   // WATCHDOG
   initial begin
-    #3ms;
+    #20ms;
     $error("watchdog: the test did not finish");
     $display("TEST FAILED clkdiv (watchdog)");
     $finish;

@@ -72,6 +72,9 @@ module shp_clkgen_tb;
   clk_vec_t                     park;
   logic                         pll_sel;
   logic                         throttle;
+  cl_vec_t                      droop;
+  droop_slice_cfg_t             droop_cfg;
+  cl_vec_t                      stretch;
   dom_vec_t                     stop_req;
   dom_vec_t                     stop_arm;
   dom_vec_t                     qacceptn;
@@ -104,6 +107,9 @@ module shp_clkgen_tb;
     .park_i           (park),
     .compute_pll_sel_i(pll_sel),
     .throttle_i       (throttle),
+    .droop_i          (droop),
+    .droop_cfg_i      (droop_cfg),
+    .stretch_o        (stretch),
     .clk_stop_req_i   (stop_req),
     .clk_stop_arm_i   (stop_arm),
     .dev_qacceptn_i   (qacceptn),
@@ -1227,6 +1233,453 @@ module shp_clkgen_tb;
     #(4.0 * 64.0 * 10.0);
   endtask
 
+  // DROOP STRETCHING
+  // The reference model follows every COMPUTE clock edge by edge while a droop case runs. Its
+  // inputs are the ports, and from inside the slice the divider's reset, gated flag, running
+  // divider and stretching flag and the switch hold's hush, which the ports do not show at the
+  // undivided clock.
+  localparam int unsigned WatchCore = C_CL0_CORE + 2;  // CL2_CORE
+  localparam int unsigned WatchMem = C_CL0_MEM + 2;  // CL2_MEM
+  localparam int unsigned WatchCluster = 2;
+
+  bit model_check;
+  bit model_record;
+  int model_level  [NUM_CLOCKS];
+  bit model_seen   [NUM_CLOCKS];
+  int model_passes [NUM_CLOCKS];
+  int model_errors [NUM_CLOCKS];
+  int model_decided[NUM_CLOCKS];
+
+  for (genvar c = C_CL0_CORE; c < C_NOC; c++) begin : g_model
+    localparam int unsigned Cluster = (c < C_CL0_MEM) ? c - C_CL0_CORE : c - C_CL0_MEM;
+    localparam int unsigned Dom = 32'(CLK_DOMAIN[c]);
+
+    logic stop_raw;
+
+    assign stop_raw = stop_req[Dom] | (stop_arm[Dom] & ~qacceptn[Dom]);
+
+    shp_stretch_model u_model (
+      .clk_i     (slice_clk[c]),
+      .rst_ni    (u_dut.g_slice[c].u_slice.mux_rst_n),
+      .out_i     (gen_clk[c]),
+      .rst_safe_i(rst_safe[c]),
+      .gated_i   (u_dut.g_slice[c].u_slice.div_gated),
+      .div_i     (u_dut.g_slice[c].u_slice.div_run),
+      .droop_i   (droop[Cluster]),
+      .en_i      (droop_cfg.en[Cluster]),
+      .hold_i    (droop_cfg.hold),
+      .step_i    (droop_cfg.step),
+      .throttle_i(throttle),
+      .stop_i    (stop_raw),
+      .hush_i    (u_dut.g_slice[c].u_slice.hush),
+      .stretch_i (u_dut.g_slice[c].u_slice.stretch_run),
+      .check_i   (model_check),
+      .record_i  (model_record && (c == WatchCore || c == WatchMem)),
+      .level_o   (model_level[c]),
+      .seen_o    (model_seen[c]),
+      .passes_o  (model_passes[c]),
+      .errors_o  (model_errors[c]),
+      .decided_o (model_decided[c])
+    );
+  end
+
+  int model_errors_seen;
+
+
+  task automatic model_verdict(input string what);
+    int total;
+    int decided;
+    total   = 0;
+    decided = 0;
+    for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+      total += model_errors[c];
+      decided += model_decided[c];
+    end
+    check(total == model_errors_seen && decided > 0, $sformatf(
+          "%s: %0d COMPUTE edges or flags differ from the model", what, total - model_errors_seen));
+    model_errors_seen = total;
+  endtask
+
+  // STRETCH FLAGS
+  // stretch_o[n] is the OR of the stretching flags of CLn_CORE and CLn_MEM through a synchronizer
+  // and a register, so it must agree with the models once their OR has held for five cycles.
+  int stretch_errors;
+  int flag_held[NUM_CLUSTERS];
+  bit flag_last[NUM_CLUSTERS];
+
+  always @(posedge sys_clk) begin
+    for (int n = 0; n < NUM_CLUSTERS; n++) begin
+      bit flag;
+      flag         = model_level[C_CL0_CORE+n] != 0 || model_level[C_CL0_MEM+n] != 0;
+      flag_held[n] = (flag == flag_last[n]) ? flag_held[n] + 1 : 0;
+      flag_last[n] = flag;
+      if (model_check && flag_held[n] >= 5 && stretch[n] !== flag) begin
+        stretch_errors++;
+        $error("stretch_o[%0d] is %0b while both slices have read %0b for %0d cycles", n,
+               stretch[n], flag, flag_held[n]);
+      end
+    end
+  end
+
+  // CLOCK GAPS
+  // Longest low phase of each COMPUTE clock while the gap watch runs
+  bit      gap_watch;
+  realtime gap_longest[NUM_CLOCKS];
+
+  for (genvar c = C_CL0_CORE; c < C_NOC; c++) begin : g_gap
+    always @(posedge gen_clk[c]) begin
+      if (gap_watch && $realtime - last_fall[c] > gap_longest[c]) begin
+        gap_longest[c] = $realtime - last_fall[c];
+      end
+    end
+  end
+
+  task automatic set_droop_cfg(input cl_vec_t en, input int hold, input int step);
+    @(posedge sys_clk);
+    droop_cfg <= '{en: en, hold: DROOP_HOLD_W'(hold), step: DROOP_STEP_W'(step)};
+    sys_cycles(8);
+  endtask
+
+  task automatic compute_dividers(input int core_div, input int mem_div);
+    for (int c = C_CL0_CORE; c < C_CL0_MEM; c++) write_cfg(c, SRC_PLL0, core_div);
+    for (int c = C_CL0_MEM; c < C_NOC; c++) write_cfg(c, SRC_PLL0, mem_div);
+    for (int c = C_CL0_CORE; c < C_NOC; c++) wait_idle(c, 5000.0, "droop setup");
+  endtask
+
+  // A release level counts once the caught droop is gone, an idle slice once 7 edges have passed
+  task automatic wait_level(input int c, input int level, input bit idle, input string what);
+    realtime t0;
+    bit      reached;
+    t0 = $realtime;
+    do begin
+      @(negedge slice_clk[c]);
+      reached = model_level[c] == level && (level == 0 || !model_seen[c])
+              && (!idle || model_passes[c] == 7);
+    end while (!reached && $realtime - t0 < 40000.0);
+    check(reached, $sformatf("%s: clock %0d reached level %0d", what, c, level));
+  endtask
+
+  // Edges of a watched clock that pass two in a row with the first at or after from_t and the
+  // second by to_t
+  function automatic int pass_pairs(input bit mem, input realtime from_t, input realtime to_t);
+    int pairs;
+    pairs = 0;
+    if (mem) begin
+      for (int i = 1; i < g_model[WatchMem].u_model.edge_time.size(); i++) begin
+        if (g_model[WatchMem].u_model.edge_passed[i-1] && g_model[WatchMem].u_model.edge_passed[i]
+            && g_model[WatchMem].u_model.edge_time[i-1] >= from_t
+            && g_model[WatchMem].u_model.edge_time[i] <= to_t) begin
+          pairs++;
+        end
+      end
+    end else begin
+      for (int i = 1; i < g_model[WatchCore].u_model.edge_time.size(); i++) begin
+        if (g_model[WatchCore].u_model.edge_passed[i-1]
+            && g_model[WatchCore].u_model.edge_passed[i]
+            && g_model[WatchCore].u_model.edge_time[i-1] >= from_t
+            && g_model[WatchCore].u_model.edge_time[i] <= to_t) begin
+          pairs++;
+        end
+      end
+    end
+    return pairs;
+  endfunction
+
+  function automatic int removed_in(input bit mem, input realtime from_t, input realtime to_t);
+    int removed;
+    removed = 0;
+    if (mem) begin
+      foreach (g_model[WatchMem].u_model.edge_time[i]) begin
+        if (g_model[WatchMem].u_model.edge_time[i] >= from_t
+            && g_model[WatchMem].u_model.edge_time[i] <= to_t
+            && !g_model[WatchMem].u_model.edge_passed[i]) begin
+          removed++;
+        end
+      end
+    end else begin
+      foreach (g_model[WatchCore].u_model.edge_time[i]) begin
+        if (g_model[WatchCore].u_model.edge_time[i] >= from_t
+            && g_model[WatchCore].u_model.edge_time[i] <= to_t
+            && !g_model[WatchCore].u_model.edge_passed[i]) begin
+          removed++;
+        end
+      end
+    end
+    return removed;
+  endfunction
+
+  task automatic clear_watch();
+    g_model[WatchCore].u_model.clear_results();
+    g_model[WatchMem].u_model.clear_results();
+  endtask
+
+  // ATTACK
+  // CL2's droop at every undivided cycle of CL2_CORE's divided period up to divide 3, and at four
+  // phases at 16 and 64, from no stretch, from the hold of the deepest level and from level 3
+  // (at 64 from the last two only). Both CL2 clocks must let no two edges in a row pass from
+  // D + 2 undivided periods after the droop until it falls, and no other cluster may lose an
+  // edge. The divider testbench covers every phase and level.
+  task automatic test_droop_attack();
+    int      core_divs[5] = '{1, 2, 3, 16, 64};
+    int      mem_divs[5] = '{3, 1, 2, 1, 16};
+    int      levels[3] = '{0, 7, 3};
+    realtime period;
+    realtime t0;
+    realtime t1;
+    int      bad;
+    int      cases;
+    bad   = 0;
+    cases = 0;
+    set_droop_cfg('1, 2, 8);
+    foreach (core_divs[d]) begin
+      int n;
+      int m;
+      int stride;
+      n      = core_divs[d];
+      m      = mem_divs[d];
+      stride = (n >= 16) ? n / 4 : 1;
+      compute_dividers(n, m);
+      period = src_period(SRC_PLL0);
+      model_check  = 1'b1;
+      model_record = 1'b1;
+      foreach (levels[l]) begin
+        if (n == 64 && levels[l] == 0) continue;
+        for (int phase = 0; phase < n || phase < 3; phase += stride) begin
+          int widest;
+          widest = (n > m) ? n : m;
+          if (levels[l] == 0) begin
+            wait_level(WatchCore, 0, 1'b1, "droop attack");
+            wait_level(WatchMem, 0, 1'b1, "droop attack");
+          end else begin
+            if (model_level[WatchCore] < levels[l] || model_seen[WatchCore]) begin
+              @(posedge gen_clk[WatchCore]);
+              #(0.29 * period);
+              droop[WatchCluster] = 1'b1;
+              #(real'(2 * widest + 3) * period);
+              droop[WatchCluster] = 1'b0;
+            end
+            wait_level(WatchCore, levels[l], 1'b0, "droop attack");
+          end
+          @(posedge gen_clk[WatchCore]);
+          #((real'(phase % n) + 0.13 + 0.1 * real'(phase % 7)) * period);
+          clear_watch();
+          droop[WatchCluster] = 1'b1;
+          t0 = $realtime;
+          #(real'(3 * widest + 6) * period);
+          droop[WatchCluster] = 1'b0;
+          t1 = $realtime;
+          #(4.0 * period);
+          if (pass_pairs(1'b0, t0 + real'(n + 2) * period, t1) != 0
+              || pass_pairs(1'b1, t0 + real'(m + 2) * period, t1) != 0) begin
+            bad++;
+            $error("droop attack, CL2 at dividers %0d and %0d, level %0d, phase %0d: two edges passed",
+                   n, m, levels[l], phase);
+          end
+          cases++;
+        end
+      end
+      model_record = 1'b0;
+      wait_level(WatchCore, 0, 1'b1, "droop attack");
+      wait_level(WatchMem, 0, 1'b1, "droop attack");
+      model_verdict($sformatf("droop attack at dividers %0d and %0d", n, m));
+      model_check = 1'b0;
+    end
+    check(bad == 0, $sformatf("droop attack: %0d of %0d cases let two edges pass", bad, cases));
+  endtask
+
+  // SHORT DROOPS, RELEASE AND THE CLUSTER FLAG
+  task automatic test_droop_release();
+    int      dividers[2] = '{1, 16};
+    realtime period;
+    realtime t0;
+    realtime t1;
+    realtime rise;
+    int      missed;
+    missed = 0;
+    set_droop_cfg('1, 4, 9);
+    foreach (dividers[d]) begin
+      compute_dividers(dividers[d], dividers[d]);
+      period      = src_period(SRC_PLL0);
+      model_check = 1'b1;
+
+      // Droops shorter than an undivided period on every cluster at once, at eight phases
+      for (int phase = 0; phase < 8; phase++) begin
+        wait_level(WatchCore, 0, 1'b1, "short droop");
+        @(posedge gen_clk[WatchCore]);
+        #((0.11 + 0.12 * real'(phase)) * period);
+        model_record = 1'b1;
+        clear_watch();
+        t0 = $realtime;
+        droop = '1;
+        #(0.4 * period);
+        droop = '0;
+        #(real'(6 * dividers[d]) * period);
+        if (removed_in(1'b0, t0, $realtime) == 0 || removed_in(1'b1, t0, $realtime) == 0) missed++;
+        model_record = 1'b0;
+      end
+
+      // One release on CL2 with the cluster flag timed in sys_clk cycles
+      wait_level(WatchCore, 0, 1'b1, "release");
+      wait_level(WatchMem, 0, 1'b1, "release");
+      wait (stretch[WatchCluster] === 1'b0);
+      @(posedge sys_clk);
+      #(0.3);
+      droop[WatchCluster] = 1'b1;
+      t0 = $realtime;
+      wait (stretch[WatchCluster] === 1'b1);
+      rise = $realtime - t0;
+      #(real'(4 * dividers[d]) * period);
+      droop[WatchCluster] = 1'b0;
+      t1 = $realtime;
+      wait (stretch[WatchCluster] === 1'b0);
+      check(rise <= 3.0 * period + 5.0 * src_period(SRC_PLL3) + 0.1, $sformatf(
+            "release at divider %0d: cluster flag rose %0.3f ns after the droop", dividers[d], rise));
+      $display("FIGURE droop_flag_rise_div%0d_ns %0.3f -", dividers[d], rise);
+      $display("FIGURE droop_release_div%0d_ns %0.3f -", dividers[d], $realtime - t1);
+      wait_level(WatchCore, 0, 1'b1, "release");
+      model_verdict($sformatf("short droops and release at divider %0d", dividers[d]));
+      model_check = 1'b0;
+    end
+    check(missed == 0, $sformatf("short droops: %0d not stretched on CL2", missed));
+  endtask
+
+  // THROTTLE, STOP, EN, HOLD AND STEP
+  task automatic test_droop_mix();
+    realtime period;
+    int      count;
+    compute_dividers(2, 3);
+    period = src_period(SRC_PLL0);
+    set_droop_cfg('1, 3, 8);
+    model_check = 1'b1;
+
+    // Throttle on all clusters with droops on half of them, dropped in the release
+    @(posedge sys_clk);
+    throttle <= 1'b1;
+    #(20.0 * period + 0.37);
+    droop = 8'h55;
+    #(30.0 * period);
+    droop = '0;
+    #(10.0 * period);
+    @(posedge sys_clk);
+    throttle <= 1'b0;
+    wait_level(WatchCore, 0, 1'b1, "throttle mix");
+
+    // A droop while the cluster's clocks are stopped, and a stop in the middle of a release
+    @(posedge sys_clk);
+    stop_req[D_CL0+WatchCluster] <= 1'b1;
+    stop_req[D_CL0_MEM+WatchCluster] <= 1'b1;
+    wait (clk_stopped[D_CL0+WatchCluster] === 1'b1 && clk_stopped[D_CL0_MEM+WatchCluster] === 1'b1);
+    #(0.41 * period);
+    droop[WatchCluster] = 1'b1;
+    #(0.5 * period);
+    droop[WatchCluster] = 1'b0;
+    #(10.0 * period);
+    @(posedge sys_clk);
+    stop_req[D_CL0+WatchCluster] <= 1'b0;
+    stop_req[D_CL0_MEM+WatchCluster] <= 1'b0;
+    wait_level(WatchCore, 4, 1'b0, "stop in a release");
+    @(posedge sys_clk);
+    stop_req[D_CL0+WatchCluster] <= 1'b1;
+    #(40.0 * period);
+    @(posedge sys_clk);
+    stop_req[D_CL0+WatchCluster] <= 1'b0;
+    wait_level(WatchCore, 0, 1'b1, "stop in a release");
+
+    // EN of CL2 cleared in a droop that stays high: the stretch releases and the rate comes back
+    droop[WatchCluster] = 1'b1;
+    #(30.0 * period);
+    set_droop_cfg(8'hFB, 3, 8);
+    wait_level(WatchCore, 0, 1'b1, "EN cleared");
+    wait_level(WatchMem, 0, 1'b1, "EN cleared");
+    clear_figures();
+    #(200.0 * period);
+    count = rises[WatchCore];
+    check(count >= 99 && count <= 101 && stretch[WatchCluster] === 1'b0, $sformatf(
+          "EN cleared: CL2_CORE gave %0d of 100 edges with the droop high", count));
+    droop[WatchCluster] = 1'b0;
+
+    // HOLD and STEP written in the middle of a stretch
+    set_droop_cfg('1, 3, 8);
+    droop = '1;
+    #(12.0 * period);
+    @(posedge sys_clk);
+    droop_cfg.hold <= DROOP_HOLD_W'(10);
+    #(12.0 * period);
+    droop = '0;
+    wait_level(WatchCore, 5, 1'b0, "STEP written");
+    @(posedge sys_clk);
+    droop_cfg.step <= DROOP_STEP_W'(11);
+    wait_level(WatchCore, 0, 1'b1, "STEP written");
+    model_verdict("droop with throttle, stop, EN, HOLD and STEP");
+    model_check = 1'b0;
+    set_droop_cfg('1, 3, 8);
+  endtask
+
+  // DROOP IN A PAIR MOVE
+  // Every COMPUTE clock at divide 1 moves between a 400 MHz and a 450 MHz PLL while droops land at
+  // every point of the switch. No clock may stay low longer than four periods of the slower PLL,
+  // and the model, which sees the slice's hush, must agree on every edge.
+  task automatic test_droop_switch();
+    realtime slow;
+    realtime offset;
+    realtime worst;
+    int      cases;
+    int      over;
+    pll_half[0] = 1.25;
+    pll_half[1] = 1.111;
+    slow        = 2.5;
+    pll_half[3] = 1.111;
+    write_cfg(C_SYS, SRC_PLL3, 1);
+    wait_idle(C_SYS, 2000.0, "droop switch setup");
+    compute_dividers(1, 1);
+    set_droop_cfg('1, 2, 8);
+    model_check = 1'b1;
+    worst = 0.0;
+    cases = 0;
+    over  = 0;
+    for (int step = 0; step < 48; step++) begin
+      offset = -12.0 + 1.13 * real'(step);
+      for (int c = C_CL0_CORE; c < C_NOC; c++) gap_longest[c] = 0.0;
+      @(posedge sys_clk);
+      gap_watch = 1'b1;
+      if (offset < 0.0) begin
+        droop = (step % 3 == 0) ? 8'hFF : 8'h0F;
+        #(-offset);
+        @(posedge sys_clk);
+        pll_sel <= ~pll_sel;
+      end else begin
+        pll_sel <= ~pll_sel;
+        #(offset + 0.05);
+        droop = (step % 3 == 0) ? 8'hFF : 8'hF0;
+      end
+      if (step % 2 == 1) begin
+        #(0.7);
+        droop = '0;
+      end
+      #(60.0);
+      droop = '0;
+      for (int c = C_CL0_CORE; c < C_NOC; c++) wait_idle(c, 2000.0, "droop switch");
+      #(20.0);
+      gap_watch = 1'b0;
+      for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+        if (gap_longest[c] > worst) worst = gap_longest[c];
+        if (gap_longest[c] > 4.0 * slow + 0.01) over++;
+      end
+      cases++;
+      wait_level(WatchCore, 0, 1'b0, "droop switch");
+    end
+    check(over == 0 && cases == 48, $sformatf(
+          "droop in a pair move: %0d clock gaps over 4 slow periods in %0d moves, longest %0.3f ns",
+          over, cases, worst));
+    $display("FIGURE droop_switch_gap_ns %0.3f %0.3f", worst, 4.0 * slow);
+    model_verdict("droop in a pair move");
+    model_check = 1'b0;
+    pll_half[0] = 1.25;
+    pll_half[1] = 1.5;
+    pll_half[3] = 2.0;
+    #(200.0);
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -1256,6 +1709,17 @@ module shp_clkgen_tb;
     park             = '0;
     pll_sel          = 1'b0;
     throttle         = 1'b0;
+    droop            = '0;
+    droop_cfg        = '{en: '0, hold: DROOP_HOLD_RESET, step: DROOP_STEP_RESET};
+    model_check      = 1'b0;
+    model_record     = 1'b0;
+    model_errors_seen = 0;
+    stretch_errors   = 0;
+    gap_watch        = 1'b0;
+    foreach (flag_held[n]) begin
+      flag_held[n] = 0;
+      flag_last[n] = 1'b0;
+    end
     stop_req         = '1;
     stop_arm         = '0;
     qacceptn         = '1;
@@ -1335,6 +1799,15 @@ module shp_clkgen_tb;
     test_live_abandon();
     announce("throttle_applied");
     test_throttle_applied();
+    announce("droop_attack");
+    test_droop_attack();
+    announce("droop_release");
+    test_droop_release();
+    announce("droop_mix");
+    test_droop_mix();
+    announce("droop_switch");
+    test_droop_switch();
+    check(stretch_errors == 0, $sformatf("%0d cluster stretching flag errors", stretch_errors));
 
     check(pulse_violations == 0, $sformatf("%0d pulse-width violations", pulse_violations));
     report("clkgen");
@@ -1343,7 +1816,7 @@ module shp_clkgen_tb;
 
   // WATCHDOG
   initial begin
-    #400us;
+    #900us;
     $error("watchdog: the test did not finish");
     $display("TEST FAILED clkgen (watchdog)");
     $finish;
