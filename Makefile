@@ -263,6 +263,7 @@ gate: $(GATE_NETLIST)
 # a job past either limit fails, as does one without a PASS. The longest
 # jobs come first, so that the last slots do not wait on one of them.
 FORMAL_JOBS := progress/pd_progress.sby:stage2 clk/clk_pulse.sby:cover clk/clk_pulse.sby:prove \
+               clk/clk_pulse.sby:stretch clk/clk_pulse.sby:switch \
                progress/pd_progress.sby:facts progress/pd_progress.sby:stage1 \
                progress/pd_progress.sby:stage3 progress/pd_progress.sby:stage4 \
                progress/pd_progress.sby:stage5 progress/pd_progress.sby:ramp progress/pd_progress.sby:cover \

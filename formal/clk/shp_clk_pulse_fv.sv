@@ -1,11 +1,12 @@
-// Formal harness of one two-source slice whose source clocks may stop and resume.
+// Formal harness of one two-source COMPUTE slice whose source clocks may stop and resume.
 module shp_clk_pulse_fv
   import shp_pkg::*;
 #(
   parameter int unsigned HalfA      = 2,  // shortest level of source 0 (RO leg), in steps
   parameter int unsigned HalfB      = 3,  // shortest level of source 1 (REF leg), in steps
   parameter int unsigned HalfS      = 1,  // shortest level of the sequencer clock, in steps
-  parameter int unsigned ResetSteps = 2
+  parameter int unsigned ResetSteps = 2,
+  parameter int unsigned WaitW      = 2   // the hold waits 3 sequencer cycles for an acknowledge
 ) (
   input logic       gclk,      // only clocks the monitor, which is moved onto the global clock
   input logic       clk_a,
@@ -16,7 +17,12 @@ module shp_clk_pulse_fv
   input logic       tag_sel,
   input logic [1:0] fail_sel,
   input logic       stop_req,
-  input logic       throttle
+  input logic       throttle,
+  input logic       droop,     // asynchronous, free at every step
+  input logic       urgent,
+  input logic       en_sel,
+  input logic [1:0] hold_sel,
+  input logic [1:0] step_sel
 );
 
   localparam int unsigned NumSrc = 2;
@@ -60,6 +66,10 @@ module shp_clk_pulse_fv
   logic [ DIV_W-1:0] div_q;
   logic              tag_q;
   logic [NumSrc-1:0] fail_q;
+  logic              urgent_q;
+  logic              en_q;
+  logic [       7:0] hold_q;
+  logic [       7:0] step_q;
 
   shp_rst_sync u_sys_rst (
     .clk_i (clk_s),
@@ -69,15 +79,23 @@ module shp_clk_pulse_fv
 
   always_ff @(posedge clk_s or negedge sys_rst_n) begin
     if (!sys_rst_n) begin
-      tgt_q  <= 2'b01;
-      div_q  <= DIV_W'(1);
-      tag_q  <= 1'b0;
-      fail_q <= '0;
+      tgt_q    <= 2'b01;
+      div_q    <= DIV_W'(1);
+      tag_q    <= 1'b0;
+      fail_q   <= '0;
+      urgent_q <= 1'b0;
+      en_q     <= 1'b0;
+      hold_q   <= DROOP_HOLD_RESET;
+      step_q   <= DROOP_STEP_RESET;
     end else begin
-      tgt_q  <= tgt_sel ? 2'b10 : 2'b01;
-      div_q  <= (div_sel == 2'd0) ? DIV_W'(1) : DIV_W'(div_sel);
-      tag_q  <= tag_sel;
-      fail_q <= fail_sel;
+      tgt_q    <= tgt_sel ? 2'b10 : 2'b01;
+      div_q    <= (div_sel == 2'd0) ? DIV_W'(1) : DIV_W'(div_sel);
+      tag_q    <= tag_sel;
+      fail_q   <= fail_sel;
+      urgent_q <= urgent;
+      en_q     <= en_sel;
+      hold_q   <= {6'd0, hold_sel};
+      step_q   <= {6'd2, step_sel};
     end
   end
 
@@ -142,6 +160,27 @@ module shp_clk_pulse_fv
     .second_o (ro_timer[2])
   );
 
+  logic [NumSrc-1:0] hold_tgt;
+  logic              hush;
+  logic              hush_ack;
+  logic              hold_busy;
+
+  shp_clk_switch_hold #(
+    .NumSrc (NumSrc),
+    .BootIdx(0),
+    .WaitW  (WaitW)
+  ) u_hold (
+    .clk_i   (clk_s),
+    .rst_ni  (sys_rst_n),
+    .tgt_i   (tgt_q),
+    .urgent_i(urgent_q),
+    .busy_i  (busy),
+    .tgt_o   (hold_tgt),
+    .hush_o  (hush),
+    .ack_i   (hush_ack),
+    .busy_o  (hold_busy)
+  );
+
   shp_clk_switch_ctl #(
     .NumSrc (NumSrc),
     .RefIdx (1),
@@ -149,7 +188,7 @@ module shp_clk_pulse_fv
   ) u_ctl (
     .clk_i      (clk_s),
     .rst_ni     (sys_rst_n),
-    .tgt_i      (tgt_q),
+    .tgt_i      (hold_tgt),
     .up_i       (up_sync),
     .on_i       (on_sync),
     .src_fail_i (fail_q),
@@ -180,6 +219,7 @@ module shp_clk_pulse_fv
   logic [DIV_W-1:0] div_run;
   logic             tag_run;
   logic             gated;
+  logic             stretch;
 
   shp_rst_sync u_mux_rst (
     .clk_i (mux_clk),
@@ -191,21 +231,117 @@ module shp_clk_pulse_fv
     .Gateable (1'b1),
     .Throttled(1'b1)
   ) u_div (
-    .clk_i     (mux_clk),
-    .rst_ni    (mux_rst_n),
-    .div_i     (div_q),
-    .div_tag_i (tag_q),
-    .div_o     (div_run),
-    .div_tag_o (tag_run),
-    .stop_req_i(stop_req),
-    .stop_arm_i(1'b0),
-    .qacceptn_i(1'b1),
-    .throttle_i(throttle),
-    .gated_o   (gated),
-    .clk_o     (out_clk)
+    .clk_i       (mux_clk),
+    .rst_ni      (mux_rst_n),
+    .div_i       (div_q),
+    .div_tag_i   (tag_q),
+    .div_o       (div_run),
+    .div_tag_o   (tag_run),
+    .stop_req_i  (stop_req),
+    .stop_arm_i  (1'b0),
+    .qacceptn_i  (1'b1),
+    .throttle_i  (throttle),
+    .droop_i     (droop),
+    .droop_en_i  (en_q),
+    .droop_hold_i(hold_q),
+    .droop_step_i(step_q),
+    .hush_i      (hush),
+    .hush_ack_o  (hush_ack),
+    .stretch_o   (stretch),
+    .gated_o     (gated),
+    .rst_safe_o  (),
+    .clk_o       (out_clk)
   );
 
+  // EDGE RECORD
+  // The harness keeps its own record of the divider's decisions on the undivided clock: whether
+  // the last decided edge was removed, whether none was decided since a stop, the level before
+  // the last edge, and how many edges the present level still has to run, counted down from the
+  // length it was entered with.
+  logic             decide;
+  logic             remove;
+  logic             throttle_seen;
+  logic             attack;
+  logic             quiet;
+  logic [      2:0] level;
+  logic [      2:0] arm_level;
+  logic             removed_q;
+  logic             restarted_q;
+  logic [      2:0] level_prev_q;
+  logic             attack_prev_q;
+  logic [      7:0] left_q;
+  logic             early_q;  // the level changed with edges still to run
+
+  assign decide        = u_div.rise_next;
+  assign remove        = u_div.swallow;
+  assign throttle_seen = u_div.throttle;
+  assign attack        = u_div.g_throttle.u_stretch.attack;
+  assign quiet         = u_div.g_throttle.u_stretch.quiet_q;
+  assign level         = u_div.g_throttle.u_stretch.level_q;
+  assign arm_level     = (level != '0 && u_div.g_throttle.u_stretch.count_q == '0) ? level - 1'b1
+                       : level;
+
+  always_ff @(posedge mux_clk or negedge mux_rst_n) begin
+    if (!mux_rst_n) begin
+      removed_q     <= 1'b0;
+      restarted_q   <= 1'b0;
+      level_prev_q  <= '0;
+      attack_prev_q <= 1'b0;
+      left_q        <= '0;
+      early_q       <= 1'b0;
+    end else begin
+      if (u_div.stop) begin
+        removed_q   <= 1'b0;
+        restarted_q <= 1'b1;
+      end else if (decide) begin
+        removed_q   <= remove;
+        restarted_q <= 1'b0;
+      end
+      level_prev_q  <= level;
+      attack_prev_q <= attack;
+      early_q       <= left_q > {7'd0, decide};
+      if (u_div.g_throttle.u_stretch.level_d != level || attack) begin
+        left_q <= u_div.g_throttle.u_stretch.count_d;
+      end else if (decide && left_q != '0) begin
+        left_q <= left_q - 1'b1;
+      end
+    end
+  end
+
+  // SWITCH RECORD
+  // A switch opens a window when the sequencer starts it, and the window closes at the first
+  // edge that passes once the switch has ended, that is with the new leg up and no other on. A
+  // switch that starts without the hold's hush acknowledged (a failover target, or one passed
+  // after the hold's timeout) is marked, because the hold then has not waited for the divider.
+  logic sw_q;
+  logic sw_ack_q;
+  logic forced_q;
+  logic armed;
+
+  assign armed = u_div.g_throttle.u_stretch.throttle_armed_q
+               || u_div.g_throttle.u_stretch.droop_armed_q
+               || u_div.g_throttle.u_stretch.level_armed_q;
+
+  always_ff @(posedge clk_s or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      sw_q     <= 1'b0;
+      forced_q <= 1'b0;
+    end else if (u_ctl.start_switch || u_ctl.abort) begin
+      sw_q     <= !sw_q;
+      forced_q <= !u_hold.hushed;
+    end
+  end
+
+  always_ff @(posedge mux_clk or negedge mux_rst_n) begin
+    if (!mux_rst_n) begin
+      sw_ack_q <= 1'b0;
+    end else if (decide && !remove && !u_ctl.switching_q) begin
+      sw_ack_q <= sw_q;
+    end
+  end
+
   // PROPERTIES
+`ifdef PULSE
   // No level of the mux output or of the divided and gated output is shorter than the shorter
   // half period of the two sources.
   always_comb begin
@@ -214,6 +350,53 @@ module shp_clk_pulse_fv
       OutPulseWidth_A : assert (out_clk == last[4] || age[4] >= CntW'(MinHalf));
     end
   end
+`endif
+
+`ifdef STRETCH
+  // The divider's own rules for removed edges and release levels
+  always_comb begin
+    if (rst_n && mux_rst_n) begin
+      NoTwoRemoved_A : assert (!(decide && remove && removed_q));
+      FirstAfterStopPasses_A : assert (!(decide && remove && restarted_q));
+      RemoveOnlyStretched_A :
+      assert (!(decide && remove && !throttle_seen && !attack && arm_level == '0));
+      DeepestRemoves_A :
+      assert (!(decide && !remove && (throttle_seen || attack) && !quiet && !removed_q
+                && !restarted_q));
+      NoRemovalQuiet_A : assert (!(decide && remove && quiet));
+      AttackDeepest_A : assert (!(attack_prev_q && level != 3'd7));
+      LighterByOne_A : assert (!(level < level_prev_q && level != level_prev_q - 1'b1));
+      LighterAfterStep_A : assert (!(level < level_prev_q && early_q));
+      // The record's count and the divider's agree while a level runs. This holds by itself and
+      // lets the solver prove the one above.
+      LeftMatchesCount_A :
+      assert (!(level != '0 && left_q != u_div.g_throttle.u_stretch.count_q));
+    end
+  end
+`endif
+
+`ifdef SWITCH
+  // No edge is removed from the start of a switch until an edge has passed on the new source
+  always_comb begin
+    if (rst_n && mux_rst_n) begin
+      NoRemovalInSwitch_A : assert (!(decide && remove && sw_q != sw_ack_q && !forced_q));
+      // The divider arms nothing for the whole window, except after a stop, which lets the next
+      // edge pass anyway. It arms nothing while the hold reads its hush acknowledged, and it then
+      // sees the hush all along the handshake, which holds as long as the switch runs. These hold
+      // by themselves and let the solver prove the one above.
+      QuietInSwitch_A : assert (!(sw_q != sw_ack_q && !forced_q && !quiet && !restarted_q));
+      QuietWhenHushed_A : assert (!(u_hold.hushed && !quiet));
+      HushSeenWhenHushed_A :
+      assert (!(u_hold.hushed && !(u_div.g_throttle.u_stretch.u_hush_sync.meta_q
+                                   && u_div.g_throttle.u_stretch.hush
+                                   && u_div.g_throttle.u_stretch.ack_q
+                                   && u_hold.u_ack_sync.meta_q)));
+      NothingArmedQuiet_A : assert (!((quiet || restarted_q) && armed));
+      HushedWhileSwitching_A :
+      assert (!(sw_q != sw_ack_q && !forced_q && u_ctl.switching_q && !u_hold.hushed));
+    end
+  end
+`endif
 
   // COVERS
   // The depth must reach a completed switch to REF and a divided output.
@@ -222,10 +405,13 @@ module shp_clk_pulse_fv
       SwitchedToRef_C : cover (req == 2'b10 && up_sync == 2'b10 && !busy && out_clk);
       KilledLeg_C : cover (kill != '0);
       DividedByThree_C : cover (div_run == DIV_W'(3) && out_clk);
+      DroopRemoves_C : cover (decide && remove && attack && !throttle_seen);
+      LighterLevelRemoves_C : cover (decide && remove && level == 3'd6 && !attack);
+      RegularSwitchUnderDroop_C : cover (sw_q != sw_ack_q && !forced_q && attack && out_clk);
     end
   end
 
   logic unused;
-  assign unused = busy ^ gated ^ (|div_run) ^ tag_run;
+  assign unused = busy ^ gated ^ (|div_run) ^ tag_run ^ stretch ^ hold_busy;
 
 endmodule
