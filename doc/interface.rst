@@ -3906,7 +3906,8 @@ Each generated clock has its own slice, built from three stages in a row:
 
 - a glitch-free mux over the six sources,
 - an integer divider from 1 to 64,
-- a clock gate for the clock-stop handshake and the thermal throttle.
+- a clock gate for the clock-stop handshake, the thermal throttle and, on
+  the 16 COMPUTE slices, droop stretching.
 
 The mux output is called the slice's undivided clock. The divider, the gate
 and every handshake of the gate run on it. The choice of source and divider
@@ -3948,6 +3949,9 @@ Ports
    * - ``throttle_i``
      - ``sys_clk``
      - thermal throttle of the COMPUTE slices
+   * - ``droop_i``, ``droop_cfg_i``, ``stretch_o``
+     - async, ``sys_clk``, ``sys_clk``
+     - droop stretching of the COMPUTE slices (see `Droop stretching`_)
    * - ``clk_stop_req_i``, ``clk_stop_arm_i``
      - ``sys_clk``
      - per-domain stop request and quiesce arm from shp_pd_ctl
@@ -3983,14 +3987,15 @@ Clocks and resets
    * - mux leg of source *s* (request synchronizer, leg status)
      - source *s*
      - ``aon_rst_ni`` through one ``shp_rst_sync`` per source
-   * - divider, gate enable, stop and throttle synchronizers
+   * - divider, gate enable, stop and throttle synchronizers, droop catcher
+       and stretch state
      - the slice's undivided clock
      - ``aon_rst_ni`` through the slice's own ``shp_rst_sync``
    * - dead-source timers
      - ``ref_clk_i``, and ``ro_div_clk_o`` for the REF leg
      - ``aon_rst_ni`` through ``shp_rst_sync``
-   * - sequencer of slices 1 to 39, per-slice source and divider settings,
-       the target of SYS
+   * - sequencer of slices 1 to 39 and the switch hold of slices 1 to 16,
+       per-slice source and divider settings, the target of SYS
      - ``sys_clk_i``
      - ``aon_rst_ni`` through ``shp_rst_sync`` in ``sys_clk_i``
    * - SYS sequencer clock control and its reference watch
@@ -4127,7 +4132,9 @@ at most four new-source periods plus one divided period.
 
 A new target (a CLK_CFG write, a park, a failover or a change of
 ``compute_pll_sel_i``) is kept as the target and applied as follows. In
-every case the target leg must read off or be cleared.
+every case the target leg must read off or be cleared. On a COMPUTE slice
+the target first waits in the switch hold until the divider has stopped
+removing edges (see `Switch window`_).
 
 - With no switch in flight, it is requested once no dropped leg is still
   on and the requested leg is up or its source reads stopped.
@@ -4587,6 +4594,222 @@ both simulators, whose random release times differ.
      -
      - 3
 
+Droop stretching
+----------------
+
+The rules are those of `Droop-triggered clock stretching (shp_droop)`_.
+This section states how the COMPUTE slices implement them and what the
+implementation adds. Each COMPUTE divider holds a stretch block
+(``shp_clk_stretch``) on its undivided clock, and each COMPUTE slice holds
+a switch hold (``shp_clk_switch_hold``) on ``sys_clk`` between the priority
+table and its sequencer. The other 24 slices have neither, and their
+``droop_i``, ``droop_cfg_i`` bits and flags are unused or 0.
+
+.. list-table:: Droop ports of shp_clkgen
+   :header-rows: 1
+
+   * - port
+     - clock
+     - meaning
+   * - ``droop_i``
+     - async
+     - detector output of cluster n, to CLn_CORE (slice 1 + n) and CLn_MEM
+       (slice 9 + n)
+   * - ``droop_cfg_i``
+     - ``sys_clk``, static
+     - ``EN`` per cluster, ``HOLD`` and ``STEP`` (``droop_slice_cfg_t``)
+   * - ``stretch_o``
+     - ``sys_clk``
+     - per cluster, OR of the two slices' synchronized stretching flags
+
+Decision
+~~~~~~~~
+
+As for the throttle, the removal of each divided rising edge is decided in
+the undivided cycle before it and written into the falling-edge gate
+enable. The stretch block keeps on the rising edge a count of the edges
+passed since the last removal (0 to 7), the release level and the number of
+divided edges still to run at that level. From them it registers, for the
+next edge, three armed flags: one for the throttle and one for the caught
+droop, both set when the last decided edge passed, and one for the release
+level k, set when at least 8 - k edges have passed. An edge is removed when
+
+``(throttle & throttle armed) | (caught droop & droop armed) | level armed``
+
+where the caught droop is the catcher's synchronizer output and the droop
+flag is armed only while ``EN`` is set. Every term is a flop, so the
+throttle's AND of two flops becomes one AND-OR gate of six, and the half
+period from the rising edge to the gate enable grows by one gate at most.
+The pass count, the level and every comparison sit before the armed flags,
+on the full undivided period.
+
+The deepest level therefore acts in the first cycle in which the caught
+droop is seen. The level register follows one edge later with level 7 and
+keeps the pattern once the droop has gone. Level k removes the edge after
+8 - k passes, so the deepest level and the throttle remove every other
+edge and a removed edge is always followed by a pass.
+
+Latencies
+~~~~~~~~~
+
+Counted in rising edges of the slice's undivided clock, E1 being the first
+after ``droop_i`` rises and F1 the first after it falls. Where the first
+synchronizer flop misses the change, every figure is one edge later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - edge
+   * - catcher output seen
+     - E2
+   * - first divided rising edge decided at level 7
+     - the first at or after E3
+   * - stretching flag of the slice (level not 0)
+     - E3, and 2 to 3 ``sys_clk`` edges later on ``stretch_o``
+   * - catcher output falls, droop longer than 3 undivided periods
+     - F3
+   * - catcher output falls, droop shorter than an undivided period
+     - E6 (seen for 4 edges)
+   * - ``EN``, ``HOLD`` or ``STEP`` change in force, counted from the
+       first edge after the change
+     - the fourth, so edges from the fifth on use it
+   * - hush seen, acknowledge raised
+     - the second and third edges after the hush rises
+
+Every divided rising edge from E3 on is decided under level 7. Two edges in
+a row can therefore pass only when the second rises by E2, that is within 2
+undivided periods of ``droop_i`` rising (3 when the synchronizer resolves
+late), which meets the D + 2 bound at every divider.
+
+Release count
+~~~~~~~~~~~~~
+
+While the caught droop is seen with ``EN`` set, the level is 7 and the
+count is ``HOLD``. Each decided edge after that lowers the count by one,
+and the edge that takes it to 0 is the last of the level. The next level
+then starts with ``STEP`` edges. A ``STEP`` below 8 acts as 8. The edge
+decided in the cycle in which the caught droop falls is the first of
+``HOLD``. With a ``HOLD`` of 0 the edges after the droop already run at
+level 6, and that level keeps its full ``STEP``. A stop decides no edge, so
+the count holds through it.
+
+A new ``HOLD`` or ``STEP`` is loaded at the next level change. The running
+level ends after the count it started with, which is one of the two
+outcomes the droop section allows.
+
+Switch window
+~~~~~~~~~~~~~
+
+A removal beside a switch would add a source period to the switch gap, and
+the hush is what keeps it out. On a COMPUTE slice every new target of the
+priority table waits in the switch hold:
+
+#. The hold raises ``hush`` to the divider. The divider synchronizes it,
+   from then on arms no removal, and one edge later raises its acknowledge,
+   so every edge decided after the acknowledge rises passes.
+#. The acknowledge returns through two ``sys_clk`` flops, and the hold then
+   passes the target to the sequencer, which starts the switch as before.
+#. The hush stays up while a target waits or the sequencer is busy. It
+   drops once both are idle, which needs the new leg up, and the
+   acknowledge has been seen.
+#. The divider keeps arming nothing until an edge is decided with the hush
+   seen low, and that edge passes. The pattern restarts from that pass at
+   the level the slice holds, so under level 7 the edge after it is
+   removed.
+
+The handshake has four phases: the hush rises only with the acknowledge
+low and falls only with it high, so an acknowledge left from one switch is
+never taken for the next. The last edge of the old source and the first
+edge of the new source therefore always pass, which is stronger than the
+droop section asks. It costs one round trip before the switch, about 3
+periods of the old source and 4 to 5 ``sys_clk`` cycles, and ``busy`` and
+the monitor mask cover it.
+
+Two cases go out without the acknowledge, and the divider then stops
+removing only once it sees the hush, as the droop section allows:
+
+- A failover target is passed in the cycle it arrives, as before, because
+  its old source may have stopped.
+- A target that has waited 255 ``sys_clk`` cycles goes out without the
+  acknowledge, because a divider whose source has stopped cannot answer.
+  The wait covers two round trips through the slowest legal source (3
+  periods of 64 ns and 3 cycles, 199 ns at 450 MHz, each), one for the
+  drop of the last hush and one for the rise of the new one, where 255
+  cycles are 567 ns. A switch away from a stopped COMPUTE source without a
+  loss flag starts that much later. The hush itself still moves only with
+  its acknowledge, so a late acknowledge is never taken for a new one.
+
+The throttle obeys the same window, so a throttle that rises during a
+COMPUTE switch takes effect only after it.
+
+Reset
+~~~~~
+
+The stretch block is reset with the divider (``aon_rst_ni`` released in the
+undivided clock): level 0, count 0, ``EN`` 0, ``HOLD`` and ``STEP`` 16 (the
+register reset values), one pass counted, no hush. The catcher's clear
+starts at 1, so it empties on the edges it sees in reset. The switch hold
+is reset with the sequencer (``aon_rst_ni`` released in ``sys_clk``), with
+the boot target and no hush. A cold reset reaches the slices only through
+``droop_cfg_i``, whose ``EN`` clears, so they release with the reset
+``HOLD`` and ``STEP``. A warm reset does not reach them.
+
+Droop figures
+~~~~~~~~~~~~~
+
+The divider testbench (``dv/unit/clkdiv``) follows every divided edge with
+a model of the rules above and checks each decision against it, in both
+simulators. Its cases are: the attack at dividers 1, 2, 3, 16 and 64, at
+every undivided cycle of the divided period (at least three), from levels 0
+to 7; droops of 0.3 and 0.8 undivided periods at every cycle; the release
+at dividers 1 and 16 with ``HOLD`` 6 and ``STEP`` 8, ``HOLD`` 0 and ``STEP``
+13 and ``HOLD`` 1 and ``STEP`` 9; the throttle over a droop and its
+release; a droop during a stop and a stop in a release; ``EN`` cleared in a
+droop that stays high; droops with ``EN`` clear; ``HOLD`` and ``STEP``
+written in a stretch, ``STEP`` 3 included; and the hush at every cycle
+under the droop and under the throttle, with ``sys_clk`` faster and slower
+than the source. Every edge agreed with the model, and the bounds below
+were checked apart from it. The clock generator testbench runs the same
+model on all 16 COMPUTE clocks (attack at dividers 1, 2, 3 at every cycle
+and at 16 and 64 at four phases, short droops, a release, throttle, stop,
+``EN``, ``HOLD`` and ``STEP``) and moves the COMPUTE pair between a 400 MHz
+and a 450 MHz PLL at divide 1 with droops landing at 48 points from 12 ns
+before to 41 ns after ``compute_pll_sel_i`` changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - limit
+   * - latest start of two passed edges in a row after ``droop_i`` rose,
+       dividers 1, 2, 3, 16, 64 (undivided periods)
+     - 0.89, none, none, none, none
+     - D + 2
+   * - edges at each lighter level, dividers 1 and 16
+     - ``STEP`` at every level and release
+     - ``STEP``
+   * - edges at level 7 after ``droop_i`` fell, divider 1 (``HOLD`` 6, 0)
+     - 9, 3
+     - ``HOLD`` + 3
+   * - edges at level 7 after ``droop_i`` fell, divider 16 (``HOLD`` 6, 1)
+     - 6, 1
+     - ``HOLD`` + 1
+   * - longest low phase of a COMPUTE clock in a pair move under droop
+     - 7.43 ns (simulator), 7.30 ns (Verilator)
+     - 10 ns (4 periods at 400 MHz)
+   * - ``droop_i`` to ``stretch_o``, ``sys_clk`` at 250 MHz
+     - 11.7 ns
+     - none
+
+At the top level, with the droop ports tied to 0, the crit figures of the
+target list are those of the throttle above at every divider and OPP, and
+the COMPUTE raise takes 66, 74 and 66 cycles beyond regulator settle and
+PLL lock (OPP 2 to 6, 0 to 7, and divided by 3; limit 200), about 9 to 14
+cycles more than without the switch hold, with the longest cluster clock
+stop 2.5, 1.5 and 2.5 ns.
+
 Resets
 ------
 
@@ -4628,8 +4851,9 @@ is 1.
      - the running divider as echoed from the undivided clock
    * - ``busy``
      - the target differs from the requested leg, a switch is in flight, a
-       leg lingers, or the divider has not yet echoed the target's value
-       with the tag it was sent with
+       leg lingers, a COMPUTE target waits in the switch hold, or the
+       divider has not yet echoed the target's value with the tag it was
+       sent with
    * - ``failover``
      - the target comes from row 1 of the priority table
    * - ``parked``
@@ -4647,7 +4871,8 @@ Minimum pulse width
 
 No generated clock and no ``ro_div_clk_o`` carries a high or low phase
 shorter than half the period of the faster source involved, in any switch,
-divider change, stop, run, throttle or failover, and in a cold reset. The
+divider change, stop, run, throttle, droop stretch or failover, and in a
+cold reset. The
 only exceptions are the assertion of ``aon_rst_ni`` and a kill, which cuts
 only a high phase longer than the difference of the two timeouts (320 ns on
 the reference, 256 pre-divided RO cycles for REF, 64 for the REF leg of SYS
@@ -4694,6 +4919,9 @@ module.
    * - ``shp_sync_2ff``
      - two-flop synchronizer
      - every level crossing
+   * - ``shp_pulse_catch``
+     - asynchronous set, synchronizer and clear in the clock
+     - the droop catcher of each COMPUTE slice
    * - ``shp_cdc_handshake``
      - four-phase crossing with held data
      - target of SYS into its sequencer clock
@@ -4701,37 +4929,71 @@ module.
 Formal check
 ------------
 
-The harness in ``formal/clk`` builds one slice at two sources (RO leg and
-REF leg) from the unit's own modules: the sequencer, both timers, the mux
-and the divider with its gate, with the clock cell wrappers they use. The two source clocks and the sequencer
-clock are free inputs. A step is one tick of the global formal clock, and a
-monitor on that clock counts how many steps each signal has held its level.
-The assumptions are:
+The harness in ``formal/clk`` builds one COMPUTE slice at two sources (RO
+leg and REF leg) from the unit's own modules: the switch hold, the
+sequencer, both timers, the mux and the divider with its gate and stretch
+block, with the clock cell wrappers they use. The two source clocks and the
+sequencer clock are free inputs. A step is one tick of the global formal
+clock, and a monitor on that clock counts how many steps each signal has
+held its level. The assumptions are:
 
 - source 0 holds each level for at least 2 steps and source 1 for at least
   3, the sequencer clock for at least 1, and each may stay at one level for
   ever and resume later,
 - both sources are low while the reset is asserted (the first 2 steps),
-- the target, divider (1 to 3) and its tag, loss flags, stop and throttle
-  are free at every sequencer edge, so a loss flag may also come for a live
-  source, and the divider value and tag may change before an echo, which
-  covers any sequence of values the sequencer could send,
-- the timers are shortened to 1 and 2 timer cycles.
+- the target, divider (1 to 3) and its tag, loss flags, failover flag, stop,
+  throttle, ``EN``, ``HOLD`` (0 to 3) and ``STEP`` (8 to 11) are free at
+  every sequencer edge, so a loss flag may also come for a live source, and
+  the divider value and tag may change before an echo, which covers any
+  sequence of values the sequencer could send,
+- ``droop_i`` is free at every step,
+- the timers are shortened to 1 and 2 timer cycles and the switch hold's
+  timeout to 3 sequencer cycles.
 
-The assertions are that every level of the mux output and of the divided and
-gated output lasts at least 2 steps, the shorter of the two source half
-periods.
+The assertions run in three tasks:
 
-Both assertions are proved unbounded by PDR. The monitor's level ages
-saturate at 3, which keeps every comparison exact (no threshold exceeds 3)
-and is what lets the proof converge. A bounded check to 60 steps and the
-cover runs to 72 steps remain: a divide by 3 is reached by step 43, a kill
-by step 44 and a completed switch to REF by step 54. Loss flags no longer act on the sequencer, so the free loss flags
-add no case. Each assertion fails when its
-threshold is raised to 3 steps, so neither holds vacuously. The same
-property runs in the simulator as concurrent assertions on every generated
-clock and every undivided clock of the unit testbench, and on the output of
-the divider testbench.
+- ``prove``: every level of the mux output and of the divided and gated
+  output lasts at least 2 steps, the shorter of the two source half
+  periods.
+- ``stretch``: never two removed edges in a row; the first edge decided
+  after a stop passes; no edge is removed unless the throttle or the caught
+  droop with ``EN`` is seen or the release level is not 0; under the
+  throttle or the caught droop, an edge decided after a passed one is
+  removed unless the hush is in force; nothing is removed while it is; the
+  attack sets level 7; and a level gets lighter only by one and only after
+  the edges it was entered with.
+- ``switch``: no edge is removed from the start of a switch until an edge
+  has passed after the switch ended, for every switch that the sequencer
+  starts with the hush acknowledged.
+
+The last two are stated on the harness's own record of the decided edges
+and of the switches. A few further assertions state intermediate facts
+(the record's count equals the divider's, and the divider sees the hush
+while the hold reads it acknowledged); they are true by themselves and let
+PDR close the proofs.
+
+All three proofs close unbounded by PDR (``make formal``): ``prove`` in
+69 s of CPU time, ``stretch`` in 6 s and ``switch`` in 23 s. The monitor's
+level ages saturate at 3, which keeps every comparison exact (no threshold
+exceeds 3) and is what lets the pulse-width proof converge. A bounded check
+of the pulse width to 60 steps and the cover run to 72 steps remain: a
+divide by 3, a removal under the caught droop and a switch window opened
+with the hush acknowledged under a droop are reached by step 43, a kill by
+step 44, a removal at level 6 by step 51 and a completed switch to REF by
+step 54. Loss flags no longer act on the sequencer, so the free loss flags
+add no case.
+
+None of the new properties holds vacuously. With a planted fault that lets
+the release level remove one edge early, the bounded run of the
+``stretch`` assertions fails ``FirstAfterStopPasses_A`` at step 43, and with
+one that lets the droop arm a removal under the hush, that of
+``NoRemovalInSwitch_A`` alone fails at step 43. The properties also run in
+the simulator as concurrent assertions: the pulse width on every generated
+clock and every undivided clock of the clock generator testbench and on
+the output of the divider testbench, the stretch rules in
+``shp_clk_stretch``, and the switch rule through the assertions of the
+stretch block and the switch hold and the clock generator testbench's
+check of every COMPUTE edge against its model across pair moves.
 
 Known limitations
 -----------------
@@ -4774,6 +5036,17 @@ Known limitations
   at 450 MHz, divide 2 and above at 100 MHz), because no pulse can be
   removed before the next divided rising edge. The throttle itself is
   applied within the target at every divider.
+- The removal into the slice gate enable is now one AND-OR gate of six
+  flops where the throttle alone had an AND of two. No timing run has been
+  made on this change; the gate is beside the divider's period-point logic,
+  which stays the longest part of the half-period path.
+- A failover target and a target that waited out the hold's timeout start
+  their switch before the divider has acknowledged the hush, so an edge of
+  the old source can still be removed then. Only the switches that the hold
+  passes with the hush acknowledged are free of removals from their start.
+- A throttle or droop that arrives during a COMPUTE switch removes nothing
+  until the first edge on the new source has passed, so the crit figures
+  hold only outside a switch.
 
 Clock monitor (shp_clkmon)
 ==========================
