@@ -859,8 +859,8 @@ offset name           access reset     fields
 0x044  PD_REQ_CLR     WO     -         [23:0] domains to power up
 0x048  PD_TARGET      RO     0x0       [23:0] accepted target, 1 is on (scheduler)
 0x04C  PD_ERR         mixed  0x0       [0] DEP W1C, [1] STATE W1C, [2] DENY W1C,
-                                       [3] TIMEOUT W1C, [4] CHAIN W1C, [9:8] SRC RO,
-                                       [20:16] DOMAIN RO
+                                       [3] TIMEOUT W1C, [4] CHAIN W1C, [5] TRIM W1C,
+                                       [9:8] SRC RO, [20:16] DOMAIN RO
 0x050  PD_DONE        W1C    0x0       [23:0] domain finished a power-up or power-down
 0x054  PD_FAULT       RO     0x0       [23:0] domain is in FAULT
 0x058  RUSH_LIMIT     RW     0x4       [2:0] domains ramping at once, 0 to 4 (above 4 refused)
@@ -879,8 +879,10 @@ offset name           access reset     fields
 PD_ERR keeps the last event, and every event writes both DOMAIN and SRC.
 There are three kinds:
 
-- A scheduler event (DEP, STATE, and any DENY or TIMEOUT the scheduler
-  reports) brings its own domain and source.
+- A scheduler event (DEP, STATE, TRIM, and any DENY or TIMEOUT the
+  scheduler reports) brings its own domain and source. TRIM is a power-up
+  that a trim fault ended in FAULT. Its DOMAIN is that domain and its SRC
+  the source of the accepted request that last changed its target bit.
 - A quiesce deny or a switch-ack timeout of a domain controller sets DENY or
   TIMEOUT. DOMAIN is that domain and SRC is the source of the accepted
   request that last changed its target bit (``pd_dom_src_i`` of the
@@ -1920,7 +1922,8 @@ together at the entry to RESET.
      - 1
      - 0
      - 1
-     - ``rst_released_i``: RESTORE if a save is valid, else NORMAL
+     - ``rst_released_i``: RESTORE if a save is valid, else NORMAL.
+       ``trim_fault_i`` with the reset still held: CLK_STOP (trim fault)
    * - RESTORE (6)
      - 1
      - 1
@@ -1985,7 +1988,7 @@ together at the entry to RESET.
      - 1
      - 0
      - 1
-     - one cycle: OFF
+     - one cycle: OFF, or FAULT at the end of a trim fault
    * - FAULT (14)
      - 0
      - 0
@@ -2111,13 +2114,77 @@ A domain in FAULT leaves it:
   acknowledges the fault, with ``done_evt_o``);
 - for TRICKLE when it gets a token with its target on. The scheduler grants
   a FAULT domain a token only after a new request that asks for it to be on
-  (a retry). The token is ignored in the first cycle of FAULT, in which the
-  scheduler still shows the token of the failed ramp.
+  (a retry). The token is ignored in the first cycle of a FAULT entered on a
+  switch timeout, in which the scheduler still shows the token of the failed
+  ramp.
 
 The switch acks are asynchronous pins. Each passes a ``shp_sync_2ff``, so
 the state changes at the second or third edge after the ack rises. A
 cancelled power-up takes the cancel path below even if its timer expires in
 the same cycle.
+
+Trim fault
+~~~~~~~~~~
+
+A power-up on a rail with a negative applied trim waits in RESET, with its
+reset held, until the rail is back at a trim of 0 or above (see Reset
+release on a trimmed rail in the AVS section). If the regulator does not
+answer, that wait would never end, and neither would the request that
+started it. ``trim_fault_i`` is 1 for one cycle when a trim step of a rail
+on which the domain has a clock ends in a regulator timeout and leaves the
+applied trim of that rail below 0. A controller in RESET with
+``soft_rst_hold_o`` 1 that sees ``trim_fault_i`` abandons the power-up and
+parks the domain in FAULT. A controller in RESET with the reset already
+released (the unwind of a cancelled power-down) and a controller in any
+other state ignore ``trim_fault_i``.
+
+The domain is still in reset and its Q-Channel is stopped, so there is no
+traffic to quiesce. The path uses the states of a cancelled power-up. With
+``trim_fault_i`` 1 in cycle t, and ``clk_stopped_i`` 1, the states and pins
+are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - State
+     - Pins that change at the entry
+   * - t+1
+     - CLK_STOP
+     - none, because ``clk_stop_req_o`` is already 1 from WTGOOD.
+       ``powering_up_o`` drops
+   * - t+2
+     - ISO_EN
+     - ``iso_en_o`` 1
+   * - t+3
+     - SAVE
+     - ``sram_pm_o`` SRAM_OFF (no save is made)
+   * - t+4
+     - POWEROFF
+     - main enable 0
+   * - t+5
+     - FAULT
+     - trickle enable 0, ``trim_evt_o`` 1 for one cycle
+
+CLK_STOP leaves at the first edge at which ``clk_stopped_i`` reads 1, as in
+the table, so a late clock report moves the later rows by the same number
+of cycles. ``soft_rst_hold_o``, ``clk_stop_req_o`` and ``q_stop_req_o`` stay
+1 on the whole path, ``clk_stop_arm_o`` stays 0, and no ``done_evt_o`` or
+``timeout_evt_o`` pulses. A valid save is dropped at the entry to FAULT, as
+after a switch timeout. The path ignores the target and hold-off, so a
+power-down request that arrives on the way finds the domain in FAULT and
+takes it to OFF in the next cycle, with ``done_evt_o``.
+
+The scheduler reports ``trim_evt_o`` as a PD_ERR event (Error events
+below), so firmware sees PD_ERR.TRIM with DOMAIN and SRC, the PD_ERR
+interrupt cause, PD_STAT reading FAULT and the domain's PD_FAULT bit.
+PD_DONE is not set.
+
+FAULT is then left as after a switch timeout. A power-down request
+acknowledges it to OFF, and a new request that asks for the domain on
+retries from TRICKLE with a new token. A request accepted while the domain
+is on the way to FAULT that names it on counts as such a retry. The
+descendants of the domain are held off while it is in FAULT.
 
 Deny
 ~~~~
@@ -2209,8 +2276,11 @@ Events
      - ``q_denied_i`` in QUIESCE, or a rise of ``p_denied_i`` in its P step
        (PD_ERR.deny)
    * - ``timeout_evt_o``
-     - entry to FAULT, including a FAULT that fails again while it waits for
-       open chains (PD_ERR.timeout)
+     - entry to FAULT on a switch-ack timeout, including a FAULT that fails
+       again while it waits for open chains (PD_ERR.timeout)
+   * - ``trim_evt_o``
+     - entry to FAULT at the end of a trim fault, to the scheduler
+       (PD_ERR.TRIM)
 
 Scheduler
 ---------
@@ -2312,12 +2382,19 @@ Error events
    * - request fails the state match, is refused during a hot shutdown, or
        is a firmware request refused while the mode FSM is busy
      - ``state`` 1, ``src`` of the request, ``domain`` 31
+   * - a domain controller pulses ``trim_evt_i`` (trim fault)
+     - ``trim`` 1, ``src`` the domain's ``dom_src_o``, ``domain`` that
+       domain
    * - a domain with its target on becomes held off
      - ``dep`` 1, ``src`` of the last accepted request, ``domain`` the held
        domain
 
-A request error is reported at t+3. Held-off reports wait for a cycle
-without a request error and leave lowest index first. ``deny`` and
+A request error is reported at t+3. A ``trim_evt_i`` pulse is kept until it
+is reported. Trim reports take the first cycle without a request error,
+lowest index first, so a lone trim fault in cycle c (the first FAULT cycle)
+shows on ``err_evt_o`` in cycle c+2. Its ``src`` is ``dom_src_o`` of the
+domain in the cycle before. Held-off reports wait for a cycle without a
+request error or a trim report and leave lowest index first. ``deny`` and
 ``timeout`` are 0 here: they come from the domain controllers.
 
 Dependency order
@@ -2382,7 +2459,8 @@ ancestor leaves FAULT, on a retry, hold-off drops and the domain starts
 again on its own if its target is still on.
 
 Hold-off rises one cycle after the parent enters FAULT, so the held-off
-report always follows the parent's timeout event. After a parent faults
+report always follows the parent's timeout event, and the parent's trim
+report as well, because trim reports go first. After a parent faults
 while a child with its target on waits for it, PD_ERR reads DEP and TIMEOUT
 with DOMAIN the held child and SRC the source of the last accepted request.
 PD_STAT of the child reads OFF with TARGET 1, and its PD_DONE bit is set
@@ -2711,6 +2789,10 @@ step of a cluster. The top sets it for domains 0 to 7.
      - in
      - applied AVS trim of a rail of the domain below 0 (see Reset release
        on a trimmed rail)
+   * - ``trim_fault_i``
+     - in
+     - one cycle, a trim step of a rail of the domain ended in a regulator
+       timeout with the applied trim below 0 (see Trim fault)
    * - ``p_done_i``, ``p_denied_i``
      - in
      - shp_lpi P-Channel of the cluster, levels
@@ -2734,6 +2816,9 @@ step of a cluster. The top sets it for domains 0 to 7.
    * - ``done_evt_o``, ``deny_evt_o``, ``timeout_evt_o``
      - out
      - one-cycle events to shp_regs
+   * - ``trim_evt_o``
+     - out
+     - one-cycle event to shp_pd_sched
 
 shp_pd_sched
 ~~~~~~~~~~~~
@@ -2765,7 +2850,7 @@ only the low ``NumDomains`` bits of a request mask are used.
    * - ``rush_limit_i``
      - in
      - RUSH_LIMIT
-   * - ``state_i``, ``token_hold_i``
+   * - ``state_i``, ``token_hold_i``, ``trim_evt_i``
      - in
      - from the domain controllers
    * - ``target_o``, ``token_o``, ``children_off_o``, ``parents_normal_o``,
@@ -5683,10 +5768,11 @@ down decision. A stop ends the loop until firmware writes AVS_CTRL.
    * - ``failover`` of any slice whose clock is on the rail
      - freeze
      - every such flag is cleared by firmware
-   * - a domain with a clock on the rail leaves OFF (power-up start)
+   * - a domain with a clock on the rail leaves OFF or FAULT for a state
+       other than these two (power-up start)
      - negative part cleared once, then hold
      - the domain is NORMAL and, where it has a monitor, a sample holding
-       that monitor's answer has ended
+       that monitor's answer has ended, or it is OFF or FAULT again
    * - regulator timeout during a trim step
      - stop, ``AVS_ERR.VREG_TIMEOUT``
      - an AVS_CTRL write of the rail
@@ -5697,8 +5783,10 @@ down decision. A stop ends the loop until firmware writes AVS_CTRL.
 Clearing the negative part means the wanted trim becomes max(trim, 0). The
 domains with a clock on the rail are those of the clock table's rail column
 (CL0 to CL7 and CL0_MEM to CL7_MEM on COMPUTE, NOC, MEMCTL, L2 and DMA on
-NOC). The power-up clear applies to domains without a monitor too, and a
-domain whose power-up is cancelled ends its hold when it is OFF again.
+NOC). The power-up clear applies to domains without a monitor too. A
+domain whose power-up is cancelled ends its hold when it is OFF again, and
+one whose power-up fails ends it in FAULT. A retry from FAULT is a new
+power-up start.
 
 Applying a trim
 ---------------
@@ -5759,6 +5847,31 @@ of a cancelled power-down) keeps it released and only waits. The
 clearing step that makes it 0 is issued when the power-up starts, so it
 overlaps the switch ramp and the power-good count. With AVS disabled the
 applied trim is 0 and every power-up figure is unchanged.
+
+A regulator that never answers would hold such a power-up in PD_RESET for
+ever, so a trim step that times out ends it. ``trim_fault_i`` of a domain
+controller is 1 in the cycle in which a trim step of a rail on which the
+domain has a clock ends in a regulator timeout (``step_end`` and
+``timeout`` of ``trim_rsp``) and the applied trim of that rail, which the
+timed-out step has just set to the lower of its old and new values, is below
+0. A controller in PD_RESET that still holds its reset then parks the domain
+in FAULT with PD_ERR.TRIM (Trim fault in the power section).
+
+- While a domain waits in PD_RESET its power-up hold keeps the wanted trim at
+  0 or above, so the rail controller keeps stepping the rail. The wait ends
+  when a step (a trim step or the regulator step of a transition) brings
+  the applied trim to 0 or above, or when a trim step times out.
+- At the step end that faults the domain its hold is still on, so the
+  wanted trim becomes max(applied, 0) (see the implementation rules) and
+  one more clearing step runs after it. The hold ends when the domain
+  enters FAULT.
+- A retry from FAULT starts a new clearing step and a new hold, as a
+  power-up from OFF does.
+
+shp_avs drives both signals (``trim_hold_o`` and ``trim_fault_o``, one bit
+per domain) straight from the ``trim_rsp`` flops of the rail controllers,
+without a register of its own, so they follow the applied trim in the same
+cycle.
 
 Errors and status
 -----------------
@@ -5857,7 +5970,8 @@ them as follows.
 - A trim step that times out while the loop is frozen or held sets the wanted
   trim to max(applied, 0) instead of the applied trim. Otherwise a timed-out
   down step that was running when a power-up started would leave the applied
-  trim below 0 and hold the domain in PD_RESET until firmware writes AVS_CTRL.
+  trim below 0 with no step to raise it, and the domain would wait in
+  PD_RESET for a step that never comes.
 - ``failover`` passes one register before it freezes the loop.
 - AVS_STAT.LIVE is recorded when a sample starts, also for a sample that
   gets no answer.
@@ -5903,12 +6017,18 @@ Ports
    * - ``trim_rsp_i``
      - in
      - ``trim_rsp_t`` per rail from shp_dvfs
+   * - ``trim_hold_o``
+     - out
+     - per domain, ``trim_hold_i`` of its controller
+   * - ``trim_fault_o``
+     - out
+     - per domain, ``trim_fault_i`` of its controller
    * - ``cpm_req_o``, ``cpm_ack_i``, ``cpm_code_i``
      - 
      - monitor ports of the top
 
 shp_dvfs gains ``trim_i`` and ``trim_rsp_o`` (``NUM_AVS_RAILS`` entries,
-COMPUTE and NOC), and shp_pd_ctl gains ``trim_hold_i``.
+COMPUTE and NOC), and shp_pd_ctl gains ``trim_hold_i`` and ``trim_fault_i``.
 
 Formal checks
 -------------
@@ -5958,10 +6078,10 @@ assumptions.
      - PDR
      - proved, unbounded
    * - (b) a step that the controller starts after a transition start or
-       after a rail domain leaves OFF carries no negative trim until a sample
-       started after the transition has ended, or for the domain until it is
-       OFF again or NORMAL and, where it has a watched monitor, a sample
-       started while it was NORMAL has ended
+       after a rail domain leaves OFF or FAULT carries no negative trim until
+       a sample started after the transition has ended, or for the domain
+       until it is OFF or FAULT again or NORMAL and, where it has a watched
+       monitor, a sample started while it was NORMAL has ended
      - PDR
      - proved, unbounded
    * - (c) no sample starts unless the wanted trim equals the applied trim
