@@ -54,6 +54,7 @@
 #define SHP_PRCM_PD_ERR_DENY            (1u << 2)
 #define SHP_PRCM_PD_ERR_TIMEOUT         (1u << 3)
 #define SHP_PRCM_PD_ERR_CHAIN           (1u << 4)
+#define SHP_PRCM_PD_ERR_TRIM            (1u << 5)
 #define SHP_PRCM_PD_ERR_SRC_SHIFT       8u
 #define SHP_PRCM_PD_ERR_SRC_MASK        (0x3u << 8)
 #define SHP_PRCM_PD_ERR_DOMAIN_SHIFT    16u

@@ -71,6 +71,10 @@ module shp_avs_formal
 
   // DOMAINS AND CONFIGURATION
   pd_state_e     [NUM_DOMAINS-1:0] pd_state;
+  dom_vec_t                        dom_normal;
+  dom_vec_t                        dom_unpowered;
+  dom_vec_t                        dom_normal_q;
+  dom_vec_t                        dom_unpowered_q;
   avs_rail_cfg_t                   cfg;
   logic          [   NUM_CPMS-1:0] cpm_mask;
   logic          [   NUM_CPMS-1:0] normal;
@@ -80,6 +84,24 @@ module shp_avs_formal
     pd_state = {NUM_DOMAINS{PD_OFF}};
     for (int unsigned d = 0; d < 3; d++) begin
       pd_state[DomIndex[d]] = dom_state_i[d];
+    end
+  end
+
+  // Decoded and registered as in shp_avs
+  always_comb begin
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      dom_normal[d]    = pd_state[d] == PD_NORMAL;
+      dom_unpowered[d] = pd_state[d] inside {PD_OFF, PD_FAULT};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      dom_normal_q    <= '1;
+      dom_unpowered_q <= '0;
+    end else begin
+      dom_normal_q    <= dom_normal;
+      dom_unpowered_q <= dom_unpowered;
     end
   end
 
@@ -101,7 +123,7 @@ module shp_avs_formal
     normal   = '0;
     for (int unsigned m = 0; m < NumMon; m++) begin
       cpm_mask[MonIndex[m]] = cpm_mask_i[m];
-      normal[MonIndex[m]]   = pd_state[CPM_DOMAIN[MonIndex[m]]] == PD_NORMAL;
+      normal[MonIndex[m]]   = dom_normal[CPM_DOMAIN[MonIndex[m]]];
     end
   end
 
@@ -258,7 +280,10 @@ module shp_avs_formal
       .cfg_i        (cfg),
       .ctrl_we_i    (ctrl_we_i),
       .cpm_mask_i   (cpm_mask),
-      .pd_state_i   (pd_state),
+      .dom_normal_i       (dom_normal),
+      .dom_was_normal_i   (dom_normal_q),
+      .dom_unpowered_i    (dom_unpowered),
+      .dom_was_unpowered_i(dom_unpowered_q),
       .live_i       (live),
       .freeze_i     (freeze),
       .trim_rsp_i   (trim_rsp),
@@ -366,18 +391,18 @@ module shp_avs_formal
   assign rise_ok = !vreg_req || vreg_req_q || !ack_sync_q;
 
   // NO NEGATIVE TRIM AFTER A CHANGE
-  // A transition start or a power-up start of a rail domain opens a guard. The guard of a
-  // transition closes when a sample started after the transition has ended. The guard of a
-  // domain closes when the domain is OFF again, or when it is NORMAL and, if it has a watched
-  // monitor, a sample started while it was NORMAL has ended. A step that the controller starts
-  // while a guard is open must carry no negative trim. The controller reads the wanted trim when
-  // it leaves idle, so a guard opened in that same cycle does not count. Steps that start before
-  // the boot transition has ended are left out, because their codes come from reset, not from
-  // the table.
-  logic [2:0] is_off;
+  // A transition start or a power-up start of a rail domain (it leaves OFF or FAULT) opens a
+  // guard. The guard of a transition closes when a sample started after the transition has ended.
+  // The guard of a domain closes when the domain is OFF or FAULT again, or when it is NORMAL and,
+  // if it has a watched monitor, a sample started while it was NORMAL has ended. A step that the
+  // controller starts while a guard is open must carry no negative trim. The controller reads the
+  // wanted trim when it leaves idle, so a guard opened in that same cycle does not count. Steps
+  // that start before the boot transition has ended are left out, because their codes come from
+  // reset, not from the table.
+  logic [2:0] is_down;  // OFF or FAULT
   logic [2:0] is_normal;
   logic [2:0] watched;
-  logic [2:0] was_off_q = '0;  // as in the loop, no domain counts as OFF out of reset
+  logic [2:0] was_down_q = '0;  // as in the loop, no domain counts as OFF out of reset
   logic [2:0] dom_guard_q = '0;
   logic [2:0] dom_sample_q = '0;
   logic       rail_guard_q = 1'b0;
@@ -388,19 +413,19 @@ module shp_avs_formal
 
   always_comb begin
     for (int unsigned d = 0; d < 3; d++) begin
-      is_off[d]    = dom_state_i[d] == PD_OFF;
+      is_down[d]   = dom_state_i[d] inside {PD_OFF, PD_FAULT};
       is_normal[d] = dom_state_i[d] == PD_NORMAL;
       watched[d]   = (d < NumMon) ? !cpm_mask_i[d] : 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    was_off_q <= rst_n ? is_off : '0;
+    was_down_q <= rst_n ? is_down : '0;
     for (int unsigned d = 0; d < 3; d++) begin
-      if (!rst_n || is_off[d]) begin
+      if (!rst_n || is_down[d]) begin
         dom_guard_q[d]  <= 1'b0;
         dom_sample_q[d] <= 1'b0;
-      end else if (was_off_q[d]) begin
+      end else if (was_down_q[d]) begin
         dom_guard_q[d]  <= 1'b1;
         dom_sample_q[d] <= start && is_normal[d];
       end else begin
@@ -423,7 +448,7 @@ module shp_avs_formal
     if (leave_idle) step_guard_q <= (guard_q || !trim_leave) && rail_booted;
   end
 
-  assign guard_q  = rail_guard_q || ((dom_guard_q & ~is_off) != '0);
+  assign guard_q  = rail_guard_q || ((dom_guard_q & ~is_down) != '0);
   assign guard_ok = !(vreg_req && !vreg_req_q && step_guard_q) || !negative_code(vreg_code);
 
   // ONE STEP OUTSTANDING

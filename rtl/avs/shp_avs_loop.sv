@@ -12,7 +12,10 @@ module shp_avs_loop
     input  avs_rail_cfg_t                                    cfg_i,
     input  logic                                             ctrl_we_i,
     input  logic           [   NUM_CPMS-1:0]                 cpm_mask_i,
-    input  pd_state_e      [NUM_DOMAINS-1:0]                 pd_state_i,
+    input  dom_vec_t                                         dom_normal_i,
+    input  dom_vec_t                                         dom_was_normal_i,
+    input  dom_vec_t                                         dom_unpowered_i,
+    input  dom_vec_t                                         dom_was_unpowered_i,
     input  logic           [   NUM_CPMS-1:0]                 live_i,
     input  logic                                             freeze_i,
     input  trim_rsp_t                                        trim_rsp_i,
@@ -92,11 +95,7 @@ module shp_avs_loop
   logic                                     above_hi_q;
 
   // Power-up hold
-  logic        [ NUM_DOMAINS-1:0]           is_off;
-  logic        [ NUM_DOMAINS-1:0]           is_normal;
-  logic        [ NUM_DOMAINS-1:0]           off_q;
-  logic        [ NUM_DOMAINS-1:0]           normal_q;
-  logic        [ NUM_DOMAINS-1:0]           leave_off;
+  logic        [ NUM_DOMAINS-1:0]           leave_off;  // leaves OFF or FAULT for a power-up
   logic        [ NUM_DOMAINS-1:0]           watched;
   logic        [ NUM_DOMAINS-1:0]           measured;
   logic        [ NUM_DOMAINS-1:0]           hold_d;
@@ -137,14 +136,7 @@ module shp_avs_loop
   avs_err_t                                 err_q;
 
   // POWER-UP HOLD
-  always_comb begin
-    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
-      is_off[d]    = pd_state_i[d] == PD_OFF;
-      is_normal[d] = pd_state_i[d] == PD_NORMAL;
-    end
-  end
-
-  assign leave_off = RailDoms & off_q & ~is_off;
+  assign leave_off = RailDoms & dom_was_unpowered_i & ~dom_unpowered_i;
 
   // A domain whose monitor is masked counts as a domain without one, so its hold ends at NORMAL
   always_comb begin
@@ -173,7 +165,7 @@ module shp_avs_loop
       hold_d[d] = hold_q[d];
       if (leave_off[d]) begin
         hold_d[d] = 1'b1;
-      end else if (is_off[d] || (is_normal[d] && measured[d])) begin
+      end else if (dom_unpowered_i[d] || (dom_normal_i[d] && measured[d])) begin
         hold_d[d] = 1'b0;
       end
     end
@@ -181,7 +173,7 @@ module shp_avs_loop
 
   assign held = |hold_q;
   assign powerup = |leave_off;
-  assign monitored_up = |(watched & ~normal_q & is_normal);
+  assign monitored_up = |(watched & ~dom_was_normal_i & dom_normal_i);
 
   // SAMPLE CONTROL
   // No sample starts in the first two cycles after reset, while the ack synchronizers still read
@@ -260,8 +252,6 @@ module shp_avs_loop
       max_down_q     <= AVS_MAX_DOWN_RESET;
       max_up_q       <= AVS_MAX_UP_RESET;
       live_q         <= '0;
-      off_q          <= '0;
-      normal_q       <= '1;
       hold_q         <= '0;
       seen_q         <= '0;
       asked_q        <= '0;
@@ -273,8 +263,6 @@ module shp_avs_loop
       early_q        <= early_d;
       stop_q         <= stop_d;
       crit_done_q    <= crit_done_d;
-      off_q          <= is_off;
-      normal_q       <= is_normal;
       hold_q         <= hold_d & RailDoms;
       seen_q         <= seen_d & RailDoms;
       asked_q        <= asked_d & RailDoms;

@@ -439,6 +439,7 @@ package shp_pkg;
     logic                 state;
     logic                 deny;
     logic                 timeout;
+    logic                 trim;     // power-up ended in FAULT by a trim step timeout
     req_src_e             src;
     logic [DOM_IDX_W-1:0] domain;
   } pd_err_evt_t;

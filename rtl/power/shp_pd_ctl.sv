@@ -32,6 +32,7 @@ module shp_pd_ctl
     input  logic                  p_done_i,
     input  logic                  p_denied_i,
     input  logic                  trim_hold_i,
+    input  logic                  trim_fault_i,
     output pd_state_e             state_o,
     output logic                  token_hold_o,
     output logic                  powering_up_o,
@@ -75,6 +76,7 @@ module shp_pd_ctl
   logic timeout_d;
   logic backoff_d, backoff_q;  // deny backoff running
   logic live_d, live_q;  // a real power-down, not a cancelled power-up
+  logic trim_unwind_d, trim_unwind_q;  // on the way to FAULT after a trim fault
   logic ret_d, ret_q;
   logic sram_off_d, sram_off_q;
   logic save_valid_d, save_valid_q;
@@ -128,20 +130,21 @@ module shp_pd_ctl
 
   // NEXT STATE
   always_comb begin
-    state_d      = state_q;
-    count_d      = count_q;
-    good_d       = good_q;
-    drain_d      = drain_q;
-    timeout_d    = 1'b0;
-    backoff_d    = backoff_q;
-    live_d       = live_q;
-    ret_d        = ret_q;
-    sram_off_d   = sram_off_q;
-    save_valid_d = save_valid_q;
-    rerun_stop_d = rerun_stop_q;
-    p_step_d     = p_step_q;
-    deny_return  = 1'b0;
-    deny_evt_d   = 1'b0;
+    state_d       = state_q;
+    count_d       = count_q;
+    good_d        = good_q;
+    drain_d       = drain_q;
+    timeout_d     = 1'b0;
+    backoff_d     = backoff_q;
+    live_d        = live_q;
+    trim_unwind_d = trim_unwind_q;
+    ret_d         = ret_q;
+    sram_off_d    = sram_off_q;
+    save_valid_d  = save_valid_q;
+    rerun_stop_d  = rerun_stop_q;
+    p_step_d      = p_step_q;
+    deny_return   = 1'b0;
+    deny_evt_d    = 1'b0;
 
     unique case (state_q)
       // A new ramp waits until both chains have opened, because a stale ack
@@ -234,9 +237,15 @@ module shp_pd_ctl
         end
       end
 
-      // A negative trim on the domain's rail was measured without it, so the release waits
+      // A negative trim on the domain's rail was measured without it, so the release waits. A
+      // trim step that times out meanwhile ends the power-up in FAULT, and as the domain is
+      // still in reset the switches open without a quiesce.
       PD_RESET: begin
-        if (rst_released_i && !trim_hold_i) begin
+        if (trim_hold_i && trim_fault_i && soft_rst_hold_q) begin
+          state_d       = PD_CLK_STOP;
+          live_d        = 1'b0;
+          trim_unwind_d = 1'b1;
+        end else if (rst_released_i && !trim_hold_i && !soft_rst_hold_q) begin
           if (restore_pending) begin
             state_d = PD_RESTORE;
             count_d = RetPulseCycles;
@@ -341,7 +350,7 @@ module shp_pd_ctl
       end
 
       PD_POWEROFF: begin
-        state_d = PD_OFF;
+        state_d = trim_unwind_q ? PD_FAULT : PD_OFF;
       end
 
       default: begin
@@ -350,7 +359,8 @@ module shp_pd_ctl
     endcase
 
     if (state_d == PD_FAULT) begin
-      save_valid_d = 1'b0;
+      save_valid_d  = 1'b0;
+      trim_unwind_d = 1'b0;
     end
     if (state_d == PD_NORMAL) begin
       rerun_stop_d = 1'b0;
@@ -374,8 +384,9 @@ module shp_pd_ctl
       iso_en_d = 1'b1;
     end
 
+    // A release that the trim held back also waits for the clocks to read gated, as at the entry
     soft_rst_hold_d = soft_rst_hold_q;
-    if (state_d == PD_RESET && !trim_hold_i) begin
+    if (state_d == PD_RESET && !trim_hold_i && clk_stopped_i) begin
       soft_rst_hold_d = 1'b0;
     end else if (state_d inside {PD_POWEROFF, PD_OFF, PD_FAULT}) begin
       soft_rst_hold_d = 1'b1;
@@ -386,6 +397,8 @@ module shp_pd_ctl
       sram_pm_d = SRAM_OFF;
     end else if (state_d inside {PD_ISO_OFF, PD_RESET}) begin
       sram_pm_d = SRAM_NORMAL;
+    end else if (state_d == PD_SAVE && state_q != PD_SAVE && trim_unwind_d) begin
+      sram_pm_d = SRAM_OFF;
     end else if (state_d == PD_SAVE && state_q != PD_SAVE && live_d) begin
       sram_pm_d = sram_off_d ? SRAM_OFF : SRAM_RET;
     end
@@ -435,6 +448,7 @@ module shp_pd_ctl
       drain_q         <= 1'b0;
       backoff_q       <= 1'b0;
       live_q          <= 1'b0;
+      trim_unwind_q   <= 1'b0;
       ret_q           <= 1'b0;
       sram_off_q      <= 1'b0;
       save_valid_q    <= 1'b0;
@@ -465,6 +479,7 @@ module shp_pd_ctl
       drain_q         <= drain_d;
       backoff_q       <= backoff_d;
       live_q          <= live_d;
+      trim_unwind_q   <= trim_unwind_d;
       ret_q           <= ret_d;
       sram_off_q      <= sram_off_d;
       save_valid_q    <= save_valid_d;
@@ -512,6 +527,13 @@ module shp_pd_ctl
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic ramp_state;
+  logic switches_open;
+  logic held_quiet;  // reset held, clocks and Q-Channel stopped
+  logic trim_timed_out;  // a trim step timed out while the reset waits for the trim
+
+  assign switches_open = !sw_trickle_en_o && !sw_main_en_o;
+  assign held_quiet = soft_rst_hold_o && clk_stop_req_o && q_stop_req_o;
+  assign trim_timed_out = state_o == PD_RESET && soft_rst_hold_o && trim_hold_i && trim_fault_i;
 
   assign ramp_state = (state_o inside {PD_TRICKLE, PD_MAIN}) || (state_o == PD_WTGOOD && !good_q)
                       || (state_o inside {PD_OFF, PD_FAULT} && drain_q);
@@ -541,7 +563,14 @@ module shp_pd_ctl
   `SHP_ASSERT(RestoreReleasedGated_A, $fell(soft_rst_hold_o) && restore_pending |-> clk_stop_req_o,
               clk_i, rst_ni)
   `SHP_ASSERT(NoReleaseOnTrim_A, $fell(soft_rst_hold_o) |-> !$past(trim_hold_i), clk_i, rst_ni)
-  `SHP_ASSERT(ResetHeldOnTrim_A, $past(state_o == PD_RESET && trim_hold_i) |-> state_o == PD_RESET,
+  `SHP_ASSERT(ResetHeldOnTrim_A, $past(state_o == PD_RESET && trim_hold_i && !trim_fault_i)
+                                 |-> state_o == PD_RESET, clk_i, rst_ni)
+  `SHP_ASSERT(TrimHoldEndsOnTimeout_A, trim_timed_out |=> state_o == PD_CLK_STOP, clk_i, rst_ni)
+  `SHP_ASSERT(TrimUnwindInReset_A, trim_unwind_q |-> held_quiet && !clk_stop_arm_o && !ret_save_o,
+              clk_i, rst_ni)
+  `SHP_ASSERT(FaultFromPoweroffOnTrim_A, state_o == PD_FAULT && $past(state_o == PD_POWEROFF)
+                                         |-> $past(trim_unwind_q) && !timeout_evt_o, clk_i, rst_ni)
+  `SHP_ASSERT(FaultParkedSafe_A, state_o == PD_FAULT |-> switches_open && iso_en_o && held_quiet,
               clk_i, rst_ni)
   `SHP_ASSERT(PChannelOnInNormal_A, state_o == PD_NORMAL |-> p_req_state_o == PST_ON, clk_i, rst_ni)
 
@@ -572,6 +601,7 @@ module shp_pd_ctl
                     rst_ni)
   `SHP_COVER(DenyReturn_C, deny_evt_o && state_o == PD_NORMAL, clk_i, rst_ni)
   `SHP_COVER(Fault_C, timeout_evt_o, clk_i, rst_ni)
+  `SHP_COVER(TrimFault_C, trim_unwind_q && state_o == PD_POWEROFF, clk_i, rst_ni)
   `SHP_COVER(Restore_C, ret_restore_o, clk_i, rst_ni)
 
   if (HasPChannel) begin : g_pch_assert

@@ -117,6 +117,7 @@ module shp_pd_sched
   vec_t parents_normal_q;
   vec_t hold_off_q;
   vec_t force_q;
+  vec_t poweroff_q;
 
   always_comb begin
     for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -132,11 +133,13 @@ module shp_pd_sched
       parents_normal_q <= '0;
       hold_off_q       <= '0;
       force_q          <= '0;
+      poweroff_q       <= '0;
     end else begin
       for (int unsigned d = 0; d < NumDomains; d++) begin
         children_off_q[d]   <= &(off_or_fault | ~Children[d]);
         parents_normal_q[d] <= &(is_normal | ~Parents[d]);
         hold_off_q[d]       <= |(is_fault & Ancestors[d]);
+        poweroff_q[d]       <= state_i[d] == PD_POWEROFF;
       end
       force_q <= {NumDomains{hot_shutdown_i}};
     end
@@ -355,28 +358,53 @@ module shp_pd_sched
   end
 
   // ERROR EVENTS
-  // A rejected request is reported at once; held-off reports wait for a free cycle.
+  // A rejected request is reported at once. Trim faults go next, then the held-off reports, so a
+  // parent's trim fault is always reported ahead of its held children. A controller enters FAULT
+  // from POWEROFF only at the end of a trim fault.
+  vec_t trim_fault;
   vec_t held;
   vec_t held_q;
   vec_t held_pend_q;
   vec_t held_send;
+  vec_t trim_pend_q;
+  vec_t trim_first;
+  vec_t trim_send;
+  logic [$bits(req_src_e)-1:0] trim_src;  // source of the domain in trim_first
   pd_err_evt_t err_d;
   pd_err_evt_t err_q;
   logic err_evt_d;
   logic err_evt_q;
 
   assign held = hold_off_q & target_q;
+  assign trim_fault = is_fault & poweroff_q;
+  assign trim_first = trim_pend_q & ~(trim_pend_q - vec_t'(1));
+
+  always_comb begin
+    trim_src = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (trim_first[d]) begin
+        trim_src = trim_src | dom_src_q[d];
+      end
+    end
+  end
 
   always_comb begin
     err_evt_d = 1'b0;
     err_d     = '0;
     held_send = '0;
+    trim_send = '0;
     if (reject) begin
       err_evt_d    = 1'b1;
       err_d.dep    = !s2_refuse_q && s2_dep_fail_q;
       err_d.state  = s2_refuse_q || !s2_dep_fail_q;
       err_d.src    = s2_src_q;
       err_d.domain = (!s2_refuse_q && s2_dep_fail_q) ? s2_dep_domain_q : NoDomain;
+    end else if (|trim_pend_q) begin
+      err_evt_d    = 1'b1;
+      err_d.trim   = 1'b1;
+      err_d.src    = req_src_e'(trim_src);
+      err_d.domain = lowest_index(trim_pend_q);
+      trim_send    = trim_first;
     end else if (|held_pend_q) begin
       err_evt_d    = 1'b1;
       err_d.dep    = 1'b1;
@@ -390,11 +418,13 @@ module shp_pd_sched
     if (!rst_ni) begin
       held_q      <= '0;
       held_pend_q <= '0;
+      trim_pend_q <= '0;
       err_evt_q   <= 1'b0;
       err_q       <= '0;
     end else begin
       held_q      <= held;
       held_pend_q <= (held_pend_q & ~held_send) | (held & ~held_q);
+      trim_pend_q <= (trim_pend_q & ~trim_send) | trim_fault;
       err_evt_q   <= err_evt_d;
       err_q       <= err_d;
     end
@@ -556,6 +586,9 @@ module shp_pd_sched
   `SHP_ASSERT(AonHeldUntilDone_A, aon_req_i.valid && !aon_rsp_o.done |=> aon_req_i.valid, clk_i,
               rst_ni)
   `SHP_ASSERT(RequestAnswered_A, fw_wait_q <= 5'd15 && aon_wait_q <= 5'd15, clk_i, rst_ni)
+  `SHP_ASSERT(TrimReportedFromFault_A, err_evt_o && err_o.trim |-> $past(|trim_send)
+                                       && !err_o.dep && !err_o.state, clk_i, rst_ni)
+  `SHP_ASSERT(TrimBeforeHeld_A, |held_send |-> trim_pend_q == '0, clk_i, rst_ni)
   `SHP_ASSERT(OneRequestInFlight_A, $onehot0({s1_valid_q, s2_valid_q, fw_rsp_q.done,
                                               aon_rsp_q.done, hot_rsp_q}), clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(TargetKnown_A, target_o, clk_i, rst_ni)
@@ -564,5 +597,6 @@ module shp_pd_sched
   `SHP_COVER(FullBudget_C, count_ones(token_q) == CountW'(RUSH_LIMIT_MAX), clk_i, rst_ni)
   `SHP_COVER(RequestRejected_C, reject, clk_i, rst_ni)
   `SHP_COVER(HeldOffReported_C, |held_send, clk_i, rst_ni)
+  `SHP_COVER(TrimReported_C, |trim_send, clk_i, rst_ni)
 
 endmodule

@@ -61,7 +61,8 @@ module shp_regs_events
   localparam int unsigned PD_ERR_DENY = 2;
   localparam int unsigned PD_ERR_TIMEOUT = 3;
   localparam int unsigned PD_ERR_CHAIN = 4;
-  localparam int unsigned PD_ERR_FLAGS = 5;
+  localparam int unsigned PD_ERR_TRIM = 5;
+  localparam int unsigned PD_ERR_FLAGS = 6;
   localparam int unsigned PD_ERR_SRC = 8;
   localparam int unsigned PD_ERR_DOMAIN = 16;
 
@@ -193,6 +194,7 @@ module shp_regs_events
       pd_err_set[PD_ERR_STATE]   = sched_err_q.state;
       pd_err_set[PD_ERR_DENY]    = sched_err_q.deny;
       pd_err_set[PD_ERR_TIMEOUT] = sched_err_q.timeout;
+      pd_err_set[PD_ERR_TRIM]    = sched_err_q.trim;
     end
     pd_err_set[PD_ERR_DENY]    = pd_err_set[PD_ERR_DENY] | (|deny_evt_q);
     pd_err_set[PD_ERR_TIMEOUT] = pd_err_set[PD_ERR_TIMEOUT] | (|timeout_evt_q);

@@ -211,6 +211,7 @@ module shp_prcm_top
   trim_t     [NUM_AVS_RAILS-1:0] avs_trim_applied;
   logic      [NUM_AVS_RAILS-1:0] avs_rail_busy;
   dom_vec_t                      pd_trim_hold;
+  dom_vec_t                      pd_trim_fault;
 
   // SYSTEM MODE
   dom_vec_t             aon_idle_clk_stop;
@@ -390,6 +391,7 @@ module shp_prcm_top
       .clk_running_i     (clk_running[d]),
       .rst_released_i    (rst_released[d]),
       .trim_hold_i       (pd_trim_hold[d]),
+      .trim_fault_i      (pd_trim_fault[d]),
       .p_done_i          (p_done),
       .p_denied_i        (p_denied),
       .state_o           (pd_state[d]),
@@ -537,16 +539,9 @@ module shp_prcm_top
   );
 
   // ADAPTIVE VOLTAGE SCALING
-  // A domain leaves reset only once every rail it has a clock on runs at a trim of 0 or above.
-  // The hold is two gates deep behind the applied-trim flops of the rail controllers, so it is
-  // not registered.
-  always_comb begin
-    pd_trim_hold = '0;
-    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
-      avs_trim_applied[r] = avs_trim_rsp[r].applied;
-      avs_rail_busy[r]    = dvfs_stat.rail[r].busy;
-      if (avs_trim_applied[r] < 0) pd_trim_hold = pd_trim_hold | RAIL_DOMAINS[r];
-    end
+  for (genvar r = 0; r < NUM_AVS_RAILS; r++) begin : g_avs_rail
+    assign avs_trim_applied[r] = avs_trim_rsp[r].applied;
+    assign avs_rail_busy[r]    = dvfs_stat.rail[r].busy;
   end
 
   shp_avs u_avs (
@@ -562,6 +557,8 @@ module shp_prcm_top
     .hot_shutdown_i (hot_shutdown),
     .trim_o         (avs_trim),
     .trim_rsp_i     (avs_trim_rsp),
+    .trim_hold_o    (pd_trim_hold),
+    .trim_fault_o   (pd_trim_fault),
     .cpm_req_o      (cpm_req_o),
     .cpm_ack_i      (cpm_ack_i),
     .cpm_code_i     (cpm_code_i)

@@ -192,6 +192,7 @@ module shp_pd_budget;
       .p_done_i        (p_done),
       .p_denied_i      (p_denied),
       .trim_hold_i     (1'b0),
+      .trim_fault_i    (1'b0),
       .state_o         (cl_state),
       .token_hold_o    (cl_token_hold),
       .powering_up_o   (powering_up),
