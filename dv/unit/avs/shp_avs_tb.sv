@@ -52,6 +52,8 @@ module shp_avs_tb;
   trim_t [NUM_AVS_RAILS-1:0] trim;
   trim_rsp_t [NUM_AVS_RAILS-1:0] trim_rsp;
   trim_rsp_t [NUM_AVS_RAILS-1:0] trim_rsp_dut;
+  dom_vec_t trim_hold;
+  dom_vec_t trim_fault;
   logic [NUM_CPMS-1:0] cpm_req;
   logic [NUM_CPMS-1:0] cpm_ack;
   logic [NUM_CPMS-1:0][CPM_CODE_W-1:0] cpm_code;
@@ -69,6 +71,8 @@ module shp_avs_tb;
       .hot_shutdown_i(hot_shutdown),
       .trim_o        (trim),
       .trim_rsp_i    (trim_rsp_dut),
+      .trim_hold_o   (trim_hold),
+      .trim_fault_o  (trim_fault),
       .cpm_req_o     (cpm_req),
       .cpm_ack_i     (cpm_ack),
       .cpm_code_i    (cpm_code)
@@ -226,6 +230,10 @@ module shp_avs_tb;
 
   function automatic bit rail_domain(int r, int d);
     return RAIL_DOMAINS[r][d];
+  endfunction
+
+  function automatic bit unpowered(pd_state_e s);
+    return s == PD_OFF || s == PD_FAULT;
   endfunction
 
   function automatic int monitor_of(int d);
@@ -486,11 +494,11 @@ module shp_avs_tb;
         // of the last cycle
         for (int d = 0; d < NUM_DOMAINS; d++) begin
           if (!rail_domain(r, d)) continue;
-          if (state_q[d] == PD_OFF && pd_state[d] != PD_OFF) begin
+          if (unpowered(state_q[d]) && !unpowered(pd_state[d])) begin
             m_hold[d] = 1'b1;
             m_seen[d] = 1'b0;
             if (m_trim[r] < 0) set_trim(r, 0);
-          end else if (pd_state[d] == PD_OFF) begin
+          end else if (unpowered(pd_state[d])) begin
             m_hold[d] = 1'b0;
           end else if (pd_state[d] == PD_NORMAL) begin
             int m;
@@ -528,6 +536,35 @@ module shp_avs_tb;
       end
       req_q   = cpm_req;
       state_q = pd_state;
+    end
+  end
+
+  // RESET-RELEASE HOLD
+  // Every domain with a clock on a rail whose applied trim is below 0 is held, and a trim step of
+  // that rail that times out leaving it there faults a power-up waiting for it.
+  int trim_faults[NUM_DOMAINS];
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      dom_vec_t want_hold;
+      dom_vec_t want_fault;
+      want_hold  = '0;
+      want_fault = '0;
+      for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          if (rail_domain(r, d) && trim_rsp[r].applied < 0) begin
+            want_hold[d]  = 1'b1;
+            want_fault[d] = trim_rsp[r].step_end && trim_rsp[r].timeout;
+          end
+        end
+      end
+      if (failed(trim_hold == want_hold)) begin
+        fail($sformatf("trim hold %h, expected %h", trim_hold, want_hold));
+      end
+      if (failed(trim_fault == want_fault)) begin
+        fail($sformatf("trim fault %h, expected %h", trim_fault, want_fault));
+      end
+      for (int d = 0; d < NUM_DOMAINS; d++) trim_faults[d] += int'(trim_fault[d]);
     end
   end
 
@@ -1146,6 +1183,74 @@ module shp_avs_tb;
     check_errors("timeout in hold");
   endtask
 
+  // The regulator stops answering while L2 powers up on a negative NOC trim. A clearing step that
+  // times out while L2 waits in RESET faults the power-up, the hold ends when L2 is in FAULT, and a
+  // retry from FAULT clears the negative part again.
+  task automatic test_trim_fault();
+    pd_state_e seq[5] = '{PD_TRICKLE, PD_MAIN, PD_WTGOOD, PD_ISO_OFF, PD_RESET};
+    int faults;
+    int steps;
+    int waited;
+    begin_test("trim fault");
+    for (int m = 0; m < NUM_CPMS; m++) base[m] = 60;
+    pd_state[D_L2] = PD_OFF;
+    enable(Noc);
+    wait_us(60);
+    check(trim_rsp[Noc].applied < 0, "trim fault: NOC did not trim down first");
+    check(trim_hold[D_L2] && trim_hold[D_MEMCTL] && trim_hold[D_DMA] && !trim_hold[D_CL0]
+          && !trim_hold[D_HOST], $sformatf("trim fault: hold vector %h", trim_hold));
+    drive(0);
+    step_fail[Noc] = 1'b1;
+    foreach (seq[i]) begin
+      set_state(D_L2, seq[i]);
+      wait_cycles(2);
+    end
+
+    // A timed-out step leaves the rail below 0 and faults the waiting power-up
+    faults = trim_faults[D_L2];
+    waited = 0;
+    while (trim_faults[D_L2] == faults && waited < 20 * TickCycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(trim_faults[D_L2] > faults, "trim fault: no fault from a timed-out clearing step");
+    check(trim_faults[D_CL0] == 0, "trim fault: COMPUTE domain faulted by a NOC step");
+    check(trim[Noc] == 0, $sformatf("trim fault: wanted trim %0d while held, expected 0",
+                                    trim[Noc]));
+
+    // The controller parks L2 in FAULT. The step already started for the held wanted trim times
+    // out too, and then the rail stops stepping.
+    set_state(D_L2, PD_FAULT);
+    wait_cycles(4);
+    wait_us(10);
+    steps = steps_started[Noc];
+    wait_us(20);
+    check(steps_started[Noc] == steps, "trim fault: trim steps go on after the FAULT");
+    check(trim[Noc] == trim_rsp[Noc].applied && trim[Noc] < 0, $sformatf(
+          "trim fault: wanted %0d applied %0d after the FAULT", trim[Noc],
+          trim_rsp[Noc].applied));
+
+    // A retry from FAULT is a power-up start: negative part cleared at once, a new step
+    drive(0);
+    step_fail[Noc] = 1'b0;
+    set_state(D_L2, PD_TRICKLE);
+    @(posedge clk);
+    #0.1;
+    check(trim[Noc] >= 0, "trim fault: retry from FAULT did not clear the negative part");
+    wait_us(5);
+    check(steps_started[Noc] > steps, "trim fault: no clearing step on the retry");
+    check(trim_rsp[Noc].applied == 0 && !trim_hold[D_L2], "trim fault: rail not back at 0");
+    for (int i = 1; i < 5; i++) begin
+      set_state(D_L2, seq[i]);
+      wait_cycles(2);
+    end
+    set_state(D_L2, PD_NORMAL);
+    ctrl_write(Noc);
+    wait_us(60);
+    check(trim[Noc] < 0, "trim fault: loop did not restart after the control write");
+    check_errors("trim fault");
+  endtask
+
   // EN cleared: the trim returns to 0 and no sample starts
   task automatic test_disable();
     begin_test("disable");
@@ -1268,6 +1373,7 @@ module shp_avs_tb;
     test_freeze();
     test_vreg_timeout();
     test_vreg_timeout_held();
+    test_trim_fault();
     test_disable();
     test_reset_mid();
     test_random();

@@ -85,6 +85,7 @@ module shp_pd_tb;
   dom_vec_t p_done;
   dom_vec_t p_denied;
   dom_vec_t trim_hold;
+  dom_vec_t trim_fault;
 
   dom_vec_t trickle_ack;
   dom_vec_t main_ack;
@@ -169,6 +170,7 @@ module shp_pd_tb;
         .p_done_i        (p_done[d]),
         .p_denied_i      (p_denied[d]),
         .trim_hold_i     (trim_hold[d]),
+        .trim_fault_i    (trim_fault[d]),
         .state_o         (state[d]),
         .token_hold_o    (token_hold[d]),
         .powering_up_o   (powering_up[d]),
@@ -443,6 +445,7 @@ module shp_pd_tb;
   int deny_count[N];
   int timeout_count[N];
   pd_err_evt_t err_log[$];
+  longint err_cycle[$];
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -451,7 +454,10 @@ module shp_pd_tb;
         if (deny_evt[d]) deny_count[d]++;
         if (timeout_evt[d]) timeout_count[d]++;
       end
-      if (err_evt) err_log.push_back(err);
+      if (err_evt) begin
+        err_log.push_back(err);
+        err_cycle.push_back(cycle);
+      end
     end
   end
 
@@ -914,6 +920,185 @@ module shp_pd_tb;
     settle(20);
   endtask
 
+  // One cycle of trim_fault_i for the domains in mask, as a rail's timed-out trim step gives it
+  task automatic trim_timeout(input dom_vec_t mask);
+    trim_fault = mask;
+    @(negedge clk);
+    trim_fault = '0;
+  endtask
+
+  // The states and pins of the trim fault path, one row a cycle after the timeout
+  task automatic check_trim_path(input int d, input req_src_e src, input string what);
+    pd_state_e want[5] = '{PD_CLK_STOP, PD_ISO_EN, PD_SAVE, PD_POWEROFF, PD_FAULT};
+    int errs_before;
+    int dones_before;
+    longint fault_cycle;
+    errs_before  = err_log.size();
+    dones_before = done_count[d];
+    trim_fault   = bit_of(d) | (trim_fault & ~bit_of(d));
+    @(negedge clk);
+    trim_fault = '0;
+    foreach (want[i]) begin
+      check(state[d] == want[i], $sformatf(
+            "%s: cycle %0d after the timeout in %s, expected %s", what, i + 1, state[d].name(),
+            want[i].name()));
+      check(soft_rst_hold[d] && clk_stop_req[d] && q_stop_req[d] && !clk_stop_arm[d], $sformatf(
+            "%s: reset, clock stop or Q-Channel released in %s", what, want[i].name()));
+      check(!powering_up[d], $sformatf("%s: still powering up in %s", what, want[i].name()));
+      check(!ret_save[d] && !ret_restore[d], $sformatf(
+            "%s: retention pulse in %s", what, want[i].name()));
+      check(iso_en[d] == (i >= 1), $sformatf("%s: isolation %0b in %s", what, iso_en[d],
+                                               want[i].name()));
+      check(main_en[d] == (i < 3), $sformatf("%s: main switch %0b in %s", what, main_en[d],
+                                               want[i].name()));
+      check(trickle_en[d] == (i < 4), $sformatf("%s: trickle switch %0b in %s", what,
+                                                  trickle_en[d], want[i].name()));
+      if (i >= 2) begin
+        check(sram_pm[d] == SRAM_OFF, $sformatf("%s: SRAM pins %s in %s", what,
+                                                sram_pm[d].name(), want[i].name()));
+      end
+      if (want[i] == PD_FAULT) begin
+        check(done_count[d] == dones_before, {what, ": PD_DONE on the way to FAULT"});
+        fault_cycle = cycle;
+      end
+      @(negedge clk);
+    end
+    settle(3);
+    check(err_log.size() == errs_before + 1, $sformatf(
+          "%s: %0d error events, expected one", what, err_log.size() - errs_before));
+    if (err_log.size() > errs_before) begin
+      pd_err_evt_t e;
+      e = err_log[errs_before];
+      check(e.trim && !e.dep && !e.state && !e.deny && !e.timeout, {what, ": error flags"});
+      check(int'(e.domain) == d, $sformatf("%s: error domain %0d", what, e.domain));
+      check(e.src == src, $sformatf("%s: error source %s, expected %s", what, e.src.name(),
+                                    src.name()));
+      check(err_cycle[errs_before] == fault_cycle + 2, $sformatf(
+            "%s: error event %0d cycles after the entry to FAULT, expected 2", what,
+            err_cycle[errs_before] - fault_cycle));
+    end
+  endtask
+
+  // A trim step that times out while a power-up waits in RESET for the trim ends it in FAULT
+  task automatic test_trim_fault();
+    int errs_before;
+    int timeouts_before;
+    bit trim_seen;
+    bit dep_seen;
+    $display("TEST trim step timeout during the reset hold");
+    // CL2 is off since the deny test
+    fw_clr(bit_of(2), "CL2 on before the trim fault");
+    wait_state(bit_of(2) | bit_of(10), PD_NORMAL, 2000, "CL2 and CL2_MEM on");
+
+    // A domain that is not waiting in RESET with its reset held ignores the timeout
+    trim_timeout(bit_of(2));
+    settle(4);
+    check(state[2] == PD_NORMAL, "trim fault: NORMAL domain moved");
+
+    // CL2 with a valid save is held in RESET, then the timeout ends the power-up in FAULT
+    ret_en[2] = 1'b1;
+    fw_set(bit_of(2), "CL2 off with retention");
+    wait_state(bit_of(2), PD_OFF, 300, "CL2 off");
+    ret_en[2] = 1'b0;
+    trim_hold[2] = 1'b1;
+    request(1'b1, REQ_MODE, 1'b0, 1'b0, bit_of(2), "CL2 on from the mode port under a trim hold");
+    wait_state(bit_of(2), PD_RESET, 2000, "CL2 reaches RESET");
+    settle(50);
+    check(state[2] == PD_RESET && soft_rst_hold[2], "trim fault: CL2 not held in RESET");
+    timeouts_before = timeout_count[2];
+    check_trim_path(2, REQ_MODE, "CL2 trim fault");
+    check(state[2] == PD_FAULT, "trim fault: CL2 left FAULT without a request");
+    check(timeout_count[2] == timeouts_before, "trim fault: switch timeout event");
+    settle(200);
+    check(state[2] == PD_FAULT && !trickle_en[2] && iso_en[2], "trim fault: CL2 not parked");
+    check(token[2] == 1'b0, "trim fault: token without a retry");
+
+    // A retry powers up from FAULT; the save was dropped, so no restore
+    trim_hold[2] = 1'b0;
+    fork
+      fw_clr(bit_of(2), "CL2 retry after the trim fault");
+      begin
+        repeat (2000) begin
+          @(negedge clk);
+          check(!ret_restore[2], "trim fault: restore after the save was dropped");
+          if (state[2] == PD_NORMAL) break;
+        end
+      end
+    join
+    wait_state(bit_of(2), PD_NORMAL, 2000, "CL2 retried to NORMAL");
+
+    // A power-down request acknowledges the fault to OFF
+    fw_set(bit_of(2), "CL2 off again");
+    wait_state(bit_of(2), PD_OFF, 300, "CL2 off again");
+    trim_hold[2] = 1'b1;
+    fw_clr(bit_of(2), "CL2 on under a trim hold again");
+    wait_state(bit_of(2), PD_RESET, 2000, "CL2 in RESET again");
+    check_trim_path(2, REQ_FW, "CL2 second trim fault");
+    fw_set(bit_of(2), "CL2 off acknowledges the trim fault");
+    wait_state(bit_of(2), PD_OFF, 20, "CL2 trim fault acknowledged");
+    trim_hold[2] = 1'b0;
+
+    // A power-down that arrives on the way still reaches FAULT, then OFF in the next cycle
+    trim_hold[2] = 1'b1;
+    fw_clr(bit_of(2), "CL2 on under a trim hold, third time");
+    wait_state(bit_of(2), PD_RESET, 2000, "CL2 in RESET a third time");
+    fork
+      check_trim_path(2, REQ_FW, "CL2 trim fault with a power-down on the way");
+      begin
+        @(negedge clk);
+        fw_set(bit_of(2), "CL2 off during the trim fault path");
+      end
+    join
+    wait_state(bit_of(2), PD_OFF, 10, "CL2 OFF after the trim fault path");
+    trim_hold[2] = 1'b0;
+
+    // The memory faults while CL2 waits for it in WTGOOD: CL2 is held off and returns to OFF,
+    // and the trim report comes ahead of the held-off report
+    fw_set(bit_of(10), "CL2_MEM off");
+    wait_state(bit_of(10), PD_OFF, 300, "CL2_MEM off");
+    trim_hold[2]  = 1'b1;
+    trim_hold[10] = 1'b1;
+    errs_before   = err_log.size();
+    fw_clr(bit_of(2) | bit_of(10), "CL2 and CL2_MEM on under a trim hold");
+    wait_state(bit_of(10), PD_RESET, 2000, "CL2_MEM reaches RESET");
+    settle(20);
+    check(state[2] == PD_WTGOOD, "trim fault: CL2 not waiting for its parent");
+    trim_timeout(bit_of(2) | bit_of(10));
+    wait_state(bit_of(10), PD_FAULT, 10, "CL2_MEM faults");
+    wait_state(bit_of(2), PD_OFF, 100, "CL2 held off to OFF");
+    settle(4);
+    trim_seen = 1'b0;
+    dep_seen  = 1'b0;
+    for (int i = errs_before; i < err_log.size(); i++) begin
+      if (err_log[i].trim && err_log[i].domain == 10) trim_seen = 1'b1;
+      if (err_log[i].dep && err_log[i].domain == 2) begin
+        check(trim_seen, "trim fault: held-off report ahead of the parent's trim report");
+        dep_seen = 1'b1;
+      end
+    end
+    check(trim_seen && dep_seen, "trim fault: trim and held-off reports");
+    trim_hold[2]  = 1'b0;
+    trim_hold[10] = 1'b0;
+    fw_clr(bit_of(10), "CL2_MEM retry");
+    wait_state(bit_of(2) | bit_of(10), PD_NORMAL, 3000, "CL2_MEM and CL2 on");
+
+    // The unwind of a power-down waits in RESET with its reset released and ignores the timeout
+    set_latency(40, 6);
+    fw_set(bit_of(2), "CL2 off, slow clocks");
+    wait_state(bit_of(2), PD_CLK_STOP, 100, "CL2 in CLK_STOP");
+    trim_hold[2] = 1'b1;
+    fw_clr(bit_of(2), "CL2 back on under a trim hold");
+    wait_state(bit_of(2), PD_RESET, 300, "CL2 unwinds to RESET");
+    settle(5);
+    trim_timeout(bit_of(2));
+    settle(10);
+    check(state[2] == PD_RESET && !soft_rst_hold[2], "trim fault: unwind left RESET on a timeout");
+    trim_hold[2] = 1'b0;
+    wait_state(bit_of(2), PD_NORMAL, 20, "CL2 NORMAL after the unwind");
+    set_latency(6, 6);
+    settle(20);
+  endtask
+
   task automatic test_two_sources();
     outcome_t fw_first;
     outcome_t aon_second;
@@ -1228,6 +1413,7 @@ module shp_pd_tb;
     sw_main_dead    = '0;
     q_held          = '0;
     trim_hold       = '0;
+    trim_fault      = '0;
     for (int d = 0; d < N; d++) begin
       sw_trickle_delay[d] = 8 + d % 3;
       sw_main_delay[d]    = 12 + d % 5;
@@ -1253,6 +1439,7 @@ module shp_pd_tb;
     test_parent_fault();
     test_retention();
     test_trim_hold();
+    test_trim_fault();
     test_two_sources();
     test_pchannel();
     test_system_off_sources();
