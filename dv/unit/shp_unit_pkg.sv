@@ -45,6 +45,21 @@ package shp_unit_pkg;
     else $display("TEST FAILED %s (%0d errors)", name, errors + int'(checks == 0));
   endfunction
 
+  // EVENTS OF A RANDOM HARNESS RUN
+  // Each event starts at least one of the harness assertions. A run in which one never happens
+  // fails, because those assertions were not exercised.
+  task automatic report_events(input string name, input string figure, input string names[],
+                               input int unsigned seen[], input longint cycles);
+    int unsigned missing;
+    missing = 0;
+    foreach (names[e]) begin
+      $display("FIGURE %s %s %0d", figure, names[e], seen[e]);
+      if (seen[e] == 0) missing++;
+    end
+    if (missing != 0) $display("TEST FAILED %s (%0d events never seen)", name, missing);
+    else $display("TEST PASSED %s (%0d cycles)", name, cycles);
+  endtask
+
   // RANDOM POWER REQUESTS
   function automatic pd_req_t random_request();
     pd_req_t req;

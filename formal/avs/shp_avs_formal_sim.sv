@@ -82,7 +82,8 @@ module shp_avs_formal_sim;
   // Every model follows the protocol that the formal harness assumes, after a random delay, and
   // reads the requests of the previous cycle as the harness assumptions do. The
   // domains walk the power-up and power-down sequences with random dwell times and now and then
-  // cancel a power-up. NOC stays NORMAL most of the time, MEMCTL and L2 power-cycle more often.
+  // cancel a power-up or end it in FAULT, from which they retry or go OFF. NOC stays NORMAL most
+  // of the time, MEMCTL and L2 power-cycle more often.
   // Monitor codes fall on both sides of the window, so samples decide up, down and hold.
 
   int unsigned       dwell                                                                    [3];
@@ -98,9 +99,12 @@ module shp_avs_formal_sim;
   bit          [1:0] cpm_hung;
   bit                requested;
   bit                rose;
+  bit                retried;  // a domain left FAULT for TRICKLE at the last falling edge
+  bit                from_fault;
 
   function automatic pd_state_e next_state(pd_state_e s);
-    if (s == PD_FAULT || s == PD_POWEROFF) return PD_OFF;
+    if (s == PD_FAULT) return ($urandom_range(1) == 0) ? PD_TRICKLE : PD_OFF;
+    if (s == PD_POWEROFF) return PD_OFF;
     if (s == PD_OFF) return PD_TRICKLE;
     return pd_state_e'(s + 1);
   endfunction
@@ -146,6 +150,7 @@ module shp_avs_formal_sim;
     cpm_req_prev   = '0;
     cpm_hung       = '0;
     requested      = 1'b0;
+    retried        = 1'b0;
     void'($value$plusargs("CYCLES=%d", cycles));
   end
 
@@ -172,6 +177,7 @@ module shp_avs_formal_sim;
     if ($urandom_range(4999) == 0) cpm_mask = 2'($urandom);
 
     // Domains
+    retried = 1'b0;
     for (int unsigned d = 0; d < 3; d++) begin
       if (dwell[d] != 0) begin
         dwell[d]--;
@@ -182,10 +188,12 @@ module shp_avs_formal_sim;
         dom_state[d] = next_state(dom_state[d]);
         dwell[d] = $urandom_range(12, 1);
       end else if (dom_state[d] < PD_NORMAL && $urandom_range(29) == 0) begin
-        dom_state[d] = PD_OFF;
-        dwell[d] = $urandom_range(300, 20);
+        dom_state[d] = ($urandom_range(1) == 0) ? PD_FAULT : PD_OFF;
+        dwell[d] = (dom_state[d] == PD_FAULT) ? $urandom_range(1500, 100) : $urandom_range(300, 20);
       end else begin
+        from_fault = dom_state[d] == PD_FAULT;
         dom_state[d] = next_state(dom_state[d]);
+        if (from_fault && dom_state[d] == PD_TRICKLE) retried = 1'b1;
         if (dom_state[d] == PD_NORMAL)
           dwell[d] = (d == 0) ? $urandom_range(8000, 2000) : $urandom_range(3000, 300);
         else if (dom_state[d] == PD_OFF) dwell[d] = $urandom_range(1500, 100);
@@ -272,9 +280,7 @@ module shp_avs_formal_sim;
   end
 
   // RESULT
-  // Each event below starts at least one of the assertions; a run in which one never happens
-  // fails, because those assertions were not exercised.
-  localparam int unsigned Events = 8;
+  localparam int unsigned Events = 9;
   localparam string EventNames[Events] = '{
       "negative trim request",
       "transition request",
@@ -283,7 +289,8 @@ module shp_avs_formal_sim;
       "sample closing a domain guard",
       "power-up clearing a negative trim",
       "CRIT step",
-      "sample start"
+      "sample start",
+      "power-up from FAULT"
   };
 
   int unsigned seen       [Events];
@@ -303,28 +310,17 @@ module shp_avs_formal_sim;
       seen[5] <= seen[5] + (u_harness.u_loop.powerup && u_harness.trim < 0);
       seen[6] <= seen[6] + u_harness.u_loop.crit_hit;
       seen[7] <= seen[7] + u_harness.start;
+      seen[8] <= seen[8] + (retried && u_harness.u_loop.powerup);
     end
   end
 
   initial begin
-    int unsigned missing;
     cycle = 0;
     for (int unsigned e = 0; e < Events; e++) begin
       seen[e] = 0;
     end
     wait (cycle == longint'(cycles));
-    missing = 0;
-    for (int unsigned e = 0; e < Events; e++) begin
-      $display("FIGURE avs_formal_events %s %0d", EventNames[e], seen[e]);
-      if (seen[e] == 0) begin
-        missing++;
-      end
-    end
-    if (missing != 0) begin
-      $display("TEST FAILED shp_avs_formal_sim (%0d events never seen)", missing);
-    end else begin
-      $display("TEST PASSED shp_avs_formal_sim (%0d cycles)", cycles);
-    end
+    report_events("shp_avs_formal_sim", "avs_formal_events", EventNames, seen, cycles);
     $finish;
   end
 

@@ -44,13 +44,13 @@ module shp_avs_formal_sva
   `SHP_ASSERT(RequestRisesAckLow_A, $rose(vreg_req_i) |-> !$past(vreg_ack_sync_i), clk_i, rst_ni)
 
   // NO NEGATIVE TRIM AFTER A CHANGE
-  // Same guards as the harness: a transition start or a rail domain leaving OFF opens one, a
-  // sample started afterwards (for a domain, while it is NORMAL) closes it when it ends, a domain
-  // without a watched monitor closes its own at NORMAL, and OFF closes it.
-  logic [2:0] is_off;
+  // Same guards as the harness: a transition start or a rail domain leaving OFF or FAULT opens
+  // one, a sample started afterwards (for a domain, while it is NORMAL) closes it when it ends, a
+  // domain without a watched monitor closes its own at NORMAL, and OFF or FAULT closes it.
+  logic [2:0] is_down;  // OFF or FAULT
   logic [2:0] is_normal;
   logic [2:0] watched;
-  logic [2:0] was_off_q;
+  logic [2:0] was_down_q;
   logic [2:0] dom_guard_q;
   logic [2:0] dom_sample_q;
   logic       rail_guard_q;
@@ -60,29 +60,29 @@ module shp_avs_formal_sva
 
   always_comb begin
     for (int unsigned d = 0; d < 3; d++) begin
-      is_off[d]    = dom_state_i[d] == PD_OFF;
+      is_down[d]   = dom_state_i[d] inside {PD_OFF, PD_FAULT};
       is_normal[d] = dom_state_i[d] == PD_NORMAL;
       watched[d]   = (d < 2) ? !cpm_mask_i[d] : 1'b0;
     end
   end
 
-  assign guard = rail_guard_q || ((dom_guard_q & ~is_off) != '0);
+  assign guard = rail_guard_q || ((dom_guard_q & ~is_down) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      was_off_q     <= '0;
+      was_down_q    <= '0;
       dom_guard_q   <= '0;
       dom_sample_q  <= '0;
       rail_guard_q  <= 1'b0;
       rail_sample_q <= 1'b0;
       step_guard_q  <= 1'b0;
     end else begin
-      was_off_q <= is_off;
+      was_down_q <= is_down;
       for (int unsigned d = 0; d < 3; d++) begin
-        if (is_off[d]) begin
+        if (is_down[d]) begin
           dom_guard_q[d]  <= 1'b0;
           dom_sample_q[d] <= 1'b0;
-        end else if (was_off_q[d]) begin
+        end else if (was_down_q[d]) begin
           dom_guard_q[d]  <= 1'b1;
           dom_sample_q[d] <= start_i && is_normal[d];
         end else begin

@@ -21,7 +21,9 @@ module shp_pd_formal
     input logic     [3:0] p_done_i,
     input logic     [3:0] p_denied_i,
     input logic     [3:0] ret_en_i,
-    input logic     [3:0] sram_off_i
+    input logic     [3:0] sram_off_i,
+    input logic     [3:0] trim_hold_i,
+    input logic     [3:0] trim_fault_i
 );
 
   localparam int unsigned N = 4;
@@ -136,7 +138,8 @@ module shp_pd_formal
         .rst_released_i  (rst_released_i[d]),
         .p_done_i        (p_done_i[d]),
         .p_denied_i      (p_denied_i[d]),
-        .trim_hold_i     (1'b0),
+        .trim_hold_i     (trim_hold_i[d]),
+        .trim_fault_i    (trim_fault_i[d]),
         .state_o         (state[d]),
         .token_hold_o    (token_hold[d]),
         .powering_up_o   (powering_up[d]),
@@ -167,6 +170,9 @@ module shp_pd_formal
   logic [N-1:0] clk_stopped_q = '0;
   logic [N-1:0] clk_running_q = '0;
   logic [N-1:0] quiesce_q = '0;
+  logic [N-1:0] poweroff_q = '0;
+  logic [N-1:0] trim_hold_q = '0;
+  logic [N-1:0] trim_timeout_q = '0;  // a trim timeout met a power-up waiting in RESET
   logic [N-1:0] token_q = '0;
   logic [  2:0] limit_q = '0;
 
@@ -181,8 +187,12 @@ module shp_pd_formal
     clk_running_q   <= clk_running_i;
     token_q         <= token;
     limit_q         <= (rush_limit_i > 3'd4) ? 3'd4 : rush_limit_i;
+    trim_hold_q     <= trim_hold_i;
     for (int unsigned d = 0; d < N; d++) begin
-      quiesce_q[d] <= state[d] == PD_QUIESCE;
+      quiesce_q[d]      <= state[d] == PD_QUIESCE;
+      poweroff_q[d]     <= state[d] == PD_POWEROFF;
+      trim_timeout_q[d] <= state[d] == PD_RESET && soft_rst_hold[d] && trim_hold_i[d]
+                           && trim_fault_i[d];
     end
   end
 
@@ -226,6 +236,8 @@ module shp_pd_formal
   logic [N-1:0] shutdown_ok;
   logic [N-1:0] powerup_ok;
   logic [N-1:0] parent_ok;
+  logic [N-1:0] fault_ok;
+  logic [N-1:0] trim_ok;
 
   always_comb begin
     ramping = '0;
@@ -253,6 +265,14 @@ module shp_pd_formal
                                  || (clk_stopped_q[d] && clk_stop_req[d]))));
       powerup_ok[d] = powerup_ok[d] && (!ret_restore[d] || (clk_stop_req[d] && !soft_rst_hold[d]));
       powerup_ok[d] = powerup_ok[d] && (!main_en[d] || trickle_en[d]);
+
+      // FAULT only with both switches open, isolated, in reset and with the clocks stopped
+      fault_ok[d] = state[d] != PD_FAULT
+          || (!trickle_en[d] && !main_en[d] && iso_en[d] && soft_rst_hold[d] && clk_stop_req[d]);
+
+      // no reset release under a trim hold, and a trim timeout ends the wait in RESET
+      trim_ok[d] = !(!soft_rst_hold[d] && soft_rst_hold_q[d]) || !trim_hold_q[d];
+      trim_ok[d] = trim_ok[d] && (!trim_timeout_q[d] || state[d] == PD_CLK_STOP);
 
       // no domain out of isolation unless every parent is NORMAL
       parent_ok[d] = 1'b1;
@@ -289,6 +309,8 @@ module shp_pd_formal
       assert (&shutdown_ok);
       assert (&powerup_ok);
       assert (&parent_ok);
+      assert (&fault_ok);
+      assert (&trim_ok);
 `endif
 `ifdef BUDGET
       // one grant a cycle, only below the limit of that cycle (at least 1), every ramp on a
@@ -306,6 +328,8 @@ module shp_pd_formal
       cover (state[0] == PD_OFF && was_normal[0]);
       cover (state[1] == PD_FAULT);
       cover (ramping == 3'd3);
+      cover (state[0] == PD_FAULT && poweroff_q[0]);
+      cover (err_evt && err.trim);
 `endif
     end
   end

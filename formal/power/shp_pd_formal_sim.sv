@@ -39,6 +39,8 @@ module shp_pd_formal_sim;
   logic [N-1:0] p_denied;
   logic [N-1:0] ret_en;
   logic [N-1:0] sram_off;
+  logic [N-1:0] trim_hold;
+  logic [N-1:0] trim_fault;
 
   shp_pd_formal u_harness (
       .clk_i         (clk),
@@ -60,7 +62,9 @@ module shp_pd_formal_sim;
       .p_done_i      (p_done),
       .p_denied_i    (p_denied),
       .ret_en_i      (ret_en),
-      .sram_off_i    (sram_off)
+      .sram_off_i    (sram_off),
+      .trim_hold_i   (trim_hold),
+      .trim_fault_i  (trim_fault)
   );
 
   // STIMULUS
@@ -95,6 +99,8 @@ module shp_pd_formal_sim;
     p_denied     = '0;
     ret_en       = '0;
     sram_off     = '0;
+    trim_hold    = '0;
+    trim_fault   = '0;
     void'($value$plusargs("CYCLES=%d", cycles));
   end
 
@@ -121,16 +127,17 @@ module shp_pd_formal_sim;
       rst_released[d] = follow(rst_released[d], !u_harness.soft_rst_hold[d]);
       p_done[d]       = follow(p_done[d], 1'b1);
       p_denied[d]     = $urandom_range(299) == 0;
+      // A trim hold now and then, and while it lasts a trim step that times out
+      if ($urandom_range(trim_hold[d] ? 99 : 299) == 0) trim_hold[d] = !trim_hold[d];
+      trim_fault[d] = trim_hold[d] && $urandom_range(49) == 0;
     end
   end
 
   // RESULT
-  // Each event below starts at least one of the assertions; a run in which
-  // one never happens fails, because those assertions were not exercised.
-  localparam int unsigned Events = 8;
+  localparam int unsigned Events = 9;
   localparam string EventNames[Events] = '{
       "cluster NORMAL", "root OFF again", "memory FAULT", "three ramping", "switch off",
-      "isolation on", "reset release", "restore"
+      "isolation on", "reset release", "restore", "trim FAULT"
   };
 
   int unsigned seen[Events];
@@ -138,6 +145,13 @@ module shp_pd_formal_sim;
   logic [N-1:0] main_en_q;
   logic [N-1:0] iso_en_q;
   logic [N-1:0] hold_q;
+  logic [N-1:0] trim_fault_entry;  // FAULT entered from POWEROFF
+
+  always_comb begin
+    for (int unsigned d = 0; d < N; d++) begin
+      trim_fault_entry[d] = u_harness.state[d] == PD_FAULT && u_harness.poweroff_q[d];
+    end
+  end
 
   always @(posedge clk) begin
     cycle     <= cycle + 1;
@@ -156,29 +170,18 @@ module shp_pd_formal_sim;
       seen[5] <= seen[5] + $countones(~iso_en_q & u_harness.iso_en & u_harness.main_en);
       seen[6] <= seen[6] + $countones(hold_q & ~u_harness.soft_rst_hold & u_harness.powering_up);
       seen[7] <= seen[7] + $countones(u_harness.ret_restore);
+      seen[8] <= seen[8] + $countones(trim_fault_entry);
     end
   end
 
   initial begin
-    int unsigned missing;
     cycle = 0;
     root_was_normal = 1'b0;
     for (int unsigned e = 0; e < Events; e++) begin
       seen[e] = 0;
     end
     wait (cycle == longint'(cycles));
-    missing = 0;
-    for (int unsigned e = 0; e < Events; e++) begin
-      $display("FIGURE pd_formal_events %s %0d", EventNames[e], seen[e]);
-      if (seen[e] == 0) begin
-        missing++;
-      end
-    end
-    if (missing != 0) begin
-      $display("TEST FAILED shp_pd_formal_sim (%0d events never seen)", missing);
-    end else begin
-      $display("TEST PASSED shp_pd_formal_sim (%0d cycles)", cycles);
-    end
+    report_events("shp_pd_formal_sim", "pd_formal_events", EventNames, seen, cycles);
     $finish;
   end
 

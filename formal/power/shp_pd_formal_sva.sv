@@ -19,6 +19,8 @@ module shp_pd_formal_sva
     input logic      [N-1:0]    ret_save_i,
     input logic      [N-1:0]    ret_restore_i,
     input logic      [N-1:0]    powering_up_i,
+    input logic      [N-1:0]    trim_hold_i,
+    input logic      [N-1:0]    trim_fault_i,
     input logic      [N-1:0]    main_ack_i,
     input logic      [N-1:0]    q_stopped_i,
     input logic      [N-1:0]    clk_stopped_i,
@@ -105,6 +107,16 @@ module shp_pd_formal_sva
                 ret_restore_i[d] |-> clk_stop_req_i[d] && !soft_rst_hold_i[d], clk_i, rst_ni)
     `SHP_ASSERT(MainAfterTrickle_A, main_en_i[d] |-> trickle_en_i[d], clk_i, rst_ni)
     `SHP_ASSERT(IsolatedUnlessParentsNormal_A, !iso_en_i[d] |-> parents_normal, clk_i, rst_ni)
+    `SHP_ASSERT(FaultParkedSafe_A,
+                state_i[d] == PD_FAULT |-> !trickle_en_i[d] && !main_en_i[d] && iso_en_i[d]
+                                           && soft_rst_hold_i[d] && clk_stop_req_i[d],
+                clk_i, rst_ni)
+    `SHP_ASSERT(NoReleaseUnderTrimHold_A, $fell(soft_rst_hold_i[d]) |-> !$past(trim_hold_i[d]),
+                clk_i, rst_ni)
+    `SHP_ASSERT(TrimTimeoutEndsWait_A,
+                state_i[d] == PD_RESET && soft_rst_hold_i[d] && trim_hold_i[d] && trim_fault_i[d]
+                |=> state_i[d] == PD_CLK_STOP,
+                clk_i, rst_ni)
   end
 
   // RUSH BUDGET
@@ -187,6 +199,8 @@ module shp_pd_formal_sva
   `SHP_COVER(RootOffAgain_C, state_i[0] == PD_OFF && was_normal_q, clk_i, rst_ni)
   `SHP_COVER(MemoryFault_C, state_i[1] == PD_FAULT, clk_i, rst_ni)
   `SHP_COVER(ThreeRamping_C, ones(token_hold_i) == 3'd3, clk_i, rst_ni)
+  `SHP_COVER(RootTrimFault_C, state_i[0] == PD_FAULT && $past(state_i[0] == PD_POWEROFF), clk_i,
+             rst_ni)
 
 endmodule
 
@@ -206,6 +220,8 @@ bind shp_pd_formal shp_pd_formal_sva #(
     .ret_save_i     (ret_save),
     .ret_restore_i  (ret_restore),
     .powering_up_i  (powering_up),
+    .trim_hold_i    (trim_hold_i),
+    .trim_fault_i   (trim_fault_i),
     .main_ack_i     (main_ack_i),
     .q_stopped_i    (q_stopped_i),
     .clk_stopped_i  (clk_stopped_i),
