@@ -402,7 +402,7 @@ module shp_avs_formal
   logic [2:0] is_down;  // OFF or FAULT
   logic [2:0] is_normal;
   logic [2:0] watched;
-  logic [2:0] was_down_q = '0;  // as in the loop, no domain counts as OFF out of reset
+  logic [2:0] was_down_q = '0;  // as in shp_avs, no domain counts as OFF out of reset
   logic [2:0] dom_guard_q = '0;
   logic [2:0] dom_sample_q = '0;
   logic       rail_guard_q = 1'b0;
