@@ -2164,7 +2164,7 @@ are:
      - main enable 0
    * - t+5
      - FAULT
-     - trickle enable 0, ``trim_evt_o`` 1 for one cycle
+     - trickle enable 0
 
 CLK_STOP leaves at the first edge at which ``clk_stopped_i`` reads 1, as in
 the table, so a late clock report moves the later rows by the same number
@@ -2175,10 +2175,10 @@ after a switch timeout. The path ignores the target and hold-off, so a
 power-down request that arrives on the way finds the domain in FAULT and
 takes it to OFF in the next cycle, with ``done_evt_o``.
 
-The scheduler reports ``trim_evt_o`` as a PD_ERR event (Error events
-below), so firmware sees PD_ERR.TRIM with DOMAIN and SRC, the PD_ERR
-interrupt cause, PD_STAT reading FAULT and the domain's PD_FAULT bit.
-PD_DONE is not set.
+Only this path enters FAULT from POWEROFF, and the scheduler reports such an
+entry as a PD_ERR event (Error events below). Firmware sees PD_ERR.TRIM
+with DOMAIN and SRC, the PD_ERR interrupt cause, PD_STAT reading FAULT and
+the domain's PD_FAULT bit. PD_DONE is not set.
 
 FAULT is then left as after a switch timeout. A power-down request
 acknowledges it to OFF, and a new request that asks for the domain on
@@ -2278,9 +2278,6 @@ Events
    * - ``timeout_evt_o``
      - entry to FAULT on a switch-ack timeout, including a FAULT that fails
        again while it waits for open chains (PD_ERR.timeout)
-   * - ``trim_evt_o``
-     - entry to FAULT at the end of a trim fault, to the scheduler
-       (PD_ERR.TRIM)
 
 Scheduler
 ---------
@@ -2382,15 +2379,15 @@ Error events
    * - request fails the state match, is refused during a hot shutdown, or
        is a firmware request refused while the mode FSM is busy
      - ``state`` 1, ``src`` of the request, ``domain`` 31
-   * - a domain controller pulses ``trim_evt_i`` (trim fault)
+   * - a domain enters FAULT from POWEROFF (trim fault)
      - ``trim`` 1, ``src`` the domain's ``dom_src_o``, ``domain`` that
        domain
    * - a domain with its target on becomes held off
      - ``dep`` 1, ``src`` of the last accepted request, ``domain`` the held
        domain
 
-A request error is reported at t+3. A ``trim_evt_i`` pulse is kept until it
-is reported. Trim reports take the first cycle without a request error,
+A request error is reported at t+3. A trim fault is kept until it is
+reported. Trim reports take the first cycle without a request error,
 lowest index first, so a lone trim fault in cycle c (the first FAULT cycle)
 shows on ``err_evt_o`` in cycle c+2. Its ``src`` is ``dom_src_o`` of the
 domain in the cycle before. Held-off reports wait for a cycle without a
@@ -2816,9 +2813,6 @@ step of a cluster. The top sets it for domains 0 to 7.
    * - ``done_evt_o``, ``deny_evt_o``, ``timeout_evt_o``
      - out
      - one-cycle events to shp_regs
-   * - ``trim_evt_o``
-     - out
-     - one-cycle event to shp_pd_sched
 
 shp_pd_sched
 ~~~~~~~~~~~~
@@ -2850,7 +2844,7 @@ only the low ``NumDomains`` bits of a request mask are used.
    * - ``rush_limit_i``
      - in
      - RUSH_LIMIT
-   * - ``state_i``, ``token_hold_i``, ``trim_evt_i``
+   * - ``state_i``, ``token_hold_i``
      - in
      - from the domain controllers
    * - ``target_o``, ``token_o``, ``children_off_o``, ``parents_normal_o``,
@@ -2872,8 +2866,8 @@ The harness builds the scheduler with four domain controllers: a root
 child and the root (level 2). The rows are all on, root on, and all off
 (SYSTEM_OFF). PWRGOOD_CNT is 3, and every other controller input (switch
 acks, Q-Channel, clock and reset answers, requests, RUSH_LIMIT,
-``hot_shutdown_i``) is free. Every property is also a concurrent assertion
-in the RTL.
+``hot_shutdown_i``, ``trim_hold_i`` and ``trim_fault_i``) is free. Every
+property is also a concurrent assertion in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2894,6 +2888,12 @@ in the RTL.
    * - no domain out of isolation unless every parent is NORMAL
      - PDR
      - proved, unbounded
+   * - FAULT only with both switches open, isolation on, reset held and
+       clocks stopped. The reset hold drops only after a cycle with the trim
+       hold off. A trim fault in RESET with the reset held leaves for
+       CLK_STOP at the next edge
+     - PDR
+     - proved, unbounded
    * - one grant a cycle, only below the limit of that cycle, every ramping
        domain holds a token (RUSH_LIMIT free)
      - PDR
@@ -2904,10 +2904,10 @@ in the RTL.
    * - a request held by its port is answered within 15 cycles (14 fails)
      - PDR
      - proved, unbounded
-   * - reachability of NORMAL, OFF after NORMAL, FAULT and three domains
-       ramping
+   * - reachability of NORMAL, OFF after NORMAL, FAULT, three domains
+       ramping, a FAULT entered from POWEROFF and its trim report
      - smtbmc cover
-     - all reached within 22 steps
+     - all reached within 17 steps
 
 The request bound above covers the scheduler's answer only. The bound on a
 domain reaching its target is proved in its own harness (Progress bound).
@@ -5848,6 +5848,11 @@ clearing step that makes it 0 is issued when the power-up starts, so it
 overlaps the switch ramp and the power-good count. With AVS disabled the
 applied trim is 0 and every power-up figure is unchanged.
 
+When the trim hold ends, ``soft_rst_hold_o`` drops at the first edge at
+which ``clk_stopped_i`` also reads 1, so a delayed release still happens
+with the clocks gated. The controller leaves PD_RESET only once its own
+hold has dropped and ``rst_released_i`` reads 1.
+
 A regulator that never answers would hold such a power-up in PD_RESET for
 ever, so a trim step that times out ends it. ``trim_fault_i`` of a domain
 controller is 1 in the cycle in which a trim step of a rail on which the
@@ -6094,7 +6099,7 @@ assumptions.
      - smtbmc cover
      - all reached within 21 steps
 
-The four jobs take about 110 CPU seconds, most of it the PDR run of (b).
+The four jobs take about 140 CPU seconds, most of it the PDR run of (b).
 Property (b) follows the rule of this section for domains without a monitor,
 whose hold ends at NORMAL. A stricter form that waits for a sample started
 after such a domain is NORMAL fails, because a sample begun during its
