@@ -16,6 +16,8 @@ package shp_ref_system;
   localparam logic [31:0] PD_ERR_DENY    = 32'h4;
   localparam logic [31:0] PD_ERR_TIMEOUT = 32'h8;
   localparam logic [31:0] PD_ERR_CHAIN   = 32'h10;
+  localparam logic [31:0] PD_ERR_TRIM    = 32'h20;
+  localparam logic [31:0] PD_ERR_FLAG_MASK = 32'h3F;
 
   localparam int unsigned DVFS_ERR_LOCK_TIMEOUT = 0;
   localparam int unsigned DVFS_ERR_LOCK_LOST    = 1;
@@ -120,6 +122,12 @@ package shp_ref_system;
     return '0;
   endfunction
 
+  // Domains with a clock on an AVS rail, from the rail column of the clock table
+  function automatic bit on_avs_rail(int d, int r);
+    if (r == RAIL_COMPUTE) return d >= D_CL0 && d < D_CL0_MEM + NUM_CLUSTERS;
+    return d == D_NOC || d == D_MEMCTL || d == D_L2 || d == D_DMA;
+  endfunction
+
   // AVS_CTRL needs PERIOD, DOWN_COUNT and STEP_UP above 0, AVS_WIN needs CRIT < LO < HI
   function automatic bit avs_value_legal(logic [APB_ADDR_W-1:0] addr, logic [31:0] word);
     int unsigned r;
@@ -171,6 +179,7 @@ package shp_ref_system;
 
     // Pin latencies past their timeouts, set by the test
     int               fault_stage[NUM_DOMAINS];  // 0 none, 1 trickle ack late, 2 main ack late
+    int               avs_applied[NUM_AVS_RAILS]; // applied trim as the test has driven it
     bit               lock_slow  [NUM_RAILS];    // every relock on the rail times out
     bit               vreg_slow  [NUM_RAILS];    // every regulator step on the rail times out
     int               lock_late_from[NUM_RAILS]; // relocks to this entry and above time out
@@ -207,6 +216,7 @@ package shp_ref_system;
       refusals    = 0;
       transitions = 0;
       for (int d = 0; d < NUM_DOMAINS; d++) fault_stage[d] = 0;
+      for (int r = 0; r < NUM_AVS_RAILS; r++) avs_applied[r] = 0;
       for (int r = 0; r < NUM_RAILS; r++) begin
         lock_slow[r]      = 1'b0;
         vreg_slow[r]      = 1'b0;
@@ -269,6 +279,7 @@ package shp_ref_system;
       cpm_mask    = avs_reg_reset(REG_CPM_MASK);
       cpm_timeout = avs_reg_reset(REG_CPM_TIMEOUT);
       avs_err     = '0;
+      for (int r = 0; r < NUM_AVS_RAILS; r++) avs_applied[r] = 0;
     endfunction
 
     // Boot: every domain on and each rail's boot transition done, then the OTP list as an
@@ -286,12 +297,26 @@ package shp_ref_system;
       return verdict;
     endfunction
 
-    // A power-up ends in NORMAL, or in FAULT when a switch ack comes after its timeout
+    // A power-up on a rail with a negative applied trim is held in PD_RESET until its clearing
+    // step settles. A clearing step that times out faults the held domain.
+    function bit trim_fault_due(int d);
+      for (int r = 0; r < NUM_AVS_RAILS; r++) begin
+        if (on_avs_rail(d, r) && avs_applied[r] < 0 && vreg_slow[r]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // A power-up ends in NORMAL, or in FAULT when a switch ack comes after its timeout or the
+    // clearing step of a held reset release times out
     function void power_up_outcome(int d);
       if (fault_stage[d] != 0) begin
         faults++;
         faulted[d] = 1'b1;
         pd_error(PD_ERR_TIMEOUT, d, dom_src[d]);
+      end else if (trim_fault_due(d)) begin
+        faults++;
+        faulted[d] = 1'b1;
+        pd_error(PD_ERR_TRIM, d, dom_src[d]);
       end else begin
         faulted[d] = 1'b0;
         pd_done[d] = 1'b1;
@@ -304,9 +329,10 @@ package shp_ref_system;
       return power.target[d] ? PD_NORMAL : PD_OFF;
     endfunction
 
-    // Pins of a power-up, or of one that faults on a late switch ack
+    // Pins of a power-up, or of one that faults on a late switch ack or a dead clearing step
     function event_list_t up_events(int d);
       event_list_t events;
+      if (fault_stage[d] == 0 && trim_fault_due(d)) return trim_fault_events(d);
       if (fault_stage[d] == 0) return power.power_up(d);
       events.push_back(EV_TRICKLE_ON);
       if (fault_stage[d] == 2) begin
@@ -314,6 +340,20 @@ package shp_ref_system;
         events.push_back(EV_MAIN_ON);
         events.push_back(EV_MAIN_OFF);
       end
+      events.push_back(EV_TRICKLE_OFF);
+      return events;
+    endfunction
+
+    // The held domain leaves RESET by the path of a cancelled power-up, one pin a cycle
+    function event_list_t trim_fault_events(int d);
+      event_list_t events;
+      events.push_back(EV_TRICKLE_ON);
+      events.push_back(EV_TRICKLE_ACK);
+      events.push_back(EV_MAIN_ON);
+      events.push_back(EV_MAIN_ACK);
+      events.push_back(EV_ISO_OFF);
+      events.push_back(EV_ISO_ON);
+      events.push_back(EV_MAIN_OFF);
       events.push_back(EV_TRICKLE_OFF);
       return events;
     endfunction
@@ -412,7 +452,7 @@ package shp_ref_system;
       entry.domain = domain;
       entry.src    = src;
       pd_err_log.push_back(entry);
-      pd_err = (pd_err & 32'h1F) | flag;
+      pd_err = (pd_err & PD_ERR_FLAG_MASK) | flag;
       irq_status[IRQ_PD_ERR] = 1'b1;
     endfunction
 
@@ -836,7 +876,8 @@ package shp_ref_system;
         return 1'b1;
       end
       if (avs_reg_rail(addr, REG_AVS_STAT0, r)) return 1'b0;
-      if (lock[LOCK_AVS] || !avs_value_legal(addr, word)) return 1'b0;
+      if (lock[LOCK_AVS] && !avs_locked_ctrl_ok(addr, word)) return 1'b0;
+      if (!avs_value_legal(addr, word)) return 1'b0;
       word &= avs_reg_mask(addr);
       if (avs_reg_rail(addr, REG_AVS_CTRL0, r)) avs_ctrl[r] = word;
       if (avs_reg_rail(addr, REG_AVS_WIN0, r)) avs_win[r] = word;
@@ -844,6 +885,17 @@ package shp_ref_system;
       if (addr == REG_CPM_MASK) cpm_mask = word;
       if (addr == REG_CPM_TIMEOUT) cpm_timeout = word;
       return 1'b1;
+    endfunction
+
+    // Under the AVS lock an AVS_CTRL write is taken only when it keeps PERIOD, DOWN_COUNT and
+    // STEP_UP and does not set EN, so firmware can still stop a loop or restart a stopped one
+    function bit avs_locked_ctrl_ok(logic [APB_ADDR_W-1:0] addr, logic [31:0] word);
+      int unsigned r;
+      logic [31:0] fields;
+      if (!avs_reg_rail(addr, REG_AVS_CTRL0, r)) return 1'b0;
+      fields = avs_reg_mask(addr) & ~32'h1;
+      if ((word & fields) != (avs_ctrl[r] & fields)) return 1'b0;
+      return !(word[0] && !avs_ctrl[r][0]);
     endfunction
 
     // Value a read returns, for every AVS register but AVS_STAT

@@ -19,6 +19,10 @@ module shp_tb_vreg_model #(
   realtime       ack_time;
   int            ack_count = 0;
   int            protocol_errors = 0;
+  bit            fail_armed = 1'b0;
+  int            fail_after_ns = 0;
+  int            failed_steps = 0;
+  logic    [7:0] failed_code;  // code of the step in which the model went dead
 
   task automatic set_settle_ns(int value);
     settle_ns = value;
@@ -26,6 +30,12 @@ module shp_tb_vreg_model #(
 
   task automatic set_no_ack(bit value);
     no_ack = value;
+  endtask
+
+  // The model goes dead part of the way into the next step and stays dead until set_no_ack(0)
+  task automatic fail_next_step(int after_ns);
+    fail_after_ns = after_ns < settle_ns ? after_ns : settle_ns / 2;
+    fail_armed    = 1'b1;
   endtask
 
   initial begin
@@ -57,7 +67,22 @@ module shp_tb_vreg_model #(
         settle(request_seq);
       join_none
     end
+    if (fail_armed) begin
+      fail_armed  = 1'b0;
+      failed_code = code_i;
+      fork
+        go_dead(request_seq);
+      join_none
+    end
   end
+
+  task automatic go_dead(int unsigned seq);
+    #(fail_after_ns);
+    if (seq == request_seq && !ack_o) begin
+      no_ack = 1'b1;
+      failed_steps++;
+    end
+  endtask
 
   task automatic settle(int unsigned seq);
     #(settle_ns);
