@@ -1600,6 +1600,17 @@ reset request pins are taken without an announcement.
 Each test sets a period of 1 us, DOWN_COUNT 1 and STEP_UP 2, and forces
 the monitor codes (60 above HI, 24 inside the window, 12 below LO).
 
+The system model (``dv/model/shp_ref_system.sv``) follows the AVS lock.
+Under LOCK.AVS it accepts an AVS_CTRL write only when PERIOD, DOWN_COUNT
+and STEP_UP are unchanged and EN is not set from 0, and it refuses every
+other write of the group. It also predicts the trim fault. A domain with a
+clock on a rail whose applied trim is below 0 waits in PD_RESET at its
+power-up, and when the rail's regulator does not answer the clearing step
+the model gives FAULT, PD_ERR.TRIM without PD_DONE, and the pins of the
+power-up up to ISO_OFF followed by ISO_ON, MAIN_OFF and TRICKLE_OFF. The
+regulator model can go dead part of the way into its next step, so a test
+picks the step that times out.
+
 .. list-table::
    :header-rows: 1
 
@@ -1660,6 +1671,24 @@ the monitor codes (60 above HI, 24 inside the window, 12 below LO).
      - reset values, read-back through the field masks, refused AVS_CTRL,
        AVS_WIN and AVS_STAT writes, IRQ_ENABLE 11 bits wide, AVS_ERR W1C,
        the AVS cause and ``irq_o``, and lock group 4
+     -
+   * - ``avs_lock_restart``
+     - LOCK.AVS set, then a COMPUTE up step whose regulator stops answering
+       halfway: VREG_TIMEOUT and no request. Each AVS_CTRL write that
+       changes PERIOD, DOWN_COUNT or STEP_UP or sets EN, and every AVS_WIN,
+       AVS_LIMIT, CPM_MASK and CPM_TIMEOUT write, ends with PSLVERR and
+       changes nothing. The unchanged value with EN set restarts the loop
+       (a sample and its step follow), AVS_ERR clears, and clearing EN is
+       taken and stops the loop at trim 0
+     -
+   * - ``avs_hold_vreg_fault``
+     - CL3 and CL4 powered up on COMPUTE at -4 with a regulator that stops
+       answering in the clearing step: both held in PD_RESET go to FAULT
+       without a quiesce (isolated, switches open, reset held, no pin or
+       clock moves), PD_ERR.TRIM, PD_FAULT and the interrupt, and the
+       model's event logs. With the regulator back, a retry of CL3 reaches
+       NORMAL behind a settled clearing step and a power-down request takes
+       CL4 to OFF without a pin
      -
 
 Rules the model does not predict

@@ -17,6 +17,7 @@ typedef struct {
 } avr_settle_t;
 
 avr_settle_t avr_settles[NUM_AVS_RAILS][$];
+int unsigned avr_vreg_requests[NUM_AVS_RAILS] = '{default: 0};
 int unsigned avr_req_rises[NUM_CPMS] = '{default: 0};
 realtime     avr_last_rise[NUM_AVS_RAILS] = '{default: -1.0};
 
@@ -24,6 +25,7 @@ for (genvar r = 0; r < NUM_AVS_RAILS; r++) begin : g_avr_vreg
   always @(posedge vreg_ack[r]) begin
     if (vreg_req[r] === 1'b1) avr_settles[r].push_back('{$realtime, vreg_code[r]});
   end
+  always @(posedge vreg_req[r]) avr_vreg_requests[r]++;
 end
 
 for (genvar m = 0; m < NUM_CPMS; m++) begin : g_avr_cpm
@@ -184,6 +186,34 @@ class avs_rules_steps;
     check(dom_rst_released[d], $sformatf("%s: %s held in reset", what, dom_name(d)));
     #(3us);
     u_ref_avs.hold_end(r);
+  endtask
+
+  // POWER REQUESTS AGAINST THE SYSTEM MODEL
+  static task pd_request(bit power_off, dom_vec_t mask);
+    verdict_e verdict;
+    verdict = avr_model.pd_request(power_off, mask);
+    check(verdict == VERDICT_ACCEPT, $sformatf("model refuses the request of 'h%06h", mask));
+    tb_steps::reg_write(power_off ? REG_PD_REQ_SET : REG_PD_REQ_CLR, 32'(mask));
+    tb_steps::reg_read_check(REG_PD_TARGET, 32'(avr_model.power.target), 32'hFF_FFFF);
+  endtask
+
+  static task check_pd_regs(dom_vec_t domains, string what);
+    logic [31:0] word;
+    tb_steps::reg_read_check(REG_PD_FAULT, 32'(avr_model.faulted), 32'hFF_FFFF);
+    tb_steps::reg_read_check(REG_PD_DONE, 32'(avr_model.pd_done), 32'(domains));
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (domains[d]) begin
+        tb_steps::reg_read_check(power_steps::pd_stat_addr(d),
+                                 {23'd0, avr_model.power.target[d], 4'd0, 4'(avr_model.final_state(d))},
+                                 32'h10F);
+      end
+    end
+    tb_steps::reg_read(REG_PD_ERR, word);
+    check((word & shp_ref_system::PD_ERR_FLAG_MASK) == avr_model.pd_err,
+          $sformatf("%s: PD_ERR flags 'h%02h, model 'h%02h", what,
+                    word & shp_ref_system::PD_ERR_FLAG_MASK, avr_model.pd_err));
+    check(avr_model.pd_err_fields_fit(word),
+          $sformatf("%s: PD_ERR 'h%08h, model events%s", what, word, avr_model.pd_err_expected()));
   endtask
 endclass
 
@@ -657,6 +687,220 @@ task automatic test_avr_registers();
   tb_steps::reg_read_check(REG_AVS_CTRL0, avr_model.avs_read(REG_AVS_CTRL0));
 endtask
 
+// LOCK.AVS with a regulator timeout: only AVS_CTRL writes that keep its fields are taken
+task automatic test_avr_lock_restart();
+  logic [APB_ADDR_W-1:0] addresses[$];
+  logic [31:0] ctrl;
+  logic [31:0] word;
+  realtime     deadline;
+  tb_steps::set_watchdog(300_000);
+  avs_rules_steps::boot();
+  addresses = '{REG_AVS_CTRL0, REG_AVS_CTRL0 + 12'h4, REG_AVS_WIN0, REG_AVS_WIN0 + 12'h4,
+                REG_AVS_LIMIT0, REG_AVS_LIMIT0 + 12'h4, REG_CPM_MASK, REG_CPM_TIMEOUT, REG_AVS_ERR};
+  tb_steps::reg_write(REG_VREG_TIMEOUT, 32'd3);
+  ctrl = avs_rules_steps::ctrl_word(1'b1, AVR_PERIOD_US, 1, 2);
+
+  // the first up step dies in the regulator after the lock is set
+  avs_rules_steps::rail_codes(RAIL_COMPUTE, AVR_LOW_CODE);
+  g_vreg[0].u_vreg.fail_next_step(100);
+  avs_rules_steps::configure(RAIL_COMPUTE, 4, 2);
+  tb_steps::reg_write(REG_LOCK, 32'(1) << LOCK_AVS);
+  avr_model.lock[LOCK_AVS] = 1'b1;
+  check(g_vreg[0].u_vreg.fail_armed, "a COMPUTE step started before the lock was set");
+  deadline = $realtime + 10us;
+  while (vreg_req[RAIL_COMPUTE] !== 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  avs_rules_steps::rail_codes(RAIL_COMPUTE, AVR_MID_CODE);
+  deadline = $realtime + 10us;
+  while (!u_ref_avs.loop_stopped(RAIL_COMPUTE) && $realtime < deadline) tb_steps::wait_sys(20);
+  check(u_ref_avs.loop_stopped(RAIL_COMPUTE), "no trim step timed out");
+  check(g_vreg[0].u_vreg.failed_steps == 1 && g_vreg[0].u_vreg.failed_code == 8'(AVR_NOMINAL + 2),
+        $sformatf("regulator died in %0d steps, code 'h%02h", g_vreg[0].u_vreg.failed_steps,
+                  g_vreg[0].u_vreg.failed_code));
+  g_vreg[0].u_vreg.set_no_ack(1'b0);
+  avr_model.avs_error(RAIL_COMPUTE, shp_ref_system::AVS_ERR_VREG_TIMEOUT);
+  avs_rules_steps::check_err_exact(avr_model.avs_err, "timeout under the lock");
+  avs_rules_steps::read_stat(RAIL_COMPUTE, word);
+  check(word[29] && avs_rules_steps::trim_of(word) == u_ref_avs.applied_trim(RAIL_COMPUTE),
+        $sformatf("AVS_STAT[0] 'h%08h after the timeout, trim %0d expected with HOLD", word,
+                  u_ref_avs.applied_trim(RAIL_COMPUTE)));
+
+  // every write that changes a field, sets EN or reaches another AVS register is refused
+  avs_rules_steps::write_avs(REG_AVS_CTRL0, avs_rules_steps::ctrl_word(1'b1, AVR_PERIOD_US + 1, 1, 2));
+  avs_rules_steps::write_avs(REG_AVS_CTRL0, avs_rules_steps::ctrl_word(1'b1, AVR_PERIOD_US, 2, 2));
+  avs_rules_steps::write_avs(REG_AVS_CTRL0, avs_rules_steps::ctrl_word(1'b1, AVR_PERIOD_US, 1, 3));
+  avs_rules_steps::write_avs(REG_AVS_CTRL0, avs_rules_steps::ctrl_word(1'b0, AVR_PERIOD_US + 1, 1, 2));
+  avs_rules_steps::write_avs(REG_AVS_CTRL0, avs_rules_steps::ctrl_word(1'b1, 0, 1, 2));
+  avs_rules_steps::write_avs(REG_AVS_CTRL0 + 12'h4, avr_model.avs_read(REG_AVS_CTRL0 + 12'h4) | 32'h1);
+  avs_rules_steps::write_avs(REG_AVS_WIN0, AVR_WIN_WORD);
+  avs_rules_steps::write_avs(REG_AVS_WIN0 + 12'h4, 32'h0030_1408);
+  avs_rules_steps::write_avs(REG_AVS_LIMIT0, avr_model.avs_read(REG_AVS_LIMIT0));
+  avs_rules_steps::write_avs(REG_AVS_LIMIT0 + 12'h4, 32'h0303);
+  avs_rules_steps::write_avs(REG_CPM_MASK, 32'h20);
+  avs_rules_steps::write_avs(REG_CPM_TIMEOUT, 32'd9);
+  foreach (addresses[i]) tb_steps::reg_read_check(addresses[i], avr_model.avs_read(addresses[i]));
+  avs_rules_steps::check_quiet(RAIL_COMPUTE, 3us, "refused writes");
+
+  // NOC rewritten with EN clear keeps its fields, so it is taken and the rail stays off
+  avs_rules_steps::write_avs(REG_AVS_CTRL0 + 12'h4, avr_model.avs_read(REG_AVS_CTRL0 + 12'h4));
+  tb_steps::reg_read_check(REG_AVS_CTRL0 + 12'h4, avr_model.avs_read(REG_AVS_CTRL0 + 12'h4));
+
+  // the unchanged value with EN set restarts the stopped loop: a sample, then its step
+  avs_rules_steps::rail_codes(RAIL_COMPUTE, AVR_LOW_CODE);
+  avs_rules_steps::write_avs(REG_AVS_CTRL0, ctrl);
+  avs_rules_steps::wait_request(RAIL_COMPUTE, "restart under the lock");
+  deadline = $realtime + 10us;
+  while (vreg_req[RAIL_COMPUTE] !== 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  check(vreg_req[RAIL_COMPUTE] === 1'b1, "no trim step after the restart");
+  avs_rules_steps::rail_codes(RAIL_COMPUTE, AVR_MID_CODE);
+  avs_rules_steps::wait_trim(RAIL_COMPUTE, 2, "restarted under the lock");
+  check(!u_ref_avs.loop_stopped(RAIL_COMPUTE), "scoreboard still sees the loop stopped");
+
+  // a rewrite whose unlisted bits differ keeps the fields, so it is taken
+  avs_rules_steps::write_avs(REG_AVS_CTRL0, ctrl | 32'hF000_0000);
+  tb_steps::reg_read_check(REG_AVS_CTRL0, ctrl);
+
+  // AVS_ERR stays W1C under the lock
+  avs_rules_steps::write_avs(REG_AVS_ERR, 32'(1) << shp_ref_system::AVS_ERR_VREG_TIMEOUT);
+  avs_rules_steps::check_err_exact(avr_model.avs_err, "AVS_ERR cleared under the lock");
+
+  // EN clear is taken and the loop stops at trim 0; setting it again is refused
+  avs_rules_steps::write_avs(REG_AVS_CTRL0, ctrl & ~32'h1);
+  avs_rules_steps::wait_trim(RAIL_COMPUTE, 0, "EN cleared under the lock");
+  avs_rules_steps::check_quiet(RAIL_COMPUTE, 3us, "EN cleared");
+  avs_rules_steps::write_avs(REG_AVS_CTRL0, ctrl);
+  foreach (addresses[i]) tb_steps::reg_read_check(addresses[i], avr_model.avs_read(addresses[i]));
+  avs_rules_steps::check_quiet(RAIL_COMPUTE, 2us, "EN set refused");
+  check(avs_rules_steps::settled_before(RAIL_COMPUTE, $realtime) == int'(AVR_NOMINAL),
+        "COMPUTE not back at nominal with EN clear");
+  tb_steps::reg_read_check(REG_LOCK, 32'(1) << LOCK_AVS, 32'(1) << LOCK_AVS);
+  avs_rules_steps::check_scored(RAIL_COMPUTE, "lock restart");
+endtask
+
+// A held reset release whose clearing step dies in the regulator faults the domain
+task automatic test_avr_hold_vreg_fault();
+  dom_vec_t    pair;
+  event_list_t expected[2];
+  int          domains[2];
+  logic [31:0] word;
+  realtime     start;
+  realtime     released;
+  realtime     deadline;
+  int unsigned requests;
+  int unsigned log_size[2];
+  tb_steps::set_watchdog(400_000);
+  avs_rules_steps::boot();
+  void'(avr_model.boot('0));
+  domains = '{3, 4};
+  pair = dom_vec_t'((1 << 3) | (1 << 4));
+  tb_steps::reg_write(REG_VREG_TIMEOUT, 32'd3);
+  tb_steps::reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_PD_ERR);
+  avs_rules_steps::pd_request(1'b1, pair);
+  foreach (domains[i]) power_steps::wait_pd_state(domains[i], PD_OFF);
+  tb_steps::reg_read_check(REG_IRQ_STATUS, 32'h0, 32'(1) << IRQ_PD_ERR);
+  check(irq === 1'b0, "irq_o high before the trim fault");
+
+  // COMPUTE converges to its lowest trim with both clusters off
+  avs_rules_steps::rail_codes(RAIL_COMPUTE, AVR_HIGH_CODE);
+  avs_rules_steps::configure(RAIL_COMPUTE, 4);
+  avs_rules_steps::wait_trim(RAIL_COMPUTE, -4, "COMPUTE trimmed down");
+  check(u_ref_avs.trim_sure(RAIL_COMPUTE) && u_ref_avs.applied_trim(RAIL_COMPUTE) == -4,
+        "scoreboard does not hold an applied trim of -4");
+  avr_model.avs_applied[RAIL_COMPUTE] = u_ref_avs.applied_trim(RAIL_COMPUTE);
+
+  // both clusters powered up with a regulator that dies in the clearing step
+  tb_steps::reg_write(REG_PD_DONE, 32'hFF_FFFF);
+  avr_model.pd_done = '0;
+  g_vreg[0].u_vreg.fail_next_step(100);
+  avr_model.vreg_slow[RAIL_COMPUTE] = 1'b1;
+  u_ref_avs.hold_start(RAIL_COMPUTE);
+  foreach (domains[i]) clear_log(domains[i]);
+  requests = avr_vreg_requests[RAIL_COMPUTE];
+  avs_rules_steps::pd_request(1'b0, pair);
+  foreach (domains[i]) expected[i] = avr_model.up_events(domains[i]);
+  power_steps::wait_pd_state(3, PD_RESET);
+  check(vreg_req[RAIL_COMPUTE] === 1'b1 && g_vreg[0].u_vreg.failed_steps == 1,
+        "CL3 held without the clearing step running");
+  check(!dom_rst_released[3] && iso_en[3] === 1'b0, "CL3 hold: reset released or isolated");
+  power_steps::wait_pd_state(3, PD_FAULT);
+  power_steps::wait_pd_state(4, PD_FAULT);
+  u_ref_avs.hold_end(RAIL_COMPUTE);
+  check(g_vreg[0].u_vreg.failed_code == 8'(AVR_NOMINAL),
+        $sformatf("the step that died had code 'h%02h", g_vreg[0].u_vreg.failed_code));
+
+  // safe without a quiesce
+  tb_steps::wait_sys(20);
+  foreach (domains[i]) begin
+    int d;
+    d = domains[i];
+    check(iso_en[d] === 1'b1 && sw_trickle_en[d] === 1'b0 && sw_main_en[d] === 1'b0
+          && !dom_rst_released[d], $sformatf("%s in FAULT: iso %b, trickle %b, main %b, reset released %b",
+                                             dom_name(d), iso_en[d], sw_trickle_en[d], sw_main_en[d],
+                                             dom_rst_released[d]));
+    check(event_time(d, EV_QREQ_LO) < 0, $sformatf("%s quiesced on its way to FAULT", dom_name(d)));
+    void'(compare_log(d, expected[i], "held power-up faulted"));
+    log_size[i] = event_log[d].size();
+  end
+  avs_rules_steps::check_pd_regs(pair, "trim fault");
+
+  // Both fault in one cycle and trim reports leave lowest index first, so the model's last
+  // event, CL4's, is the one PD_ERR keeps
+  tb_steps::reg_read_check(REG_PD_ERR,
+                           (32'(avr_model.pd_err_log[$].domain) << 16) | (32'(avr_model.pd_err_log[$].src) << 8),
+                           32'h1F_0300);
+  tb_steps::reg_read_check(REG_IRQ_STATUS, 32'(1) << IRQ_PD_ERR, 32'(1) << IRQ_PD_ERR);
+  check(irq === 1'b1, "irq_o not raised by the trim fault");
+
+  // The hold ends in FAULT, so one more clearing step runs and the rail then rests at -4
+  deadline = $realtime + 10us;
+  while (vreg_req[RAIL_COMPUTE] === 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  #(4us);
+  check(avr_vreg_requests[RAIL_COMPUTE] - requests == 2,
+        $sformatf("%0d COMPUTE regulator requests with the regulator dead, expected 2",
+                  avr_vreg_requests[RAIL_COMPUTE] - requests));
+  foreach (domains[i]) begin
+    check(event_log[domains[i]].size() == log_size[i],
+          $sformatf("%s moved in FAULT: [%s ]", dom_name(domains[i]), log_string(domains[i])));
+  end
+  avs_rules_steps::read_stat(RAIL_COMPUTE, word);
+  check(avs_rules_steps::trim_of(word) == u_ref_avs.applied_trim(RAIL_COMPUTE) && word[29],
+        $sformatf("AVS_STAT[0] 'h%08h, trim %0d expected with HOLD", word,
+                  u_ref_avs.applied_trim(RAIL_COMPUTE)));
+  avr_model.avs_error(RAIL_COMPUTE, shp_ref_system::AVS_ERR_VREG_TIMEOUT);
+  avs_rules_steps::check_err("trim fault");
+
+  // with the regulator back, a retry reaches NORMAL behind a new clearing step
+  g_vreg[0].u_vreg.set_no_ack(1'b0);
+  avr_model.vreg_slow[RAIL_COMPUTE] = 1'b0;
+  u_ref_avs.hold_start(RAIL_COMPUTE);
+  clear_log(3);
+  start = $realtime;
+  avs_rules_steps::pd_request(1'b0, dom_vec_t'(1) << 3);
+  expected[0] = avr_model.power.power_up(3);
+  power_steps::wait_pd_state(3, PD_NORMAL);
+  void'(compare_log(3, expected[0], "retry after the trim fault"));
+  released = event_time(3, EV_RST_OFF);
+  check(avs_rules_steps::settle_at_least(RAIL_COMPUTE, start, AVR_NOMINAL) > 0
+        && avs_rules_steps::settle_at_least(RAIL_COMPUTE, start, AVR_NOMINAL) < released,
+        $sformatf("CL3 released at %0t, clearing step settled at %0t", released,
+                  avs_rules_steps::settle_at_least(RAIL_COMPUTE, start, AVR_NOMINAL)));
+  check(avs_rules_steps::settled_before(RAIL_COMPUTE, released) >= int'(AVR_NOMINAL),
+        $sformatf("CL3 released with code 'h%02h settled", avs_rules_steps::settled_before(RAIL_COMPUTE, released)));
+
+  // a power-down request acknowledges the other fault to OFF without a pin
+  clear_log(4);
+  expected[1] = avr_model.down_events(4);
+  avs_rules_steps::pd_request(1'b1, dom_vec_t'(1) << 4);
+  power_steps::wait_pd_state(4, PD_OFF);
+  void'(compare_log(4, expected[1], "faulted domain powered down"));
+  avs_rules_steps::check_pd_regs(pair, "after the retry and the power-down");
+
+  // PD_ERR.TRIM is W1C
+  tb_steps::reg_write(REG_PD_ERR, shp_ref_system::PD_ERR_TRIM);
+  avr_model.clear_pd_err(shp_ref_system::PD_ERR_TRIM);
+  tb_steps::reg_read_check(REG_PD_ERR, 32'h0, shp_ref_system::PD_ERR_FLAG_MASK);
+  u_ref_avs.hold_end(RAIL_COMPUTE);
+endtask
+
 // DISPATCH
 task automatic run_avs_rules_test(input string name, output bit known);
   known = 1'b1;
@@ -674,6 +918,8 @@ task automatic run_avs_rules_test(input string name, output bit known);
     "avs_cold_reset":          fork test_avr_cold_reset(); join
     "avs_first_access":        fork test_avr_first_access(); join
     "avs_registers":           fork test_avr_registers(); join
+    "avs_lock_restart":        fork test_avr_lock_restart(); join
+    "avs_hold_vreg_fault":     fork test_avr_hold_vreg_fault(); join
     default:                   known = 1'b0;
   endcase
 endtask
