@@ -1669,7 +1669,7 @@ picks the step that times out.
      -
    * - ``avs_registers``
      - reset values, read-back through the field masks, refused AVS_CTRL,
-       AVS_WIN and AVS_STAT writes, IRQ_ENABLE 11 bits wide, AVS_ERR W1C,
+       AVS_WIN and AVS_STAT writes, IRQ_ENABLE 12 bits wide, AVS_ERR W1C,
        the AVS cause and ``irq_o``, and lock group 4
      -
    * - ``avs_lock_restart``

@@ -629,11 +629,11 @@ task automatic test_avr_registers();
   avs_rules_steps::write_avs(REG_AVS_STAT0, 32'h0);
   foreach (addresses[i]) tb_steps::reg_read_check(addresses[i], avr_model.avs_read(addresses[i]));
 
-  // IRQ_STATUS and IRQ_ENABLE are 11 bits wide
+  // IRQ_STATUS and IRQ_ENABLE are 12 bits wide
   tb_steps::reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-  tb_steps::reg_read_check(REG_IRQ_ENABLE, 32'h7FF);
+  tb_steps::reg_read_check(REG_IRQ_ENABLE, 32'hFFF);
   tb_steps::reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_AVS);
-  tb_steps::reg_write(REG_IRQ_STATUS, 32'h7FF);
+  tb_steps::reg_write(REG_IRQ_STATUS, 32'hFFF);
 
   // two hung NOC monitors time out, AVS_ERR and the interrupt follow
   avs_rules_steps::write_avs(REG_AVS_CTRL0, avs_rules_steps::ctrl_word(1'b0, 1, 1, 1));
@@ -647,7 +647,7 @@ task automatic test_avr_registers();
   while (irq !== 1'b1 && $realtime < deadline) tb_steps::wait_sys(10);
   check(irq === 1'b1, "irq_o not raised by the AVS cause");
   avr_model.avs_error(RAIL_NOC, shp_ref_system::AVS_ERR_CPM_TIMEOUT);
-  tb_steps::reg_read_check(REG_IRQ_STATUS, 32'(1) << IRQ_AVS, 32'h7FF & ~32'h11);
+  tb_steps::reg_read_check(REG_IRQ_STATUS, 32'(1) << IRQ_AVS, 32'hFFF & ~32'h11);
   avs_rules_steps::check_err_exact(avr_model.avs_err, "NOC monitors hung");
 
   // mask both, then W1C: writing a zero bit keeps it, writing one clears it
