@@ -396,6 +396,24 @@ synchronized inside the PRCM. Reset values are those seen while
      - monitor
      - 
      - margin code, held while ``cpm_ack_i`` is high
+   * - ``droop_i``
+     - in
+     - 8
+     - async
+     - 
+     - droop detector output per cluster, isolation clamp 0
+   * - ``droop_en_o``
+     - out
+     - 8
+     - sys_clk
+     - 0
+     - droop detector enable per cluster
+   * - ``droop_thresh_o``
+     - out
+     - 8 x 8
+     - sys_clk
+     - 0
+     - droop threshold code per cluster
    * - ``tsens_code_i``
      - in
      - 8 x 12
@@ -872,8 +890,8 @@ offset name           access reset     fields
 0x044  PD_REQ_CLR     WO     -         [23:0] domains to power up
 0x048  PD_TARGET      RO     0x0       [23:0] accepted target, 1 is on (scheduler)
 0x04C  PD_ERR         mixed  0x0       [0] DEP W1C, [1] STATE W1C, [2] DENY W1C,
-                                       [3] TIMEOUT W1C, [4] CHAIN W1C, [9:8] SRC RO,
-                                       [20:16] DOMAIN RO
+                                       [3] TIMEOUT W1C, [4] CHAIN W1C, [5] TRIM W1C,
+                                       [9:8] SRC RO, [20:16] DOMAIN RO
 0x050  PD_DONE        W1C    0x0       [23:0] domain finished a power-up or power-down
 0x054  PD_FAULT       RO     0x0       [23:0] domain is in FAULT
 0x058  RUSH_LIMIT     RW     0x4       [2:0] domains ramping at once, 0 to 4 (above 4 refused)
@@ -892,8 +910,10 @@ offset name           access reset     fields
 PD_ERR keeps the last event, and every event writes both DOMAIN and SRC.
 There are three kinds:
 
-- A scheduler event (DEP, STATE, and any DENY or TIMEOUT the scheduler
-  reports) brings its own domain and source.
+- A scheduler event (DEP, STATE, TRIM, and any DENY or TIMEOUT the
+  scheduler reports) brings its own domain and source. TRIM is a power-up
+  that a trim fault ended in FAULT. Its DOMAIN is that domain and its SRC
+  the source of the accepted request that last changed its target bit.
 - A quiesce deny or a switch-ack timeout of a domain controller sets DENY or
   TIMEOUT. DOMAIN is that domain and SRC is the source of the accepted
   request that last changed its target bit (``pd_dom_src_i`` of the
@@ -1969,7 +1989,8 @@ together at the entry to RESET.
      - 1
      - 0
      - 1
-     - ``rst_released_i``: RESTORE if a save is valid, else NORMAL
+     - ``rst_released_i``: RESTORE if a save is valid, else NORMAL.
+       ``trim_fault_i`` with the reset still held: CLK_STOP (trim fault)
    * - RESTORE (6)
      - 1
      - 1
@@ -2034,7 +2055,7 @@ together at the entry to RESET.
      - 1
      - 0
      - 1
-     - one cycle: OFF
+     - one cycle: OFF, or FAULT at the end of a trim fault
    * - FAULT (14)
      - 0
      - 0
@@ -2160,13 +2181,77 @@ A domain in FAULT leaves it:
   acknowledges the fault, with ``done_evt_o``);
 - for TRICKLE when it gets a token with its target on. The scheduler grants
   a FAULT domain a token only after a new request that asks for it to be on
-  (a retry). The token is ignored in the first cycle of FAULT, in which the
-  scheduler still shows the token of the failed ramp.
+  (a retry). The token is ignored in the first cycle of a FAULT entered on a
+  switch timeout, in which the scheduler still shows the token of the failed
+  ramp.
 
 The switch acks are asynchronous pins. Each passes a ``shp_sync_2ff``, so
 the state changes at the second or third edge after the ack rises. A
 cancelled power-up takes the cancel path below even if its timer expires in
 the same cycle.
+
+Trim fault
+~~~~~~~~~~
+
+A power-up on a rail with a negative applied trim waits in RESET, with its
+reset held, until the rail is back at a trim of 0 or above (see Reset
+release on a trimmed rail in the AVS section). If the regulator does not
+answer, that wait would never end, and neither would the request that
+started it. ``trim_fault_i`` is 1 for one cycle when a trim step of a rail
+on which the domain has a clock ends in a regulator timeout and leaves the
+applied trim of that rail below 0. A controller in RESET with
+``soft_rst_hold_o`` 1 that sees ``trim_fault_i`` abandons the power-up and
+parks the domain in FAULT. A controller in RESET with the reset already
+released (the unwind of a cancelled power-down) and a controller in any
+other state ignore ``trim_fault_i``.
+
+The domain is still in reset and its Q-Channel is stopped, so there is no
+traffic to quiesce. The path uses the states of a cancelled power-up. With
+``trim_fault_i`` 1 in cycle t, and ``clk_stopped_i`` 1, the states and pins
+are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - State
+     - Pins that change at the entry
+   * - t+1
+     - CLK_STOP
+     - none, because ``clk_stop_req_o`` is already 1 from WTGOOD.
+       ``powering_up_o`` drops
+   * - t+2
+     - ISO_EN
+     - ``iso_en_o`` 1
+   * - t+3
+     - SAVE
+     - ``sram_pm_o`` SRAM_OFF (no save is made)
+   * - t+4
+     - POWEROFF
+     - main enable 0
+   * - t+5
+     - FAULT
+     - trickle enable 0, ``trim_evt_o`` 1 for one cycle
+
+CLK_STOP leaves at the first edge at which ``clk_stopped_i`` reads 1, as in
+the table, so a late clock report moves the later rows by the same number
+of cycles. ``soft_rst_hold_o``, ``clk_stop_req_o`` and ``q_stop_req_o`` stay
+1 on the whole path, ``clk_stop_arm_o`` stays 0, and no ``done_evt_o`` or
+``timeout_evt_o`` pulses. A valid save is dropped at the entry to FAULT, as
+after a switch timeout. The path ignores the target and hold-off, so a
+power-down request that arrives on the way finds the domain in FAULT and
+takes it to OFF in the next cycle, with ``done_evt_o``.
+
+The scheduler reports ``trim_evt_o`` as a PD_ERR event (Error events
+below), so firmware sees PD_ERR.TRIM with DOMAIN and SRC, the PD_ERR
+interrupt cause, PD_STAT reading FAULT and the domain's PD_FAULT bit.
+PD_DONE is not set.
+
+FAULT is then left as after a switch timeout. A power-down request
+acknowledges it to OFF, and a new request that asks for the domain on
+retries from TRICKLE with a new token. A request accepted while the domain
+is on the way to FAULT that names it on counts as such a retry. The
+descendants of the domain are held off while it is in FAULT.
 
 Deny
 ~~~~
@@ -2258,8 +2343,11 @@ Events
      - ``q_denied_i`` in QUIESCE, or a rise of ``p_denied_i`` in its P step
        (PD_ERR.deny)
    * - ``timeout_evt_o``
-     - entry to FAULT, including a FAULT that fails again while it waits for
-       open chains (PD_ERR.timeout)
+     - entry to FAULT on a switch-ack timeout, including a FAULT that fails
+       again while it waits for open chains (PD_ERR.timeout)
+   * - ``trim_evt_o``
+     - entry to FAULT at the end of a trim fault, to the scheduler
+       (PD_ERR.TRIM)
 
 Scheduler
 ---------
@@ -2361,12 +2449,19 @@ Error events
    * - request fails the state match, is refused during a hot shutdown, or
        is a firmware request refused while the mode FSM is busy
      - ``state`` 1, ``src`` of the request, ``domain`` 31
+   * - a domain controller pulses ``trim_evt_i`` (trim fault)
+     - ``trim`` 1, ``src`` the domain's ``dom_src_o``, ``domain`` that
+       domain
    * - a domain with its target on becomes held off
      - ``dep`` 1, ``src`` of the last accepted request, ``domain`` the held
        domain
 
-A request error is reported at t+3. Held-off reports wait for a cycle
-without a request error and leave lowest index first. ``deny`` and
+A request error is reported at t+3. A ``trim_evt_i`` pulse is kept until it
+is reported. Trim reports take the first cycle without a request error,
+lowest index first, so a lone trim fault in cycle c (the first FAULT cycle)
+shows on ``err_evt_o`` in cycle c+2. Its ``src`` is ``dom_src_o`` of the
+domain in the cycle before. Held-off reports wait for a cycle without a
+request error or a trim report and leave lowest index first. ``deny`` and
 ``timeout`` are 0 here: they come from the domain controllers.
 
 Dependency order
@@ -2431,7 +2526,8 @@ ancestor leaves FAULT, on a retry, hold-off drops and the domain starts
 again on its own if its target is still on.
 
 Hold-off rises one cycle after the parent enters FAULT, so the held-off
-report always follows the parent's timeout event. After a parent faults
+report always follows the parent's timeout event, and the parent's trim
+report as well, because trim reports go first. After a parent faults
 while a child with its target on waits for it, PD_ERR reads DEP and TIMEOUT
 with DOMAIN the held child and SRC the source of the last accepted request.
 PD_STAT of the child reads OFF with TARGET 1, and its PD_DONE bit is set
@@ -2760,6 +2856,10 @@ step of a cluster. The top sets it for domains 0 to 7.
      - in
      - applied AVS trim of a rail of the domain below 0 (see Reset release
        on a trimmed rail)
+   * - ``trim_fault_i``
+     - in
+     - one cycle, a trim step of a rail of the domain ended in a regulator
+       timeout with the applied trim below 0 (see Trim fault)
    * - ``p_done_i``, ``p_denied_i``
      - in
      - shp_lpi P-Channel of the cluster, levels
@@ -2783,6 +2883,9 @@ step of a cluster. The top sets it for domains 0 to 7.
    * - ``done_evt_o``, ``deny_evt_o``, ``timeout_evt_o``
      - out
      - one-cycle events to shp_regs
+   * - ``trim_evt_o``
+     - out
+     - one-cycle event to shp_pd_sched
 
 shp_pd_sched
 ~~~~~~~~~~~~
@@ -2814,7 +2917,7 @@ only the low ``NumDomains`` bits of a request mask are used.
    * - ``rush_limit_i``
      - in
      - RUSH_LIMIT
-   * - ``state_i``, ``token_hold_i``
+   * - ``state_i``, ``token_hold_i``, ``trim_evt_i``
      - in
      - from the domain controllers
    * - ``target_o``, ``token_o``, ``children_off_o``, ``parents_normal_o``,
@@ -5732,10 +5835,11 @@ down decision. A stop ends the loop until firmware writes AVS_CTRL.
    * - ``failover`` of any slice whose clock is on the rail
      - freeze
      - every such flag is cleared by firmware
-   * - a domain with a clock on the rail leaves OFF (power-up start)
+   * - a domain with a clock on the rail leaves OFF or FAULT for a state
+       other than these two (power-up start)
      - negative part cleared once, then hold
      - the domain is NORMAL and, where it has a monitor, a sample holding
-       that monitor's answer has ended
+       that monitor's answer has ended, or it is OFF or FAULT again
    * - regulator timeout during a trim step
      - stop, ``AVS_ERR.VREG_TIMEOUT``
      - an AVS_CTRL write of the rail
@@ -5746,8 +5850,10 @@ down decision. A stop ends the loop until firmware writes AVS_CTRL.
 Clearing the negative part means the wanted trim becomes max(trim, 0). The
 domains with a clock on the rail are those of the clock table's rail column
 (CL0 to CL7 and CL0_MEM to CL7_MEM on COMPUTE, NOC, MEMCTL, L2 and DMA on
-NOC). The power-up clear applies to domains without a monitor too, and a
-domain whose power-up is cancelled ends its hold when it is OFF again.
+NOC). The power-up clear applies to domains without a monitor too. A
+domain whose power-up is cancelled ends its hold when it is OFF again, and
+one whose power-up fails ends it in FAULT. A retry from FAULT is a new
+power-up start.
 
 Applying a trim
 ---------------
@@ -5808,6 +5914,31 @@ of a cancelled power-down) keeps it released and only waits. The
 clearing step that makes it 0 is issued when the power-up starts, so it
 overlaps the switch ramp and the power-good count. With AVS disabled the
 applied trim is 0 and every power-up figure is unchanged.
+
+A regulator that never answers would hold such a power-up in PD_RESET for
+ever, so a trim step that times out ends it. ``trim_fault_i`` of a domain
+controller is 1 in the cycle in which a trim step of a rail on which the
+domain has a clock ends in a regulator timeout (``step_end`` and
+``timeout`` of ``trim_rsp``) and the applied trim of that rail, which the
+timed-out step has just set to the lower of its old and new values, is below
+0. A controller in PD_RESET that still holds its reset then parks the domain
+in FAULT with PD_ERR.TRIM (Trim fault in the power section).
+
+- While a domain waits in PD_RESET its power-up hold keeps the wanted trim at
+  0 or above, so the rail controller keeps stepping the rail. The wait ends
+  when a step (a trim step or the regulator step of a transition) brings
+  the applied trim to 0 or above, or when a trim step times out.
+- At the step end that faults the domain its hold is still on, so the
+  wanted trim becomes max(applied, 0) (see the implementation rules) and
+  one more clearing step runs after it. The hold ends when the domain
+  enters FAULT.
+- A retry from FAULT starts a new clearing step and a new hold, as a
+  power-up from OFF does.
+
+shp_avs drives both signals (``trim_hold_o`` and ``trim_fault_o``, one bit
+per domain) straight from the ``trim_rsp`` flops of the rail controllers,
+without a register of its own, so they follow the applied trim in the same
+cycle.
 
 Errors and status
 -----------------
@@ -5906,7 +6037,8 @@ them as follows.
 - A trim step that times out while the loop is frozen or held sets the wanted
   trim to max(applied, 0) instead of the applied trim. Otherwise a timed-out
   down step that was running when a power-up started would leave the applied
-  trim below 0 and hold the domain in PD_RESET until firmware writes AVS_CTRL.
+  trim below 0 with no step to raise it, and the domain would wait in
+  PD_RESET for a step that never comes.
 - ``failover`` passes one register before it freezes the loop.
 - AVS_STAT.LIVE is recorded when a sample starts, also for a sample that
   gets no answer.
@@ -5952,12 +6084,18 @@ Ports
    * - ``trim_rsp_i``
      - in
      - ``trim_rsp_t`` per rail from shp_dvfs
+   * - ``trim_hold_o``
+     - out
+     - per domain, ``trim_hold_i`` of its controller
+   * - ``trim_fault_o``
+     - out
+     - per domain, ``trim_fault_i`` of its controller
    * - ``cpm_req_o``, ``cpm_ack_i``, ``cpm_code_i``
      - 
      - monitor ports of the top
 
 shp_dvfs gains ``trim_i`` and ``trim_rsp_o`` (``NUM_AVS_RAILS`` entries,
-COMPUTE and NOC), and shp_pd_ctl gains ``trim_hold_i``.
+COMPUTE and NOC), and shp_pd_ctl gains ``trim_hold_i`` and ``trim_fault_i``.
 
 Formal checks
 -------------
@@ -6007,10 +6145,10 @@ assumptions.
      - PDR
      - proved, unbounded
    * - (b) a step that the controller starts after a transition start or
-       after a rail domain leaves OFF carries no negative trim until a sample
-       started after the transition has ended, or for the domain until it is
-       OFF again or NORMAL and, where it has a watched monitor, a sample
-       started while it was NORMAL has ended
+       after a rail domain leaves OFF or FAULT carries no negative trim until
+       a sample started after the transition has ended, or for the domain
+       until it is OFF or FAULT again or NORMAL and, where it has a watched
+       monitor, a sample started while it was NORMAL has ended
      - PDR
      - proved, unbounded
    * - (c) no sample starts unless the wanted trim equals the applied trim
@@ -6028,6 +6166,267 @@ Property (b) follows the rule of this section for domains without a monitor,
 whose hold ends at NORMAL. A stricter form that waits for a sample started
 after such a domain is NORMAL fails, because a sample begun during its
 power-up may end after it and decide down.
+
+Droop-triggered clock stretching (shp_droop)
+============================================
+
+A load step in a cluster pulls its local supply down for tens of
+nanoseconds, faster than the regulator can answer. Each cluster CLn has one
+droop detector on its supply. The detector compares the local voltage with
+a threshold code from the PRCM and raises ``droop_i[n]`` while the voltage
+is below it. The PRCM answers by removing rising edges of that cluster's
+two clocks (CLn_CORE and CLn_MEM) within a few source periods, so the
+cycles that run through the droop get more time, and then gives the rate
+back in steps so that the return does not cause a second droop. NOC and
+SOC have no detector.
+
+The work is split by speed. The attack and the release run in the 16
+COMPUTE slices of shp_clkgen, on each slice's undivided clock. shp_droop,
+on ``sys_clk``, drives the detectors, counts the droops, finds stuck
+detectors and masks the clock meters.
+
+Detector port
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Meaning
+   * - ``droop_en_o``
+     - out
+     - 8
+     - sys_clk
+     - detector enable, ``DROOP_CTRL.EN[n]``
+   * - ``droop_thresh_o``
+     - out
+     - 8 x 8
+     - sys_clk
+     - threshold on the regulator's code scale
+   * - ``droop_i``
+     - in
+     - 8
+     - async
+     - high while the local supply is below the threshold
+
+The isolation clamp of ``droop_i`` is 0, so a cluster that is off never
+reports a droop. The PRCM does not require a disabled detector to hold its
+output low, and it treats ``droop_i`` the same whatever ``droop_en_o``
+shows.
+
+Threshold
+---------
+
+The COMPUTE voltage moves with every OPP step, thermal cap and AVS trim, so
+the threshold is kept a margin below the rail's code:
+
+``droop_thresh_o[n]`` = max(code - ``DROOP_MARGIN[n]``, 0)
+
+where code is the COMPUTE rail's lowest code of the moment, reported by
+shp_dvfs (``compute_code_o``). On a regulator step down the code is the new
+code from the cycle the request is raised, so the threshold falls before
+the voltage does. On a step up it is the old code until the ack has been
+seen, so the threshold rises only once the voltage has. Every regulator
+step of the rail counts, AVS trim steps and the system OFF park included.
+The threshold follows a code or margin change within 2 ``sys_clk`` cycles.
+
+Stretch levels
+--------------
+
+A clock is stretched by removing rising edges at the slice's gate, the same
+gate and falling-edge enable that the thermal throttle uses. The cycle in
+which an edge is removed lasts two divided periods, and no pulse is
+shortened.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Pattern
+   * - 7 (deepest)
+     - one edge of every 2 removed
+   * - 6 to 1
+     - one edge of every N removed, N = 9 - level (3 to 8)
+   * - 0 (none)
+     - no edge removed
+
+Two divided edges in a row are never removed. A pattern counts the divided
+edges that pass the mux and divider; a removed edge is the last of its
+group of N. The slice reports a stretching flag while its level is not 0.
+
+Attack
+------
+
+On each COMPUTE slice (CLn_CORE and CLn_MEM take ``droop_i[n]``) a rising
+edge of ``droop_i`` sets a pulse catcher, which holds the edge until the
+undivided clock has sampled it and is cleared from that clock. A droop
+shorter than an undivided period is therefore caught. The caught level is synchronized on the undivided clock
+and, while the cluster's ``DROOP_CTRL.EN`` bit is set, selects level 7
+through the throttle's own path. ``EN`` reaches the slice as a static value
+through a synchronizer. From D + 2 undivided periods after ``droop_i``
+rises, where D is the slice's divider, no two divided edges in a row pass,
+whatever level or phase the pattern was in.
+
+A detector that is already high when ``EN`` is set starts the attack as if
+it had risen then.
+
+Release
+-------
+
+Level 7 holds while the caught droop is high and for ``HOLD`` divided
+periods after it falls. The pattern then gets one level lighter every
+``STEP`` divided periods (levels 6, 5 and so on down to 1), and then goes to
+0. A full release takes ``HOLD`` + 6 x ``STEP`` divided periods after the
+droop falls. A droop during the release returns the slice to level 7 as in
+the attack. ``STEP`` is at least 8, so every level removes at least one
+edge. ``HOLD`` and ``STEP`` count divided periods, so their time scales with
+the divider.
+
+``HOLD`` and ``STEP`` reach the slices through synchronizers and are taken
+only from two equal samples, like the divider value. Clearing ``EN`` ends
+the attack and the slice releases as if the droop had fallen in that cycle.
+While a slice is stopped no divided period passes, so its level and release
+count hold until it runs again.
+
+Each level lasts exactly ``STEP`` divided periods (``HOLD`` for level 7
+after the droop falls), give or take one divided period for the
+synchronizer, and no level is skipped.
+
+Throttle, stop and mux switch
+-----------------------------
+
+- The thermal throttle is level 7. The slice runs the deeper of the
+  throttle's level and the droop's level, so a throttle during a release
+  removes every other edge at once, and the release goes on under it.
+- A stop (clock-stop handshake or ``gated``) takes priority over both, and
+  the first pulse after a restart always passes, as without droop.
+- No edge is removed from the time a mux switch request is seen in the
+  divider's clock until the first edge on the new source has passed,
+  because the switch gap already stretches that cycle. The pattern then
+  restarts with a pass at the level it had. This holds for every switch:
+  CLK_CFG, the COMPUTE ping-pong move of a DVFS transition, a failover and
+  the boot and cold-reset moves.
+
+Stretching flag
+---------------
+
+Each COMPUTE slice's flag passes a two-flop synchronizer into ``sys_clk``.
+``DROOP_STAT.STRETCHING[n]`` is the OR of the CLn_CORE and CLn_MEM flags.
+
+Events, counts and the stuck error
+----------------------------------
+
+shp_droop has its own pulse catcher on each ``droop_i``, synchronized into
+``sys_clk``. While CLn is NORMAL (``pd_state``), each caught rising edge
+adds 1 to ``DROOP_CNT[n]``, which saturates at 0xFFFF, and raises the DROOP
+interrupt cause when ``DROOP_CTRL.EVT_IE`` is set. Outside NORMAL the
+detector is ignored: no count, no interrupt and no stuck timer. A write to
+``DROOP_CNT[n]`` clears it, and an event in the same cycle as the write
+leaves the count at 1.
+
+A detector whose synchronized level stays high while CLn is NORMAL sets
+``DROOP_ERR.STUCK[n]`` and the DROOP cause once the level has been high for
+more than ``DROOP_LIMIT`` microseconds, counted on the microsecond tick. The
+bit is set between ``DROOP_LIMIT`` and ``DROOP_LIMIT`` + 1 microseconds
+after the later of the level's rise and the cluster's entry to NORMAL, and
+once per high period: the timer restarts only when the level falls or the
+cluster leaves NORMAL. Stretching goes on, because a real droop may be
+long. Firmware gives the rate back by clearing ``EN``.
+
+``DROOP_STAT.LEVEL[n]`` is the synchronized detector output.
+
+Meter mask
+----------
+
+Stretching lowers the average rate of a cluster clock, so shp_droop masks
+the meters of CLn_CORE and CLn_MEM (only CL0_CORE and CL7_CORE are
+metered). A meter window is not judged if it overlaps the time from a
+caught droop edge to a fixed number of ``sys_clk`` cycles later, or any time
+the cluster's stretching flag is high. The fixed time is longer than the
+attack bound at the slowest legal source and divider plus the flag's
+synchronizer delay, so a droop that a slice catches is masked until its
+flag holds the mask. Its length is given with the shp_droop ports below.
+
+Registers and reset
+-------------------
+
+The registers are listed in the register map: ``DROOP_CTRL``,
+``DROOP_LIMIT``, ``DROOP_STAT``, ``DROOP_ERR``, ``DROOP_MARGIN[n]`` and
+``DROOP_CNT[n]``, with lock group 5 and interrupt cause 11. Under the lock,
+firmware can still clear an ``EN`` bit, ``DROOP_CNT`` and ``DROOP_ERR``, so
+it can always give the rate back from a stuck detector.
+
+The slice parts are reset by ``aon_rst_n`` like the divider, and shp_droop
+and its registers by ``core_rst_n``. A warm reset therefore reaches neither,
+and the protection runs through it. A cold reset returns the registers to
+their reset values, so ``EN`` clears and every slice releases with the reset
+``HOLD`` and ``STEP``.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - droop while throttled
+     - the deeper level runs, so the pattern stays at level 7; the release
+       continues under the throttle and shows once it ends
+   * - droop while the slice is stopped
+     - nothing is removed while stopped; the first pulse after the restart
+       passes, then the slice runs the level it holds
+   * - droop during a mux switch (CLK_CFG, COMPUTE raise or lower, failover)
+     - no edge removed from the switch request until the first edge on the
+       new source; the pattern restarts with a pass
+   * - droop after a failover
+     - stretching applies on the failover source as on any source
+   * - droop during a cluster power-down
+     - counted while the cluster is still NORMAL; the slice stretches until
+       its clock stop; after isolation the clamp holds ``droop_i`` low
+   * - droop during a cluster power-up
+     - not counted before NORMAL; the slices stretch as soon as they run
+   * - warm reset in mid-stretch
+     - no effect on the stretch, the counts or the registers
+   * - cold reset in mid-stretch
+     - registers reset, ``EN`` clears, the slices release with the reset
+       ``HOLD`` and ``STEP``; counts and errors are 0
+   * - ``EN`` cleared in mid-stretch
+     - the release starts as if the droop fell in that cycle
+   * - ``EN`` set while ``droop_i`` is high
+     - the attack starts as if the droop rose then
+   * - ``HOLD`` or ``STEP`` written in mid-stretch
+     - the running level ends after either the old or the new count (the
+       order with the synchronizer is free); every later level uses the new
+       value
+   * - ``DROOP_MARGIN`` written in mid-stretch, or a threshold move during
+       a droop
+     - the threshold moves; the slices follow ``droop_i`` whatever moved it
+   * - ``DROOP_CNT`` write and a counted event in one cycle
+     - the count is 1
+   * - ``DROOP_ERR`` clear while the detector is still stuck
+     - the bit stays clear until the level falls and stays high again for
+       longer than the limit
+
+Targets
+-------
+
+These are the project's own targets for this feature.
+
+- From D + 2 undivided periods after ``droop_i[n]`` rises, no two divided
+  edges in a row pass on CLn_CORE and CLn_MEM, at every divider and phase
+  and from every release level, except across a mux switch as stated above.
+- Each release level lasts exactly ``STEP`` divided periods (``HOLD`` for
+  level 7 after the droop falls), give or take the synchronizer's
+  uncertainty, and no level is skipped.
+- With ``EN`` clear, or with no droop and no throttle, no edge is removed.
+- Every earlier target holds with droop enabled and idle. The COMPUTE raise
+  keeps its limit of 4 slow-clock periods on clock gaps with a droop landing
+  in the switch, and the critical sample reaches the throttle within 16
+  cycles.
 
 Thermal monitor (shp_therm)
 ===========================
