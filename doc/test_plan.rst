@@ -1545,9 +1545,12 @@ their final state. Each run prints the number of domains overtaken once,
 twice or more and after a deny, and ``random_overtake`` fails when any of
 the three is zero. The counts depend on the seed and on the timing of the
 design, so the seeds of ``random.list`` are chosen again when a change
-moves them. Seeds 34 and 38 give all three in both simulators. Seed 37 did
-until the testbench gained the AVS models, and now gives all three only
-under Verilator, so its simulator run stays as a known issue. Verilator
+moves them. Seeds 31, 34 and 38 give all three in both simulators. Seed 37
+did until the testbench gained the AVS models, and now gives all three only
+under Verilator, so its simulator run stays as a known issue. Seed 32 gives
+all three under Verilator but overtakes no domain twice in the simulator,
+and that run is a known issue as well. Seeds 31 and 32 were the first two
+seeds of the test and stay in the list beside the later ones. Verilator
 5.052 passes a negated bit-select given to a ``bit`` argument of a
 constructor without masking it to one bit, which had started overtaken
 domains from the wrong rest state, so the random test hands such flags to
