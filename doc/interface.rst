@@ -2194,8 +2194,9 @@ Trim fault
 ~~~~~~~~~~
 
 A power-up on a rail with a negative applied trim waits in RESET, with its
-reset held, until the rail is back at a trim of 0 or above (see Reset
-release on a trimmed rail in the AVS section). If the regulator does not
+reset held, until the rail is back at a trim of 0 or above. The unwind of a
+cancelled power-down does not wait (see Reset release on a trimmed rail in
+the AVS section). If the regulator does not
 answer, that wait would never end, and neither would the request that
 started it. ``trim_fault_i`` is 1 for one cycle when a trim step of a rail
 on which the domain has a clock ends in a regulator timeout and leaves the
@@ -2958,7 +2959,9 @@ property is also a concurrent assertion in the RTL.
    * - FAULT only with both switches open, isolation on, reset held and
        clocks stopped. The reset hold drops only after a cycle with the trim
        hold off. A trim fault in RESET with the reset held leaves for
-       CLK_STOP at the next edge
+       CLK_STOP at the next edge. An unwind never holds the reset in RESET
+       and leaves it at the edge after ``rst_released_i`` reads 1, whatever
+       the trim inputs
      - PDR
      - proved, unbounded
    * - one grant a cycle, only below the limit of that cycle, every ramping
@@ -2972,9 +2975,10 @@ property is also a concurrent assertion in the RTL.
      - PDR
      - proved, unbounded
    * - reachability of NORMAL, OFF after NORMAL, FAULT, three domains
-       ramping, a FAULT entered from POWEROFF and its trim report
+       ramping, a FAULT entered from POWEROFF and its trim report, and an
+       unwind that leaves RESET under a trim hold
      - smtbmc cover
-     - all reached within 17 steps
+     - all reached within 20 steps
 
 The request bound above covers the scheduler's answer only. The bound on a
 domain reaching its target is proved in its own harness (Progress bound).
@@ -5907,13 +5911,19 @@ Reset release on a trimmed rail
 -------------------------------
 
 ``trim_hold_i`` of a domain controller is 1 while the applied trim of a rail
-on which the domain has a clock is below 0. A controller in PD_RESET keeps
-``soft_rst_hold_o`` asserted and does not leave PD_RESET while it is 1. A
-controller that reaches PD_RESET with the hold already released (the unwind
-of a cancelled power-down) keeps it released and only waits. The
-clearing step that makes it 0 is issued when the power-up starts, so it
-overlaps the switch ramp and the power-good count. With AVS disabled the
-applied trim is 0 and every power-up figure is unchanged.
+on which the domain has a clock is below 0. A controller that reaches
+PD_RESET on a power-up keeps ``soft_rst_hold_o`` asserted and does not leave
+PD_RESET while it is 1. The clearing step that makes it 0 is issued when the
+power-up starts, so it overlaps the switch ramp and the power-good count.
+With AVS disabled the applied trim is 0 and every power-up figure is
+unchanged.
+
+A controller that reaches PD_RESET on the unwind of a cancelled power-down
+does not wait for the trim. Its reset was never asserted, and the domain was
+running at that trim when the power-down started. A wait there would have
+no bound, because a clearing step is started only when a domain leaves OFF
+and a trim fault ends only a held reset. The unwind leaves PD_RESET at the
+first edge at which ``rst_released_i`` reads 1, whatever ``trim_hold_i`` is.
 
 When the trim hold ends, ``soft_rst_hold_o`` drops at the first edge at
 which ``clk_stopped_i`` also reads 1, so a delayed release still happens

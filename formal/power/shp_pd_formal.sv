@@ -173,6 +173,7 @@ module shp_pd_formal
   logic [N-1:0] poweroff_q = '0;
   logic [N-1:0] trim_hold_q = '0;
   logic [N-1:0] trim_timeout_q = '0;  // a trim timeout met a power-up waiting in RESET
+  logic [N-1:0] unwind_release_q = '0;  // an unwind in RESET with the reset released
   logic [N-1:0] token_q = '0;
   logic [  2:0] limit_q = '0;
 
@@ -193,6 +194,7 @@ module shp_pd_formal
       poweroff_q[d]     <= state[d] == PD_POWEROFF;
       trim_timeout_q[d] <= state[d] == PD_RESET && soft_rst_hold[d] && trim_hold_i[d]
                            && trim_fault_i[d];
+      unwind_release_q[d] <= state[d] == PD_RESET && !powering_up[d] && rst_released_i[d];
     end
   end
 
@@ -274,6 +276,11 @@ module shp_pd_formal
       trim_ok[d] = !(!soft_rst_hold[d] && soft_rst_hold_q[d]) || !trim_hold_q[d];
       trim_ok[d] = trim_ok[d] && (!trim_timeout_q[d] || state[d] == PD_CLK_STOP);
 
+      // an unwind never holds the reset and leaves RESET whatever the trim inputs
+      trim_ok[d] = trim_ok[d] && (state[d] != PD_RESET || powering_up[d] || !soft_rst_hold[d]);
+      trim_ok[d] = trim_ok[d]
+          && (!unwind_release_q[d] || state[d] == PD_RESTORE || state[d] == PD_NORMAL);
+
       // no domain out of isolation unless every parent is NORMAL
       parent_ok[d] = 1'b1;
       for (int unsigned p = 0; p < N; p++) begin
@@ -330,6 +337,7 @@ module shp_pd_formal
       cover (ramping == 3'd3);
       cover (state[0] == PD_FAULT && poweroff_q[0]);
       cover (err_evt && err.trim);
+      cover (unwind_release_q[1] && trim_hold_q[1] && state[1] == PD_NORMAL);
 `endif
     end
   end

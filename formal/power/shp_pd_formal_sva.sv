@@ -25,6 +25,7 @@ module shp_pd_formal_sva
     input logic      [N-1:0]    q_stopped_i,
     input logic      [N-1:0]    clk_stopped_i,
     input logic      [N-1:0]    clk_running_i,
+    input logic      [N-1:0]    rst_released_i,
     input logic      [N-1:0]    token_i,
     input logic      [N-1:0]    token_hold_i,
     input req_src_e  [N-1:0]    dom_src_i,
@@ -117,6 +118,12 @@ module shp_pd_formal_sva
                 state_i[d] == PD_RESET && soft_rst_hold_i[d] && trim_hold_i[d] && trim_fault_i[d]
                 |=> state_i[d] == PD_CLK_STOP,
                 clk_i, rst_ni)
+    `SHP_ASSERT(UnwindNotHeld_A,
+                state_i[d] == PD_RESET && !powering_up_i[d] |-> !soft_rst_hold_i[d], clk_i, rst_ni)
+    `SHP_ASSERT(UnwindLeavesReset_A,
+                state_i[d] == PD_RESET && !powering_up_i[d] && rst_released_i[d]
+                |=> state_i[d] == PD_RESTORE || state_i[d] == PD_NORMAL,
+                clk_i, rst_ni)
   end
 
   // RUSH BUDGET
@@ -201,6 +208,10 @@ module shp_pd_formal_sva
   `SHP_COVER(ThreeRamping_C, ones(token_hold_i) == 3'd3, clk_i, rst_ni)
   `SHP_COVER(RootTrimFault_C, state_i[0] == PD_FAULT && $past(state_i[0] == PD_POWEROFF), clk_i,
              rst_ni)
+  `SHP_COVER(UnwindPastTrimHold_C,
+             state_i[1] == PD_NORMAL && $past(state_i[1] == PD_RESET && !powering_up_i[1]
+                                              && rst_released_i[1] && trim_hold_i[1]),
+             clk_i, rst_ni)
 
 endmodule
 
@@ -226,6 +237,7 @@ bind shp_pd_formal shp_pd_formal_sva #(
     .q_stopped_i    (q_stopped_i),
     .clk_stopped_i  (clk_stopped_i),
     .clk_running_i  (clk_running_i),
+    .rst_released_i (rst_released_i),
     .token_i        (token),
     .token_hold_i   (token_hold),
     .dom_src_i      (dom_src),

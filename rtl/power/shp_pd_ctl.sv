@@ -237,15 +237,16 @@ module shp_pd_ctl
         end
       end
 
-      // A negative trim on the domain's rail was measured without it, so the release waits. A
-      // trim step that times out meanwhile ends the power-up in FAULT, and as the domain is
-      // still in reset the switches open without a quiesce.
+      // A negative trim on the domain's rail was measured without it, so a power-up waits for
+      // the trim before the release. A trim step that times out meanwhile ends the power-up in
+      // FAULT, and as the domain is still in reset the switches open without a quiesce. An unwind
+      // never asserted the reset and already ran at that trim, so it leaves without the wait.
       PD_RESET: begin
         if (trim_hold_i && trim_fault_i && soft_rst_hold_q) begin
           state_d       = PD_CLK_STOP;
           live_d        = 1'b0;
           trim_unwind_d = 1'b1;
-        end else if (rst_released_i && !trim_hold_i && !soft_rst_hold_q) begin
+        end else if (rst_released_i && !soft_rst_hold_q && !(trim_hold_i && powering_up_q)) begin
           if (restore_pending) begin
             state_d = PD_RESTORE;
             count_d = RetPulseCycles;
@@ -563,8 +564,13 @@ module shp_pd_ctl
   `SHP_ASSERT(RestoreReleasedGated_A, $fell(soft_rst_hold_o) && restore_pending |-> clk_stop_req_o,
               clk_i, rst_ni)
   `SHP_ASSERT(NoReleaseOnTrim_A, $fell(soft_rst_hold_o) |-> !$past(trim_hold_i), clk_i, rst_ni)
-  `SHP_ASSERT(ResetHeldOnTrim_A, $past(state_o == PD_RESET && trim_hold_i && !trim_fault_i)
-                                 |-> state_o == PD_RESET, clk_i, rst_ni)
+  `SHP_ASSERT(ResetHeldOnTrim_A,
+              $past(state_o == PD_RESET && powering_up_o && trim_hold_i && !trim_fault_i)
+              |-> state_o == PD_RESET, clk_i, rst_ni)
+  `SHP_ASSERT(UnwindResetReleased_A, state_o == PD_RESET && !powering_up_o |-> !soft_rst_hold_o,
+              clk_i, rst_ni)
+  `SHP_ASSERT(UnwindLeavesReset_A, $past(state_o == PD_RESET && !powering_up_o && rst_released_i)
+                                   |-> state_o inside {PD_RESTORE, PD_NORMAL}, clk_i, rst_ni)
   `SHP_ASSERT(TrimHoldEndsOnTimeout_A, trim_timed_out |=> state_o == PD_CLK_STOP, clk_i, rst_ni)
   `SHP_ASSERT(TrimUnwindInReset_A, trim_unwind_q |-> held_quiet && !clk_stop_arm_o && !ret_save_o,
               clk_i, rst_ni)

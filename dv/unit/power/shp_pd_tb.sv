@@ -900,7 +900,8 @@ module shp_pd_tb;
     check(!soft_rst_hold[5], "trim hold: reset hold drops in the cycle after the trim hold");
     wait_state(bit_of(5), PD_NORMAL, 200, "CL5 NORMAL after the trim hold");
 
-    // A cancelled power-down unwinds through RESET with the reset already released and waits there
+    // A cancelled power-down never asserts the reset, so its unwind does not wait for the trim.
+    // RESET then lasts one cycle, as rst_released_i has read 1 throughout.
     wait_state(bit_of(1), PD_NORMAL, 10, "CL1 on before the unwind");
     set_latency(40, 6);
     fw_set(bit_of(1), "CL1 off, slow clocks");
@@ -909,13 +910,14 @@ module shp_pd_tb;
     fw_clr(bit_of(1), "CL1 back on under a trim hold");
     wait_state(bit_of(1), PD_RESET, 300, "CL1 unwinds to RESET");
     held = 0;
-    repeat (100) begin
+    while (state[1] == PD_RESET && held < 100) begin
+      check(!soft_rst_hold[1] && rst_released[1], "trim hold: reset asserted on the unwind");
       @(negedge clk);
-      if (state[1] == PD_RESET && !soft_rst_hold[1]) held++;
+      held++;
     end
-    check(held == 100, $sformatf("trim hold: unwind waits in RESET %0d of 100 cycles", held));
+    check(held == 1, $sformatf("trim hold: unwind stayed %0d cycles in RESET, expected 1", held));
+    check(state[1] == PD_NORMAL, $sformatf("trim hold: unwind left RESET for %s", state[1].name()));
     trim_hold[1] = 1'b0;
-    wait_state(bit_of(1), PD_NORMAL, 20, "CL1 NORMAL after the unwind");
     set_latency(6, 6);
     settle(20);
   endtask
@@ -1082,19 +1084,23 @@ module shp_pd_tb;
     fw_clr(bit_of(10), "CL2_MEM retry");
     wait_state(bit_of(2) | bit_of(10), PD_NORMAL, 3000, "CL2_MEM and CL2 on");
 
-    // The unwind of a power-down waits in RESET with its reset released and ignores the timeout
+    // The unwind of a power-down passes RESET with its reset released and ignores a timeout there
     set_latency(40, 6);
     fw_set(bit_of(2), "CL2 off, slow clocks");
     wait_state(bit_of(2), PD_CLK_STOP, 100, "CL2 in CLK_STOP");
     trim_hold[2] = 1'b1;
     fw_clr(bit_of(2), "CL2 back on under a trim hold");
     wait_state(bit_of(2), PD_RESET, 300, "CL2 unwinds to RESET");
-    settle(5);
+    errs_before     = err_log.size();
+    timeouts_before = timeout_count[2];
     trim_timeout(bit_of(2));
+    check(state[2] == PD_NORMAL && !soft_rst_hold[2], $sformatf(
+          "trim fault: unwind in %s after a timeout in RESET, expected NORMAL", state[2].name()));
     settle(10);
-    check(state[2] == PD_RESET && !soft_rst_hold[2], "trim fault: unwind left RESET on a timeout");
+    check(state[2] == PD_NORMAL, "trim fault: unwind left NORMAL after the timeout");
+    check(err_log.size() == errs_before && timeout_count[2] == timeouts_before,
+          "trim fault: error event from a timeout on the unwind");
     trim_hold[2] = 1'b0;
-    wait_state(bit_of(2), PD_NORMAL, 20, "CL2 NORMAL after the unwind");
     set_latency(6, 6);
     settle(20);
   endtask
