@@ -182,6 +182,7 @@ module shp_progress_formal
         .p_done_i        (p_done[d]),
         .p_denied_i      (p_denied[d]),
         .trim_hold_i     (1'b0),
+        .trim_fault_i    (1'b0),
         .state_o         (state[d]),
         .token_hold_o    (token_hold[d]),
         .powering_up_o   (powering_up[d]),
