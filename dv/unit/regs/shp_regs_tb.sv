@@ -1145,6 +1145,112 @@ module shp_regs_tb;
     check(rdata[7], "an event next to a W1C is kept");
   endtask
 
+  // PD_ERR.TRIM
+  // A scheduler event whose trim flag marks a power-up that a trim fault ended in FAULT.
+  task automatic pulse_trim(input int domain, input req_src_e src, input dom_vec_t deny);
+    @(negedge clk);
+    pd_stat.err_evt = 1'b1;
+    pd_stat.err = '{
+        dep: 1'b0,
+        state: 1'b0,
+        deny: 1'b0,
+        timeout: 1'b0,
+        trim: 1'b1,
+        src: src,
+        domain: DOM_IDX_W'(domain)
+    };
+    pd_deny_evt = deny;
+    @(negedge clk);
+    pd_stat.err_evt = 1'b0;
+    pd_stat.err     = '0;
+    pd_deny_evt     = '0;
+  endtask
+
+  task automatic test_pd_err_trim();
+    int offset;
+    bit kept;
+    apb_write('h04C, 32'hFF, err);
+    apb_write('h008, 32'hFFF, err);
+    apb_write('h00C, 32'h2, err);
+    repeat (3) @(negedge clk);
+    check(!irq, "PD_ERR cause clear, irq low");
+
+    // Set, with the domain and source of the event, and the interrupt in the third cycle
+    pulse_trim(13, REQ_MODE, '0);
+    check(!irq, "irq low one cycle after the trim event");
+    @(negedge clk);
+    check(!irq, "irq low two cycles after the trim event");
+    @(negedge clk);
+    check(irq, "irq high in the third cycle after the trim event");
+    apb_read('h04C, rdata, err);
+    check(!err && rdata == 32'h000D_0220, $sformatf(
+          "PD_ERR TRIM, domain 13, src system mode (%h)", rdata));
+    apb_read('h008, rdata, err);
+    check(rdata == 32'h2, $sformatf("IRQ_STATUS PD_ERR alone from the trim event (%h)", rdata));
+
+    // W1C of the other flags leaves TRIM, W1C of TRIM keeps the domain and source
+    apb_write('h04C, 32'hFFFF_FFDF, err);
+    apb_read('h04C, rdata, err);
+    check(rdata == 32'h000D_0220, $sformatf(
+          "PD_ERR W1C of the other flags keeps TRIM (%h)", rdata));
+    apb_write('h04C, 32'h20, err);
+    apb_read('h04C, rdata, err);
+    check(rdata == 32'h000D_0200, $sformatf(
+          "PD_ERR W1C of TRIM keeps source and domain (%h)", rdata));
+    check(irq, "clearing PD_ERR.TRIM keeps the interrupt");
+    apb_write('h008, 32'h2, err);
+    repeat (2) @(negedge clk);
+    check(!irq, "W1C of the PD_ERR cause drops irq");
+
+    // A domain controller deny in the same cycle sets DENY, and the scheduler event names the
+    // domain and source
+    for (int d = 0; d < NUM_DOMAINS; d++) pd_dom_src[d] = REQ_FW;
+    pulse_trim(3, REQ_HOT, 24'h00_0004);
+    repeat (3) @(negedge clk);
+    apb_read('h04C, rdata, err);
+    check(rdata == 32'h0003_0324, $sformatf("PD_ERR TRIM and DENY, domain 3, src hot (%h)", rdata));
+    apb_write('h04C, 32'hFF, err);
+
+    // Set wins. The event is driven offset falling edges after the fork, and the write is set up
+    // at the first. The flag is set at the second rising edge after the event is driven, and the
+    // write clears at the end of its second access cycle, the fourth rising edge after the fork.
+    // The two meet at offset 2.
+    for (offset = 0; offset < 6; offset++) begin
+      apb_write('h04C, 32'hFF, err);
+      apb_write('h008, 32'hFFF, err);
+      fork
+        apb_write('h04C, 32'h20, err);
+        begin
+          repeat (offset) @(negedge clk);
+          pd_stat.err_evt = 1'b1;
+          pd_stat.err = '{
+              dep: 1'b0,
+              state: 1'b0,
+              deny: 1'b0,
+              timeout: 1'b0,
+              trim: 1'b1,
+              src: REQ_BOOT,
+              domain: DOM_IDX_W'(20)
+          };
+          @(negedge clk);
+          pd_stat.err_evt = 1'b0;
+          pd_stat.err     = '0;
+        end
+      join
+      repeat (3) @(negedge clk);
+      kept = offset >= 2;
+      apb_read('h04C, rdata, err);
+      check(rdata == (kept ? 32'h0014_0120 : 32'h0014_0100), $sformatf(
+            "PD_ERR TRIM with the event at offset %0d reads %h, expected TRIM %0b", offset, rdata,
+            kept));
+      apb_read('h008, rdata, err);
+      check(rdata == 32'h2, $sformatf("IRQ_STATUS PD_ERR at offset %0d (%h)", offset, rdata));
+    end
+    apb_write('h04C, 32'hFF, err);
+    apb_write('h008, 32'hFFF, err);
+    apb_write('h00C, 32'h0, err);
+  endtask
+
   task automatic test_status();
     for (int c = 0; c < NUM_CLOCKS; c++) begin
       slice_stat[c].src      = clk_src_e'(c % 6);
@@ -1988,6 +2094,7 @@ module shp_regs_tb;
     test_pd_request();
     test_mode_requests();
     test_events();
+    test_pd_err_trim();
     test_status();
     test_avs_outputs();
     test_avs_errors();
