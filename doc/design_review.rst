@@ -931,3 +931,152 @@ the test named in the last column.
        once. A pending up step runs before a transition.
      - ``avs_crit_latency`` (one hung monitor, latency against the 8-cycle
        target), ``avs_crit_therm_cap``
+
+Review of release 1.1
+---------------------
+
+A reading of the AVS RTL, the rail controller, the domain controller's
+reset hold, the top, the constraints, the waivers, the test lists and the
+mutant table after release 1.1 found the faults below. A design fault has a
+test that fails on the release 1.1 design and passes now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - Firmware sets the AVS lock at boot. A regulator timeout in a trim
+       step stops the loop, and the AVS_CTRL write that restarts it ends
+       with PSLVERR, so the loop stays stopped until a cold reset, and
+       firmware cannot disable AVS either.
+     - medium
+     - Under the lock an AVS_CTRL write is taken when it keeps PERIOD,
+       DOWN_COUNT and STEP_UP and sets no clear EN bit, so firmware can
+       clear EN or restart a stopped loop with the same value. AVS_ERR
+       stays writable.
+     - ``avs_lock_restart`` (fails on release 1.1); regs unit test
+   * - V2
+     - A cluster powered up on a COMPUTE rail trimmed below 0 waits in
+       RESET for the clearing step. With a regulator that never answers,
+       each clearing step times out and the domain waits in RESET with no
+       bound and no PD_ERR, and so do its children and the request.
+     - medium
+     - A trim step that times out while a held power-up waits takes the
+       domain to FAULT through clock stop, isolation and switch-off,
+       without a quiesce, with PD_ERR.TRIM. FAULT then follows the switch
+       timeout rules.
+     - ``avs_hold_vreg_fault`` (fails on release 1.1); power and AVS unit
+       tests; formal/power (FAULT parked safe, trim fault leaves RESET)
+   * - V3
+     - Found while fixing V2. A power-down cancelled before POWEROFF
+       unwinds through RESET with its reset never asserted. With a negative
+       trim on its rail it waited in RESET with no bound, because nothing
+       starts a clearing step for a domain that never left OFF.
+     - medium
+     - The unwind leaves RESET without waiting for the trim, because the
+       domain ran at that trim when its power-down started.
+     - power unit test (unwind under a negative trim), formal/power
+       pd_order (unwind leaves RESET), which fails on the old controller
+   * - V4
+     - The DVFS rail controller held about 840 lines of logic in one
+       module, with a 330-line sequential block.
+     - low
+     - Split into the rail sequence and modules for the regulator step,
+       the PLL pair, the slice park and return, and the voltage check, each
+       with its own assertions. Behaviour unchanged.
+     - every DVFS and AVS test, formal/avs, the re-pointed mutant rows,
+       and ``make synth`` with the same or better slack
+   * - V5
+     - Seeds 31 and 32 of ``random_overtake`` left the random list when
+       its overtake check was added, although a failing case stays in.
+     - low
+     - Both are back in the random list. Seed 32 fails the overtake count
+       in the simulator (its design checks pass) and is a known issue.
+     - ``random_overtake`` seeds 31 and 32
+   * - V6
+     - The top computed the reset-release hold in logic of its own, and
+       the AVS unit decoded the domain states twice. The report block of
+       the AVS proof twin repeated the power twin's.
+     - low
+     - shp_avs drives the hold and trim-fault vectors with their
+       assertions and decodes each domain state once. One report task in
+       the unit package serves both twins.
+     - avs and avsformal unit tests, pdformal
+
+Droop-triggered clock stretching
+--------------------------------
+
+Droop-triggered clock stretching changes the architecture, so its plan had
+the same review against the requirements and the released design before
+any RTL was written. Each row was fixed in the plan and the specification,
+and each has the test named in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A fixed threshold a margin below the OPP 7 voltage. A warn cap
+       lowers COMPUTE below it, every detector stays high, all 16 COMPUTE
+       clocks run at half rate on top of the cap, STUCK fires and the
+       cluster meters stay masked. Set for the lowest OPP instead, a real
+       droop at OPP 7 never reaches it. A negative AVS trim does the same.
+     - high
+     - The threshold is a margin below the COMPUTE rail's lowest code of
+       the moment, lowered with the request of a step down and raised after
+       the ack of a step up, AVS steps included.
+     - ``droop_opp_threshold``
+   * - D2
+     - D = 1, a raise from a 400 MHz to a 450 MHz PLL. The mux gap is up to
+       9.4 ns, within 4 slow periods (10 ns). Removing the last old or the
+       first new edge makes it 11.9 or 11.7 ns.
+     - medium
+     - No edge is removed from the time a switch request is seen in the
+       divider's clock until the first edge on the new source has passed,
+       and the pattern restarts with a pass.
+     - ``droop_raise_switch``
+   * - D3
+     - droop_i high for 1.5 ns between two edges of a 450 MHz slice clock.
+       The slice misses it, shp_droop counts it and starts a meter mask
+       that ends at a stretching flag that never rises.
+     - medium
+     - A pulse catcher in the slice as well. The caught-edge part of the
+       meter mask lasts longer than the attack bound and the flag's
+       synchronizer delay, and then the flag alone holds it.
+     - ``droop_short_pulse``, ``droop_meter_windows``
+   * - D4
+     - D = 4, a droop just after undivided edge 1 with a registered
+       decision stage: the first removal is at edge 8, past D + 2. In a
+       release, a droop just after a removed edge must let the next edge
+       pass, so the first removal comes 2D later.
+     - medium
+     - The deepest level uses the throttle's own path with no extra stage,
+       and the lighter levels are registered. The target is restated: from
+       D + 2 undivided periods after the droop, no two divided edges in a
+       row pass.
+     - ``droop_attack_low``, ``droop_attack_high``, and the proof on the
+       divider harness
+   * - D5
+     - Firmware locks the droop group at boot and a detector sticks.
+       Clearing EN, DROOP_ERR and DROOP_CNT get PSLVERR and the cluster
+       runs at half rate until a cold reset.
+     - medium
+     - The lock covers the margins, DROOP_LIMIT, HOLD, STEP and the
+       setting of EN. Clearing EN, DROOP_CNT and DROOP_ERR stay writable.
+     - ``droop_stuck_lock``; regs unit test
+   * - D6
+     - D = 16 and a STEP of 32 undivided cycles. A release level ends
+       before it removes an edge, so the rate comes back in one jump.
+     - low
+     - HOLD and STEP count divided periods, and STEP is at least 8.
+     - ``droop_release`` (dividers 1 and 16)
