@@ -40,6 +40,10 @@ ${SHP_ROOT}/rtl/clk/shp_clkmon_eval.sv
 ${SHP_ROOT}/rtl/clk/shp_clkmon_refwd.sv
 ${SHP_ROOT}/rtl/clk/shp_clkmon.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs_pkg.sv
+${SHP_ROOT}/rtl/dvfs/shp_dvfs_vreg.sv
+${SHP_ROOT}/rtl/dvfs/shp_dvfs_pll.sv
+${SHP_ROOT}/rtl/dvfs/shp_dvfs_slices.sv
+${SHP_ROOT}/rtl/dvfs/shp_dvfs_voltage_check.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs_rail.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs.sv
 ${SHP_ROOT}/rtl/avs/shp_avs_cpm.sv

@@ -54,4 +54,41 @@ package shp_dvfs_pkg;
   // Microsecond ticks the slices get to report a park, a move or a return
   localparam logic [CNT_W-1:0] SWITCH_TIMEOUT_US = 16'd10;
 
+  // States of a rail controller, shared with the parts that hold its registers. The encodings
+  // are read by the AVS proof harness, so new states go at the end.
+  typedef enum logic [4:0] {
+    DvfsIdle,
+    DvfsStart,
+    DvfsVregCode,
+    DvfsVregReq,
+    DvfsPark,
+    DvfsPllOff,
+    DvfsPllCfg,
+    DvfsPllLock,
+    DvfsPllSettle,
+    DvfsSwitch,
+    DvfsMove,
+    DvfsOldOff,
+    DvfsReturn,
+    DvfsDone,
+    DvfsOffPark,
+    DvfsOffPll,
+    DvfsOff,
+    DvfsTrimCode,
+    DvfsTrimReq
+  } rail_state_e;
+
+  // Code with a trim added, clamped to the regulator range
+  function automatic logic [VCODE_W-1:0] trimmed_code(logic [VCODE_W-1:0] code, trim_t trim);
+    logic signed [VCODE_W+1:0] sum;
+    sum = $signed({2'b00, code}) + $signed({{(VCODE_W + 2 - TRIM_W) {trim[TRIM_W-1]}}, trim});
+    if (sum < 0) return '0;
+    if (sum > $signed({2'b00, {VCODE_W{1'b1}}})) return '1;
+    return sum[VCODE_W-1:0];
+  endfunction
+
+  function automatic trim_t positive_part(trim_t trim);
+    return trim[TRIM_W-1] ? '0 : trim;
+  endfunction
+
 endpackage
