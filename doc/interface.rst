@@ -5514,6 +5514,98 @@ abort. A rail left without a running PLL relocks on the next OPP_REQ write
 transition. ``aon_parked_o`` still falls, so the system leaves OFF with that
 rail's clocks on the reference.
 
+Lowest COMPUTE code
+-------------------
+
+``compute_code_o`` is the lowest regulator code that the COMPUTE rail may be
+at, from which shp_droop sets its detector thresholds. Every regulator step of
+the rail counts: transitions, the thermal cap, the OFF park and its exit, and
+the AVS trim steps.
+
+- A step to a code below ``compute_code_o`` takes that code in the cycle in
+  which ``vreg_req_o`` rises, so a threshold below it falls before the voltage
+  does.
+- A step to a higher code leaves it unchanged until the controller has seen
+  the synchronized ack. It takes the new code in the cycle in which
+  ``vreg_req_o`` falls, so it rises only once the voltage has.
+- A step that times out leaves it where it is, at or below both the old and
+  the new code.
+
+It is a sys_clk flop and resets to 0, the code that ``vreg_code_o`` presents
+in reset. It is therefore never above the code the regulator last settled to,
+nor above the code of a request that is still high.
+
+Ports
+-----
+
+.. list-table:: shp_dvfs
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``us_tick_i``
+     - in
+     - 1
+     - microsecond tick
+   * - ``cfg_i``
+     - in
+     - ``dvfs_cfg_t``
+     - OPP requests, tables and timeouts from shp_regs
+   * - ``stat_o``
+     - out
+     - ``dvfs_stat_t``
+     - status and events per rail (see Status)
+   * - ``therm_cap_i``
+     - in
+     - 3 x 3
+     - thermal cap per rail, 7 for none
+   * - ``slice_stat_i``
+     - in
+     - 40 x ``slice_stat_t``
+     - slice status from shp_clkgen
+   * - ``pd_state_i``
+     - in
+     - 24 x ``pd_state_e``
+     - domain states, for the relock rule
+   * - ``park_o``
+     - out
+     - 40
+     - slices to park on the reference
+   * - ``compute_pll_sel_o``
+     - out
+     - 1
+     - active PLL of the COMPUTE pair
+   * - ``src_mask_o``
+     - out
+     - 6
+     - meter masks of the sources (see Meter masking and limits)
+   * - ``pll_lo_o``, ``pll_hi_o``
+     - out
+     - 4 x 16 each
+     - meter limits of each PLL
+   * - ``aon_park_i``, ``aon_parked_o``
+     - in, out
+     - 1 each
+     - system OFF handshake with shp_aon_ctl
+   * - ``pll_en_o``, ``pll_cfg_o``, ``pll_lock_i``
+     - out, out, in
+     - 4, 4 x ``pll_cfg_t``, 4
+     - PLL port (lock asynchronous)
+   * - ``vreg_code_o``, ``vreg_req_o``, ``vreg_ack_i``
+     - out, out, in
+     - 3 x 8, 3, 3
+     - regulator port per rail (ack asynchronous)
+   * - ``trim_i``, ``trim_rsp_o``
+     - in, out
+     - 2 x ``trim_t``, 2 x ``trim_rsp_t``
+     - wanted trims and their answers, COMPUTE and NOC (see Applying a trim)
+   * - ``compute_code_o``
+     - out
+     - 8
+     - lowest code of the COMPUTE rail, to shp_droop
+
 Adaptive voltage scaling (shp_avs)
 ==================================
 

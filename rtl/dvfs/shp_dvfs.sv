@@ -26,7 +26,8 @@ module shp_dvfs
     output logic        [    NUM_RAILS-1:0]                  vreg_req_o,
     input  logic        [    NUM_RAILS-1:0]                  vreg_ack_i,
     input  trim_t       [NUM_AVS_RAILS-1:0]                  trim_i,
-    output trim_rsp_t   [NUM_AVS_RAILS-1:0]                  trim_rsp_o
+    output trim_rsp_t   [NUM_AVS_RAILS-1:0]                  trim_rsp_o,
+    output logic        [      VCODE_W-1:0]                  compute_code_o
 );
 
   // PLL indices of each rail
@@ -87,6 +88,8 @@ module shp_dvfs
   logic                      noc_mask;
   logic                      soc_mask;
   trim_rsp_t                 soc_trim_rsp;  // SOC has no AVS
+  logic      [  VCODE_W-1:0] noc_low_code;
+  logic      [  VCODE_W-1:0] soc_low_code;
 
   shp_dvfs_rail #(
       .Rail(RAIL_COMPUTE)
@@ -119,6 +122,7 @@ module shp_dvfs
       .pll_hi_o         (pll_hi_o[PllCompute+:2]),
       .vreg_code_o      (vreg_code_o[RAIL_COMPUTE]),
       .vreg_req_o       (vreg_req_o[RAIL_COMPUTE]),
+      .low_code_o       (compute_code_o),
       .trim_i           (trim_i[RAIL_COMPUTE]),
       .trim_rsp_o       (trim_rsp_o[RAIL_COMPUTE])
   );
@@ -154,6 +158,7 @@ module shp_dvfs
       .pll_hi_o         (pll_hi_o[PllNoc]),
       .vreg_code_o      (vreg_code_o[RAIL_NOC]),
       .vreg_req_o       (vreg_req_o[RAIL_NOC]),
+      .low_code_o       (noc_low_code),
       .trim_i           (trim_i[RAIL_NOC]),
       .trim_rsp_o       (trim_rsp_o[RAIL_NOC])
   );
@@ -189,6 +194,7 @@ module shp_dvfs
       .pll_hi_o         (pll_hi_o[PllSoc]),
       .vreg_code_o      (vreg_code_o[RAIL_SOC]),
       .vreg_req_o       (vreg_req_o[RAIL_SOC]),
+      .low_code_o       (soc_low_code),
       .trim_i           ('0),
       .trim_rsp_o       (soc_trim_rsp)
   );
@@ -220,10 +226,29 @@ module shp_dvfs
   assign aon_parked_o = parked_q;
 
   logic unused;
-  assign unused = ^{noc_sel, soc_sel, soc_trim_rsp};
+  assign unused = ^{noc_sel, soc_sel, soc_trim_rsp, noc_low_code, soc_low_code};
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // The COMPUTE code is never above the code the regulator last settled to, nor above a request
+  logic [VCODE_W-1:0] compute_settled_q;
+  logic               compute_code_low;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compute_settled_q <= '0;
+    end else if (vreg_req_o[RAIL_COMPUTE] && ack_sync[RAIL_COMPUTE]) begin
+      compute_settled_q <= vreg_code_o[RAIL_COMPUTE];
+    end
+  end
+
+  assign compute_code_low = (compute_code_o <= compute_settled_q)
+                          && (!vreg_req_o[RAIL_COMPUTE]
+                              || compute_code_o <= vreg_code_o[RAIL_COMPUTE]);
+`endif
+
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
+  `SHP_ASSERT(ComputeCodeLowest_A, compute_code_low, clk_i, rst_ni)
   `SHP_ASSERT(ParkRailsDisjoint_A,
               ((noc_park & soc_park) | (compute_park & (noc_park | soc_park))) == '0, clk_i, rst_ni)
   `SHP_ASSERT(ParkedOnlyWhenAsked_A, $rose(aon_parked_o) |-> park_sync, clk_i, rst_ni)

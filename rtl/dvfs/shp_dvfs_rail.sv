@@ -36,6 +36,7 @@ module shp_dvfs_rail
     output logic        [   NumPlls-1:0][METER_CNT_W-1:0] pll_hi_o,
     output logic        [   VCODE_W-1:0]                  vreg_code_o,
     output logic                                          vreg_req_o,
+    output logic        [   VCODE_W-1:0]                  low_code_o,
     input  trim_t                                         trim_i,
     output trim_rsp_t                                     trim_rsp_o
 );
@@ -526,7 +527,8 @@ module shp_dvfs_rail
       .step_code_o   (step_code),
       .applied_o     (applied),
       .step_end_o    (step_end),
-      .step_timeout_o(step_timeout)
+      .step_timeout_o(step_timeout),
+      .low_code_o    (low_code_o)
   );
 
   // PLL PAIR OR SINGLE PLL

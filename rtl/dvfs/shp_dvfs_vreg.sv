@@ -12,19 +12,20 @@ module shp_dvfs_vreg
     input  opp_idx_t                   eff_i,
     input  opp_idx_t                   cur_i,
     input  logic                       vreg_ack_i,
-    input  logic                       expired_i,      // regulator timeout of the step
-    input  logic                       off_entry_i,    // the step parks the rail for OFF
+    input  logic                       expired_i,       // regulator timeout of the step
+    input  logic                       off_entry_i,     // the step parks the rail for OFF
     input  trim_t                      wanted_i,
     input  logic                       trim_begin_i,
     input  logic                       step_begin_i,
     input  logic                       off_begin_i,
-    input  logic                       restore_i,      // back to what ran before
+    input  logic                       restore_i,       // back to what ran before
     output logic        [ VCODE_W-1:0] vreg_code_o,
     output logic                       vreg_req_o,
     output logic        [ VCODE_W-1:0] step_code_o,
     output trim_t                      applied_o,
     output logic                       step_end_o,
-    output logic                       step_timeout_o
+    output logic                       step_timeout_o,
+    output logic        [ VCODE_W-1:0] low_code_o
 );
 
   function automatic trim_t lower_trim(trim_t a, trim_t b);
@@ -168,6 +169,25 @@ module shp_dvfs_vreg
     end
   end
 
+  // LOWEST CODE OF THE MOMENT
+  // A lower code counts from the cycle its request rises, a higher one from the cycle the request
+  // falls after the ack, and a step that times out leaves the code where it is.
+  logic               request_rise;
+  logic [VCODE_W-1:0] low_code_q;
+
+  assign request_rise = (state_i inside {DvfsVregReq, DvfsTrimReq}) & ~vreq_q & ~vreg_ack_i
+                      & ~expired_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_code_q <= '0;
+    end else if (vreq_q && vreg_ack_i) begin
+      low_code_q <= vcode_q;
+    end else if (request_rise && vcode_q < low_code_q) begin
+      low_code_q <= vcode_q;
+    end
+  end
+
   // OUTPUTS
   assign vreg_code_o    = vcode_q;
   assign vreg_req_o     = vreq_q;
@@ -175,6 +195,7 @@ module shp_dvfs_vreg
   assign applied_o      = applied_q;
   assign step_end_o     = step_end_q;
   assign step_timeout_o = step_timeout_q;
+  assign low_code_o     = low_code_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -221,6 +242,8 @@ module shp_dvfs_vreg
   `SHP_COVER(TrimTimeout_C, step_end_o && step_timeout_o, clk_i, rst_ni)
   `SHP_COVER(NegativeTrimCleared_C, $fell(applied_o[TRIM_W-1]) && $past(state_i == DvfsVregReq),
              clk_i, rst_ni)
-  `SHP_ASSERT_KNOWN(VregKnown_A, {vreg_req_o, vreg_code_o}, clk_i, rst_ni)
+  `SHP_ASSERT(LowCodeFallsWithRequest_A, $rose(vreg_req_o) |-> low_code_o <= vreg_code_o, clk_i,
+              rst_ni)
+  `SHP_ASSERT_KNOWN(VregKnown_A, {vreg_req_o, vreg_code_o, low_code_o}, clk_i, rst_ni)
 
 endmodule

@@ -91,6 +91,7 @@ module shp_dvfs_tb;
   logic        [NUM_RAILS-1:0]                  vreg_ack;
   trim_t       [NUM_AVS_RAILS-1:0]              trim;
   trim_rsp_t   [NUM_AVS_RAILS-1:0]              trim_rsp;
+  logic        [  VCODE_W-1:0]                  compute_code;
 
   shp_dvfs u_dut (
       .clk_i            (clk),
@@ -115,7 +116,8 @@ module shp_dvfs_tb;
       .vreg_req_o       (vreg_req),
       .vreg_ack_i       (vreg_ack),
       .trim_i           (trim),
-      .trim_rsp_o       (trim_rsp)
+      .trim_rsp_o       (trim_rsp),
+      .compute_code_o   (compute_code)
   );
 
   // PLL STAND-IN
@@ -207,6 +209,33 @@ module shp_dvfs_tb;
           ack_at[r]     = cycle;
           floor_code[r] = int'(vreg_code[r]);
         end
+      end
+    end
+  end
+
+  // LOWEST COMPUTE CODE
+  // Expected from the rule alone, seen at the ports: a step to a lower code takes it in the cycle
+  // its request rises, a step to a higher code in the cycle its request falls after the ack, and a
+  // step that times out leaves it. The stand-in holds its ack until the request falls and never
+  // acks a step that times out, so the ack in the cycle the request falls tells the two apart.
+  int expect_code;
+  int code_falls;
+  int code_rises;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expect_code = 0;
+    end else begin
+      if (vreg_req[Compute] && !vreg_req_q[Compute] && int'(vreg_code[Compute]) < expect_code) begin
+        expect_code = int'(vreg_code[Compute]);
+        code_falls++;
+      end
+      if (!vreg_req[Compute] && vreg_req_q[Compute] && vreg_ack[Compute]) begin
+        if (int'(vreg_code_q[Compute]) > expect_code) code_rises++;
+        expect_code = int'(vreg_code_q[Compute]);
+      end
+      if (failed(int'(compute_code) == expect_code)) begin
+        fail($sformatf("COMPUTE code %0d, expected %0d", compute_code, expect_code));
       end
     end
   end
@@ -1298,6 +1327,9 @@ module shp_dvfs_tb;
     cfg = '0;
     trim = '0;
     avs_follow = 1'b0;
+    expect_code = 0;
+    code_falls = 0;
+    code_rises = 0;
     cfg.lock_timeout_us = PLL_LOCK_TIMEOUT_US_RESET;
     cfg.vreg_timeout_us = VREG_TIMEOUT_US_RESET;
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -1352,6 +1384,9 @@ module shp_dvfs_tb;
     test_trim_off();
     test_trim_timeout();
     test_trim_noc();
+
+    $display("COMPUTE code: %0d steps lowered it, %0d raised it", code_falls, code_rises);
+    check(code_falls >= 10 && code_rises >= 10, "COMPUTE code: lowered and raised by the steps");
 
     report("shp_dvfs_tb");
     $finish;
