@@ -74,6 +74,11 @@ module shp_prcm_top
   input  logic [NUM_CPMS-1:0]                  cpm_ack_i,
   input  logic [NUM_CPMS-1:0][CPM_CODE_W-1:0]  cpm_code_i,
 
+  // DROOP DETECTORS
+  input  cl_vec_t                              droop_i,
+  output cl_vec_t                              droop_en_o,
+  output logic [NUM_CLUSTERS-1:0][VCODE_W-1:0] droop_thresh_o,
+
   // TEMPERATURE SENSORS (sys_clk)
   input  logic [NUM_SENSORS-1:0][TEMP_W-1:0]   tsens_code_i,
   input  logic [NUM_SENSORS-1:0]               tsens_valid_i,
@@ -212,6 +217,14 @@ module shp_prcm_top
   logic      [NUM_AVS_RAILS-1:0] avs_rail_busy;
   dom_vec_t                      pd_trim_hold;
   dom_vec_t                      pd_trim_fault;
+
+  // DROOP
+  droop_cfg_t                    droop_cfg;
+  droop_stat_t                   droop_stat;
+  droop_slice_cfg_t              droop_slice_cfg;
+  cl_vec_t                       droop_stretch;
+  clk_vec_t                      droop_mon_mask;
+  logic [VCODE_W-1:0]            compute_code;
 
   // SYSTEM MODE
   dom_vec_t             aon_idle_clk_stop;
@@ -504,7 +517,7 @@ module shp_prcm_top
     .stat_o        (mon_stat),
     .slice_stat_i  (slice_stat),
     .gen_mask_i    (gen_mon_mask),
-    .droop_mask_i  ('0),
+    .droop_mask_i  (droop_mon_mask),
     .src_mask_i    (src_mon_mask),
     .pll_lo_i      (pll_mon_lo),
     .pll_hi_i      (pll_mon_hi),
@@ -536,7 +549,8 @@ module shp_prcm_top
     .vreg_req_o        (vreg_req_o),
     .vreg_ack_i        (vreg_ack_i),
     .trim_i            (avs_trim),
-    .trim_rsp_o        (avs_trim_rsp)
+    .trim_rsp_o        (avs_trim_rsp),
+    .compute_code_o    (compute_code)
   );
 
   // ADAPTIVE VOLTAGE SCALING
@@ -565,6 +579,23 @@ module shp_prcm_top
     .cpm_code_i     (cpm_code_i)
   );
 
+  // DROOP
+  shp_droop u_droop (
+    .clk_i         (sys_clk_i),
+    .rst_ni        (core_rst_n),
+    .us_tick_i     (us_tick_sys),
+    .cfg_i         (droop_cfg),
+    .stat_o        (droop_stat),
+    .pd_state_i    (pd_state),
+    .rail_code_i   (compute_code),
+    .droop_i       (droop_i),
+    .droop_en_o    (droop_en_o),
+    .droop_thresh_o(droop_thresh_o),
+    .slice_cfg_o   (droop_slice_cfg),
+    .stretch_i     (droop_stretch),
+    .mon_mask_o    (droop_mon_mask)
+  );
+
   // THERMAL
   shp_therm u_therm (
     .clk_i          (sys_clk_i),
@@ -582,8 +613,6 @@ module shp_prcm_top
   );
 
   // REGISTERS
-  droop_cfg_t unused_droop_cfg;
-
   shp_regs u_regs (
     .clk_i        (sys_clk_i),
     .rst_ni       (core_rst_n),
@@ -622,8 +651,8 @@ module shp_prcm_top
     .avs_cfg_o    (avs_cfg),
     .avs_stat_i   (avs_stat),
     .avs_trim_i   (avs_trim_applied),
-    .droop_cfg_o  (unused_droop_cfg),
-    .droop_stat_i ('0),
+    .droop_cfg_o  (droop_cfg),
+    .droop_stat_i (droop_stat),
     .irq_o        (irq_o)
   );
 
