@@ -890,8 +890,8 @@ offset name           access reset     fields
 0x044  PD_REQ_CLR     WO     -         [23:0] domains to power up
 0x048  PD_TARGET      RO     0x0       [23:0] accepted target, 1 is on (scheduler)
 0x04C  PD_ERR         mixed  0x0       [0] DEP W1C, [1] STATE W1C, [2] DENY W1C,
-                                       [3] TIMEOUT W1C, [4] CHAIN W1C, [9:8] SRC RO,
-                                       [20:16] DOMAIN RO
+                                       [3] TIMEOUT W1C, [4] CHAIN W1C, [5] TRIM W1C,
+                                       [9:8] SRC RO, [20:16] DOMAIN RO
 0x050  PD_DONE        W1C    0x0       [23:0] domain finished a power-up or power-down
 0x054  PD_FAULT       RO     0x0       [23:0] domain is in FAULT
 0x058  RUSH_LIMIT     RW     0x4       [2:0] domains ramping at once, 0 to 4 (above 4 refused)
@@ -910,8 +910,10 @@ offset name           access reset     fields
 PD_ERR keeps the last event, and every event writes both DOMAIN and SRC.
 There are three kinds:
 
-- A scheduler event (DEP, STATE, and any DENY or TIMEOUT the scheduler
-  reports) brings its own domain and source.
+- A scheduler event (DEP, STATE, TRIM, and any DENY or TIMEOUT the
+  scheduler reports) brings its own domain and source. TRIM is a power-up
+  that a trim fault ended in FAULT. Its DOMAIN is that domain and its SRC
+  the source of the accepted request that last changed its target bit.
 - A quiesce deny or a switch-ack timeout of a domain controller sets DENY or
   TIMEOUT. DOMAIN is that domain and SRC is the source of the accepted
   request that last changed its target bit (``pd_dom_src_i`` of the
@@ -1987,7 +1989,8 @@ together at the entry to RESET.
      - 1
      - 0
      - 1
-     - ``rst_released_i``: RESTORE if a save is valid, else NORMAL
+     - ``rst_released_i``: RESTORE if a save is valid, else NORMAL.
+       ``trim_fault_i`` with the reset still held: CLK_STOP (trim fault)
    * - RESTORE (6)
      - 1
      - 1
@@ -2052,7 +2055,7 @@ together at the entry to RESET.
      - 1
      - 0
      - 1
-     - one cycle: OFF
+     - one cycle: OFF, or FAULT at the end of a trim fault
    * - FAULT (14)
      - 0
      - 0
@@ -2178,13 +2181,78 @@ A domain in FAULT leaves it:
   acknowledges the fault, with ``done_evt_o``);
 - for TRICKLE when it gets a token with its target on. The scheduler grants
   a FAULT domain a token only after a new request that asks for it to be on
-  (a retry). The token is ignored in the first cycle of FAULT, in which the
-  scheduler still shows the token of the failed ramp.
+  (a retry). The token is ignored in the first cycle of a FAULT entered on a
+  switch timeout, in which the scheduler still shows the token of the failed
+  ramp.
 
 The switch acks are asynchronous pins. Each passes a ``shp_sync_2ff``, so
 the state changes at the second or third edge after the ack rises. A
 cancelled power-up takes the cancel path below even if its timer expires in
 the same cycle.
+
+Trim fault
+~~~~~~~~~~
+
+A power-up on a rail with a negative applied trim waits in RESET, with its
+reset held, until the rail is back at a trim of 0 or above. The unwind of a
+cancelled power-down does not wait (see Reset release on a trimmed rail in
+the AVS section). If the regulator does not
+answer, that wait would never end, and neither would the request that
+started it. ``trim_fault_i`` is 1 for one cycle when a trim step of a rail
+on which the domain has a clock ends in a regulator timeout and leaves the
+applied trim of that rail below 0. A controller in RESET with
+``soft_rst_hold_o`` 1 that sees ``trim_fault_i`` abandons the power-up and
+parks the domain in FAULT. A controller in RESET with the reset already
+released (the unwind of a cancelled power-down) and a controller in any
+other state ignore ``trim_fault_i``.
+
+The domain is still in reset and its Q-Channel is stopped, so there is no
+traffic to quiesce. The path uses the states of a cancelled power-up. With
+``trim_fault_i`` 1 in cycle t, and ``clk_stopped_i`` 1, the states and pins
+are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - State
+     - Pins that change at the entry
+   * - t+1
+     - CLK_STOP
+     - none, because ``clk_stop_req_o`` is already 1 from WTGOOD.
+       ``powering_up_o`` drops
+   * - t+2
+     - ISO_EN
+     - ``iso_en_o`` 1
+   * - t+3
+     - SAVE
+     - ``sram_pm_o`` SRAM_OFF (no save is made)
+   * - t+4
+     - POWEROFF
+     - main enable 0
+   * - t+5
+     - FAULT
+     - trickle enable 0
+
+CLK_STOP leaves at the first edge at which ``clk_stopped_i`` reads 1, as in
+the table, so a late clock report moves the later rows by the same number
+of cycles. ``soft_rst_hold_o``, ``clk_stop_req_o`` and ``q_stop_req_o`` stay
+1 on the whole path, ``clk_stop_arm_o`` stays 0, and no ``done_evt_o`` or
+``timeout_evt_o`` pulses. A valid save is dropped at the entry to FAULT, as
+after a switch timeout. The path ignores the target and hold-off, so a
+power-down request that arrives on the way finds the domain in FAULT and
+takes it to OFF in the next cycle, with ``done_evt_o``.
+
+Only this path enters FAULT from POWEROFF, and the scheduler reports such an
+entry as a PD_ERR event (Error events below). Firmware sees PD_ERR.TRIM
+with DOMAIN and SRC, the PD_ERR interrupt cause, PD_STAT reading FAULT and
+the domain's PD_FAULT bit. PD_DONE is not set.
+
+FAULT is then left as after a switch timeout. A power-down request
+acknowledges it to OFF, and a new request that asks for the domain on
+retries from TRICKLE with a new token. A request accepted while the domain
+is on the way to FAULT that names it on counts as such a retry. The
+descendants of the domain are held off while it is in FAULT.
 
 Deny
 ~~~~
@@ -2276,8 +2344,8 @@ Events
      - ``q_denied_i`` in QUIESCE, or a rise of ``p_denied_i`` in its P step
        (PD_ERR.deny)
    * - ``timeout_evt_o``
-     - entry to FAULT, including a FAULT that fails again while it waits for
-       open chains (PD_ERR.timeout)
+     - entry to FAULT on a switch-ack timeout, including a FAULT that fails
+       again while it waits for open chains (PD_ERR.timeout)
 
 Scheduler
 ---------
@@ -2379,12 +2447,19 @@ Error events
    * - request fails the state match, is refused during a hot shutdown, or
        is a firmware request refused while the mode FSM is busy
      - ``state`` 1, ``src`` of the request, ``domain`` 31
+   * - a domain enters FAULT from POWEROFF (trim fault)
+     - ``trim`` 1, ``src`` the domain's ``dom_src_o``, ``domain`` that
+       domain
    * - a domain with its target on becomes held off
      - ``dep`` 1, ``src`` of the last accepted request, ``domain`` the held
        domain
 
-A request error is reported at t+3. Held-off reports wait for a cycle
-without a request error and leave lowest index first. ``deny`` and
+A request error is reported at t+3. A trim fault is kept until it is
+reported. Trim reports take the first cycle without a request error,
+lowest index first, so a lone trim fault in cycle c (the first FAULT cycle)
+shows on ``err_evt_o`` in cycle c+2. Its ``src`` is ``dom_src_o`` of the
+domain in the cycle before. Held-off reports wait for a cycle without a
+request error or a trim report and leave lowest index first. ``deny`` and
 ``timeout`` are 0 here: they come from the domain controllers.
 
 Dependency order
@@ -2449,7 +2524,8 @@ ancestor leaves FAULT, on a retry, hold-off drops and the domain starts
 again on its own if its target is still on.
 
 Hold-off rises one cycle after the parent enters FAULT, so the held-off
-report always follows the parent's timeout event. After a parent faults
+report always follows the parent's timeout event, and the parent's trim
+report as well, because trim reports go first. After a parent faults
 while a child with its target on waits for it, PD_ERR reads DEP and TIMEOUT
 with DOMAIN the held child and SRC the source of the last accepted request.
 PD_STAT of the child reads OFF with TARGET 1, and its PD_DONE bit is set
@@ -2778,6 +2854,10 @@ step of a cluster. The top sets it for domains 0 to 7.
      - in
      - applied AVS trim of a rail of the domain below 0 (see Reset release
        on a trimmed rail)
+   * - ``trim_fault_i``
+     - in
+     - one cycle, a trim step of a rail of the domain ended in a regulator
+       timeout with the applied trim below 0 (see Trim fault)
    * - ``p_done_i``, ``p_denied_i``
      - in
      - shp_lpi P-Channel of the cluster, levels
@@ -2854,8 +2934,8 @@ The harness builds the scheduler with four domain controllers: a root
 child and the root (level 2). The rows are all on, root on, and all off
 (SYSTEM_OFF). PWRGOOD_CNT is 3, and every other controller input (switch
 acks, Q-Channel, clock and reset answers, requests, RUSH_LIMIT,
-``hot_shutdown_i``) is free. Every property is also a concurrent assertion
-in the RTL.
+``hot_shutdown_i``, ``trim_hold_i`` and ``trim_fault_i``) is free. Every
+property is also a concurrent assertion in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -2876,6 +2956,14 @@ in the RTL.
    * - no domain out of isolation unless every parent is NORMAL
      - PDR
      - proved, unbounded
+   * - FAULT only with both switches open, isolation on, reset held and
+       clocks stopped. The reset hold drops only after a cycle with the trim
+       hold off. A trim fault in RESET with the reset held leaves for
+       CLK_STOP at the next edge. An unwind never holds the reset in RESET
+       and leaves it at the edge after ``rst_released_i`` reads 1, whatever
+       the trim inputs
+     - PDR
+     - proved, unbounded
    * - one grant a cycle, only below the limit of that cycle, every ramping
        domain holds a token (RUSH_LIMIT free)
      - PDR
@@ -2886,10 +2974,11 @@ in the RTL.
    * - a request held by its port is answered within 15 cycles (14 fails)
      - PDR
      - proved, unbounded
-   * - reachability of NORMAL, OFF after NORMAL, FAULT and three domains
-       ramping
+   * - reachability of NORMAL, OFF after NORMAL, FAULT, three domains
+       ramping, a FAULT entered from POWEROFF and its trim report, and an
+       unwind that leaves RESET under a trim hold
      - smtbmc cover
-     - all reached within 22 steps
+     - all reached within 20 steps
 
 The request bound above covers the scheduler's answer only. The bound on a
 domain reaching its target is proved in its own harness (Progress bound).
@@ -5872,6 +5961,98 @@ abort. A rail left without a running PLL relocks on the next OPP_REQ write
 transition. ``aon_parked_o`` still falls, so the system leaves OFF with that
 rail's clocks on the reference.
 
+Lowest COMPUTE code
+-------------------
+
+``compute_code_o`` is the lowest regulator code that the COMPUTE rail may be
+at, from which shp_droop sets its detector thresholds. Every regulator step of
+the rail counts: transitions, the thermal cap, the OFF park and its exit, and
+the AVS trim steps.
+
+- A step to a code below ``compute_code_o`` takes that code in the cycle in
+  which ``vreg_req_o`` rises, so a threshold below it falls before the voltage
+  does.
+- A step to a higher code leaves it unchanged until the controller has seen
+  the synchronized ack. It takes the new code in the cycle in which
+  ``vreg_req_o`` falls, so it rises only once the voltage has.
+- A step that times out leaves it where it is, at or below both the old and
+  the new code.
+
+It is a sys_clk flop and resets to 0, the code that ``vreg_code_o`` presents
+in reset. It is therefore never above the code the regulator last settled to,
+nor above the code of a request that is still high.
+
+Ports
+-----
+
+.. list-table:: shp_dvfs
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``us_tick_i``
+     - in
+     - 1
+     - microsecond tick
+   * - ``cfg_i``
+     - in
+     - ``dvfs_cfg_t``
+     - OPP requests, tables and timeouts from shp_regs
+   * - ``stat_o``
+     - out
+     - ``dvfs_stat_t``
+     - status and events per rail (see Status)
+   * - ``therm_cap_i``
+     - in
+     - 3 x 3
+     - thermal cap per rail, 7 for none
+   * - ``slice_stat_i``
+     - in
+     - 40 x ``slice_stat_t``
+     - slice status from shp_clkgen
+   * - ``pd_state_i``
+     - in
+     - 24 x ``pd_state_e``
+     - domain states, for the relock rule
+   * - ``park_o``
+     - out
+     - 40
+     - slices to park on the reference
+   * - ``compute_pll_sel_o``
+     - out
+     - 1
+     - active PLL of the COMPUTE pair
+   * - ``src_mask_o``
+     - out
+     - 6
+     - meter masks of the sources (see Meter masking and limits)
+   * - ``pll_lo_o``, ``pll_hi_o``
+     - out
+     - 4 x 16 each
+     - meter limits of each PLL
+   * - ``aon_park_i``, ``aon_parked_o``
+     - in, out
+     - 1 each
+     - system OFF handshake with shp_aon_ctl
+   * - ``pll_en_o``, ``pll_cfg_o``, ``pll_lock_i``
+     - out, out, in
+     - 4, 4 x ``pll_cfg_t``, 4
+     - PLL port (lock asynchronous)
+   * - ``vreg_code_o``, ``vreg_req_o``, ``vreg_ack_i``
+     - out, out, in
+     - 3 x 8, 3, 3
+     - regulator port per rail (ack asynchronous)
+   * - ``trim_i``, ``trim_rsp_o``
+     - in, out
+     - 2 x ``trim_t``, 2 x ``trim_rsp_t``
+     - wanted trims and their answers, COMPUTE and NOC (see Applying a trim)
+   * - ``compute_code_o``
+     - out
+     - 8
+     - lowest code of the COMPUTE rail, to shp_droop
+
 Adaptive voltage scaling (shp_avs)
 ==================================
 
@@ -6023,10 +6204,11 @@ down decision. A stop ends the loop until firmware writes AVS_CTRL.
    * - ``failover`` of any slice whose clock is on the rail
      - freeze
      - every such flag is cleared by firmware
-   * - a domain with a clock on the rail leaves OFF (power-up start)
+   * - a domain with a clock on the rail leaves OFF or FAULT for a state
+       other than these two (power-up start)
      - negative part cleared once, then hold
      - the domain is NORMAL and, where it has a monitor, a sample holding
-       that monitor's answer has ended
+       that monitor's answer has ended, or it is OFF or FAULT again
    * - regulator timeout during a trim step
      - stop, ``AVS_ERR.VREG_TIMEOUT``
      - an AVS_CTRL write of the rail
@@ -6037,8 +6219,10 @@ down decision. A stop ends the loop until firmware writes AVS_CTRL.
 Clearing the negative part means the wanted trim becomes max(trim, 0). The
 domains with a clock on the rail are those of the clock table's rail column
 (CL0 to CL7 and CL0_MEM to CL7_MEM on COMPUTE, NOC, MEMCTL, L2 and DMA on
-NOC). The power-up clear applies to domains without a monitor too, and a
-domain whose power-up is cancelled ends its hold when it is OFF again.
+NOC). The power-up clear applies to domains without a monitor too. A
+domain whose power-up is cancelled ends its hold when it is OFF again, and
+one whose power-up fails ends it in FAULT. A retry from FAULT is a new
+power-up start.
 
 Applying a trim
 ---------------
@@ -6092,13 +6276,49 @@ Reset release on a trimmed rail
 -------------------------------
 
 ``trim_hold_i`` of a domain controller is 1 while the applied trim of a rail
-on which the domain has a clock is below 0. A controller in PD_RESET keeps
-``soft_rst_hold_o`` asserted and does not leave PD_RESET while it is 1. A
-controller that reaches PD_RESET with the hold already released (the unwind
-of a cancelled power-down) keeps it released and only waits. The
-clearing step that makes it 0 is issued when the power-up starts, so it
-overlaps the switch ramp and the power-good count. With AVS disabled the
-applied trim is 0 and every power-up figure is unchanged.
+on which the domain has a clock is below 0. A controller that reaches
+PD_RESET on a power-up keeps ``soft_rst_hold_o`` asserted and does not leave
+PD_RESET while it is 1. The clearing step that makes it 0 is issued when the
+power-up starts, so it overlaps the switch ramp and the power-good count.
+With AVS disabled the applied trim is 0 and every power-up figure is
+unchanged.
+
+A controller that reaches PD_RESET on the unwind of a cancelled power-down
+does not wait for the trim. Its reset was never asserted, and the domain was
+running at that trim when the power-down started. A wait there would have
+no bound, because a clearing step is started only when a domain leaves OFF
+and a trim fault ends only a held reset. The unwind leaves PD_RESET at the
+first edge at which ``rst_released_i`` reads 1, whatever ``trim_hold_i`` is.
+
+When the trim hold ends, ``soft_rst_hold_o`` drops at the first edge at
+which ``clk_stopped_i`` also reads 1, so a delayed release still happens
+with the clocks gated. The controller leaves PD_RESET only once its own
+hold has dropped and ``rst_released_i`` reads 1.
+
+A regulator that never answers would hold such a power-up in PD_RESET for
+ever, so a trim step that times out ends it. ``trim_fault_i`` of a domain
+controller is 1 in the cycle in which a trim step of a rail on which the
+domain has a clock ends in a regulator timeout (``step_end`` and
+``timeout`` of ``trim_rsp``) and the applied trim of that rail, which the
+timed-out step has just set to the lower of its old and new values, is below
+0. A controller in PD_RESET that still holds its reset then parks the domain
+in FAULT with PD_ERR.TRIM (Trim fault in the power section).
+
+- While a domain waits in PD_RESET its power-up hold keeps the wanted trim at
+  0 or above, so the rail controller keeps stepping the rail. The wait ends
+  when a step (a trim step or the regulator step of a transition) brings
+  the applied trim to 0 or above, or when a trim step times out.
+- At the step end that faults the domain its hold is still on, so the
+  wanted trim becomes max(applied, 0) (see the implementation rules) and
+  one more clearing step runs after it. The hold ends when the domain
+  enters FAULT.
+- A retry from FAULT starts a new clearing step and a new hold, as a
+  power-up from OFF does.
+
+shp_avs drives both signals (``trim_hold_o`` and ``trim_fault_o``, one bit
+per domain) straight from the ``trim_rsp`` flops of the rail controllers,
+without a register of its own, so they follow the applied trim in the same
+cycle.
 
 Errors and status
 -----------------
@@ -6197,7 +6417,8 @@ them as follows.
 - A trim step that times out while the loop is frozen or held sets the wanted
   trim to max(applied, 0) instead of the applied trim. Otherwise a timed-out
   down step that was running when a power-up started would leave the applied
-  trim below 0 and hold the domain in PD_RESET until firmware writes AVS_CTRL.
+  trim below 0 with no step to raise it, and the domain would wait in
+  PD_RESET for a step that never comes.
 - ``failover`` passes one register before it freezes the loop.
 - AVS_STAT.LIVE is recorded when a sample starts, also for a sample that
   gets no answer.
@@ -6243,12 +6464,18 @@ Ports
    * - ``trim_rsp_i``
      - in
      - ``trim_rsp_t`` per rail from shp_dvfs
+   * - ``trim_hold_o``
+     - out
+     - per domain, ``trim_hold_i`` of its controller
+   * - ``trim_fault_o``
+     - out
+     - per domain, ``trim_fault_i`` of its controller
    * - ``cpm_req_o``, ``cpm_ack_i``, ``cpm_code_i``
      - 
      - monitor ports of the top
 
 shp_dvfs gains ``trim_i`` and ``trim_rsp_o`` (``NUM_AVS_RAILS`` entries,
-COMPUTE and NOC), and shp_pd_ctl gains ``trim_hold_i``.
+COMPUTE and NOC), and shp_pd_ctl gains ``trim_hold_i`` and ``trim_fault_i``.
 
 Formal checks
 -------------
@@ -6298,10 +6525,10 @@ assumptions.
      - PDR
      - proved, unbounded
    * - (b) a step that the controller starts after a transition start or
-       after a rail domain leaves OFF carries no negative trim until a sample
-       started after the transition has ended, or for the domain until it is
-       OFF again or NORMAL and, where it has a watched monitor, a sample
-       started while it was NORMAL has ended
+       after a rail domain leaves OFF or FAULT carries no negative trim until
+       a sample started after the transition has ended, or for the domain
+       until it is OFF or FAULT again or NORMAL and, where it has a watched
+       monitor, a sample started while it was NORMAL has ended
      - PDR
      - proved, unbounded
    * - (c) no sample starts unless the wanted trim equals the applied trim
@@ -6314,7 +6541,7 @@ assumptions.
      - smtbmc cover
      - all reached within 21 steps
 
-The four jobs take about 110 CPU seconds, most of it the PDR run of (b).
+The four jobs take about 140 CPU seconds, most of it the PDR run of (b).
 Property (b) follows the rule of this section for domains without a monitor,
 whose hold ends at NORMAL. A stricter form that waits for a sample started
 after such a domain is NORMAL fails, because a sample begun during its

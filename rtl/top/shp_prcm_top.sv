@@ -74,6 +74,11 @@ module shp_prcm_top
   input  logic [NUM_CPMS-1:0]                  cpm_ack_i,
   input  logic [NUM_CPMS-1:0][CPM_CODE_W-1:0]  cpm_code_i,
 
+  // DROOP DETECTORS
+  input  cl_vec_t                              droop_i,
+  output cl_vec_t                              droop_en_o,
+  output logic [NUM_CLUSTERS-1:0][VCODE_W-1:0] droop_thresh_o,
+
   // TEMPERATURE SENSORS (sys_clk)
   input  logic [NUM_SENSORS-1:0][TEMP_W-1:0]   tsens_code_i,
   input  logic [NUM_SENSORS-1:0]               tsens_valid_i,
@@ -211,6 +216,15 @@ module shp_prcm_top
   trim_t     [NUM_AVS_RAILS-1:0] avs_trim_applied;
   logic      [NUM_AVS_RAILS-1:0] avs_rail_busy;
   dom_vec_t                      pd_trim_hold;
+  dom_vec_t                      pd_trim_fault;
+
+  // DROOP
+  droop_cfg_t                    droop_cfg;
+  droop_stat_t                   droop_stat;
+  droop_slice_cfg_t              droop_slice_cfg;
+  cl_vec_t                       droop_stretch;
+  clk_vec_t                      droop_mon_mask;
+  logic [VCODE_W-1:0]            compute_code;
 
   // SYSTEM MODE
   dom_vec_t             aon_idle_clk_stop;
@@ -390,6 +404,7 @@ module shp_prcm_top
       .clk_running_i     (clk_running[d]),
       .rst_released_i    (rst_released[d]),
       .trim_hold_i       (pd_trim_hold[d]),
+      .trim_fault_i      (pd_trim_fault[d]),
       .p_done_i          (p_done),
       .p_denied_i        (p_denied),
       .state_o           (pd_state[d]),
@@ -507,7 +522,7 @@ module shp_prcm_top
     .stat_o        (mon_stat),
     .slice_stat_i  (slice_stat),
     .gen_mask_i    (gen_mon_mask),
-    .droop_mask_i  ('0),
+    .droop_mask_i  (droop_mon_mask),
     .src_mask_i    (src_mon_mask),
     .pll_lo_i      (pll_mon_lo),
     .pll_hi_i      (pll_mon_hi),
@@ -539,20 +554,14 @@ module shp_prcm_top
     .vreg_req_o        (vreg_req_o),
     .vreg_ack_i        (vreg_ack_i),
     .trim_i            (avs_trim),
-    .trim_rsp_o        (avs_trim_rsp)
+    .trim_rsp_o        (avs_trim_rsp),
+    .compute_code_o    (compute_code)
   );
 
   // ADAPTIVE VOLTAGE SCALING
-  // A domain leaves reset only once every rail it has a clock on runs at a trim of 0 or above.
-  // The hold is two gates deep behind the applied-trim flops of the rail controllers, so it is
-  // not registered.
-  always_comb begin
-    pd_trim_hold = '0;
-    for (int r = 0; r < NUM_AVS_RAILS; r++) begin
-      avs_trim_applied[r] = avs_trim_rsp[r].applied;
-      avs_rail_busy[r]    = dvfs_stat.rail[r].busy;
-      if (avs_trim_applied[r] < 0) pd_trim_hold = pd_trim_hold | RAIL_DOMAINS[r];
-    end
+  for (genvar r = 0; r < NUM_AVS_RAILS; r++) begin : g_avs_rail
+    assign avs_trim_applied[r] = avs_trim_rsp[r].applied;
+    assign avs_rail_busy[r]    = dvfs_stat.rail[r].busy;
   end
 
   shp_avs u_avs (
@@ -568,9 +577,28 @@ module shp_prcm_top
     .hot_shutdown_i (hot_shutdown),
     .trim_o         (avs_trim),
     .trim_rsp_i     (avs_trim_rsp),
+    .trim_hold_o    (pd_trim_hold),
+    .trim_fault_o   (pd_trim_fault),
     .cpm_req_o      (cpm_req_o),
     .cpm_ack_i      (cpm_ack_i),
     .cpm_code_i     (cpm_code_i)
+  );
+
+  // DROOP
+  shp_droop u_droop (
+    .clk_i         (sys_clk_i),
+    .rst_ni        (core_rst_n),
+    .us_tick_i     (us_tick_sys),
+    .cfg_i         (droop_cfg),
+    .stat_o        (droop_stat),
+    .pd_state_i    (pd_state),
+    .rail_code_i   (compute_code),
+    .droop_i       (droop_i),
+    .droop_en_o    (droop_en_o),
+    .droop_thresh_o(droop_thresh_o),
+    .slice_cfg_o   (droop_slice_cfg),
+    .stretch_i     (droop_stretch),
+    .mon_mask_o    (droop_mon_mask)
   );
 
   // THERMAL
@@ -590,8 +618,6 @@ module shp_prcm_top
   );
 
   // REGISTERS
-  droop_cfg_t unused_droop_cfg;
-
   shp_regs u_regs (
     .clk_i        (sys_clk_i),
     .rst_ni       (core_rst_n),
@@ -630,8 +656,8 @@ module shp_prcm_top
     .avs_cfg_o    (avs_cfg),
     .avs_stat_i   (avs_stat),
     .avs_trim_i   (avs_trim_applied),
-    .droop_cfg_o  (unused_droop_cfg),
-    .droop_stat_i ('0),
+    .droop_cfg_o  (droop_cfg),
+    .droop_stat_i (droop_stat),
     .irq_o        (irq_o)
   );
 
