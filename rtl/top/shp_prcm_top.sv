@@ -474,8 +474,6 @@ module shp_prcm_top
   );
 
   // CLOCK GENERATION
-  cl_vec_t unused_stretch;
-
   shp_clkgen u_clkgen (
     .ro_clk_i          (ro_clk_i),
     .ref_clk_i         (ref_clk_i),
@@ -495,9 +493,9 @@ module shp_prcm_top
     .park_i            (dvfs_park),
     .compute_pll_sel_i (compute_pll_sel),
     .throttle_i        (throttle),
-    .droop_i           ('0),
-    .droop_cfg_i       ('0),
-    .stretch_o         (unused_stretch),
+    .droop_i           (droop_i),
+    .droop_cfg_i       (droop_slice_cfg),
+    .stretch_o         (droop_stretch),
     .clk_stop_req_i    (pd_clk_stop_req | aon_idle_clk_stop),
     .clk_stop_arm_i    (pd_clk_stop_arm),
     .dev_qacceptn_i    (qacceptn_i),
