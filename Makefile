@@ -16,7 +16,8 @@ include tools/gate.mk
 TEST_LISTS := $(wildcard dv/tests/robust.list dv/tests/random.list dv/tests/modes.list \
                           dv/tests/targets.list dv/tests/clock.list dv/tests/power.list \
                           dv/tests/meet.list dv/tests/reset.list dv/tests/corner.list \
-                          dv/tests/avs.list dv/tests/avs_rules.list dv/tests/gate.list)
+                          dv/tests/avs.list dv/tests/avs_rules.list dv/tests/droop.list \
+                          dv/tests/gate.list)
 
 # Lists that run in the simulator only. The gate list checks unknown values, which Verilator does
 # not have. Every other list runs under Verilator, which also writes the coverage data.

@@ -6,10 +6,13 @@ ${SHP_ROOT}/dv/model/shp_ref_clock.sv
 ${SHP_ROOT}/dv/model/shp_ref_system.sv
 ${SHP_ROOT}/dv/model/shp_ref_modes.sv
 ${SHP_ROOT}/dv/model/shp_ref_avs.sv
+${SHP_ROOT}/dv/model/shp_ref_droop.sv
 ${SHP_ROOT}/dv/models/shp_tb_ro_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_pll_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_vreg_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_cpm_model.sv
+${SHP_ROOT}/dv/models/shp_tb_droop_model.sv
+${SHP_ROOT}/dv/models/shp_tb_period_checker.sv
 ${SHP_ROOT}/dv/models/shp_tb_tsens_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_clk_checker.sv
 ${SHP_ROOT}/dv/models/shp_tb_apb_master.sv

@@ -79,6 +79,9 @@ module shp_tb;
   logic [NUM_CPMS-1:0]                   cpm_req;
   logic [NUM_CPMS-1:0]                   cpm_ack;
   logic [NUM_CPMS-1:0][CPM_CODE_W-1:0]   cpm_code;
+  logic [NUM_CLUSTERS-1:0]               droop;
+  logic [NUM_CLUSTERS-1:0]               droop_en;
+  logic [NUM_CLUSTERS-1:0][VCODE_W-1:0]  droop_thresh;
 
   // The chip returns SYS through its clock tree
   assign sys_clk = gen_clk[C_SYS];
@@ -142,7 +145,10 @@ module shp_tb;
     .irq_o            (irq),
     .cpm_req_o        (cpm_req),
     .cpm_ack_i        (cpm_ack),
-    .cpm_code_i       (cpm_code)
+    .cpm_code_i       (cpm_code),
+    .droop_i          (droop),
+    .droop_en_o       (droop_en),
+    .droop_thresh_o   (droop_thresh)
   );
 
   // POWER-ON RESET
@@ -816,6 +822,74 @@ module shp_tb;
   `include "shp_tests_avs.svh"
   `include "shp_tests_avs_rules.svh"
 
+  // DROOP DETECTORS, PERIOD CHECKS AND THE DROOP MODEL
+  // Every cluster has a detector on its own supply, which is the COMPUTE rail less the load
+  // steps a test applies. The period checkers judge every COMPUTE clock against that supply
+  // once a test arms them, because a slice on the RO or the reference is not scaled with it.
+  real                     droop_supply_mv[NUM_CLUSTERS];
+  bit                      period_check_en[2 * NUM_CLUSTERS] = '{default: 1'b0};
+  logic [NUM_CLUSTERS-1:0] droop_normal;
+
+  for (genvar n = 0; n < NUM_CLUSTERS; n++) begin : g_droop
+    shp_tb_droop_model #(
+      .Index (n)
+    ) u_droop (
+      .rail_code_i (vreg_code[RAIL_COMPUTE]),
+      .rail_req_i  (vreg_req[RAIL_COMPUTE]),
+      .rail_ack_i  (vreg_ack[RAIL_COMPUTE]),
+      .ramp_ns_i   (g_vreg[0].u_vreg.settle_ns),
+      .en_i        (droop_en[n]),
+      .thresh_i    (droop_thresh[n]),
+      .iso_en_i    (iso_en[D_CL0 + n]),
+      .droop_o     (droop[n]),
+      .supply_mv_o (droop_supply_mv[n])
+    );
+
+    // NORMAL as far as the pins show it; a warm reset or IDLE reads as not NORMAL here
+    assign droop_normal[n] = iso_en[D_CL0 + n] === 1'b0 && rst_n[R_CL0_FABRIC + n] === 1'b1
+                             && rst_n[R_CL0_CORE + n] === 1'b1 && pstate[n] === PST_ON
+                             && preq[n] === 1'b0 && qreqn[D_CL0 + n] === 1'b1;
+  end
+
+  for (genvar s = 0; s < 2 * NUM_CLUSTERS; s++) begin : g_period
+    localparam int Clock = C_CL0_CORE + s;
+    localparam int Cluster = s % NUM_CLUSTERS;
+    shp_tb_period_checker #(
+      .Index (Clock)
+    ) u_check (
+      .clk_i       (gen_clk[Clock]),
+      .enable_i    (period_check_en[s] && models_armed && dom_rst_released[clk_domain(Clock)]
+                    && iso_en[clk_domain(Clock)] === 1'b0),
+      .supply_mv_i (droop_supply_mv[Cluster]),
+      .offset_i    (avs_offset[Cluster]),
+      .sensor_i    (die_code)
+    );
+  end
+
+  shp_ref_droop_sb u_ref_droop (
+    .sys_clk_i      (sys_clk),
+    .droop_i        (droop),
+    .droop_en_i     (droop_en),
+    .droop_thresh_i (droop_thresh),
+    .vreg_req_i     (vreg_req[RAIL_COMPUTE]),
+    .vreg_code_i    (vreg_code[RAIL_COMPUTE]),
+    .vreg_ack_i     (vreg_ack[RAIL_COMPUTE]),
+    .iso_en_i       (iso_en[D_CL0 +: NUM_CLUSTERS]),
+    .normal_i       (droop_normal),
+    .slice_clk_i    (gen_clk[C_CL0_CORE +: 2 * NUM_CLUSTERS]),
+    .psel_i         (psel),
+    .penable_i      (penable),
+    .pwrite_i       (pwrite),
+    .paddr_i        (paddr),
+    .pwdata_i       (pwdata),
+    .pstrb_i        (pstrb),
+    .prdata_i       (prdata),
+    .pready_i       (pready),
+    .pslverr_i      (pslverr)
+  );
+
+  `include "shp_tests_droop.svh"
+
   // DISPATCH
   initial begin
     bit known;
@@ -847,6 +921,7 @@ module shp_tb;
     if (!known) run_corner_test(test_name, known);
     if (!known) run_avs_test(test_name, known);
     if (!known) run_avs_rules_test(test_name, known);
+    if (!known) run_droop_test(test_name, known);
     if (!known) fail($sformatf("unknown test %s", test_name));
     tb_steps::report();
   end

@@ -276,6 +276,18 @@ package shp_tb_pkg;
     return int'($floor(slack + 0.001)) + offset_taps + cool_taps(sensor_code);
   endfunction
 
+  // DROOP SILICON MODEL
+  // A COMPUTE path carries supply noise up to DROOP_GUARD_MV below the rail at full rate, so
+  // a droop shallower than that needs no stretching. The reset margin of 8 codes (40 mV) sits
+  // inside it, which leaves the attack 20 mV of fall or more.
+  localparam real DROOP_GUARD_MV = 60.0;
+
+  // Slack of a period in mV at the lowest supply it saw, negative when the path fails
+  function automatic real period_slack_mv(real supply_mv, real mhz, int offset_taps, int sensor_code);
+    return supply_mv - nominal_mv(mhz) + guard_mv(mhz) + real'(offset_taps) + real'(cool_taps(sensor_code))
+           + DROOP_GUARD_MV;
+  endfunction
+
   function automatic logic [7:0] cpm_code_of(int code, real mhz, int offset_taps, int sensor_code);
     int taps;
     taps = path_slack_taps(code, mhz, offset_taps, sensor_code);

@@ -9,6 +9,7 @@ bit          rn_slow;             // some pin latencies run past their timeouts
 int unsigned rn_overlap_percent;  // power requests that overtake the one before
 int unsigned rn_check_every;
 bit          rn_avs = 1'b0;       // both AVS loops run, enabled again after every cold boot
+bit          rn_droop = 1'b0;     // droop events on the clusters, detectors enabled after every cold boot
 
 // Expected ordered events of each domain since the last comparison
 shp_ref_model::event_list_t rn_expected[NUM_DOMAINS];
@@ -163,6 +164,7 @@ class random_steps;
     end
     rn_moving = '0;
     if (rn_avs) avs_random_enable();
+    if (rn_droop) droop_random_enable();
     rn_settle("boot");
   endtask
 
@@ -406,6 +408,7 @@ class random_steps;
     rn_model.pd_done_unsure   = '0;
     rn_model.dvfs_done_unsure = '0;
     rn_model.clear_irq('1);
+    if (rn_droop) droop_random_check(what);
   endtask
 
   // A gated clock makes no edge; a running one is measured over at least eight periods
@@ -413,6 +416,8 @@ class random_steps;
     real     expected;
     real     seen;
     realtime window;
+    // droops stretch the COMPUTE clocks at any time of the droop runs
+    if (rn_droop && clk_rail(c) == RAIL_COMPUTE && !rn_model.gated(c)) return;
     expected = rn_model.clock_mhz(c, shp_ref_clock::src_mhz(SRC_RO, ck_env));
     window   = 8.0 * 1000.0 / expected * 1ns;
     if (window < 1us) window = 1us;
@@ -842,6 +847,7 @@ class random_steps;
       kind = rn_pick(3, 5);
     end
     for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
+    if (rn_droop) droop_random_reset(cold);
 
     // A warm reset quiesces every NORMAL domain but HOST; one still moving may or may not be in
     if (!cold) begin
@@ -915,6 +921,7 @@ class random_steps;
       check(!err && data[2:0] == 3'(cause),
             $sformatf("random: RST_CAUSE 'h%0h after a warm reset, expected %s", data, cause.name()));
       rn_model.cause = cause;
+      if (rn_droop) u_ref_droop.resume();
     end
     for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b0;
     rn_op_count[4]++;
@@ -1183,12 +1190,23 @@ task automatic test_random_mix_avs();
   test_random_mix(1'b0, 1'b0);
 endtask
 
+// Droop events on every cluster beside the random mix, drawn by a process of their own
+task automatic test_random_mix_droop();
+  rn_droop = 1'b1;
+  fork
+    droop_random_events();
+  join_none
+  test_random_mix(1'b0, 1'b0);
+  droop_random_stop();
+endtask
+
 // DISPATCH
 task automatic run_random_test(input string name, output bit known);
   known = 1'b1;
   case (name)
     "random_mix":     fork test_random_mix(1'b0, 1'b0); join
     "random_mix_avs": fork test_random_mix_avs(); join
+    "random_mix_droop": fork test_random_mix_droop(); join
     "random_crit":    fork test_random_mix(1'b1, 1'b0); join
     "random_timeout": fork test_random_mix(1'b0, 1'b1); join
     "random_overtake": fork test_random_mix(1'b0, 1'b0, 70, 75, 60, 16); join
