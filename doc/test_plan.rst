@@ -58,6 +58,11 @@ Lists
      - Adaptive voltage scaling: convergence, limits, CRIT latency, the
        design review's AVS cases, the targets with AVS running and the
        random mix with AVS on (below)
+   * - ``droop.list``
+     - Droop-triggered clock stretching: attack, release, detector faults,
+       the cases where a droop meets a throttle, stop, switch, failover,
+       power cycle or reset, registers, the targets with droop enabled and
+       the random mix with droops (below)
    * - ``gate.list``
      - Outputs known from an unknown start, and a boot, retention and
        clock-change run, both also run on the synthesized netlist (below).
@@ -1661,6 +1666,173 @@ the monitor codes (60 above HI, 24 inside the window, 12 below LO).
        AVS_WIN and AVS_STAT writes, IRQ_ENABLE 11 bits wide, AVS_ERR W1C,
        the AVS cause and ``irq_o``, and lock group 4
      -
+
+Droop-triggered clock stretching
+--------------------------------
+
+Each cluster has a detector model (``dv/models/shp_tb_droop_model.sv``) on
+a supply of its own. The supply is the COMPUTE rail, which ramps linearly
+from its level to the new code over the regulator model's settle time and
+arrives with the ack, less the load steps a test applies. A load step falls
+to its depth, holds, recovers and rings around the rail with a swing halved
+every half period. The detector compares the supply with the threshold code
+on the regulator's scale (400 mV + 5 mV per code), gated by
+``droop_en_o``, and drives ``droop_i`` 1 ns later. The isolation clamp holds
+it at 0. A test can also force the output high, give pulses shorter than a
+clock period, chatter or stick, all past the comparator and its enable.
+
+A period checker (``dv/models/shp_tb_period_checker.sv``) on each COMPUTE
+clock judges every period at the lowest supply it saw, with the silicon
+model of the AVS tests plus a guard band for supply noise:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - value
+   * - slack of a period
+     - supply - nominal(f) + guard(f) + cooling + part speed + 60 mV, with f
+       the rate of that period
+   * - nominal, guard, cooling, part speed
+     - as in the AVS silicon model
+   * - droop guard band
+     - 60 mV, so a droop up to 60 mV needs no stretching at full rate; the
+       reset margin of 8 codes (40 mV) sits inside it
+
+A period with negative slack fires the checker. The droop tests arm it on
+the 16 COMPUTE clocks once they run on the pair (a slice on the RO or the
+reference is not scaled with the rail), and it must stay silent.
+The load steps fall at 1.33 mV/ns to 80 mV. At divide 1 and 450 MHz that
+leaves 15 ns from the threshold to a failing period, longer than D + 3
+undivided periods plus the detector delay. ``droop_negative_control`` runs
+the same steps with ``DROOP_CTRL.EN`` clear and passes only if the checker
+fires.
+
+The droop model (``dv/model/shp_ref_droop.sv``) watches the detector, the
+COMPUTE regulator port, the APB bus and the 16 COMPUTE clocks. It predicts:
+
+- ``droop_thresh_o`` from the rail's lowest code (a step down from its
+  request, a step up from its ack) and the margins, and ``droop_en_o``,
+  each checked every cycle outside the 2-cycle window of a change;
+- PSLVERR of every access to 0xA00 to 0xAFF, and the read value of every
+  droop register: DROOP_CNT as a range of events counted while the pins
+  show the cluster NORMAL (or the test says so), DROOP_ERR from the stuck
+  rule with the tick's one-microsecond window, DROOP_STAT.LEVEL where the
+  detector has been steady, STRETCHING where the slices' levels are sure,
+  and the DROOP cause of IRQ_STATUS;
+- for every armed slice, the range of levels each divided edge is decided
+  at, from the detector edges, EN, HOLD, STEP and the throttle windows the
+  test declares. The range allows the catcher and synchronizer (one to four
+  undivided periods), one divided period for the registered lighter level
+  and a write's way to the slice.
+
+Each divided edge of an armed slice is scored as passed or removed: never
+two removed in a row, none removed when no droop, EN or throttle can act,
+and every window of N slots that lies inside one sure level holds exactly
+one removed edge. From D + 2 undivided periods after a rise, while the
+deepest level is due, no two edges in a row may pass. The model records for
+each rise the phase in the divided period (and the quarter of the undivided
+period), the level the slice was at and the latest pair of passing edges.
+For a release it searches the hold and step values that explain the
+removed edges of every slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Review row
+   * - ``droop_attack_low``
+     - dividers 1, 2 and 3, every phase and quarter of the undivided period,
+       each from all eight levels (0, 7 to 1), on all 16 COMPUTE slices at
+       450 MHz. Figure: latest passing pair after a rise
+     - D4
+   * - ``droop_attack_high``
+     - dividers 16 (every phase from every level) and 64 (every phase, each
+       from one level, every level at eight phases)
+     - D4
+   * - ``droop_short_pulse``
+     - 1 ns pulses at eight points of the undivided period at divide 1 and
+       every phase of divide 4, each stretched and counted, with CL0_CORE
+       and CL7_CORE metered at limits eight counts either side; no CLK_FAIL
+     - D3
+   * - ``droop_meter_windows``
+     - level droops of 20 ns to 3 us and load steps on CL0 and CL7 walked
+       through every part of 2 us meter windows at tight limits; no CLK_FAIL
+     - D3
+   * - ``droop_release``
+     - HOLD 12 and STEP 20 at dividers 1 and 16, and a droop at level 4 of a
+       release. Figures: the step and hold that explain the removed edges
+     - D6
+   * - ``droop_throttle``
+     - crit sample to throttle at OPP 7 with every detector enabled, then a
+       throttle during a release and droops that outlast the throttle
+     -
+   * - ``droop_stop``
+     - CL2 stopped by IDLE with a detector high: the first edge after the
+       restart comes as late as without a droop, then the deepest level
+     -
+   * - ``droop_raise_switch``
+     - COMPUTE 400 to 450 MHz and back at divide 1, droops from 20 ns ahead
+       of the switch gap to 10 ns after it, 32 points on the raises and 32
+       on the lowers. Figure: longest clock stop against 4 slow periods
+     - D2
+   * - ``droop_failover``
+     - CL0_CORE failed over to RO/4 by its meter, then droops stretch it
+     -
+   * - ``droop_power_cycle``
+     - a droop while NORMAL, one in the P-Channel step of a power-down (not
+       counted), a stuck detector while off (clamped) and through the
+       power-up (not counted before NORMAL, STUCK after it)
+     -
+   * - ``droop_opp_threshold``
+     - OPP raises and lowers, a warn cap and AVS trim steps down and up with
+       every detector enabled and no load: no detector rise. A real 80 mV
+       droop is seen at OPP 7 and OPP 0
+     - D1
+   * - ``droop_stuck_chatter``
+     - STUCK and the interrupt between the limit and one microsecond after,
+       not again after a clear in the same high period; chatter at 16 ns
+       counted edge for edge, at 4 ns within the catcher's merge
+     -
+   * - ``droop_stuck_lock``
+     - lock group 5 set at boot, a stuck detector: clearing EN, DROOP_ERR
+       and DROOP_CNT are taken, the rate comes back, setting EN and writes
+       of HOLD, MARGIN and LIMIT are refused
+     - D5
+   * - ``droop_midstretch``
+     - EN cleared and set again while a detector is high, HOLD and STEP
+       written in the deepest and a lighter level, margins moved during a
+       load step
+     -
+   * - ``droop_reset_mid``
+     - a warm reset in mid-stretch (stretch, counts and registers go on, a
+       read in the first cycle after it) and a cold reset in mid-stretch
+       (a read held through it completes first with reset values, EN
+       clear, nothing removed)
+     -
+   * - ``droop_registers``
+     - reset values, read-back, STEP below 8 and LIMIT 0 refused, DROOP_STAT
+       read-only, unmapped and misaligned addresses, partial strobes,
+       counts and their clear, a count write swept over a droop edge, the
+       DROOP cause and ``irq_o``, and the lock group's rules
+     -
+   * - ``droop_negative_control``
+     - EN clear: 80 mV droops fire the period checker and forced detector
+       highs remove nothing; EN set with no droop removes nothing; the same
+       droops with EN set pass. Figures: edges removed in each case
+     -
+   * - ``random_mix_droop``
+     - the random mix on seeds 1 and 2 with every detector enabled after
+       each boot and droops drawn by a process of their own; the model
+       scores the registers, thresholds and enables
+     -
+
+The droop tests have no bound cover module, because ``dv/cover`` binds into
+the units and the droop tests were written from the ports. Their cover
+points are checked inside the tests instead: every phase and level of the
+attack sweeps, a pattern window scored on each armed slice, and the
+detector rises each test needs.
 
 Rules the model does not predict
 --------------------------------
