@@ -69,6 +69,7 @@ module shp_ref_droop_sb
   cl_vec_t                  err_may;
   bit                       irq_must;
   bit                       irq_may;
+  realtime                  irq_clear_time;
   realtime                  level_change[NUM_CLUSTERS];
   realtime                  stuck_from[NUM_CLUSTERS];     // high and NORMAL since, or -1
   bit                       stuck_taken[NUM_CLUSTERS];    // the episode already set STUCK
@@ -87,6 +88,8 @@ module shp_ref_droop_sb
   int unsigned              pending_fifo[NUM_CLUSTERS];   // rises not classed yet
   realtime                  last_rise_time[NUM_CLUSTERS];
   realtime                  last_classed[NUM_CLUSTERS];
+  realtime                  last_fall_time[NUM_CLUSTERS];
+  realtime                  fall_times[NUM_CLUSTERS][$];
   realtime                  normal_since[NUM_CLUSTERS];
   int unsigned              hold_prev;
   int unsigned              step_prev;
@@ -136,6 +139,7 @@ module shp_ref_droop_sb
     err_may  = '0;
     irq_must = 1'b0;
     irq_may  = 1'b0;
+    irq_clear_time = $realtime;
     cfg_time = $realtime;
     for (int n = 0; n < NUM_CLUSTERS; n++) begin
       margin[n]          = DROOP_MARGIN_RESET;
@@ -160,7 +164,7 @@ module shp_ref_droop_sb
     for (int n = 0; n < NUM_CLUSTERS; n++) begin
       thresh_unsure_until[n] = reset_until;
       en_unsure_until[n]     = reset_until;
-      thresh_allowed[n]      = '{};
+      thresh_allowed[n].delete();
       stuck_from[n]          = -1.0;
     end
   endfunction
@@ -171,7 +175,7 @@ module shp_ref_droop_sb
     for (int n = 0; n < NUM_CLUSTERS; n++) begin
       thresh_unsure_until[n] = $realtime + 20 * sys_period;
       en_unsure_until[n]     = $realtime + 20 * sys_period;
-      thresh_allowed[n]      = '{};
+      thresh_allowed[n].delete();
     end
   endfunction
 
@@ -202,36 +206,6 @@ module shp_ref_droop_sb
     rail_code = code;
     reset_done();
   endfunction
-
-  initial begin
-    hold_prev   = DROOP_HOLD_RESET;
-    step_prev   = DROOP_STEP_RESET;
-    registers_reset();
-    rail_code   = 0;
-    reset_until = 0;
-    for (int s = 0; s < SLICES; s++) begin
-      armed[s]     = 1'b0;
-      recording[s] = 1'b0;
-      attack_open[s] = 1'b0;
-    end
-    clear_attack_figures();
-    clear_counts();
-    for (int n = 0; n < NUM_CLUSTERS; n++) begin
-      hint_normal[n]         = -1;
-      pending_fifo[n]        = 0;
-      last_rise_time[n]      = -1.0;
-      last_classed[n]        = -1.0;
-      normal_since[n]        = 0;
-      events_seen[n]         = 0;
-      events_counted[n]      = 0;
-      stuck_from[n]          = -1.0;
-      stuck_maybe[n]         = 1'b0;
-      level_change[n]        = 0;
-      normal_change[n]       = 0;
-      thresh_unsure_until[n] = 1ms;
-      en_unsure_until[n]     = 1ms;
-    end
-  end
 
   // ======================================================================================
   // SLICE MODEL
@@ -411,7 +385,7 @@ module shp_ref_droop_sb
     lo = 0;
     hi = 0;
     t  = slot_time(s, j);
-    foreach (episodes[n][i]) begin
+    for (int i = 0; i < episodes[n].size(); i++) begin
       episode_depth(s, episodes[n][i], j, elo, ehi);
       if (elo > lo) lo = elo;
       if (ehi > hi) hi = ehi;
@@ -635,7 +609,7 @@ module shp_ref_droop_sb
   // A HOLD or STEP write while a release runs may apply to it
   function automatic void config_changed();
     for (int n = 0; n < NUM_CLUSTERS; n++) begin
-      foreach (episodes[n][i]) begin
+      for (int i = 0; i < episodes[n].size(); i++) begin
         if (hold < episodes[n][i].hold_min) episodes[n][i].hold_min = hold;
         if (hold > episodes[n][i].hold_max) episodes[n][i].hold_max = hold;
         if (step < episodes[n][i].step_min) episodes[n][i].step_min = step;
@@ -691,7 +665,17 @@ module shp_ref_droop_sb
     end
   endfunction
 
+  // Time of the last detector fall before a time, or far back
+  function automatic realtime fall_before(int n, realtime t);
+    realtime found;
+    found = -1.0e9;
+    for (int i = 0; i < fall_times[n].size(); i++) if (fall_times[n][i] < t) found = fall_times[n][i];
+    return found;
+  endfunction
+
   function automatic void droop_fall(int n);
+    fall_times[n].push_back($realtime);
+    if (fall_times[n].size() > 16) void'(fall_times[n].pop_front());
     level_change[n] = $realtime;
     end_episode(n, $realtime, $realtime);
   endfunction
@@ -737,8 +721,9 @@ module shp_ref_droop_sb
     if (addr == REG_LOCK && word[LOCK_DROOP]) locked = 1'b1;
     if (addr == REG_IRQ_ENABLE) irq_enable = word[IRQ_DROOP];
     if (addr == REG_IRQ_STATUS && word[IRQ_DROOP]) begin
-      irq_must = 1'b0;
-      irq_may  = 1'b0;
+      irq_must       = 1'b0;
+      irq_may        = 1'b0;
+      irq_clear_time = now;
     end
     if (!droop_address(addr)) return;
     if (addr == REG_DROOP_CTRL) begin
@@ -900,7 +885,7 @@ module shp_ref_droop_sb
       end else if (now >= reset_until) begin
         bit found;
         found = 1'b0;
-        foreach (thresh_allowed[n][i]) if (droop_thresh_i[n] === thresh_allowed[n][i]) found = 1'b1;
+        for (int i = 0; i < thresh_allowed[n].size(); i++) if (droop_thresh_i[n] === thresh_allowed[n][i]) found = 1'b1;
         if (droop_thresh_i[n] === expected) found = 1'b1;
         if (!found && thresh_allowed[n].size() > 0) begin
           mismatch($sformatf("droop_thresh_o[%0d] = %0d during a change, expected one of %p", n,
@@ -931,8 +916,10 @@ module shp_ref_droop_sb
       r = rises.pop_front();
       n = r.cluster;
       pending_fifo[n]--;
-      // two rises within a few cycles may reach the count as one
-      merged = last_classed[n] >= 0 && r.at - last_classed[n] < real'(STAT_S) * sys_period;
+      // two rises within a few cycles, or close behind the fall between them, may reach the
+      // count as one
+      merged = last_classed[n] >= 0 && (r.at - last_classed[n] < real'(STAT_S) * sys_period
+                                        || r.at - fall_before(n, r.at) < 3.0 * sys_period);
       last_classed[n] = r.at;
       if (r.at < count_clear_time[n] || hint_normal[n] == 0 || $realtime < reset_until) continue;
       sure = hint_normal[n] == 1
@@ -941,7 +928,9 @@ module shp_ref_droop_sb
         if (count_lo[n] < 32'hFFFF) count_lo[n]++;
         if (count_hi[n] < 32'hFFFF) count_hi[n]++;
         events_counted[n]++;
-        if (evt_ie) irq_must = 1'b1;
+        // an event that reached IRQ_STATUS before its clear leaves the bit clear
+        if (evt_ie && r.at > irq_clear_time) irq_must = 1'b1;
+        else if (evt_ie) irq_may = 1'b1;
       end else begin
         if (count_hi[n] < 32'hFFFF) count_hi[n]++;
         if (evt_ie) irq_may = 1'b1;
@@ -1185,5 +1174,37 @@ module shp_ref_droop_sb
   function automatic int recorded_slots(int s);
     return rec_removed[s].size();
   endfunction
+
+  // START STATE
+  initial begin
+    hold_prev   = DROOP_HOLD_RESET;
+    step_prev   = DROOP_STEP_RESET;
+    registers_reset();
+    rail_code   = 0;
+    reset_until = 0;
+    for (int s = 0; s < SLICES; s++) begin
+      armed[s]     = 1'b0;
+      recording[s] = 1'b0;
+      attack_open[s] = 1'b0;
+    end
+    clear_attack_figures();
+    clear_counts();
+    for (int n = 0; n < NUM_CLUSTERS; n++) begin
+      hint_normal[n]         = -1;
+      pending_fifo[n]        = 0;
+      last_rise_time[n]      = -1.0;
+      last_classed[n]        = -1.0;
+      last_fall_time[n]      = -1.0;
+      normal_since[n]        = 0;
+      events_seen[n]         = 0;
+      events_counted[n]      = 0;
+      stuck_from[n]          = -1.0;
+      stuck_maybe[n]         = 1'b0;
+      level_change[n]        = 0;
+      normal_change[n]       = 0;
+      thresh_unsure_until[n] = 1ms;
+      en_unsure_until[n]     = 1ms;
+    end
+  end
 
 endmodule

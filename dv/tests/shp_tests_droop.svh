@@ -238,19 +238,23 @@ class droop_steps;
   endfunction
 
   // ATTACK SWEEP
-  // Cluster n takes the phase points p with p mod 8 = n. Below divide 64 each point is met
-  // from every release level, at 64 each point from one level and every level at eight points.
-  static task attack_cluster(int n, int divider, int quarters);
+  // Cluster n takes the phase points p with p mod 8 = n of its CORE slice. Below divide 64 each
+  // point is met from every release level, at 64 each point from one level and every level at
+  // eight points. The MEM slices run at a phase of their own, so a second pass aims at each
+  // point of theirs from the deepest level.
+  static task attack_cluster(int n, int divider, int quarters, bit mem);
     int      points[$];
     int      total;
     int      levels;
+    int      s;
     realtime fall;
     bit      first;
     realtime length;
+    s      = mem ? n + NUM_CLUSTERS : n;
     total  = divider >= 64 ? 64 : divider * quarters;
-    levels = divider >= 64 ? 1 : 8;
+    levels = divider >= 64 || mem ? 1 : 8;
     for (int p = n; p < total; p += NUM_CLUSTERS) points.push_back(p);
-    length = real'(divider + 2) * u_ref_droop.undivided[n] + 3.0 * u_ref_droop.period[n];
+    length = real'(divider + 2) * u_ref_droop.undivided[s] + 3.0 * u_ref_droop.period[s];
     fall   = $realtime;
     first  = 1'b1;
     foreach (points[i]) begin
@@ -260,8 +264,9 @@ class droop_steps;
       quarter = points[i] % quarters;
       for (int k = 0; k < levels; k++) begin
         int level_wanted;
-        level_wanted = divider >= 64 ? DR_LEVEL_ORDER[i % 8] : DR_LEVEL_ORDER[k];
-        wait_phase(n, first ? $realtime : fall + level_delay(n, level_wanted), phase,
+        if (mem) level_wanted = 7;
+        else level_wanted = divider >= 64 ? DR_LEVEL_ORDER[i % 8] : DR_LEVEL_ORDER[k];
+        wait_phase(s, first ? $realtime : fall + level_delay(s, level_wanted), phase,
                    (real'(quarter) + 0.5) / real'(quarters));
         level(n, 1'b1);
         #(length);
@@ -270,7 +275,7 @@ class droop_steps;
         first = 1'b0;
       end
     end
-    #(level_delay(n, 0));
+    #(level_delay(s, 0));
   endtask
 
   static task attack_divider(int divider, int quarters);
@@ -283,36 +288,49 @@ class droop_steps;
     else ctrl(DR_ALL, 1'b1, 8, 12);
     #(release_time());
     u_ref_droop.clear_attack_figures();
-    for (int n = 0; n < NUM_CLUSTERS; n++) begin
-      automatic int cluster = n;
-      fork
-        attack_cluster(cluster, divider, quarters);
-      join_none
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int n = 0; n < NUM_CLUSTERS; n++) begin
+        automatic int cluster = n;
+        automatic bit mem = pass == 1;
+        fork
+          attack_cluster(cluster, divider, quarters, mem);
+        join_none
+      end
+      wait fork;
     end
-    wait fork;
     u_ref_droop.close_attacks();
 
-    // figure and the phase and level points reached, on CORE and MEM
+    // figure, and the phase and level points reached over the CORE and over the MEM slices
     worst   = -1.0e9;
     bound   = real'(divider + 2) * u_ref_droop.undivided[0];
     missing = 0;
     events  = 0;
     for (int s = 0; s < 2 * NUM_CLUSTERS; s++) begin
-      bit level_seen[8];
       if (u_ref_droop.attack_worst_of(s) > worst) worst = u_ref_droop.attack_worst_of(s);
       events += u_ref_droop.attack_events(s);
+    end
+    for (int half = 0; half < 2; half++) begin
+      bit level_seen[8];
       foreach (level_seen[l]) level_seen[l] = 1'b0;
       for (int p = 0; p < divider; p++) begin
         bit any;
         any = 1'b0;
         for (int l = 0; l < 8; l++) begin
-          any |= u_ref_droop.attack_cover[s][p][l];
-          level_seen[l] |= u_ref_droop.attack_cover[s][p][l];
-          if (divider < 64 && !u_ref_droop.attack_cover[s][p][l]) missing++;
+          bit hit;
+          hit = 1'b0;
+          for (int n = 0; n < NUM_CLUSTERS; n++) hit |= u_ref_droop.attack_cover[n + half * NUM_CLUSTERS][p][l];
+          any |= hit;
+          level_seen[l] |= hit;
+          if (half == 0 && divider < 64 && !hit) missing++;
         end
         if (!any) missing++;
         if (divider < 16) begin
-          for (int q = 0; q < quarters; q++) if (!u_ref_droop.sub_cover[s][p][q]) missing++;
+          for (int q = 0; q < quarters; q++) begin
+            bit hit;
+            hit = 1'b0;
+            for (int n = 0; n < NUM_CLUSTERS; n++) hit |= u_ref_droop.sub_cover[n + half * NUM_CLUSTERS][p][q];
+            if (!hit) missing++;
+          end
         end
       end
       foreach (level_seen[l]) if (!level_seen[l]) missing++;
