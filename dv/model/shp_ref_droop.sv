@@ -987,6 +987,7 @@ module shp_ref_droop_sb
 
   logic                     vreg_req_q = 1'b0;
   logic                     vreg_ack_q = 1'b0;
+  logic [VCODE_W-1:0]       vreg_code_q = '0;
   logic [NUM_CLUSTERS-1:0]  normal_q = '0;
   bit                       pending_code = 1'b0;
   int unsigned              step_code;
@@ -1024,7 +1025,30 @@ module shp_ref_droop_sb
       end
       normal_q <= normal_i;
 
-      // the rail's lowest code: a step down counts from its request, a step up from its ack
+      // A write takes effect two cycles ahead of its PREADY, so the pins it moves are unsure
+      // from its setup on
+      if (psel_i === 1'b1 && pwrite_i === 1'b1 && droop_address(paddr_i)) begin
+        for (int n = 0; n < NUM_CLUSTERS; n++) begin
+          en_unsure_until[n] = now + real'(PIN_S) * sys_period;
+          if (thresh_unsure_until[n] < now + real'(PIN_S) * sys_period) begin
+            thresh_unsure_until[n] = now + real'(PIN_S) * sys_period;
+          end
+        end
+      end
+
+      // the rail's lowest code: a step down counts from its request, a step up from its ack. The
+      // code is driven a cycle ahead of the request, so a lower one is allowed from then.
+      if (vreg_req_i !== 1'b1 && vreg_code_i != vreg_code_q && vreg_code_i < rail_code) begin
+        for (int n = 0; n < NUM_CLUSTERS; n++) begin
+          int unsigned ahead;
+          ahead = int'(vreg_code_i) > int'(margin[n]) ? int'(vreg_code_i) - int'(margin[n]) : 0;
+          thresh_allowed[n].push_back(VCODE_W'(ahead));
+          if (thresh_unsure_until[n] < now + real'(PIN_S + 2) * sys_period) begin
+            thresh_unsure_until[n] = now + real'(PIN_S + 2) * sys_period;
+          end
+        end
+      end
+      vreg_code_q <= vreg_code_i;
       if (vreg_req_i === 1'b1 && vreg_req_q !== 1'b1) begin
         step_code = vreg_code_i;
         if (vreg_code_i < rail_code) rail_changed(vreg_code_i, now + real'(PIN_S) * sys_period);

@@ -369,8 +369,9 @@ class droop_steps;
     worst_step = 0;
     worst_hold = 0;
     resolution = 0;
-    // the fall reaches the release count through the catcher and two flops of the undivided clock
-    sync_slots = (3 + div - 1) / div;
+    // The fall reaches the release count through the catcher and two flops of the undivided
+    // clock, up to four undivided periods, which the hold measured from the pin includes
+    sync_slots = (4 + div - 1) / div;
     for (int s = 0; s < 2 * NUM_CLUSTERS; s++) begin
       int step_lo;
       int step_hi;
