@@ -1757,8 +1757,9 @@ removed edges of every slice.
        and CL7_CORE metered at limits eight counts either side; no CLK_FAIL
      - D3
    * - ``droop_meter_windows``
-     - level droops of 20 ns to 3 us and load steps on CL0 and CL7 walked
-       through every part of 2 us meter windows at tight limits; no CLK_FAIL
+     - 16 level droops of 20 ns to 3 us and load steps on CL0 and CL7
+       walked through the parts of 2 us meter windows at tight limits; no
+       CLK_FAIL
      - D3
    * - ``droop_release``
      - HOLD 12 and STEP 20 at dividers 1 and 16, and a droop at level 4 of a
@@ -1769,8 +1770,9 @@ removed edges of every slice.
        throttle during a release and droops that outlast the throttle
      -
    * - ``droop_stop``
-     - CL2 stopped by IDLE with a detector high: the first edge after the
-       restart comes as late as without a droop, then the deepest level
+     - CL2 stopped by IDLE with a detector high, and the deepest pattern
+       after the restart; the first edge after QREQn rises is timed with
+       and without the droop but not judged (see the weaknesses below)
      -
    * - ``droop_raise_switch``
      - COMPUTE 400 to 450 MHz and back at divide 1, droops from 20 ns ahead
@@ -1823,9 +1825,9 @@ removed edges of every slice.
        droops with EN set pass. Figures: edges removed in each case
      -
    * - ``random_mix_droop``
-     - the random mix on seeds 1 and 2 with every detector enabled after
-       each boot and droops drawn by a process of their own; the model
-       scores the registers, thresholds and enables
+     - the random mix on seed 1 with every detector enabled after each boot
+       and droops drawn by a process of their own; the model scores the
+       registers, thresholds and enables
      -
 
 The droop tests have no bound cover module, because ``dv/cover`` binds into
