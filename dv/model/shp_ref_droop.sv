@@ -1183,9 +1183,10 @@ module shp_ref_droop_sb
     while (from < rec_time[s].size() && rec_time[s][from] < fall) from++;
     fall_slot = from;
     for (int st = (step_set > 12 ? step_set - 8 : 4); st <= step_set + 8; st++) begin
-      for (int h = hold_set - 4; h <= hold_set + 8; h++) begin
+      for (int h = hold_set - 4; h <= hold_set + 8 + 8 / divider[s]; h++) begin
         if (h < 0) continue;
-        if (schedule_fits(s, fall_slot, fall_slot + h, st)) begin
+        // a droop shorter than the synchronizer reaches the deepest level only after its fall
+        if (schedule_fits(s, fall_slot + (4 + divider[s] - 1) / divider[s] + 1, fall_slot + h, st)) begin
           if (step_lo < 0) step_lo = st;
           step_hi = st;
           if (h < hold_lo) hold_lo = h;
