@@ -108,10 +108,12 @@ module shp_tb_droop_model #(
     below = en_i === 1'b1 && supply < code_mv(thresh_i);
   endfunction
 
+  // A ramp is followed step by step only while the detector is enabled, so the other tests pay
+  // nothing for it; the ack or the enable brings the supply up to date.
   initial begin
     forever begin
       evaluate();
-      if (ramping || load.size() > 0) #(STEP_NS * 1ns);
+      if ((ramping && en_i === 1'b1) || load.size() > 0) #(STEP_NS * 1ns);
       else @(wake);
     end
   end
