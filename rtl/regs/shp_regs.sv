@@ -42,11 +42,12 @@ module shp_regs
     output avs_cfg_t                         avs_cfg_o,
     input  avs_stat_t                        avs_stat_i,
     input  trim_t        [NUM_AVS_RAILS-1:0] avs_trim_i,
+    output droop_cfg_t                       droop_cfg_o,
+    input  droop_stat_t                      droop_stat_i,
     output logic                             irq_o
 );
 
   // FIELD LAYOUTS AND RESET VALUES
-  localparam int unsigned CLK_CFG_DIV_LSB = 8;
   localparam int unsigned PD_STAT_TARGET = 8;
   localparam int unsigned LIMIT_HI_LSB = 16;
   localparam int unsigned MON_COUNT_FAIL = 16;
@@ -55,15 +56,8 @@ module shp_regs
   localparam int unsigned OPP_STAT_BUSY = 8;
   localparam int unsigned OPP_STAT_PLL = 9;
 
-  localparam logic [DIV_W-1:0] DIV_MAX = 7'd64;
   localparam logic [METER_CNT_W-1:0] MON_WINDOW_RESET = 16'd2000;
   localparam logic [METER_CNT_W-1:0] LIMIT_HI_RESET = 16'hFFFF;
-
-  // Longest windows whose count stays below the saturated value for the fastest legal clock
-  // of the meter: the pre-divided RO at 1.5 GHz, every other clock at 450 MHz
-  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX_RO = 16'd4368;
-  localparam logic [METER_CNT_W-1:0] MON_WINDOW_MAX = 16'd14562;
-  localparam int unsigned METER_RO = 0;
 
 
   // APB TRANSFER STATE
@@ -125,18 +119,8 @@ module shp_regs
 
   // WRITE CHECKS
   // Evaluated in ApbExec from the captured transfer, so nothing below reads the APB pins.
-  logic                           index_clk_ok;
-  rail_e                          slice_rail;
   clk_src_e                       wr_src;
   logic         [      DIV_W-1:0] wr_div;
-  logic                           div_bad;
-  logic                           src_bad;
-  logic                           lock_bad;
-  logic                           meter_on;
-  logic                           window_bad;
-  logic                           avs_ctrl_bad;
-  logic                           avs_win_bad;
-  logic                           value_bad;
   logic                           err;
   logic                           exec;
   logic                           wr_en;
@@ -145,52 +129,19 @@ module shp_regs
   assign wr_src = clk_src_e'(wdata_q[SRC_W-1:0]);
   assign wr_div = wdata_q[CLK_CFG_DIV_LSB+:DIV_W];
 
-  always_comb begin
-    index_clk_ok = dec_q.index < REG_IDX_W'(NUM_CLOCKS);
-    slice_rail   = index_clk_ok ? rail_e'(CLK_RAIL[dec_q.index]) : RAIL_SOC;
-    div_bad      = (wr_div == '0) || (wr_div > DIV_MAX);
-    src_bad      = !rail_owns_src(slice_rail, wr_src);
-    lock_bad     = |(dec_q.lock_group & lock_q);
-
-    meter_on     = 1'b0;
-    window_bad   = 1'b0;
-    for (int m = 0; m < NUM_METERS; m++) begin
-      if (dec_q.index == REG_IDX_W'(m)) begin
-        meter_on = clkmon_en_q[m];
-        if (m == METER_RO) begin
-          window_bad = wdata_q[METER_CNT_W-1:0] > MON_WINDOW_MAX_RO;
-        end else begin
-          window_bad = wdata_q[METER_CNT_W-1:0] > MON_WINDOW_MAX;
-        end
-      end
-    end
-
-    avs_ctrl_bad = wdata_q[AVS_PERIOD_LSB+:AVS_PERIOD_W] == '0
-                   || wdata_q[AVS_DOWN_COUNT_LSB+:AVS_COUNT_W] == '0
-                   || wdata_q[AVS_STEP_UP_LSB+:AVS_STEP_W] == '0;
-    avs_win_bad  = wdata_q[CPM_CODE_W-1:0] >= wdata_q[AVS_LO_LSB+:CPM_CODE_W]
-                   || wdata_q[AVS_LO_LSB+:CPM_CODE_W] >= wdata_q[AVS_HI_LSB+:CPM_CODE_W];
-
-    value_bad = 1'b0;
-    case (dec_q.kind)
-      RK_CLK_CFG: value_bad = div_bad || src_bad;
-      RK_FAILOVER_DIV: value_bad = (wdata_q[DIV_W-1:0] == '0) || (wdata_q > APB_DATA_W'(DIV_MAX));
-      RK_RUSH_LIMIT: value_bad = wdata_q > APB_DATA_W'(RUSH_LIMIT_MAX);
-      RK_OPP_REQ: value_bad = wdata_q > APB_DATA_W'(NUM_OPPS - 1);
-      RK_MON_WINDOW: value_bad = meter_on || window_bad;
-      RK_MON_LIMIT: value_bad = meter_on;
-      RK_AVS_CTRL: value_bad = avs_ctrl_bad;
-      RK_AVS_WIN: value_bad = avs_win_bad;
-      default: value_bad = 1'b0;
-    endcase
-
-    err = 1'b0;
-    if (dec_q.kind == RK_NONE) begin
-      err = 1'b1;
-    end else if (write_q) begin
-      err = !strobe_ok_q || dec_q.read_only || lock_bad || value_bad;
-    end
-  end
+  shp_regs_check u_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .dec_i      (dec_q),
+      .write_i    (write_q),
+      .strobe_ok_i(strobe_ok_q),
+      .wdata_i    (wdata_q),
+      .lock_i     (lock_q),
+      .meter_en_i (clkmon_en_q),
+      .avs_cfg_i  (avs_cfg_o),
+      .droop_cfg_i(droop_cfg_o),
+      .err_o      (err)
+  );
 
   assign wr_en = exec && write_q && !err;
 
@@ -282,45 +233,20 @@ module shp_regs
   end
 
   // MODE HOLD OF FIRMWARE POWER REQUESTS
-  // An accepted SYS_MODE write of IDLE, SLEEP or OFF refuses firmware power requests from its
-  // acknowledge on. The hold covers the crossing of the busy level and ends once that level is
-  // seen. It also ends on a SYS_MODE event, because an entry aborted in its first cycles can
-  // raise the busy level for too short a time to be seen on a slow sys_clk. The event of an
-  // earlier transition can cross after the acknowledge, so an event ends the hold only once the
-  // busy level of the new entry has had MODE_HOLD_MIN cycles to cross.
-  localparam int unsigned MODE_HOLD_MIN = 8;
-  localparam int unsigned MODE_AGE_W = $clog2(MODE_HOLD_MIN + 1);
-
-  logic                  mode_hold_q;
-  logic                  mode_evt_seen_q;
-  logic [MODE_AGE_W-1:0] mode_hold_age_q;
-  logic                  mode_hold_ripe;
-  logic                  entry_accepted;
+  logic entry_accepted;
 
   assign entry_accepted = apb_state_q == ApbWaitAon && aon_done_i && !aon_rsp_i.err
                           && aon_req_q.write && aon_req_q.addr == REG_SYS_MODE
                           && sys_mode_e'(aon_req_q.wdata[1:0]) != MODE_ACTIVE;
-  assign mode_hold_ripe = mode_hold_age_q == MODE_AGE_W'(MODE_HOLD_MIN);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mode_hold_q     <= 1'b0;
-      mode_evt_seen_q <= 1'b0;
-      mode_hold_age_q <= '0;
-    end else if (entry_accepted) begin
-      mode_hold_q     <= 1'b1;
-      mode_evt_seen_q <= 1'b0;
-      mode_hold_age_q <= '0;
-    end else if (mode_hold_q) begin
-      if (mode_busy_i || (mode_hold_ripe && (mode_evt_seen_q || aon_irq_evt_i))) begin
-        mode_hold_q <= 1'b0;
-      end
-      if (aon_irq_evt_i) mode_evt_seen_q <= 1'b1;
-      if (!mode_hold_ripe) mode_hold_age_q <= mode_hold_age_q + 1'b1;
-    end
-  end
-
-  assign mode_busy_o = mode_busy_i || mode_hold_q;
+  shp_regs_mode_hold u_mode_hold (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .entry_accepted_i(entry_accepted),
+      .mode_busy_i     (mode_busy_i),
+      .mode_evt_i      (aon_irq_evt_i),
+      .mode_busy_o     (mode_busy_o)
+  );
 
   // GLOBAL AND POWER REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -446,15 +372,37 @@ module shp_regs
       .avs_cfg_o(avs_cfg_o)
   );
 
+  // DROOP REGISTERS
+  logic [APB_DATA_W-1:0] rd_droop;
+  logic [APB_DATA_W-1:0] rd_droop_q;
+  logic                  droop_write;
+  logic                  droop_irq_evt;
+
+  assign droop_write = wr_en && dec_q.kind inside {RK_DROOP_CTRL, RK_DROOP_LIMIT, RK_DROOP_ERR,
+                                                   RK_DROOP_MARGIN, RK_DROOP_CNT};
+
+  shp_regs_droop u_droop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (droop_write),
+      .kind_i      (dec_q.kind),
+      .index_i     (dec_q.index),
+      .wdata_i     (wdata_q),
+      .rdata_o     (rd_droop),
+      .droop_cfg_o (droop_cfg_o),
+      .droop_stat_i(droop_stat_i),
+      .irq_evt_o   (droop_irq_evt)
+  );
+
   // EVENTS AND INTERRUPT
-  logic     [   NUM_IRQ-1:0] irq_status;
-  logic     [   NUM_IRQ-1:0] irq_enable;
-  dom_vec_t                  pd_done;
-  logic     [APB_DATA_W-1:0] pd_err_word;
-  dom_vec_t                  lpi_err;
-  dom_vec_t                  lpi_forced;
+  logic     [NUM_IRQ-1:0] irq_status;
+  logic     [NUM_IRQ-1:0] irq_enable;
+  dom_vec_t                    pd_done;
+  logic     [  APB_DATA_W-1:0] pd_err_word;
+  dom_vec_t                    lpi_err;
+  dom_vec_t                    lpi_forced;
   // The reference-loss level has no register of its own; its rising edge sets CLK_FAIL bit 13.
-  logic                      unused_ref_fail;
+  logic                        unused_ref_fail;
   assign unused_ref_fail = mon_stat_i.ref_fail;
 
   logic [NUM_FAIL_BITS-1:0] clk_fail;
@@ -485,6 +433,7 @@ module shp_regs
       .therm_fault_evt_i(therm_stat_i.fault_evt),
       .aon_irq_evt_i    (aon_irq_evt_i),
       .avs_err_evt_i    (avs_stat_i.err_evt),
+      .droop_evt_i      (droop_irq_evt),
       .write_i          (wr_en),
       .kind_i           (dec_q.kind),
       .wdata_i          (wdata_q),
@@ -623,6 +572,7 @@ module shp_regs
       rd_mon_q      <= '0;
       rd_opp_rail_q <= '0;
       rd_tables_q   <= '0;
+      rd_droop_q    <= '0;
     end else if (exec) begin
       rd_scalar_q   <= rd_scalar;
       rd_pd_stat_q  <= rd_pd_stat;
@@ -631,6 +581,7 @@ module shp_regs
       rd_mon_q      <= rd_mon;
       rd_opp_rail_q <= rd_opp_rail;
       rd_tables_q   <= rd_tables;
+      rd_droop_q    <= rd_droop;
     end
   end
 
@@ -647,6 +598,8 @@ module shp_regs
       RK_THERM_RANGE, RK_THERM_STALE, RK_THERM_TEMP, RK_AVS_CTRL, RK_AVS_WIN, RK_AVS_LIMIT,
       RK_CPM_MASK, RK_CPM_TIMEOUT, RK_AVS_STAT:
       read_word = rd_tables_q;
+      RK_DROOP_CTRL, RK_DROOP_LIMIT, RK_DROOP_STAT, RK_DROOP_ERR, RK_DROOP_MARGIN, RK_DROOP_CNT:
+      read_word = rd_droop_q;
       RK_AON: read_word = aon_rdata_q;
       default: read_word = rd_scalar_q;
     endcase
@@ -709,9 +662,6 @@ module shp_regs
   `SHP_ASSERT(AonReqHeld_A, aon_valid_o && !aon_done_i |=> aon_valid_o && $stable(aon_req_o),
               clk_i, rst_ni)
   `SHP_ASSERT(ClkWeOneCycle_A, clk_cfg_o.cfg_we |=> !clk_cfg_o.cfg_we, clk_i, rst_ni)
-  `SHP_ASSERT(EntryRefusesRequests_A, entry_accepted |=> mode_busy_o, clk_i, rst_ni)
-  `SHP_ASSERT(HoldOutlastsCrossing_A,
-              mode_hold_q && !mode_hold_ripe && !mode_busy_i |=> mode_hold_q, clk_i, rst_ni)
   `SHP_ASSERT(
       ClkWeLegal_A,
       clk_cfg_o.cfg_we |-> clk_cfg_o.cfg_div != '0 && clk_cfg_o.cfg_div <= DIV_MAX && rail_owns_src(

@@ -28,6 +28,7 @@ module shp_regs_events
     input logic                            therm_fault_evt_i,
     input logic                            aon_irq_evt_i,
     input avs_err_t    [NUM_AVS_RAILS-1:0] avs_err_evt_i,
+    input logic                            droop_evt_i,
 
     // REGISTER WRITE
     input logic                       write_i,  // one cycle
@@ -35,8 +36,8 @@ module shp_regs_events
     input logic      [APB_DATA_W-1:0] wdata_i,
 
     // READ BACK
-    output logic     [      NUM_IRQ-1:0] irq_status_o,
-    output logic     [      NUM_IRQ-1:0] irq_enable_o,
+    output logic     [ NUM_IRQ-1:0] irq_status_o,
+    output logic     [ NUM_IRQ-1:0] irq_enable_o,
     output dom_vec_t                     pd_done_o,
     output logic     [   APB_DATA_W-1:0] pd_err_o,
     output dom_vec_t                     lpi_err_o,
@@ -61,7 +62,8 @@ module shp_regs_events
   localparam int unsigned PD_ERR_DENY = 2;
   localparam int unsigned PD_ERR_TIMEOUT = 3;
   localparam int unsigned PD_ERR_CHAIN = 4;
-  localparam int unsigned PD_ERR_FLAGS = 5;
+  localparam int unsigned PD_ERR_TRIM = 5;
+  localparam int unsigned PD_ERR_FLAGS = 6;
   localparam int unsigned PD_ERR_SRC = 8;
   localparam int unsigned PD_ERR_DOMAIN = 16;
 
@@ -193,6 +195,7 @@ module shp_regs_events
       pd_err_set[PD_ERR_STATE]   = sched_err_q.state;
       pd_err_set[PD_ERR_DENY]    = sched_err_q.deny;
       pd_err_set[PD_ERR_TIMEOUT] = sched_err_q.timeout;
+      pd_err_set[PD_ERR_TRIM]    = sched_err_q.trim;
     end
     pd_err_set[PD_ERR_DENY]    = pd_err_set[PD_ERR_DENY] | (|deny_evt_q);
     pd_err_set[PD_ERR_TIMEOUT] = pd_err_set[PD_ERR_TIMEOUT] | (|timeout_evt_q);
@@ -299,7 +302,7 @@ module shp_regs_events
   logic [NUM_IRQ-1:0] irq_set;
   logic [NUM_IRQ-1:0] irq_status_q;
   logic [NUM_IRQ-1:0] irq_enable_q;
-  logic               irq_q;
+  logic                    irq_q;
 
   always_comb begin
     irq_set                  = '0;
@@ -314,6 +317,7 @@ module shp_regs_events
     irq_set[IRQ_THERM_FAULT] = fault_evt_q;
     irq_set[IRQ_SYS_MODE]    = aon_evt_q;
     irq_set[IRQ_AVS]         = |avs_err_set;
+    irq_set[IRQ_DROOP]       = droop_evt_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
