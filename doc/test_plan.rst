@@ -1867,7 +1867,7 @@ does not yet carry the detector port, with the droop inputs left open. Every
 test then fails on the droop registers and thresholds that are missing, which
 shows that the model scores them, and the negative control's checker fired
 832 times. The CPU times of ``dv/tests/cpu_verilator.txt`` come from that
-run, 474 CPU seconds for the 18 runs. The model's slice scoring was also run
+run, 467 CPU seconds for the 18 runs. The model's slice scoring was also run
 beside a behavioural slice written from this section at dividers 1, 3, 4 and
 16, with no mismatch, and with that slice's STEP three periods long it failed
 as it should. The figures of the list are not yet measured on the design.
