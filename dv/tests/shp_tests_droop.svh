@@ -287,6 +287,10 @@ class droop_steps;
     if (divider >= 16) ctrl(DR_ALL, 1'b1, 4, 8);
     else ctrl(DR_ALL, 1'b1, 8, 12);
     #(release_time());
+
+    // A droop that rises while the model still allows the old HOLD and STEP has no single level,
+    // so the sweep starts only once the new values are sure to be in force.
+    if ($realtime < u_ref_droop.config_unsure_until()) #(u_ref_droop.config_unsure_until() - $realtime);
     u_ref_droop.clear_attack_figures();
     for (int pass = 0; pass < 2; pass++) begin
       for (int n = 0; n < NUM_CLUSTERS; n++) begin
@@ -534,10 +538,14 @@ endtask
 // metered with limits eight counts either side of the nominal count.
 task automatic test_droop_short_pulse();
   int unsigned count;
+  int          pulses;
+  int          rises_before[NUM_CLUSTERS];
   logic [31:0] data;
   ck_opp_stat_t stat;
   tb_steps::set_watchdog(2_000_000);
   droop_steps::boot(7, 1, 8, 8, DR_ALL);
+  pulses = 0;
+  for (int n = 0; n < NUM_CLUSTERS; n++) rises_before[n] = droop_steps::rises(n);
   droop_meters_tight(200);
   for (int divider_index = 0; divider_index < 2; divider_index++) begin
     int points;
@@ -560,13 +568,16 @@ task automatic test_droop_short_pulse();
         join_none
       end
       wait fork;
+      pulses++;
       #(real'(droop_steps::hold + 4) * droop_steps::slice_period(0) + 100ns);
     end
     #(droop_steps::release_time());
   end
   for (int n = 0; n < NUM_CLUSTERS; n++) begin
+    check(droop_steps::rises(n) - rises_before[n] == pulses,
+          $sformatf("CL%0d: detector rose %0d times for %0d pulses", n, droop_steps::rises(n) - rises_before[n], pulses));
     droop_steps::read_count(n, count);
-    check(count == 24, $sformatf("CL%0d: %0d droops counted, 24 pulses", n, count));
+    check(count == pulses, $sformatf("CL%0d: %0d droops counted, %0d pulses", n, count, pulses));
   end
   #(2.0 * 2us);
   tb_steps::reg_read(REG_CLK_FAIL, data);
@@ -817,6 +828,11 @@ task automatic test_droop_failover();
   droop_steps::boot(6, 2);
   clock_steps::ck_opp_entry(RAIL_COMPUTE, 7, clock_steps::ck_ladder(7), 16'd1, 16'd2);
   droop_steps::move(7, "COMPUTE onto the entry that fails its meter");
+
+  // The failover switch lands when the meter decides, so CL0_CORE leaves the PLL grid before
+  // the meter is enabled.
+  u_ref_droop.disarm_slice(0);
+  period_check_en[0] = 1'b0;
   clock_steps::ck_meter_setup(6, 100, 32'hFFFF_0000);
   tb_steps::reg_write(REG_CLKMON_EN, 32'd1 << 6);
   deadline = $realtime + 20us;
@@ -824,8 +840,6 @@ task automatic test_droop_failover();
   while (!(stat.failover && !stat.busy) && $realtime < deadline);
   check(stat.failover && stat.src == SRC_RO && stat.div == 4,
         $sformatf("CL0_CORE not failed over: src %s div %0d failover %0b", stat.src.name(), stat.div, stat.failover));
-  u_ref_droop.disarm_slice(0);
-  period_check_en[0] = 1'b0;
   tb_steps::wait_sys(20);
   u_ref_droop.arm_slice(0, 1000.0 / ck_expect(C_CL0_CORE, SRC_RO, 4) * 1ns, 4);
   for (int k = 0; k < 6; k++) begin
