@@ -74,6 +74,7 @@ module shp_ref_droop_sb
   realtime                  stuck_from[NUM_CLUSTERS];     // high and NORMAL since, or -1
   bit                       stuck_taken[NUM_CLUSTERS];    // the episode already set STUCK
   bit                       stuck_maybe[NUM_CLUSTERS];    // NORMAL unsure during the episode
+  bit                       stuck_cleared[NUM_CLUSTERS];  // cleared while the set was unsure
   realtime                  normal_change[NUM_CLUSTERS];
   realtime                  reset_until;                  // unsure after an announced reset
 
@@ -148,6 +149,7 @@ module shp_ref_droop_sb
       count_hi[n]        = 0;
       count_clear_time[n] = $realtime;
       stuck_taken[n]     = 1'b0;
+      stuck_cleared[n]   = 1'b0;
       en_old[n]          = 1'b0;
       en_change_lo[n]    = -1.0;
       en_change_hi[n]    = -1.0;
@@ -226,6 +228,7 @@ module shp_ref_droop_sb
     int      hold_max;
     int      step_min;
     int      step_max;
+    bit [1:0] done;        // released on the old grid of the CORE [0] and MEM [1] slice
   } episode_t;
 
   episode_t episodes[NUM_CLUSTERS][$];
@@ -249,6 +252,7 @@ module shp_ref_droop_sb
   longint  last_slot[SLICES];
   realtime last_edge[SLICES];
   bit      grid_started[SLICES];
+  realtime disarmed_at[SLICES];
 
   // Outcomes of the last slots, 1 for a removed edge, with their depth ranges
   localparam int HISTORY = 16;
@@ -279,6 +283,7 @@ module shp_ref_droop_sb
   int unsigned first_pass_due[SLICES];
 
   function automatic void arm_slice(int s, realtime divided_period, int div, bit first_must_pass = 1'b0);
+    retire_released(s);
     armed[s]        = 1'b1;
     period[s]       = divided_period;
     divider[s]      = div;
@@ -288,7 +293,27 @@ module shp_ref_droop_sb
     first_pass_due[s] = first_must_pass;
   endfunction
 
+  // A new grid cannot place slots before it, so a release that surely ended on the old grid is
+  // taken out of this slice's depth rather than replayed at the new divided period
+  function automatic void retire_released(int s);
+    int      n;
+    int      half;
+    realtime last_old;
+    realtime ended;
+    if (period[s] <= 0.0) return;
+    n        = cluster_of(s);
+    half     = s / NUM_CLUSTERS;
+    last_old = armed[s] ? $realtime : disarmed_at[s];
+    for (int i = 0; i < episodes[n].size(); i++) begin
+      if (!episodes[n][i].fallen) continue;
+      ended = episodes[n][i].fall_hi + real'(SYNC_MAX_U + 1) * undivided[s]
+            + real'(episodes[n][i].hold_max + 6 * episodes[n][i].step_max + 3) * period[s];
+      if (ended <= last_old) episodes[n][i].done[half] = 1'b1;
+    end
+  endfunction
+
   function automatic void disarm_slice(int s);
+    if (armed[s]) disarmed_at[s] = $realtime;
     armed[s]        = 1'b0;
     grid_started[s] = 1'b0;
     attack_open[s]  = 1'b0;
@@ -358,6 +383,7 @@ module shp_ref_droop_sb
     must = e.must_base + real'(divider[s] + 2) * undivided[s];
     lo   = 0;
     hi   = 0;
+    if (e.done[s / NUM_CLUSTERS]) return;
     if (t - undivided[s] / 2.0 > e.may_start) begin
       if (!e.fallen || t < e.fall_hi + real'(SYNC_MAX_U) * undivided[s]) hi = DEEPEST;
       else begin
@@ -552,6 +578,7 @@ module shp_ref_droop_sb
     e.hold_max  = hold;
     e.step_min  = step;
     e.step_max  = step;
+    e.done      = '0;
     e           = widened(e);
 
     // attack bookkeeping: phase and level of each slice at the rise
@@ -584,10 +611,14 @@ module shp_ref_droop_sb
   endfunction
 
   // A HOLD or STEP change may still be on its way to the slice
+  function automatic realtime config_unsure_until();
+    return cfg_time + real'(CFG_AFTER_S + CFG_BEFORE_S) * sys_period + 400ns;
+  endfunction
+
   function automatic episode_t widened(episode_t e);
     episode_t w;
     w = e;
-    if ($realtime - cfg_time < real'(CFG_AFTER_S + CFG_BEFORE_S) * sys_period + 400ns) begin
+    if ($realtime < config_unsure_until()) begin
       if (int'(hold_prev) < w.hold_min) w.hold_min = hold_prev;
       if (int'(hold_prev) > w.hold_max) w.hold_max = hold_prev;
       if (int'(step_prev) < w.step_min) w.step_min = step_prev;
@@ -756,6 +787,10 @@ module shp_ref_droop_sb
     end else if (addr == REG_DROOP_LIMIT) begin
       limit_us = word[15:0];
     end else if (addr == REG_DROOP_ERR) begin
+      // A clear inside the window may come after the set, which then is not repeated
+      for (int n = 0; n < NUM_CLUSTERS; n++) begin
+        if (word[n] && err_may[n] && !err_must[n] && !stuck_taken[n] && stuck_from[n] >= 0) stuck_cleared[n] = 1'b1;
+      end
       err_must &= ~word[7:0];
       err_may  &= ~word[7:0];
     end else if (addr >= REG_DROOP_MARGIN0 && addr < REG_DROOP_MARGIN0 + 4 * NUM_CLUSTERS) begin
@@ -951,17 +986,19 @@ module shp_ref_droop_sb
       high = droop_i[n] === 1'b1;
       normal_now = hint_normal[n] == 1 || (hint_normal[n] == -1 && normal_i[n] === 1'b1);
       if (!high) begin
-        stuck_from[n]  = -1.0;
-        stuck_taken[n] = 1'b0;
-        stuck_maybe[n] = 1'b0;
+        stuck_from[n]    = -1.0;
+        stuck_taken[n]   = 1'b0;
+        stuck_maybe[n]   = 1'b0;
+        stuck_cleared[n] = 1'b0;
         continue;
       end
       if (!normal_now) begin
         // the pins may read not NORMAL while the controller is (a warm reset), so the timer
         // may run on
         if (hint_normal[n] == -1) stuck_maybe[n] = 1'b1;
-        stuck_from[n]  = -1.0;
-        stuck_taken[n] = 1'b0;
+        stuck_from[n]    = -1.0;
+        stuck_taken[n]   = 1'b0;
+        stuck_cleared[n] = 1'b0;
         continue;
       end
       if (stuck_from[n] < 0) stuck_from[n] = now;
@@ -972,10 +1009,12 @@ module shp_ref_droop_sb
           irq_may    = 1'b1;
         end
         if (now - stuck_from[n] > real'(limit_us) * 1us + 1.2us + real'(NORMAL_S) * sys_period) begin
-          err_must[n]    = 1'b1;
           err_may[n]     = 1'b1;
-          irq_must       = 1'b1;
           stuck_taken[n] = 1'b1;
+          if (!stuck_cleared[n]) begin
+            err_must[n] = 1'b1;
+            irq_must    = 1'b1;
+          end
         end
       end
     end
@@ -1086,6 +1125,16 @@ module shp_ref_droop_sb
           end else if (mapped(paddr_i) && now >= reset_until) begin
             expected_read(paddr_i, value, mask, range_check, lo, hi);
             reads_checked++;
+
+            // a STUCK bit read set inside its window has been set, so the episode is taken
+            if (paddr_i == REG_DROOP_ERR) begin
+              for (int n = 0; n < NUM_CLUSTERS; n++) begin
+                if (prdata_i[n] === 1'b1 && err_may[n] && !err_must[n] && !stuck_taken[n] && stuck_from[n] >= 0) begin
+                  err_must[n]    = 1'b1;
+                  stuck_taken[n] = 1'b1;
+                end
+              end
+            end
             if ((prdata_i & mask) !== (value & mask)) begin
               mismatch($sformatf("read 'h%03h = 'h%08h, expected 'h%08h under mask 'h%08h", paddr_i,
                                  prdata_i, value, mask));
@@ -1225,6 +1274,7 @@ module shp_ref_droop_sb
       events_counted[n]      = 0;
       stuck_from[n]          = -1.0;
       stuck_maybe[n]         = 1'b0;
+      stuck_cleared[n]       = 1'b0;
       level_change[n]        = 0;
       normal_change[n]       = 0;
       thresh_unsure_until[n] = 1ms;
