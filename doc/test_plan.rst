@@ -1862,15 +1862,77 @@ removed edges of every slice.
        registers, thresholds and enables
      -
 
-The droop list was built and run under Verilator against a top level that
-does not yet carry the detector port, with the droop inputs left open. Every
-test then fails on the droop registers and thresholds that are missing, which
-shows that the model scores them, and the negative control's checker fired
-832 times. The CPU times of ``dv/tests/cpu_verilator.txt`` come from that
-run, 467 CPU seconds for the 18 runs. The model's slice scoring was also run
-beside a behavioural slice written from this section at dividers 1, 3, 4 and
-16, with no mismatch, and with that slice's STEP three periods long it failed
-as it should. The figures of the list are not yet measured on the design.
+The droop list was first built and run under Verilator against a top level
+that did not yet carry the detector port, with the droop inputs left open.
+Every test then failed on the droop registers and thresholds that were
+missing, which shows that the model scores them, and the negative control's
+checker fired 832 times. The model's slice scoring was also run beside a
+behavioural slice written from this section at dividers 1, 3, 4 and 16, with
+no mismatch, and with that slice's STEP three periods long it failed as it
+should.
+
+On the wired top level the first run passed 13 of the 18 runs. The five
+failures were faults of the testbench, and we fixed them as follows:
+
+- ``droop_short_pulse`` expected 24 counts where it sends 16 pulses. It now
+  counts the pulses it sends and checks the detector rises and DROOP_CNT
+  against that number.
+- ``droop_stuck_chatter``: the model set STUCK again after firmware had
+  cleared it, when the clear came between the earliest and the latest time
+  of the set. A STUCK bit read set inside its window now counts as the set of
+  that high period, and a clear inside the window leaves the bit open
+  instead of required.
+- ``droop_attack_high``: after a divider change the model replayed a release
+  that had ended on the old divider against the new grid. A release that has
+  surely ended before a slice is disarmed no longer counts on its new grid.
+- ``droop_attack_low``: at divide 1 the sweep started while the model still
+  allowed the old HOLD and STEP, so three levels were never sure at a rise.
+  The sweep now waits until the new values are sure to be in force.
+- ``droop_failover``: CL0_CORE was still scored on the PLL grid when the
+  failover switch landed. It is now taken out of scoring before the meter is
+  enabled and scored again on RO/4 once the failover is done.
+
+After these fixes all 18 runs pass with no design fault found, in 479 CPU
+seconds with ``RN_OPS`` at 16. The CPU times of ``dv/tests/cpu_verilator.txt``
+come from that run. The figures are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Limit
+   * - ``droop_attack_div1_ps``
+     - 1945
+     - 6666
+   * - ``droop_attack_div2_ps``
+     - -277
+     - 8888
+   * - ``droop_attack_div3_ps``
+     - -2500
+     - 11110
+   * - ``droop_attack_div16_ps``
+     - -32222
+     - 39999
+   * - ``droop_attack_div64_ps``
+     - -138889
+     - 146666
+   * - ``droop_compute_switch_clock_stop_ps``
+     - 6077
+     - 10000
+   * - ``droop_crit_throttle_opp7_div1_cycles``
+     - 3
+     - 16
+   * - ``droop_release_*_step_error_periods`` and ``*_hold_error_periods``
+       (div1, div16, each twice)
+     - 0
+     - 1
+   * - ``droop_removed_with_en_clear``, ``droop_removed_idle``
+     - 0
+     - 0
+
+A negative attack figure means that no two edges in a row passed after the
+rise, so the latest passing pair began before it.
 
 The droop tests have no bound cover module, because ``dv/cover`` binds into
 the units and the droop tests were written from the ports. Their cover
