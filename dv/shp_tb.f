@@ -32,5 +32,6 @@ ${SHP_ROOT}/dv/cover/shp_cover_therm.sv
 ${SHP_ROOT}/dv/cover/shp_cover_lpi.sv
 ${SHP_ROOT}/dv/cover/shp_cover_meter.sv
 ${SHP_ROOT}/dv/cover/shp_cover_avs.sv
+${SHP_ROOT}/dv/cover/shp_cover_droop.sv
 ${SHP_ROOT}/dv/cover/shp_cover_bind.sv
 ${SHP_ROOT}/dv/tb/shp_tb.sv
