@@ -66,7 +66,7 @@ VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint 
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
-        test-sim-side test-full elab synth gate mutants coverage clean \
+        test-sim-side test-full test-droop-idle elab synth gate mutants coverage clean \
         pnr pnr-synth pnr-flow pnr-report equiv
 
 all: lint test elab
@@ -135,6 +135,14 @@ test-top-verilator: $(BUILD)/top-verilator/Vshp_tb
 	  --cpu-table $(CPU_VERILATOR) --logs $(BUILD)/top-verilator/logs --jobs $(JOBS) --seed $(SEED) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test} \
 	  +RN_OPS=$(RN_OPS) +verilator+coverage+file+$(COVERAGE_DIR)/verilator/{test}_seed{seed}.dat
+
+# The target list with every droop detector enabled and idle from the end of the boot, outside CI
+test-droop-idle: $(BUILD)/top-verilator/Vshp_tb
+	@rm -rf $(BUILD)/droop-idle; mkdir -p $(BUILD)/droop-idle/coverage
+	python3 dv/run_tests.py --label droop-idle --lists dv/tests/targets.list --known $(KNOWN) \
+	  --cpu-table $(CPU_VERILATOR) --logs $(BUILD)/droop-idle/logs --jobs $(JOBS) --seed $(SEED) -- \
+	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test} \
+	  +DROOP_IDLE +verilator+coverage+file+$(BUILD)/droop-idle/coverage/{test}.dat
 
 # RANDOM START
 # A named set of tests, each from a random start state that its seed draws: the boot, reset and

@@ -427,6 +427,9 @@ class clock_steps;
     if (wait_rails) begin
       for (int r = 0; r < NUM_RAILS; r++) ck_wait_rail(r, "boot", stat);
     end
+
+    // With +DROOP_IDLE every detector is enabled and idle from here on
+    if ($test$plusargs("DROOP_IDLE")) tb_steps::reg_write(REG_DROOP_CTRL, 32'h1010_00FF);
   endtask
 
   // Fastest source once PLLs up to a frequency are in use
