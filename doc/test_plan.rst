@@ -1269,6 +1269,17 @@ so a window of W cycles is run to depth W + 2.
      - ``clk/clk_pulse.sby:prove``, ``:cover``
      - PDR, smtbmc cover
      - proved, unbounded; reached
+   * - droop stretching in the divider: no two removed edges in a row,
+       none without a droop, throttle or level, the first edge after a stop
+       passes, each level on time, at most one level lighter per STEP
+     - ``clk/clk_pulse.sby:stretch``
+     - PDR
+     - proved, unbounded
+   * - no edge removed inside a mux switch, from the switch request to the
+       first edge on the new source
+     - ``clk/clk_pulse.sby:switch``
+     - PDR
+     - proved, unbounded
    * - Q-Channel and P-Channel pin order
      - ``lpi/lpi_order.sby:prove``, ``:cover``
      - PDR, smtbmc cover
