@@ -5,8 +5,10 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan against the
 requirements added cases R1 to R6. Each row gives the failing case, its
-severity, the change made, and the test or run that covers it. A row whose
-last column says "not covered" has no passing test yet.
+severity, the change made, and the test or run that covers it. Top-level
+tests are named as in ``dv/tests/*.list``, unit testbenches by their make
+target (``power`` runs under ``make test-unit-power``) and proofs as jobs of
+``make formal``. A row says so where a case has no covering test.
 
 .. list-table::
    :header-rows: 1
@@ -26,14 +28,16 @@ last column says "not covered" has no passing test yet.
      - A deny keeps the accepted target and the power-down is retried after
        DENY_BACKOFF. Hot shutdown and warm reset retry at once and force the
        handshake after LPI_TIMEOUT.
-     - top-level test ``review_1_deny_in_pair``; power unit test (deny, backoff, forced deny in hot shutdown)
+     - top-level test ``review_1_deny_in_pair``; unit testbench ``power``
+       (deny, backoff, forced deny in hot shutdown)
    * - 2
      - A watchdog warm reset while a device hangs. The warm-reset quiesce of
        HOST's traffic never completes, so the reset never asserts.
      - high
      - The warm-reset quiesce retries denies and forces after LPI_TIMEOUT,
        logged in LPI_FORCED.
-     - top-level test ``review_2_wdog_hung_device``; Q-Channel unit test (forced stop of a device that never accepts)
+     - top-level test ``review_2_wdog_hung_device``; unit testbench ``lpi``
+       (forced stop of a device that never accepts)
    * - 3
      - An OTP power-down list of {BOOTROM}, {MEMCTL} or {MGMT}. A boot target
        of "all except the list" is invalid and would be dropped whole, or
@@ -42,7 +46,13 @@ last column says "not covered" has no passing test yet.
      - Boot powers every domain on, then submits the list as an ordinary
        power-down request once MGMT is released. An invalid list only sets
        PD_ERR with the boot source.
-     - top-level tests ``review_3_otp_bootrom``, ``boot_otp_invalid``, ``boot_otp_list``; the OFF-exit case is not covered, because the OFF mode is not built
+     - top-level tests ``review_3_otp_bootrom``, ``boot_otp_invalid`` and
+       ``boot_otp_list``. The OFF exit takes the same path (ALL_ON, then the
+       pre-entry targets as a power-down request after MGMT is released),
+       checked by ``mode_off_wake_pin``, ``mode_off_wake_host`` and
+       ``mode_off_wake_timer`` with CL6, CL7 and CL7_MEM off before the entry,
+       and by ``test_off`` of unit testbench ``aon``. No test has BOOTROM off
+       before an OFF entry, so that case is not covered.
    * - 4
      - RST_REQ = WARM moves HOST_PIPE and the cluster clocks to the boot
        clock, so the PCIe link drops and CLK_CFG no longer describes the
@@ -50,7 +60,8 @@ last column says "not covered" has no passing test yet.
      - high
      - A warm reset touches neither the clock generator nor DVFS. Only a cold
        reset returns the clocks to their boot settings.
-     - top-level test ``rst_sw_warm`` and the reset unit test (core reset and clocks untouched); HOST clock gaps under a warm reset are not measured
+     - top-level test ``rst_sw_warm``; unit testbench ``rst`` (core reset and
+       clocks untouched). HOST clock gaps under a warm reset are not measured.
    * - 5
      - CLK_CFG[NOC] = {PLL2, 3} and then OPP_REQ[NOC]. A slice on another
        rail's PLL would run at that rail's frequency on the wrong voltage, or
@@ -76,21 +87,26 @@ last column says "not covered" has no passing test yet.
      - Slice handshakes are synchronized on the undivided source and
        aligned to the divider. The budget is measured with the domain clocks
        on their PLL and on the reference.
-     - top-level test ``review_7_powerup_overhead`` (PLL and reference), passes
+     - top-level test ``review_7_powerup_overhead`` (PLL and reference) and the
+       ``tgt_ovh_*`` tests
    * - 8
      - Power-down overhead is about 35 cycles for a reference-clocked domain,
        over the 32-cycle budget.
      - high
      - The gate closes from the device's accept in the slice's own clock,
        overlapping the report to sys_clk.
-     - top-level test ``review_8_powerdown_overhead`` fails on the reference (35 cycles against 32); listed as a known issue
+     - top-level test ``review_8_powerdown_overhead`` and the reference points
+       of the ``tgt_ovh_*`` tests, met since the fixes of rows C5 and P1
    * - 9
      - Critical sample to throttle through a divider reload takes about 24
        cycles at divide-by-16, over the 16-cycle budget.
      - high
      - Filter update and trip compare in two stages. The throttle swallows
        pulses at the slice gate instead of reloading the divider.
-     - top-level tests ``therm_crit_throttle_opp0`` and ``therm_crit_throttle_opp7`` pass; ``review_9_throttle_div16`` fails (17 cycles against 16 at divide-by-16) and is listed
+     - top-level tests ``review_9_throttle_div16``,
+       ``therm_crit_throttle_opp0``, ``therm_crit_throttle_opp7``,
+       ``tgt_crit_opp0_div*`` and ``tgt_crit_opp7_div*``, met since the fix of
+       row C7
    * - 10
      - A PLL stops for one window and resumes. An asynchronous clear of the
        old mux side lands inside a high phase and leaves a narrow pulse. A
@@ -99,14 +115,17 @@ last column says "not covered" has no passing test yet.
      - The clear passes a latch open only while the old clock is low, with a
        second timeout for a clock stuck high. The timeout exceeds three
        periods of the slowest legal source.
-     - top-level tests ``review_10_pll_pause_no_narrow_pulse`` and ``clock_mux_stopped_source``; bounded formal pulse-width check of the mux and divider at two sources (depth 60, ``make formal``)
+     - top-level tests ``review_10_pll_pause_no_narrow_pulse`` and
+       ``clock_mux_stopped_source``; proof job ``clk/clk_pulse.sby:prove`` (mux
+       and divider at two sources, unbounded)
    * - 11
      - Strict level priority lets firmware starve a waiting cluster. Lowering
        RUSH_LIMIT while four domains ramp breaks the budget check at once.
      - medium
      - Tokens are granted in arrival order, with level and index only as the
        tie-break. A lowered limit applies to new grants only.
-     - top-level test ``review_11_rush_lower``; formal token proofs with RUSH_LIMIT free (``make formal``)
+     - top-level test ``review_11_rush_lower``; proof job
+       ``power/pd_budget.sby:prove`` (RUSH_LIMIT free)
    * - R1
      - Retention restore while the domain reset is still held clears the
        restored state. Letting restore override reset would load never-saved
@@ -115,14 +134,17 @@ last column says "not covered" has no passing test yet.
      - The domain leaves isolation with its clocks running under reset, the
        reset is released, and only then is the restore pulsed with the clocks
        gated. No restore is issued without a valid save.
-     - top-level test ``review2_1_retention``, the ``tgt_ovh_*_ret`` target tests and the power unit test; the clock run under reset now happens during WTGOOD, so the gated restore needs one restart only
+     - top-level test ``review2_1_retention`` and the ``tgt_ovh_*_ret`` tests;
+       unit testbench ``power``
    * - R2
      - A NOC or SOC operating-point change parks the DDR PHY and PCIe PIPE
        clocks on the reference and returns them at a new PLL frequency under
        live traffic.
      - high
      - PLL3 stays at 450 MHz in every SOC operating point, so a SOC change moves only the voltage. A relock of PLL2 or PLL3 is refused with DVFS_ERR.REFUSED while MEMCTL_PHY, HOST_PIPE or UART runs on it. DDR self-refresh coordination remains later work.
-     - top-level test ``clock_soc_opp_fixed_rate`` and ``dvfs_noc_relock_memctl``; the DVFS unit test (refusal, then acceptance with MEMCTL_PHY gated)
+     - top-level tests ``clock_soc_opp_fixed_rate`` and
+       ``dvfs_noc_relock_memctl``; unit testbench ``dvfs`` (refusal, then
+       acceptance with MEMCTL_PHY gated)
    * - R3
      - A cluster SRAM whose switch never acks leaves its cluster waiting in
        WTGOOD, and the release chain waits for it, so MGMT is never released.
@@ -130,7 +152,8 @@ last column says "not covered" has no passing test yet.
      - While a parent is in FAULT its descendants are held in OFF with
        PD_ERR.dep and the release chain skips them. They start again when the
        parent is retried.
-     - top-level test ``review2_3_cl3mem_no_ack``; the reset unit test (CL3 held off, MGMT released last)
+     - top-level test ``review2_3_cl3mem_no_ack``; unit testbench ``rst`` (CL3
+       held off, MGMT released last)
    * - R4
      - A watchdog warm reset in IDLE with MGMT clock-stopped. The mode stays
        IDLE and the MGMT clock stays gated, so the CPU cannot leave reset.
@@ -145,7 +168,8 @@ last column says "not covered" has no passing test yet.
      - Reference loss is detected by a counter on the pre-divided RO, which
        fails the reference over, and the dead-source timeout of a reference
        leg is counted on the RO.
-     - top-level test ``clock_ref_loss_dma``; clock-monitor unit test (REF loss detected on the RO)
+     - top-level test ``clock_ref_loss_dma``; unit testbench ``clkmon`` (REF
+       loss detected on the RO)
    * - R6
      - Power-up and power-down overheads exceed 48 and 32 cycles on slow or
        divided domain clocks, since the device's Q-Channel exit and the gate
@@ -154,7 +178,10 @@ last column says "not covered" has no passing test yet.
      - NORMAL is reported when the Q-Channel exit is requested, the reset
        release of a single domain uses a short extender, and a clock stop
        ends the divided period early on a source edge.
-     - top-level test ``review2_6_overhead_div64`` (power-up 28, power-down 21 at a PLL divided by 64) and the ``tgt_ovh_*`` matrix; the reset release now runs on the undivided clock (row C4). Power-down at slow divided clocks still misses, listed in the README
+     - top-level test ``review2_6_overhead_div64`` and the ``tgt_ovh_*`` tests
+       (dividers 1 to 64 on the PLL, the reference and the RO); unit testbench
+       ``pdbench``. The power-down is timed once the exits of the power-up
+       before it have ended (row I6).
 
 Code review of the clock and reset path
 ---------------------------------------
@@ -181,14 +208,18 @@ at its cause and has the test named in the last column.
        reference is lost. Its target crosses by handshake, and a
        stopped-source watch fails SYS over. The resume bounds are stated in
        the specification.
-     - clock generator unit test ``sys_loss`` (three cases, pulse checker on)
+     - ``sys_loss`` of unit testbench ``clkgen`` (three cases, pulse checker
+       on); top-level tests ``rob_pll3_stop_sys``, ``rob_ref_stop_sys`` and
+       ``rob_ro_stop_boot``
    * - C2
      - Random start: the mux-leg gate latches and SYS's sequencer are not
        reset while their clocks do not run, so sys_clk never starts.
      - high
      - A leg's clock is held low in reset, and SYS no longer needs its own
        output to leave reset.
-     - clock generator unit test on two-state seeds 1 to 8
+     - unit testbench ``clkgen`` from two-state random starts, seeds 1 to 8,
+       run by hand; in CI the random-start set (``boot_blank``,
+       ``clock_boot_ro32``, ``clock_noc_pll2_div3``)
    * - C3
      - The mux leg kill, the clock ORs and the leg clear are bare gates on
        clock and reset nets, and a clear of a live source reaches the gate
@@ -196,8 +227,9 @@ at its cause and has the test named in the last column.
      - medium
      - ``shp_clk_and``, ``shp_clk_or`` and ``shp_rst_comb`` wrappers, and the
        gate enable taken from the falling-edge copy of the leg.
-     - cells unit test; ``GateEnableWhileLow_A`` in the clock generator unit
-       test; ``review_10_pll_pause_no_narrow_pulse``, ``clock_mux_stopped_source``
+     - unit testbench ``cells``; ``GateEnableWhileLow_A`` in
+       ``shp_clk_glitchfree_mux``; ``review_10_pll_pause_no_narrow_pulse``,
+       ``clock_mux_stopped_source``
    * - C4
      - A PLL divided by 64: the reset release waits for two divided edges,
        85 cycles of power-up overhead against 48.
@@ -205,7 +237,7 @@ at its cause and has the test named in the last column.
      - The 32 reset synchronizers run on each slice's undivided clock and
        release only on an edge that is not a divided rising edge
        (``slice_clk_o``, ``rst_safe_o``).
-     - divider unit test; clock generator ``test_retention_order``;
+     - unit testbench ``clkdiv``; ``test_retention_order`` of ``clkgen``;
        ``review2_6_overhead_div64``
    * - C5
      - Power-down with the domain clocks on the reference: 35 cycles
@@ -214,14 +246,16 @@ at its cause and has the test named in the last column.
      - high
      - Gate enable on the falling edge of the undivided clock, gated flag on
        the next edge.
-     - ``review_8_powerdown_overhead``
+     - ``review_8_powerdown_overhead``; the reference points of the
+       ``tgt_ovh_*`` tests
    * - C6
      - A switch with a new divider to a stopped PLL is abandoned, and the
        stale divider runs one period after the slice reads idle.
      - medium
      - The slice reads back the synchronized divider value and stays busy
        until both values equal the target.
-     - clock generator "abandoned twice" and ``test_abandon_phases`` (24 phases)
+     - ``test_abandon_phases`` (24 phases) and the "abandoned twice" case of
+       unit testbench ``clkgen``
    * - C7
      - The throttle is decided at the divided falling edge, up to 1.5 divided
        periods late.
@@ -229,8 +263,8 @@ at its cause and has the test named in the last column.
      - The swallow decision is taken in the source cycle before each divided
        rising edge, and the first thermal stage raises the throttle from an
        in-range raw sample.
-     - divider unit test throttle sweep; ``review_9_throttle_div16``;
-       thermal unit test
+     - throttle sweep of unit testbench ``clkdiv``; unit testbench ``therm``;
+       ``review_9_throttle_div16``
    * - C8
      - A retention restore after a gated reset release: a clock run under
        reset that is stopped at once, or a restart under the throttle, gives
@@ -239,23 +273,25 @@ at its cause and has the test named in the last column.
      - The clock run under reset is done during WTGOOD, the release and the
        restore pulse run gated, and a stop leaves the throttle pattern on a
        passed pulse, so there is one restart.
-     - divider ``test_short_run``; clock generator ``test_retention_order``;
-       power unit test; ``review2_1_retention``
+     - ``test_short_run`` of ``clkdiv``; ``test_retention_order`` of
+       ``clkgen``; unit testbench ``power``; ``review2_1_retention``
    * - C9
      - CL3 powered up alone: fabric and core resets leave in the same cycle,
        so the core, a bus master, runs before the fabric is out of reset.
      - high
      - A domain powered up alone releases in stage order, the core more than
        RST_STAGE_CYCLES after the fabric.
-     - reset unit test (lone cluster at dividers 1, 2, 3, 7, 64); overhead
-       bench ``pdbench``
+     - unit testbench ``rst`` (lone cluster at dividers 1, 2, 3, 7, 64) and
+       ``pdbench``; top-level test ``rob_cluster_core_after_fabric``
    * - C10
      - A watchdog or debug pulse shorter than two ref_clk cycles falls
        between samples of the synchronizer and is lost.
      - high
      - The pin sets a catch flop asynchronously (``shp_pulse_catch``), which
        is cleared in ref_clk once it has been seen with the pin low.
-     - reset unit test (0.3, 0.6, 1.5 and 4 ns pulses, a held level counts once)
+     - unit testbench ``rst`` (0.3, 0.6, 1.5 and 4 ns pulses, a held level
+       counts once); top-level tests ``rob_wdog_short_pulse`` and
+       ``rob_dbg_short_pulse``
    * - C11
      - A domain's target turns off during a group power-up, or a member never
        gets a token: the release chain waits for ever and MGMT is never
@@ -264,15 +300,17 @@ at its cause and has the test named in the last column.
      - Members whose target is off are skipped. The wait times out after
        16,383 cycles with no rush token held, reports PD_ERR.CHAIN with the
        domain, and the chain goes on.
-     - reset unit test (PERIPH off mid-ramp skipped; a stuck DMA gives one
-       error, MGMT released)
+     - unit testbench ``rst`` (PERIPH off mid-ramp skipped, a stuck DMA gives
+       one error, MGMT released); top-level tests ``rob_chain_target_off`` and
+       ``rob_chain_wait_timeout``
    * - C12
      - A domain controller's deny or switch-ack timeout is logged with the
        SRC of an unrelated scheduler event, and a chain stall is not logged.
      - medium
      - The scheduler gives the source per domain, and the register block
        writes PD_ERR.SRC and DOMAIN from it, with PD_ERR.CHAIN for the chain.
-     - power unit test (sources per domain); register unit test ``test_events``
+     - unit testbench ``power`` (sources per domain); ``test_events`` of
+       ``regs``; top-level test ``rob_pd_err_src``
    * - C13
      - A NOC or SOC slice never reports parked or returned, or a COMPUTE slice
        never leaves the old PLL: DVFS waits for ever and every later OPP
@@ -281,23 +319,24 @@ at its cause and has the test named in the last column.
      - A 10 microsecond timeout on each slice wait, with DVFS_ERR
        SWITCH_TIMEOUT and the rail left at a voltage never below what its
        clocks need.
-     - DVFS unit tests ``test_park_timeout``, ``test_move_timeout``,
-       ``test_return_timeout``
+     - ``test_park_timeout``, ``test_move_timeout`` and ``test_return_timeout``
+       of unit testbench ``dvfs``; top-level test ``rob_dvfs_switch_timeout``
    * - C14
      - The RO at 1.5 GHz with MON_WINDOW 5000 counts 75,000 edges, which
        wraps to 9,464 inside wide limits, so a far too fast clock passes.
      - medium
      - The count saturates at 0xFFFF and a saturated count is out of range.
        A MON_WINDOW above the limit of its meter is refused with PSLVERR.
-     - clock monitor unit test ``test_saturation``; register unit test
-       ``test_mon_window_limit``
+     - ``test_saturation`` of ``clkmon``; ``test_mon_window_limit`` of
+       ``regs``; top-level tests ``rob_meter_saturated`` and
+       ``rob_meter_window_too_long``
    * - C15
      - RST_STAGE_CYCLES is written on ref_clk and read by the release chain
        on sys_clk without a synchronizer (found by timing the design).
      - medium
      - The value crosses through a synchronizer and is taken once two
        samples agree.
-     - reset unit test; ``make synth`` no longer reports the path
+     - unit testbench ``rst``; ``make synth`` no longer reports the path
 
 System modes
 ------------
@@ -324,27 +363,31 @@ and covered by the test named.
      - high
      - The mode FSM runs the IDLE exit, or holds the idle request until
        every set domain has been taken, before the hot path.
-     - always-on unit tests "crit in IDLE" and ``test_crit_in_idle_mute``;
-       power unit test ``test_hot_from_forced_stop``
+     - the "crit in IDLE" case and ``test_crit_in_idle_mute`` of unit testbench
+       ``aon``; ``test_hot_from_forced_stop`` of ``power``; top-level test
+       ``mode_crit_in_idle``
    * - M2
      - The IDLE exit drops QREQn while the device clock is still gated, so
        the device cannot answer the Q-Channel exit.
      - high
      - The clocks stop only after the idle acknowledge, and the Q-Channel
        exit starts only after the clocks report running.
-     - always-on unit idle tests with slow gates and the protocol monitor
+     - idle cases of unit testbench ``aon`` with slow gates and the protocol
+       monitor
    * - M3
      - A wake during OFF entry after MGMT's POWEROFF. A direct restore of the
        targets reboots MGMT without BOOTROM when BOOTROM was off.
      - high
      - An aborted OFF entry returns like an OFF exit: every domain on, then
        the pre-entry targets as a power-down request after MGMT is released.
-     - always-on unit tests "off wake phase 1" and "phase 2"
+     - ``test_off_wake`` phases 1 and 2 of unit testbench ``aon``; top-level
+       tests ``mode_off_wake_at_poweroff`` and ``mode_off_wake_after_poweroff``
+       (return through the OFF exit path, with BOOTROM on before the entry)
    * - M4
      - A crit in OFF: leaving the park in the hot path restarts the PLLs.
      - low
      - The hot path keeps a park that is already raised.
-     - always-on unit test "crit in OFF"
+     - ``test_crit_in_off`` of unit testbench ``aon``
    * - M5
      - A domain that is NORMAL with its target off joins the IDLE set and
        powers down in IDLE. The wake then waits for ever for its clocks, and
@@ -352,46 +395,48 @@ and covered by the test named.
      - high
      - The set is IDLE_MASK and NORMAL and target on, a set domain that has
        left NORMAL counts as done, and the wait has a hot exit.
-     - always-on unit test ``test_idle_set_leaves``
+     - ``test_idle_set_leaves`` of unit testbench ``aon``
    * - M6
      - A wake in the first cycle of a SLEEP or OFF entry is recorded in
        WAKE_CAUSE but never aborts, so the chip sleeps.
      - high
      - That cycle checks the abort cause too.
-     - always-on unit test ``test_entry_wake_sweep`` (wake at 31 offsets)
+     - ``test_entry_wake_sweep`` of unit testbench ``aon`` (wake at 31 offsets)
    * - M7
      - IDLE gates MEMCTL_PHY, so OPP_REQ[NOC] relocks PLL2 under a retained
        DDR controller.
      - high
      - A NOC or SOC relock is refused while a fixed-rate clock on the PLL
        belongs to a powered domain, gated or not.
-     - DVFS unit test ``test_noc_refused``
+     - ``test_noc_refused`` of unit testbench ``dvfs``
    * - M8
      - RUSH_LIMIT 0 (a legal value) stops every grant, so an OFF or SLEEP
        exit never ends and only a cold reset recovers.
      - high
      - Boot and mode power-ups are granted one at a time at RUSH_LIMIT 0.
-     - power unit test ``test_zero_limit``; formal ``pd_budget``
+     - ``test_zero_limit`` of unit testbench ``power``; proof job
+       ``power/pd_budget.sby:prove``
    * - M9
      - PD_REQ_CLR of a SLEEP_MASK domain during the SLEEP entry unwinds it,
        and the entry then waits for ever.
      - medium
      - Firmware power requests are refused with PD_ERR.STATE while a mode
        change runs.
-     - power unit test ``test_mode_busy``; always-on unit test ``test_sleep``
+     - ``test_mode_busy`` of unit testbench ``power``; ``test_sleep`` of
+       ``aon``
    * - M10
      - The OFF park drops SOC to its OPP 0 code while SYS runs on the
        reference, which that code need not support.
      - medium
      - Each rail parks at the code of the lowest entry that runs at the
        reference rate or faster.
-     - DVFS unit test ``test_off_park_code``
+     - ``test_off_park_code`` of unit testbench ``dvfs``
    * - M11
      - An OFF exit on a rail whose PLL was off at entry skips the return
        step, so a slice the entry parked stays on the reference.
      - low
      - The exit returns every slice that entry parked.
-     - DVFS unit test ``test_off_exit_without_pll``
+     - ``test_off_exit_without_pll`` of unit testbench ``dvfs``
    * - M12
      - A crit in IDLE, then the thermal cold boot. The IDLE entry left the
        ref_clk toggle of the SYS_MODE event crossing at 1, the cold reset
@@ -399,8 +444,8 @@ and covered by the test named.
        event that no transition had made.
      - low
      - The sys_clk side of the crossing is reset with the always-on side.
-     - always-on unit test ``thermal_cold_boot`` (no event after the cold
-       reset, in every hot and cold-reset case)
+     - the hot and cold-reset cases of unit testbench ``aon``
+       (``thermal_cold_boot`` checks that no event follows the cold reset)
 
 Integration
 -----------
@@ -423,8 +468,8 @@ Merging the units and running them together found the faults below.
      - high
      - The gate enable is the synchronizer output and its falling-edge copy
        together, so a clear closes the gate at once.
-     - unbounded pulse-width proof of the mux (``make formal``); clock
-       generator unit test ``test_kill_resume``
+     - proof job ``clk/clk_pulse.sby:prove`` (unbounded); ``test_kill_resume``
+       of unit testbench ``clkgen``
    * - I2
      - A forced stop from Q_CONTINUE drops QREQn while QDENY is high. If the
        force is withdrawn without a reset, the stale QDENY reads as a second
@@ -432,7 +477,7 @@ Merging the units and running them together found the faults below.
      - medium
      - QREQn keeps its value on a forced stop, and a withdrawn force returns
        to the wait it left.
-     - Q-Channel and P-Channel order proof (``make formal``); LPI unit test
+     - proof job ``lpi/lpi_order.sby:prove``; unit testbench ``lpi``
    * - I3
      - A warm reset while a domain's slice clock has stopped. Its reset never
        reports its release, so the release chain waits in its settle step for
@@ -451,8 +496,9 @@ Merging the units and running them together found the faults below.
        for their reset, the reset synchronizers give every flop behind them
        an edge in simulation, and leg flags and handshake requests read 0 in
        reset. Silicon resets on the level and is not changed by these.
-     - random-start runs of ``make test`` (named set, four seeds, both
-       simulators); failures listed in the README
+     - the random-start set of ``make test`` (nine tests, Verilator seeds 1 and
+       2, simulator seeds 3 and 4, all four in both under ``make test-full``).
+       The simulator runs of seed 4 stop before POR and are known issues.
    * - I5
      - The thermal-throttle figure of one seed changed from run to run,
        because the test and the models passed APB requests and sensor codes
@@ -470,7 +516,7 @@ Merging the units and running them together found the faults below.
      - medium (measurement)
      - The matrix times a power-down with nothing else pending, once the
        devices have finished the exits of the power-up before it.
-     - ``tgt_ovh_*``; divider unit test ``test_stop_phase`` (stop cost at
+     - the ``tgt_ovh_*`` tests; ``test_stop_phase`` of ``clkdiv`` (stop cost at
        every phase of dividers 7 and 64)
    * - I7
      - A core reset (cold reset or watchdog made cold) after an odd number of
@@ -480,7 +526,7 @@ Merging the units and running them together found the faults below.
        dropped without a write.
      - medium
      - The sys_clk side of the clear crossing is reset with the RO side.
-     - clock monitor unit test ``test_ref_loss_core_reset``
+     - ``test_ref_loss_core_reset`` of unit testbench ``clkmon``
    * - I8
      - ``boot_blank`` from a Verilator random start (seeds 2 and 8) reports 7
        and 6 domains ramping at boot. Every excess ramp start is a trickle
@@ -491,8 +537,8 @@ Merging the units and running them together found the faults below.
      - None in the design. The testbench's ramp maximum is updated only while
        the ramp check is enabled, as its per-start check and the budget
        assertion already were, and it counts the starting domain.
-     - Verilator random-start ``boot_blank``, seeds 1 to 4 in CI and 2 and 8
-       by hand
+     - ``boot_blank`` in the Verilator random-start set, seeds 1 and 2 in CI, 3
+       and 4 under ``make test-full``, and 2 and 8 run by hand
    * - I9
      - The RO at 1.5 GHz: one reset synchronizer drives the set and clear
        pins of every pre-divider flop on one net. Reset recovery misses the
@@ -502,8 +548,9 @@ Merging the units and running them together found the faults below.
      - Seven reset groups, each released by a one-flop release stage fed
        from the synchronizer. The stages' input is timed as recovery, so
        every group leaves reset on the same edge.
-     - ``make synth`` (ro_clk +71 ps); cells and clock generation unit
-       benches; ``clock_boot_ro32`` and ``boot_blank`` from a random start
+     - ``make synth`` (ro_clk slack 10 ps in release 1.2); unit testbenches
+       ``cells`` and ``clkgen``; ``clock_boot_ro32`` and ``boot_blank`` in the
+       random-start set
    * - I10
      - With the reset fixed, the pre-divider's reload flag (about 25 loads)
        misses the RO period by 36 ps, and its value check feeding the take
@@ -511,8 +558,7 @@ Merging the units and running them together found the faults below.
      - medium
      - Three copies of the reload flag and two of the check, one per reset
        group. The derived limits load from the candidate under an enable.
-     - ``make synth``; copy-agreement assertions in the clock generation
-       unit bench
+     - ``make synth``; copy-agreement assertions in unit testbench ``clkgen``
    * - I11
      - Races where a register-derived clock feeds logic that reads registers
        on the same edge were argued only in RTL comments, so a new race
@@ -548,8 +594,8 @@ and of the timing of mode and power requests found the faults below.
        takes a boot divider below 4 as invalid (divider 4, DIV_INVALID), for
        any trim. Timing the RO path at 1.5 GHz was not an option, because
        the slices and the sequencer behind it are built for 450 MHz.
-     - always-on unit bench (RO_DIV 1 to 3 refused and 4 taken, boot
-       dividers 1 to 4); ``make synth`` (pre-divided RO at 375 MHz)
+     - unit testbench ``aon`` (RO_DIV 1 to 3 refused and 4 taken, boot dividers
+       1 to 4); ``make synth`` (pre-divided RO at 375 MHz)
    * - S2
      - SYS_MODE = IDLE, then PD_REQ_SET with its setup phase in the next
        cycle. The write is acknowledged one ``ref_clk`` cycle before the
@@ -562,9 +608,9 @@ and of the timing of mode and power requests found the faults below.
        and shp_regs holds the refusal from that acknowledge until the level
        is seen or a SYS_MODE event arrives. The outcome no longer depends on
        the number of idle cycles.
-     - register unit bench ``test_mode_requests`` (offsets 0 to 4, busy
+     - ``test_mode_requests`` of unit testbench ``regs`` (offsets 0 to 4, busy
        level 0 to 8 cycles late or never seen, refused writes, ACTIVE in
-       ACTIVE, the first request after the exit); always-on unit bench (busy
+       ACTIVE, the first request after the exit); unit testbench ``aon`` (busy
        up in the cycle after every accepted entry write)
    * - S3
      - Synthesis reported 64 races at clocks and gates fed from
@@ -588,8 +634,8 @@ and of the timing of mode and power requests found the faults below.
        rising edge while the gate's latch is closed, the hold flop moves on
        the falling edge while the clock is low, and the reset release rises
        while the enable is still 0, so none can start or cut a pulse.
-     - ``make synth`` (waivers); clock generation unit bench and formal
-       pulse-width proof of the mux
+     - ``make synth`` (waivers); unit testbench ``clkgen``; proof job
+       ``clk/clk_pulse.sby:prove``
    * - S5
      - 16 of the places are registers on slice clocks that run on the
        reference (the divider, the output reset synchronizers, the meter
@@ -600,8 +646,8 @@ and of the timing of mode and power requests found the faults below.
      - None needed. A clear drops the leg's enable, which the gate's latch
        takes only while the clock is low, and a kill acts only on a leg
        already cleared whose source has stopped or stayed high.
-     - ``make synth`` (waivers); clock generation and divider unit benches,
-       formal pulse-width proof
+     - ``make synth`` (waivers); unit testbenches ``clkgen`` and ``clkdiv``;
+       proof job ``clk/clk_pulse.sby:prove``
 
 Code review of the clock generation
 -----------------------------------
@@ -630,9 +676,9 @@ throttle found the cases below.
        exceed three ``sys_clk`` periods. Row K5 closes it at any ratio with
        a tag on each value, echoed by the divider, which needed no slice
        port.
-     - divider unit test ``test_change_back`` (450 and 100 MHz sources, 24
-       phases, 1 to 18 cycles), which failed 12 of 168 and 14 of 432 cases
-       before the fix
+     - ``test_change_back`` of unit testbench ``clkdiv`` (450 and 100 MHz
+       sources, 24 phases, 1 to 18 cycles), which failed 12 of 168 and 14 of
+       432 cases before the fix
    * - K2
      - A switch to a running PLL is abandoned before its leg reads up, or a
        loss flag comes for a source that still toggles out of range. The leg
@@ -648,13 +694,13 @@ throttle found the cases below.
        because a stopped source cannot drain, and the kill timing is
        unchanged because a stopped leg stays on until the kill in both
        designs.
-     - clock generator ``test_live_abandon`` (HOST from REF to a running
-       PLL3 and back after 0 to 39 ``sys_clk`` cycles at 450 MHz), which
-       cleared the live leg 10 times before the fix and none after;
-       ``ClearOnlyStopped_A`` in the mux (no clear meets a leg holding a
-       request whose source toggled in the last 40 ns), which also fired in
-       the random test before the fix; ``ClearOnlyTimedOut_A`` in the
-       sequencer; formal pulse-width proof (``make formal``)
+     - ``test_live_abandon`` of unit testbench ``clkgen`` (HOST from REF to a
+       running PLL3 and back after 0 to 39 ``sys_clk`` cycles at 450 MHz),
+       which cleared the live leg 10 times before the fix and none after;
+       ``ClearOnlyStopped_A`` in ``shp_clk_glitchfree_mux`` (no clear meets a
+       leg holding a request whose source toggled in the last 40 ns), which
+       also fired in the random test before the fix; ``ClearOnlyTimedOut_A`` in
+       ``shp_clk_switch_ctl``; proof job ``clk/clk_pulse.sby:prove``
    * - K3
      - The DVFS rail named its states ST_IDLE and so on while every other
        unit used CamelCase for local states (ModeActive, PStable).
@@ -662,7 +708,7 @@ throttle found the cases below.
      - The rail's states and OFF phases are CamelCase with the prefixes
        ``Dvfs`` and ``Off``. The naming rule is stated under Tables in the
        specification.
-     - ``make lint``; DVFS unit test
+     - ``make lint``; unit testbench ``dvfs``
    * - K4
      - Crit sample to throttle applied, counted to the first cycle from
        which every COMPUTE rising edge follows the throttled pattern, had no
@@ -670,9 +716,9 @@ throttle found the cases below.
      - medium
      - None needed in the design. Only an edge within two undivided periods
        of ``throttle_i`` can escape the pattern, at every divider.
-     - clock generator ``test_throttle_applied`` (dividers 1, 2, 3, 7, 16
-       and 64, PLL at 450 and 100 MHz, 8 crit phases each, all 16 COMPUTE
-       clocks); divider unit figures ``throttle_applied_*``
+     - ``test_throttle_applied`` of unit testbench ``clkgen`` (dividers 1, 2,
+       3, 7, 16 and 64, PLL at 450 and 100 MHz, 8 crit phases each, all 16
+       COMPUTE clocks); figures ``throttle_applied_*`` of ``clkdiv``
    * - K5
      - With SYS on RO/32 and NOC on PLL2 at 450 MHz, CLK_CFG[NOC] moves the
        divider from 1 to 64 and back within one ``sys_clk`` cycle. The
@@ -688,10 +734,10 @@ throttle found the cases below.
        clock ratio. The seven-sample rule and the read-back of the
        synchronizer are removed, and the divider takes a value after two
        equal samples.
-     - clock generator unit test ``test_change_back``, which failed 9 of 96
-       cases with SYS on RO/32 before the fix (1 to 64 at every phase, 2 to
-       33 at one); divider unit test ``test_change_back``; formal pulse-width
-       proof with the value and tag free (``make formal``)
+     - ``test_change_back`` of unit testbench ``clkgen``, which failed 9 of 96
+       cases with SYS on RO/32 before the fix (1 to 64 at every phase, 2 to 33
+       at one), and of ``clkdiv``; proof job ``clk/clk_pulse.sby:prove`` with
+       the value and tag free
 
 Layout
 ------
@@ -754,8 +800,8 @@ slice source against sys_clk found the faults below.
      - The domain handshake takes the gated flag straight from its
        synchronizer. The status register keeps it for firmware and the
        monitors.
-     - ``tgt_ovh_cl3_ref_ret`` and the whole ``tgt_ovh_*`` matrix
-       (31 at every divider on the reference); clock generator unit test
+     - ``tgt_ovh_cl3_ref_ret`` and the other ``tgt_ovh_*`` tests; unit
+       testbench ``clkgen``
    * - P2
      - CL3 powered up alone on the reference divided by 2 without a restore:
        48 cycles at the worst phase. The clocks run during the release, so
@@ -766,9 +812,9 @@ slice source against sys_clk found the faults below.
      - Every power-up gates the clocks again after their run under reset,
        within the power-good count. The fabric and the core leave on the
        closed gate at any edge, and the clocks restart once, at NORMAL.
-     - overhead bench ``pdbench`` (39 at the worst phase); power unit test
-       (every release gated, one restart, the restore before it);
-       ``tgt_ovh_*``
+     - unit testbench ``pdbench`` (39 at the worst phase without a restore);
+       unit testbench ``power`` (every release gated, one restart, the restore
+       before it); the ``tgt_ovh_*`` tests
    * - P3
      - The overhead bench reported 49 for CL3 on the reference divided by 2
        with a restore. Its slice model closed the gate only on an edge that
@@ -781,7 +827,7 @@ slice source against sys_clk found the faults below.
        any edge while gated, as the divider does. The source is moved
        against sys_clk before every request, and each point runs at 12
        phases.
-     - overhead bench ``pdbench`` (41 at the worst phase with a restore)
+     - unit testbench ``pdbench`` (41 at the worst phase with a restore)
 
 Corner tests and cover points
 -----------------------------
@@ -810,9 +856,9 @@ below.
      - A SYS_MODE event ends the hold only once the hold has lasted
        MODE_HOLD_MIN (8) ``sys_clk`` cycles. An earlier event is kept and
        ends it then. The busy level seen still ends it at once.
-     - register unit bench ``test_mode_requests`` (an event 0 to 2 cycles
-       after the acknowledge with the busy level 6 cycles late, which fails
-       on the old hold); top-level test ``corner_mode_hold``
+     - ``test_mode_requests`` of unit testbench ``regs`` (an event 0 to 2
+       cycles after the acknowledge with the busy level 6 cycles late, which
+       fails on the old hold); top-level test ``corner_mode_hold``
    * - T2
      - The refusal arm of OFF_REQ in the mode FSM can never run. The OFF
        request asks for every domain off from REQ_MODE, which passes the
@@ -822,7 +868,8 @@ below.
      - low
      - The arm is removed. ``OffRequestAccepted_A`` in shp_aon_mode, and
        ``OffNeverRefused_A`` in the mode cover bind, take its place.
-     - the two assertions, in every top-level run with the cover binds
+     - the two assertions, in every top-level run with the cover binds. No test
+       can reach the removed arm.
    * - T3
      - A single held-off report after a parent fault. Both held-off cover
        points read the pending bit of the report, which is already clear in
@@ -852,7 +899,8 @@ below.
      - medium (testbench)
      - The master waits for a request on plain clock edges. The design is
        unchanged.
-     - the meet list under Verilator (``make test``)
+     - ``meet_idle``, ``meet_sleep``, ``meet_off``, ``meet_active`` and
+       ``meet_refused`` under Verilator
    * - T6
      - A hot shutdown after a system OFF cycle fails the SOC rail's
        ``VregNeverBelowClock_A``. The OFF exit relocks PLL3 at the entry it
@@ -959,7 +1007,7 @@ test that fails on the release 1.1 design and passes now.
        DOWN_COUNT and STEP_UP and sets no clear EN bit, so firmware can
        clear EN or restart a stopped loop with the same value. AVS_ERR
        stays writable.
-     - ``avs_lock_restart`` (fails on release 1.1); regs unit test
+     - ``avs_lock_restart`` (fails on release 1.1); unit testbench ``regs``
    * - V2
      - A cluster powered up on a COMPUTE rail trimmed below 0 waits in
        RESET for the clearing step. With a regulator that never answers,
@@ -970,8 +1018,9 @@ test that fails on the release 1.1 design and passes now.
        domain to FAULT through clock stop, isolation and switch-off,
        without a quiesce, with PD_ERR.TRIM. FAULT then follows the switch
        timeout rules.
-     - ``avs_hold_vreg_fault`` (fails on release 1.1); power and AVS unit
-       tests; formal/power (FAULT parked safe, trim fault leaves RESET)
+     - ``avs_hold_vreg_fault`` (fails on release 1.1); unit testbenches
+       ``power`` and ``avs``; proof job ``power/pd_order.sby:prove`` (FAULT
+       parked safe, a trim fault leaves RESET)
    * - V3
      - Found while fixing V2. A power-down cancelled before POWEROFF
        unwinds through RESET with its reset never asserted. With a negative
@@ -980,8 +1029,9 @@ test that fails on the release 1.1 design and passes now.
      - medium
      - The unwind leaves RESET without waiting for the trim, because the
        domain ran at that trim when its power-down started.
-     - power unit test (unwind under a negative trim), formal/power
-       pd_order (unwind leaves RESET), which fails on the old controller
+     - unit testbench ``power`` (unwind under a negative trim); proof job
+       ``power/pd_order.sby:prove`` (the unwind leaves RESET), which fails on
+       the old controller
    * - V4
      - The DVFS rail controller held about 840 lines of logic in one
        module, with a 330-line sequential block.
@@ -989,15 +1039,18 @@ test that fails on the release 1.1 design and passes now.
      - Split into the rail sequence and modules for the regulator step,
        the PLL pair, the slice park and return, and the voltage check, each
        with its own assertions. Behaviour unchanged.
-     - every DVFS and AVS test, formal/avs, the re-pointed mutant rows,
-       and ``make synth`` with the same or better slack
+     - every DVFS and AVS test, the ``avs/avs_formal.sby`` proof jobs, the
+       re-pointed mutant rows, and ``make synth`` with the same or better slack
    * - V5
      - Seeds 31 and 32 of ``random_overtake`` left the random list when
        its overtake check was added, although a failing case stays in.
      - low
      - Both are back in the random list. Seed 32 fails the overtake count
        in the simulator (its design checks pass) and is a known issue.
-     - ``random_overtake`` seeds 31 and 32
+     - ``random_overtake`` seeds 31 and 32 in ``random.list``. Seed 31 under
+       Verilator is a known issue and seed 32 in the simulator is still listed
+       as one. The other two runs reached every overtake case in the release
+       1.2 CI run, as did seed 32 in the simulator.
    * - V6
      - The top computed the reset-release hold in logic of its own, and
        the AVS unit decoded the domain states twice. The report block of
@@ -1006,7 +1059,7 @@ test that fails on the release 1.1 design and passes now.
      - shp_avs drives the hold and trim-fault vectors with their
        assertions and decodes each domain state once. One report task in
        the unit package serves both twins.
-     - avs and avsformal unit tests, pdformal
+     - unit testbenches ``avs``, ``avsformal`` and ``pdformal``
 
 Droop-triggered clock stretching
 --------------------------------
@@ -1064,8 +1117,8 @@ and each has the test named in the last column.
        and the lighter levels are registered. The target is restated: from
        D + 2 undivided periods after the droop, no two divided edges in a
        row pass.
-     - ``droop_attack_low``, ``droop_attack_high``, and the proof on the
-       divider harness
+     - ``droop_attack_low``, ``droop_attack_high``; proof job
+       ``clk/clk_pulse.sby:stretch`` on the slice harness
    * - D5
      - Firmware locks the droop group at boot and a detector sticks.
        Clearing EN, DROOP_ERR and DROOP_CNT get PSLVERR and the cluster
@@ -1073,7 +1126,7 @@ and each has the test named in the last column.
      - medium
      - The lock covers the margins, DROOP_LIMIT, HOLD, STEP and the
        setting of EN. Clearing EN, DROOP_CNT and DROOP_ERR stay writable.
-     - ``droop_stuck_lock``; regs unit test
+     - ``droop_stuck_lock``; unit testbench ``regs``
    * - D6
      - D = 16 and a STEP of 32 undivided cycles. A release level ends
        before it removes an edge, so the rate comes back in one jump.
