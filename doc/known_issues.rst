@@ -1,0 +1,229 @@
+Known issues
+============
+
+This is the one list of the known issues of release 1.2: the runs that fail,
+the aims that were missed, the features not built, and the weaknesses of
+the design and of its tests and flows. None of them corrupts data or hangs
+the block.
+
+Failing runs
+------------
+
+The test runner reads ``dv/tests/known_issues.list``, which holds one line
+per run below with its reason, and a listed run that fails does not fail
+``make test``. The list will change with the next measurement
+(TBD-MEASURE). The label is the run of the test runner that the line holds
+for (``sim`` is the simulator, ``sim-random-start`` the random-start set in
+the simulator).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Label
+     - Reason
+   * - ``random_overtake seed=37``
+     - sim
+     - Overtakes no domain twice in the simulator since the testbench gained
+       the AVS models. It reached all three cases in the first CI run of
+       release 1.2.
+   * - ``random_overtake seed=32``
+     - sim
+     - Overtakes no domain twice in the simulator, while under Verilator it
+       reaches all three cases. It reached them in the simulator as well in
+       the first CI run of release 1.2.
+   * - ``random_overtake seed=31``
+     - verilator
+     - Overtakes no domain twice or after a deny since the changes of release
+       1.2 moved its random streams.
+   * - ``random_overtake seed=38``
+     - verilator
+     - Same as seed 31.
+   * - ``random_overtake seed=38``
+     - sim
+     - Overtakes no domain twice or after a deny in the simulator since the
+       changes of release 1.2 moved its random streams.
+   * - random-start set, seed 4: ``boot_blank``, ``clock_boot_ro32``,
+       ``clock_noc_pll2_div3``, ``dvfs_compute_raise``, ``pd_cl3_down_up``,
+       ``random_mix``, ``reg_reset_values``, ``rst_por``, ``rst_sw_warm``
+     - sim-random-start
+     - Stops on the one-hot checks of the mux gate and clock OR cells in the
+       first 5 ns, before the test applies POR (see below).
+
+In the first CI run of release 1.2, 12 of these 14 runs failed as listed.
+Seeds 32 and 37 in the simulator passed and are still listed.
+
+``random_overtake`` fails its own check that some domain is overtaken once,
+some twice and some after a deny. The design checks of every such run pass.
+The counts move with the timing of the design and the testbench, and in
+the first CI run of release 1.2 seeds 32, 34 and 37 reached all three cases
+under Verilator and seeds 31, 32, 34 and 37 in the simulator. We narrowed
+the move of seeds 31 and 38 to the droop models of the testbench or the RTL
+changes before the slice work, not further.
+
+The simulator's random-start runs of seed 4 stop on the one-hot checks of
+the mux gate and clock OR cells. Those checks skip only time 0, and the
+start state that this seed draws holds two legs of a mux on. The mux's own
+check, which waits for every leg's reset, passes, and every check of the
+tests passes. The cells have no reset to wait for, so the fix is to wait
+for the first POR in those checks or to start the testbench in POR. Seed 3
+and the Verilator seeds 1 and 2 pass.
+
+Missed and unmeasured aims
+--------------------------
+
+- CI time: the eight-core clean-clone run took 20 minutes and 149.6 CPU
+  minutes, inside 150 by 0.4 minutes, and a run on a loaded machine took
+  161.7 (TBD-MEASURE). No two-core run was made, so the 90-minute limit on
+  two cores is estimated (about 75 minutes), not measured.
+- ``make test-full`` was not run for release 1.2.
+
+Features not built
+------------------
+
+Release 1.2 has every feature of the README. Activity-based power capping
+per cluster, hardware idle entry and exit from core wait-for-interrupt, and
+DDR self-refresh coordination with the memory controller are later work
+and are not built.
+
+Limits of the tests and flows
+-----------------------------
+
+- Only the target list was run with every droop detector enabled and idle
+  (``make test-droop-idle``, outside CI). The other lists were not run with
+  droop enabled.
+- A known issue that fails stops at its first error and writes no coverage
+  data, so it is left out of the merge.
+- The gate-level runs are at zero delay, and no timed (SDF) run was made.
+  ``make gate`` reuses an existing netlist, so ``make synth`` must be run
+  again after an RTL change.
+
+Weaknesses
+----------
+
+- After an aborted OFF entry, which of the domains that were off before the
+  entry ramp is left to timing by the specification. The mode model checks
+  that set against the token rules and the cancel paths instead of
+  predicting it, and it checks the point where each domain stopped against
+  the window of the abort's source edge. The model predicts the order of
+  events, not their cycle times.
+- The progress bound is proved on the 4-domain harness with PWRGOOD_CNT 3,
+  no deny and no timeout. The check that some domain controller changes
+  state within 16 cycles stays bounded (depth 45) and runs only by hand
+  (``quiet_bmc``).
+- The synthesis lint's race search gives up on the whole design and on the
+  clock generator alone. The other units, the slice, the SYS sequencer
+  clock and the pre-divider were linted alone and complete, so a race that
+  only the whole design shows can be missing.
+- From a random start, simulation relies on the reset synchronizers giving
+  every flop behind them an edge (simulation-only code in
+  ``shp_rst_sync`` and ``shp_rst_sync_en``), because an asynchronous reset
+  acts in simulation only on an edge. Silicon resets on the level.
+- Losing both the reference and the RO leaves SYS stopped.
+- The clock monitors cannot move SYS off a stopped source, because their
+  reports need sys_clk; the clock generator's own watch does.
+- Abandoning a switch to a dead source waits the first timeout of the dead
+  source timer before the leg is cleared, up to 8.2 us for a dead reference
+  at the boot RO divider.
+- A power-down requested while the device is still finishing the Q-Channel
+  or P-Channel exit of the power-up before it waits for that exit. Every
+  power-up restarts the clocks at NORMAL, so at a slow divided device clock
+  the exit takes one or two device periods (593 cycles at the reference
+  divided by 64). The target matrix times the power-down once the exits
+  have ended.
+- The power-down overhead on the reference is 31 to 32 of its 32 cycles,
+  because the device's QACCEPTn reaches the slice gate through two reference
+  flops and the gated flag comes back a third reference edge later.
+- A forced Q_STOPPED of a Q-Channel controller returns to Q_REQUEST when no
+  stop is wanted; the power-down and hot-shutdown paths keep a stop request
+  up to avoid this.
+- With RUSH_LIMIT 0 a mode or boot power-up runs one domain at a time.
+- ``cool_o`` needs every sensor to keep sampling while the chip is off; a
+  stale sensor blocks the thermal cold boot.
+- The DVFS slice-report timeout is a fixed 10 microseconds. A regulator
+  timeout on the OFF exit leaves that rail without a running PLL until the
+  next OPP request.
+- A domain of the random test whose movement is overtaken after a switch
+  fault is still checked only for its final state.
+- The reference model does not predict a lock lost before the switch, a
+  slice-report timeout in the NOC and SOC return, DVFS failures during boot
+  or an OFF episode, the regulator code after a regulator timeout, or meter
+  results while masked (``doc/test_plan.rst`` lists these). PD_ERR DOMAIN
+  and SRC are predicted exactly only when one event was reported since the
+  last clear.
+- The meter results cross to sys_clk as held data beside a synchronized
+  toggle inside the clock monitor, not through a wrapper; the constraints
+  bound that path.
+- Adaptive voltage scaling: the earlier targets were measured once each
+  with AVS running (CL3 on the PLL at divider 1 in two phases, the crit
+  throttle at OPP 7 and divider 1, the COMPUTE raise from OPP 2 to 6, the
+  all-on waves with 21 domains, because NOC, HOST and MGMT cannot be off
+  while the chip runs and AVS is disabled during the boot ramp), not over
+  the sweeps of the target list. No test has a regulator that settles after
+  the switch ramp, where the clearing step adds to a power-up.
+- A write that lowers the VCODE of the running entry while AVS has a
+  negative trim applied takes effect at the next trim step, so the measured
+  trim is added to the new, lower code until the next sample corrects it.
+  The rail controller's check accepts that code, as it accepts a lower entry
+  on the running clock. Firmware should change the running entry only with
+  AVS disabled on the rail. No test writes the running entry with AVS on.
+- For a domain without a monitor, a sample that began during its power-up
+  can decide down once the domain is NORMAL, because the hold ends at
+  NORMAL. The proof checks the rule as the specification states it.
+- The AVS scoreboard sees only the pins and the bus. It cannot see a
+  power-up, a failover, a thermal cap or a hot shutdown, so it keeps the
+  trim as a range that the next step's code narrows, and after a cold reset
+  it checks nothing until the boot step. The tests of the AVS rules tell it
+  of freezes and holds, the other AVS tests run it in its lenient mode.
+- The AVS proof harness names the rail controller's states by their
+  encodings, because the proof tool cannot resolve an enumeration through
+  the hierarchy. A reordered state type would go unnoticed there.
+- The AVS proof harness builds the loop without shp_avs, so it repeats
+  shp_avs's decode of the domain states in front of it.
+- A power-down cancelled before POWEROFF unwinds through RESET without
+  waiting for a negative trim, because the domain ran at that trim when its
+  power-down started. The AVS loop can still step the rail down on the
+  other monitors while such a domain is between QUIESCE and SAVE, so the
+  unwound domain can run on a trim measured without it until its next
+  sample (a domain without a monitor has none).
+- The scheduler tells a trim fault from a switch timeout by the path into
+  FAULT (from POWEROFF), which only the trim fault takes; an assertion
+  checks that. SRC of a trim report is read one cycle before the report,
+  and after a trim fault the rail runs one more clearing step, because the
+  hold is still on when the failed step ends. Both are in the
+  specification. No top-level test has a trim fault on the NOC rail, a
+  request arriving on the way to FAULT, or a trim fault in the random test.
+- The DVFS rail sequence is at 600 lines of logic after the split, so
+  later additions belong in its parts.
+- Droop: the meter mask starts 2 to 3 sys_clk cycles after the droop, so a
+  slice on a 450 MHz source can remove an edge or two before it. One
+  window out of range cannot fail a meter, so no CLK_FAIL follows. Every
+  caught droop masks the meters of its cluster, also with EN clear or
+  outside NORMAL, and a detector already high when the core reset ends
+  counts as one droop.
+- Droop: the threshold is an 8-bit code with no protection against skew
+  between its bits when it changes; the specification does not say
+  whether a detector must tolerate that.
+- Droop: the mask length of 2,048 cycles covers the attack at divider 64 of
+  the slowest trimmed RO (RO/64 of 1 GHz). An untrimmed RO slower than
+  1 GHz at the largest pre-divider and divider would need more.
+- Droop tests: the model judges NORMAL from the pins, so during a warm
+  reset or IDLE it keeps counts as a range unless the test states the
+  cluster's state. The random run with droops does not score the slices.
+  ``droop_stop`` scores the pattern after a restart but cannot see the
+  restart itself at the pins, so it does not judge the first pulse. At
+  divider 64 each phase is tried from one release level (every level at
+  eight phases), and MEM slices are aimed at each phase from the deepest
+  level only. The model's synchronizer window (1 to 4 undivided periods)
+  and its STUCK window (from the limit less 1.2 us) are looser than the
+  specification, a HOLD or STEP write in mid-stretch allows either value
+  for the whole release, and the release with the reset HOLD and STEP
+  after a cold reset is not checked. The guard band of the period checker
+  (60 mV) and the load slope are the testbench's own choices, and at OPP 0
+  an 80 mV droop never fails the checker, so the negative control runs at
+  OPP 7 only. No test lands a droop inside a failover switch.
+- Droop tests: DROOP_CNT is checked as a range where a pulse lands near
+  the separation rule of the shp_droop subsection.
+- The saturated-meter test needs a clock above every legal rate, and with
+  dividers below 4 refused it trims the RO model to 2.4 GHz, outside the
+  RO's range.

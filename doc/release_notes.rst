@@ -1,0 +1,103 @@
+Release notes
+=============
+
+Release 1.2
+-----------
+
+Release 1.2 adds droop-triggered clock stretching to release 1.1 and fixes
+the faults that a review of release 1.1 found. Each change has its row in
+``doc/design_review.rst`` (rows V1 to V6 and D1 to D6) or in
+``doc/test_plan.rst``. Every target of the specification is met at sys_clk
+450 MHz with droop disabled, with every detector enabled and idle (the
+target list), and with droops in the droop tests. ``make synth``, ``make
+gate`` and ``make pnr`` pass on the same RTL as CI, and ``make test-full``
+was not run. The figures are in ``doc/results.rst`` and the known issues in
+``doc/known_issues.rst``.
+
+- Droop-triggered clock stretching (``shp_droop``, a stretch block and a
+  switch hold in each COMPUTE slice, and the lowest COMPUTE code from the
+  DVFS unit), specified in ``doc/interface.rst``, with the droop registers,
+  lock group 5 and interrupt cause 11 in the register map and the C header,
+  and the detector ports ``droop_i``, ``droop_en_o`` and ``droop_thresh_o``
+  at the top. Its tests are ``droop.list`` (17 tests and a random mix with
+  droops), the unit testbench ``droop``, the droop cases of the ``clkdiv``
+  and ``clkgen`` unit testbenches, the proofs of the removed-edge, release
+  and switch-window properties on the slice harness, cover points, and six
+  mutant rows.
+- Under the AVS lock firmware can clear an AVS_CTRL EN bit and restart a
+  loop that a regulator timeout stopped, by writing the value it holds
+  (``avs_lock_restart``).
+- A power-up held in RESET by a negative trim ends in FAULT with
+  PD_ERR.TRIM when a trim step of its rail times out, instead of waiting
+  with no bound (``avs_hold_vreg_fault``). A cancelled power-down that
+  unwinds through RESET no longer waits for a negative trim.
+- The DVFS rail controller is split into the rail sequence and modules for
+  the regulator step, the PLL pair, the slice park and return, and the
+  voltage-order check. Its behaviour is unchanged.
+- The reset-release hold of every domain and the trim fault are decoded in
+  ``shp_avs`` instead of the top, which only connects. The register block
+  moves its refusal checks and its mode hold into modules of their own.
+- ``random_overtake`` seeds 31 and 32 run again.
+
+Release 1.1
+-----------
+
+Release 1.1 adds adaptive voltage scaling to release 1.0. Each change has
+its row in ``doc/design_review.rst`` or in ``doc/test_plan.rst``.
+
+  controllers and the reset hold in the domain controllers), specified in
+  ``doc/interface.rst``, reviewed in ``doc/design_review.rst`` (rows A1 to
+  A5), with the AVS registers, their lock group and interrupt cause in the
+  register map and the C header, and the monitor ports ``cpm_req_o``,
+  ``cpm_ack_i`` and ``cpm_code_i`` at the top. Its tests are the lists
+  ``avs.list`` and ``avs_rules.list``, the unit testbench ``avs``, the proof
+  harness ``formal/avs`` with its simulation twin ``avsformal``, 20 cover
+  points and three mutant rows.
+- The random-start set runs seeds 1 and 2 under Verilator and 3 and 4 in
+  the simulator in CI, where it ran all four in both. Each simulator draws
+  its own start state from a seed, so every run was already a start state
+  of its own. ``make test-full`` still runs all four seeds in both.
+- The meter tests judge the absence of a failure over two windows, the
+  fewest in which a range failure can show, and the window that is ten
+  times too long is ten times the shortest window. The clock generator's
+  unit testbench compiles its model as the top-level build does.
+- Each divider value goes out with a tag that the divider echoes with the
+  value it took, so a slice reads idle only once the divider runs the
+  programmed value, at any ratio of its clock to sys_clk.
+- A SYS_MODE event ends the firmware-request hold of a mode entry only once
+  the busy level of the new entry has had eight cycles to cross, so the
+  event of an earlier transition cannot end it early.
+- The refusal arm of an OFF entry, which could never run, is removed and an
+  assertion stands in its place.
+- The APB master of the testbench waits on plain clock edges, which ends
+  the stall of the meet list under Verilator.
+- The mode model predicts the OFF exit and checks where an aborted entry
+  stopped, and the random test checks domains overtaken any number of times
+  and after a deny against the cancel rules.
+- New top-level tests of resets in mid-traffic and of the first access
+  after each reset (``reset.list``) and of the corner cases that release
+  1.0 left unhit (``corner.list``). Four cover points that were wrong were
+  corrected.
+- The voltage-order check of a DVFS rail takes the code of an entry that
+  shares the running PLL configuration. A hot shutdown after a system OFF
+  cycle had failed it on the SOC rail, where the warning lowers SOC without
+  a relock, as the specification allows (``corner_hot_after_off``). The
+  design is unchanged.
+- The checks of a module on one clock and reset share one reset-seen flag,
+  declared by ``SHP_ASSERT_DOMAIN``, instead of one flag and process each.
+  Every check starts and is disabled as before.
+- ``random_overtake`` runs seeds 34, 37 and 38. Seeds 34 and 38 overtake
+  domains once, twice and after a deny in both simulators, and seed 37 does
+  so under Verilator (see ``doc/known_issues.rst``). A metered source stop of the
+  random test runs its meter on a short window and a sensor ramp settles
+  for 32 samples.
+
+Release 1.0
+-----------
+
+Release 1.0 was the first release of the block. It had every feature of the
+README but adaptive voltage scaling and droop-triggered clock stretching,
+and no known data corruption or hang. Every target of the specification
+was met at sys_clk 450 MHz, and ``make synth``, ``make pnr`` and ``make
+gate`` passed on the same RTL as CI. Its synthesis and layout figures are
+given beside those of the later releases in ``doc/results.rst``.

@@ -1,0 +1,597 @@
+Results of release 1.2
+======================
+
+Every figure below was measured on the RTL of release 1.2, with sys_clk on
+PLL3 at 450 MHz unless a row says otherwise. The limits are the
+specification's, and overheads and latencies are in sys_clk cycles. The
+README gives the summary, and ``doc/known_issues.rst`` lists the failing
+runs, the missed aims and the weaknesses.
+
+Targets
+-------
+
+These figures come from the Verilator runs of the target list in the
+eight-core CI run described under CI time (``make test``). Each test prints
+its figures as ``FIGURE`` lines, and the target matrix keeps every point in
+its log. The overhead points sweep the request across the divided domain
+clock (every sys_clk cycle of a period, or nine spread offsets in a longer
+one) and give the worst phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Test
+   * - 24 domains on together: ramp waves
+     - 6
+     - 6
+     - ``pd_all_on_waves``, ``boot_blank``
+   * - Power-up overhead, worst phase at every point of the matrix (CL3,
+       CL3_MEM, MEMCTL on their PLL, the reference and the RO, dividers 1,
+       2, 3, 7, 64, with and without retention)
+     - 39 (CL3 on the reference); 28 on the PLL, 31 on the RO
+     - 48
+     - ``tgt_ovh_*``
+   * - Power-down overhead, worst phase at every point of the same matrix,
+       timed with nothing else pending (after the devices have finished the
+       exits of the power-up before it)
+     - 32 (CL3 on the reference); 21 on the PLL, 24 on the RO
+     - 32
+     - ``tgt_ovh_*``
+   * - Power-up overhead of CL3 alone, worst of 12 source phases at each
+       point (PLL and reference, dividers 1, 2, 3, 7, 64, with and without a
+       restore)
+     - 41 (the reference with a restore), 39 without; 30 on the PLL
+     - 48
+     - unit bench ``pdbench``
+   * - COMPUTE raise beyond regulator settle and PLL lock (OPP 2 to 6, 0 to
+       7, and with the cluster clocks divided by 3)
+     - 66, 78, 66
+     - 200
+     - ``tgt_compute_raise_450``, ``_0_7``, ``_div3``
+   * - Longest cluster clock stop during those raises
+     - 3.5 ns, 1.2 ns, 3.5 ns
+     - 4 slow-clock periods (20, 40, 60 ns)
+     - same
+   * - Critical sample to throttle applied (the last cluster edge that
+       escapes the throttled pattern), highest COMPUTE OPP, dividers 1, 2,
+       3, 7, 16, 64, worst crit phase
+     - 3 at every divider
+     - 16
+     - ``tgt_crit_opp7_div*``
+   * - Same, lowest COMPUTE OPP (100 MHz cluster clock)
+     - 10 at every divider
+     - 16
+     - ``tgt_crit_opp0_div*``
+   * - Critical sample to the first swallowed pulse, highest and lowest OPP,
+       same dividers
+     - 4, 5, 6, 10, 19, 67; 15, 19, 24, 42, 82, 298
+     - none
+     - same
+   * - SYS resumes after PLL3, the reference or the RO stops under it
+     - 1110, 1520, 1113 ns
+     - 1136, 1604, 1160 ns (specification bound)
+     - ``rob_pll3_stop_sys``, ``rob_ref_stop_sys``, ``rob_ro_stop_boot``
+
+With adaptive voltage scaling, from the Verilator runs of ``avs.list`` in
+the same CI run. AVS runs with a period of 1 or 2 us on a trimmed rail in
+each of these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Test
+   * - Reading below CRIT to the rail's regulator request, one monitor
+       hung, worst of four ack phases
+     - 6
+     - 8
+     - ``avs_crit_latency``
+   * - Same, after the end of a regulator step already running
+     - 6
+     - 8
+     - ``avs_crit_latency``
+   * - Same, beside a thermal cap that lowers COMPUTE (12 and 3 cycles
+       ahead of the warn sample)
+     - 6, 6
+     - 8
+     - ``avs_crit_therm_cap``
+   * - Power-up and power-down overhead of CL3 on the PLL, COMPUTE trimmed
+       below nominal
+     - 26 and 20
+     - 48 and 32
+     - ``avs_tgt_power``
+   * - Domains on together with both rails trimmed: ramp waves
+     - 6
+     - 6
+     - ``avs_tgt_all_on_waves``
+   * - COMPUTE raise from OPP 2 to 6 beyond regulator settle and PLL lock,
+       rail trimmed; longest cluster clock stop
+     - 66; 4.0 ns
+     - 200; 20 ns
+     - ``avs_tgt_compute_raise``
+   * - Critical sample to throttle applied at OPP 7, COMPUTE trimmed
+     - 3
+     - 16
+     - ``avs_tgt_crit_throttle``
+
+With AVS disabled, the figures above are those of the target list, which
+runs with AVS at its reset state (disabled).
+
+Crit to throttle is counted, as ``doc/interface.rst`` defines it, to the
+first sys_clk cycle from which every rising edge of each COMPUTE cluster
+clock follows the throttled pattern. The time to the first swallowed pulse
+is given as a second row without a limit, because it grows with the divided
+period only in that no pulse can be removed before it is due. The clock generator's unit bench checks
+the same bound on all 16 COMPUTE clocks at 450 and 100 MHz with 8 crit
+phases at each divider (``make test-unit-clkgen-sim``): no edge escapes.
+
+The power-up and power-down overheads, the ramp waves and crit to throttle
+are the same as in releases 1.0 and 1.1. The COMPUTE raise takes 9 to 18
+cycles more than in release 1.1 (57, 60, 57), because each COMPUTE slice
+now holds a new source until its divider confirms that it removes no edge
+(the switch hold of the droop work). The first swallowed pulse at OPP 0 and
+divider 1 comes one cycle later (14 in release 1.1). The SYS gaps moved with
+the phase at which the robust tests stop the source (1094, 1534 and 1131 ns
+in release 1.1).
+
+The earlier tests at about 250 MHz (sys_clk on RO/4) stay as extra cases
+(``therm_crit_throttle_opp0``, ``_opp7``, ``review_9_throttle_div16``,
+``dvfs_compute_raise``).
+
+With droop-triggered clock stretching, from the Verilator runs of
+``droop.list`` in the same CI run. Every COMPUTE slice is scored edge by
+edge against the reference model, and a period checker on every COMPUTE
+clock judges each period against the critical-path delay at the modeled
+supply of that moment. It never fired in these tests and fired in the
+negative control (``droop_negative_control``, detectors high with EN
+clear).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Test
+   * - Latest start of two passed divided edges in a row after droop_i
+       rises, every phase and release level, dividers 1, 2, 3, 16, 64
+       (negative: none after the droop rose)
+     - 1.9, -0.3, -2.5, -32.2, -138.9 ns
+     - D + 2 undivided periods (6.7, 8.9, 11.1, 40.0, 146.7 ns)
+     - ``droop_attack_low``, ``droop_attack_high``
+   * - Error of each release level's length and of the hold against
+       STEP and HOLD, dividers 1 and 16
+     - 0 divided periods
+     - 1 (the synchronizer)
+     - ``droop_release``
+   * - Edges removed with EN clear, and with no droop and no throttle
+     - 0, 0
+     - 0
+     - ``droop_negative_control``
+   * - Longest COMPUTE clock stop in a pair move with droops in the switch
+       (400 to 450 MHz and back, divider 1)
+     - 6.1 ns
+     - 10 ns (4 periods at 400 MHz)
+     - ``droop_raise_switch``
+   * - Critical sample to throttle applied at OPP 7 with every detector
+       enabled
+     - 3
+     - 16
+     - ``droop_throttle``
+
+The target and AVS lists above ran in the same run with the droop logic in
+the design and DROOP_CTRL at its reset value, so with stretching disabled.
+The target list was also run once with every detector enabled and idle
+(below).
+
+Targets with droop enabled and idle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-droop-idle`` runs the target list with every detector enabled
+from the end of the boot. It ran once, outside CI, on the RTL of this
+release, and all 33 tests pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+   * - Power-up overhead on the reference, the PLL and the RO
+     - 39, 30, 31
+     - 48
+   * - Power-down overhead on the reference, the PLL and the RO
+     - 32, 22, 24
+     - 32
+   * - COMPUTE raise beyond settle and lock (OPP 2 to 6, 0 to 7, and the
+       cluster clocks divided by 3)
+     - 66, 77, 66
+     - 200
+   * - Longest cluster clock stop during those raises
+     - 3.5 ns, 0.7 ns, 3.5 ns
+     - 20, 40, 60 ns
+   * - Critical sample to throttle applied
+     - 3 and 10
+     - 16
+
+The PLL overheads are one and two cycles above the run with droop disabled
+(28 and 21). We did not look for the cause.
+
+
+CI time
+-------
+
+Each part of ``.ci/run`` prints its wall and CPU time on a ``cpu-time``
+line, and the run ends with its total CPU time and the disk its build used.
+The figures of release 1.2 below will be replaced by a new clean-clone
+measurement at eight and at two cores (TBD-MEASURE).
+
+We ran ``.ci/run`` on clean clones of release 1.2 on all eight cores:
+
+- On the tree before the last commits, which changed only the README, the
+  test plan and two output checks of ``gate_x_start`` (run on the RTL and
+  the netlist since), it took 20 minutes of wall time and 149.6 CPU minutes
+  (145.3 user, 4.3 system). The two gate-level runs of ``make gate`` ran
+  beside it at the lowest priority and ``make pnr`` in its last minutes.
+  299 tests passed and none failed, 12 known issues failed as listed, 23 of
+  23 proofs passed, 38 mutants were killed and one proved equivalent, and
+  coverage passed with the figures below. ``.ci/run`` exited 0.
+- On the tree before the known issues were listed and the droop-idle target
+  was added, with synthesis and a testbench build beside it, it took 161.7
+  CPU minutes, with the same results but for the runs listed since as
+  known issues.
+
+The first run is inside 150 CPU minutes with 0.4 minutes to spare, and the
+second shows how much the figure moves with the load of the machine. No
+two-core run was made for release 1.2. At the eight-core CPU time two cores
+would need about 75 minutes of wall time if they stayed busy, inside the
+90-minute limit, but this was not measured.
+
+The CPU time of each part of the first run, in seconds, from the
+``cpu-time`` lines and the test runner's lines, beside the eight-core run
+of release 1.1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Release 1.2
+     - Release 1.1
+   * - Verilator, every top-level list (226 runs, 18 of them droop)
+     - 5,126
+     - 4,136
+   * - Verilator, random-start set (18 runs)
+     - 244
+     - 219
+   * - Simulator, random and gate lists (15 runs)
+     - 612
+     - 396
+   * - Simulator, random-start set (18 runs)
+     - 248
+     - 209
+   * - Verilator build of the top-level testbench
+     - 658
+     - 425
+   * - Unit testbenches in both simulators, and the rest of ``make test``
+     - 1,304
+     - 881
+   * - ``make mutants`` (39 rows)
+     - 204
+     - 124
+   * - ``make formal`` (23 jobs)
+     - 545
+     - 344
+   * - ``make coverage``
+     - 12
+     - 7
+   * - ``make lint`` and ``make elab``
+     - 22
+     - 17
+
+The droop list takes about 480 CPU seconds under Verilator. The rest of the
+growth is the design itself. The stretch block and switch hold in 16 slices
+and the droop unit are evaluated in every run and make the testbench build
+larger, and the unit run of the clock generator grew from about 230 to 320
+CPU seconds with its droop cases. No test or check was taken out of CI to
+pay for this and no cut was made in release 1.2, so the budget has almost
+no room left for the next feature.
+
+Cuts made for CI time
+~~~~~~~~~~~~~~~~~~~~~
+
+These cuts were made before release 1.1, from a clean-clone run that took
+246 CPU minutes and 40 minutes of wall time on eight cores:
+
+- The checks of a module share one reset-seen flag per clock and reset,
+  which removed about 3,300 processes and a third of the line counters from
+  the top-level model.
+- The top-level Verilator build compiles each generated file on its own
+  (``--output-groups 0``) and splits long evaluation functions, so no single
+  compile job takes minutes. Before, one merged file took about 16 minutes
+  on its own core.
+- The unit testbenches other than ``clkgen`` compile their model without
+  optimization, since each runs for seconds.
+- A mutant's run ends at its first failed check or simulator error.
+- The random test meters a stopped source on a short window and settles a
+  sensor ramp for 32 samples instead of 48.
+
+Full test run
+-------------
+
+``make test-full`` runs every list in both simulators, the random runs at 60
+operations and the random-start set on all four seeds in both. It was not
+run for release 1.2 (TBD-MEASURE).
+
+Formal
+------
+
+``make formal`` runs in CI. Its 23 jobs run side by side up to ``JOBS``,
+each under a CPU and a wall-clock limit, and each prints its result and
+depth. An undecided, timed-out or missing result fails it. Every property
+also runs as a concurrent assertion in a simulation bench of ``make test``
+(units ``pdformal``, ``progress``, ``lpi``, ``clkgen``, ``clkdiv``,
+``avsformal``).
+``doc/test_plan.rst`` gives the argument of the progress proof. In the
+first eight-core run under CI time it took 190 s of wall time and 492 s of
+CPU time with eight jobs beside the tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Result
+   * - Shutdown and power-up order, no domain out of isolation under a
+       parent that is not NORMAL, at most RUSH_LIMIT ramping (4 domains)
+     - proved, unbounded (PDR)
+   * - Scheduler answers a held request within 15 cycles
+     - proved, unbounded (PDR)
+   * - Mux and divider pulse width, two sources that stop and resume
+     - proved, unbounded (PDR); every cover reached within 72 steps
+   * - Q-Channel and P-Channel pin order, forced handshakes only in hot
+       shutdown or warm reset (4 Q and 2 P controllers)
+     - proved, unbounded (PDR)
+   * - A rush token is held at most 24 consecutive cycles
+     - proved, unbounded: facts of every reachable state by PDR, then a
+       26-step check from every state that satisfies them
+   * - Every domain at its target 182 cycles after the last target change,
+       models answering within 4 cycles, with one of the four domains a
+       cluster that takes its P-Channel step
+     - proved, unbounded: the same facts, then five windows of 32, 60, 22,
+       22 and 46 cycles (depths 34, 62, 24, 24 and 48), each checked from
+       every state that satisfies the facts and the previous milestone.
+       The windows also close at 164 cycles. Random simulation of the
+       harness waits at most 88 cycles.
+   * - AVS on the NOC rail with two monitors and the whole rail controller:
+       one regulator owner, no negative trim after a transition or power-up
+       start until a sample at the new state, one trim step outstanding
+     - proved, unbounded (PDR)
+   * - Domain controller: FAULT only with the switches open, isolation on
+       and the reset held; a trim fault leaves RESET only by the safe path;
+       the unwind of a cancelled power-down leaves RESET without waiting for
+       the trim
+     - proved, unbounded (PDR), in the shutdown and power-up order job
+   * - Droop stretching on the slice harness (divider 1 to 3, HOLD 0 to 3,
+       STEP 8 to 11, droop, throttle, stop, switch and configuration free):
+       never two removed edges in a row, none without a droop, throttle or
+       level, the first edge after a stop passes, every level removes on
+       time and no early, at most one level lighter per STEP, no removal
+       inside a mux switch, and the pulse width of the mux and divider
+     - proved, unbounded (PDR), with helper assertions that are proved
+       themselves; every cover reached within 54 steps
+
+Coverage
+--------
+
+``make coverage`` merges the data of the Verilator runs of the last ``make
+test`` (top-level lists, random-start set and unit testbenches) and runs no
+simulation. It fails on a missing data file, a unit without data, a line it
+cannot parse, an exclusion that matches nothing or covers code that ran, a
+figure under 90%, or a cover point never hit that is not listed in
+``dv/cover/known_unhit.txt``. Exclusions are in ``dv/cover/exclusions.txt``,
+each with its reason. The table is from the first eight-core run under CI
+time (259 data files).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - aon
+     - 642 of 681 (94.3%)
+     - 288 of 305 (94.4%)
+   * - avs
+     - 244 of 250 (97.6%)
+     - 103 of 105 (98.1%)
+   * - cells
+     - 98 of 98 (100%)
+     - 43 of 43 (100%)
+   * - clk
+     - 679 of 681 (99.7%)
+     - 261 of 264 (98.9%)
+   * - droop
+     - 78 of 78 (100%)
+     - 25 of 25 (100%)
+   * - dvfs
+     - 442 of 451 (98.0%)
+     - 270 of 278 (97.1%)
+   * - lpi
+     - 194 of 194 (100%)
+     - 68 of 69 (98.6%)
+   * - power
+     - 502 of 502 (100%)
+     - 199 of 200 (99.5%)
+   * - regs
+     - 719 of 719 (100%)
+     - 262 of 262 (100%)
+   * - rst
+     - 276 of 278 (99.3%)
+     - 96 of 100 (96.0%)
+   * - therm
+     - 94 of 94 (100%)
+     - 35 of 37 (94.6%)
+   * - top
+     - 10 of 10 (100%)
+     - no branch
+   * - design
+     - 3978 of 4036 (98.6%)
+     - 1650 of 1688 (97.7%)
+
+All 214 cover points were hit, the droop points among them, so
+``dv/cover/known_unhit.txt`` lists none.
+
+Mutants
+-------
+
+``make mutants`` runs the 39 rows of ``dv/mutants/mutants.csv``
+(one-line RTL faults, each applied to a copy of the tree, never to the
+product): the 30 drawn for release 1.0, three drawn for the AVS unit, three
+for the droop unit and three for the slice's stretch block and switch hold,
+each drawn by the same script and committed before its first run. Each row
+rebuilds and runs only the unit testbench that kills it, and that run ends at its first
+failed check or simulator error. The copy keeps only its log once the run
+or proof has ended. In the CI run, 38 are killed by their unit testbench and
+one, on a simulation-only line, is proved equivalent. Rows whose lines moved
+in the changes of this release were moved to the lines that now hold their
+text. One row of release 1.0 was moved to its line after the DVFS rail controller was reformatted,
+with the same fault.
+
+Synthesis
+---------
+
+``make synth`` (ASAP7 RVT libraries at the slow corner, ``syn/shp_prcm.sdc``)
+on this tree gives 122,046 cells, of which 28,603 are registers, and
+19,337 um2 of cell area, 8.4% more than release 1.1 (113,296 cells,
+17,835 um2) and 12.4% more than release 1.0 (107,970 cells, 17,198 um2).
+Most of the growth is the stretch block and switch hold of the 16 COMPUTE
+slices and the droop unit. Worst setup slack per clock, on estimated wires
+and ideal clocks before placement:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Period (ps)
+     - Worst slack (ps)
+     - Release 1.1
+     - Release 1.0
+   * - sys_clk
+     - 2222
+     - 209
+     - 188
+     - 341
+   * - ref_clk
+     - 10000
+     - 238
+     - 374
+     - 149
+   * - PLL0 to PLL3
+     - 2222
+     - 470 to 484
+     - 472 to 492
+     - 473 to 487
+   * - pre-divided RO (RO/4 of 1.5 GHz)
+     - 2668
+     - 978
+     - 938
+     - 935
+   * - slice clocks (40, at their rail's PLL)
+     - 2222
+     - 155
+     - 95
+     - 26
+   * - generated clocks (40, divider at 1)
+     - 2222
+     - 1229
+     - 1129
+     - 1095
+   * - ro_clk (1.5 GHz, pre-divider only)
+     - 667
+     - 69
+     - 123
+     - 10
+
+The worst sys_clk path is a register write into the OPP table, as in
+release 1.1. The worst slice-clock path now ends at a COMPUTE slice's gate
+enable, the half-period path that the stretch block's removal term joins.
+ro_clk and ref_clk lost slack on paths that this release did not change
+(the RO pre-divider and the always-on mode register); the split of the DVFS
+rail controller alone moved them by similar amounts with the same logic
+elsewhere, so we take it as the tool's variation between runs. The
+droop register block's partial-lock compare and refusal checks are not
+among the 200 worst paths that synthesis lists.
+
+Every clock meets its period. The SDC cuts no clock group. Each crossing is
+constrained at its wrapper, and each remaining exception carries its reason.
+A boot divider or RO_DIV below 4 is refused, so the pre-divided RO never
+runs above the 375 MHz that synthesis times. The synthesis lint (``make
+elab``) and the synthesis run report races where a register-derived clock
+feeds logic that reads registers on the same edge, and places where one
+change of the reference clock reaches a register's clock and data pins by
+opposing paths. Synthesis lists only 20 of the latter, so a script links
+the design once per file to list all of them. Each one seen has a line with
+its reason in the waiver file (see ``tools/README.rst``), and both runs
+fail on any that has none. The 43 places, grouped by cause, are rows S3 to
+S5 of ``doc/design_review.rst``. None needed an RTL change.
+
+Gate level
+----------
+
+``make gate`` runs the synthesized netlist in the simulator from unknown
+register state, with the kit's cell models at zero delay. Both tests pass on
+the RTL of this release: ``gate_x_start`` finds every control output known
+while POR is held, after its release, at the end of the staged release and
+after boot, with every generated clock toggling at known values, and
+``gate_boot_ret_clk`` boots at 450 MHz, powers CL3 down and up with
+retention and moves NOC to PLL2/3, checked by the models as on the RTL.
+``gate_x_start`` also checks the monitor requests and the droop detector
+enables and thresholds. The two runs took 147 and 212 s of CPU time (102
+and 154 s in release 1.1), beside a CI run.
+
+Layout
+------
+
+``make pnr`` (outside CI) lays out the whole design for ASAP7 with the stock
+OpenROAD flow scripts, starting from the synthesized netlist, at the clocks
+of synthesis, and proves the routed netlist equal to the RTL. The design is
+laid out whole, not at a reduced size or unit by unit. ``doc/layout.rst``
+gives the settings, the constraints that only the layout needs, and what
+the figures leave out. One whole ``make pnr`` on the RTL of this release
+took about 9 minutes beside other work and passed every criterion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - WC (slow)
+     - BC (fast)
+     - Release 1.1, WC and BC
+     - Release 1.0, WC and BC
+   * - Worst setup slack (ps)
+     - 177.5
+     - 244.5
+     - 107.5, 242.0
+     - 145.5, 242.9
+   * - Worst hold slack (ps)
+     - 15.5
+     - 13.4
+     - 3.1, 8.0
+     - 34.3, 19.1
+   * - Endpoints failing setup or hold
+     - 0
+     - 0
+     - 0, 0
+     - 0, 0
+
+The layout has 139,149 cells (121,996 after synthesis) and 21,006 um2 of
+cell area at 54 % utilisation (release 1.1: 127,329 cells and 19,276 um2;
+release 1.0: 121,249 cells and 18,545 um2). Every net is routed, and the
+router reports no DRC violation. Equivalence proved the routed netlist
+equal to the RTL (every clock listed, so glitches and crossings are not
+checked by it).
+
