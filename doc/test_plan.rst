@@ -14,7 +14,7 @@ the simulator, and ``make test-full`` runs all four in both.
 
 Expected values come from the specification and the model, never from the
 design. A test that fails on the design as it stands is listed with its
-reason in ``dv/tests/known_issues.list`` and in the README.
+reason in ``dv/tests/known_issues.list`` and in ``doc/known_issues.rst``.
 
 Lists
 -----
