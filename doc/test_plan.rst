@@ -185,6 +185,14 @@ and the model checks it against the token rules:
    * - ``mode_off_apb_traffic``
      - the OFF cycle with APB traffic throughout, and a PD_REQ_SET accepted
        as the first access after SYS_STAT reads ACTIVE
+   * - ``mode_off_bootrom_off``
+     - BOOTROM powered down by PD_REQ_SET after the boot, then OFF entered and
+       left by a pin wake. BOOTROM stays down through the entry, ramps with
+       every other domain at the exit and leaves reset before MGMT, and its
+       power-down starts only after MGMT leaves reset. The exit ends with
+       BOOTROM OFF and every other domain NORMAL, PD_TARGET, PD_STAT,
+       SYS_STAT, WAKE_CAUSE and the interrupts as the model predicts, PD_ERR
+       clear, and the PLLs and regulator codes as before the entry
    * - ``mode_off_wake_before_poweroff``, ``_at_poweroff``, ``_after_poweroff``
      - a pin wake at three points of the OFF entry: ABORT wake, each
        domain's log completed by the cancel rules, the pre-entry targets

@@ -683,6 +683,75 @@ task automatic test_md_off_deny();
   md_steps::check_clocks(what);
 endtask
 
+// OFF EXIT WITH BOOTROM OFF BEFORE THE ENTRY
+// The exit powers BOOTROM up with every other domain, so MGMT boots from it, and the pre-entry
+// target takes it down again only once MGMT is out of reset
+task automatic test_md_off_bootrom_off();
+  dom_vec_t    bootrom;
+  verdict_e    verdict;
+  logic [31:0] value;
+  realtime     mgmt_out;
+  realtime     rom_out;
+  realtime     rom_down;
+  string       what;
+  what    = "OFF exit with BOOTROM off before the entry";
+  bootrom = dom_vec_t'(1) << D_BOOTROM;
+  set_watchdog(1_000_000);
+  md_steps::boot();
+
+  // BOOTROM off, every other domain on with a state of its own
+  pd_request(1'b1, bootrom, verdict);
+  check(verdict == VERDICT_ACCEPT, $sformatf("%s: BOOTROM power-down %s in the model", what, verdict.name()));
+  md_model.down_mask(bootrom, 1'b0);
+  wait_targets(DOM_ALL, model.target);
+  for (int d = 0; d < NUM_DOMAINS; d++) begin
+    value = {8'(d), 24'h3C_5A00 + 24'(d)};
+    if (model.target[d]) begin
+      check(u_ret.write_state(d, value, ~value), $sformatf("%s state not writable", dom_name(d)));
+      md_model.write_state(d, value, ~value);
+    end
+  end
+  for (int r = 0; r < NUM_RAILS; r++) md_pre_vcode[r] = vreg_code[r];
+  for (int p = 0; p < NUM_PLLS; p++) md_pre_pll_cfg[p] = pll_cfg[p];
+  md_pre_pll_en = pll_en;
+  md_steps::check_irq({what, ": BOOTROM off"});
+  md_steps::check_domains({what, ": BOOTROM off"});
+  reg_write(REG_PD_ERR, 32'hFF);
+  md_steps::clear();
+
+  // ENTRY
+  md_steps::write_mode(MODE_OFF);
+  md_steps::wait_mode(MODE_OFF, {what, ": entry"});
+  md_model.entry_done();
+  md_steps::check_stat({what, ": entry"});
+  md_steps::check_irq({what, ": entry"});
+  md_steps::check_logs({what, ": entry"});
+  for (int d = 0; d < NUM_DOMAINS; d++) reg_read_check(pd_stat_addr(d), md_model.pd_stat(d), 32'h10F);
+  md_steps::check_parked({what, ": in OFF"});
+  md_steps::clear();
+
+  // EXIT
+  md_steps::watch_exit();
+  md_steps::wake(WAKE_PIN, '0);
+  check(md_model.wake(WAKE_PIN), $sformatf("%s: the model takes no exit", what));
+  md_steps::wait_mode(MODE_ACTIVE, {what, ": exit"});
+  wait_sys(40);
+  md_model.exit_done(md_steps::started_outside());
+  md_steps::check_all({what, ": exit"});
+  reg_read_check(REG_PD_ERR, 32'h0, PD_ERR_FLAGS);
+
+  // BOOTROM out of reset ahead of MGMT, and its power-down only after MGMT
+  mgmt_out = event_time(D_MGMT, EV_RST_OFF);
+  rom_out  = event_time(D_BOOTROM, EV_RST_OFF);
+  rom_down = event_time(D_BOOTROM, EV_QREQ_LO);
+  check(mgmt_out >= 0 && rom_out >= 0 && rom_out < mgmt_out,
+        $sformatf("%s: BOOTROM out of reset at %0t, MGMT at %0t", what, rom_out, mgmt_out));
+  check(rom_down > mgmt_out,
+        $sformatf("%s: BOOTROM quiesced at %0t, MGMT out of reset at %0t", what, rom_down, mgmt_out));
+  md_steps::check_rails_back(what);
+  md_steps::check_exit_order(md_model.pre_target, what);
+endtask
+
 // DENY DURING THE SLEEP ENTRY
 task automatic test_md_sleep_deny();
   logic [31:0] word;
@@ -1116,6 +1185,7 @@ task automatic run_modes_test(input string name, output bit known);
     "mode_off_wake_after_poweroff":  fork md_off_entry_wake(2); join
     "mode_sleep_deny":               fork test_md_sleep_deny(); join
     "mode_off_deny":                 fork test_md_off_deny(); join
+    "mode_off_bootrom_off":          fork test_md_off_bootrom_off(); join
     "mode_sleep_p_deny":             fork test_md_sleep_p_deny(); join
     "mode_sleep_refused":            fork test_md_sleep_refused(); join
     "mode_sleep_warm_abort":         fork test_md_sleep_warm_abort(); join
