@@ -51,8 +51,9 @@ target (``power`` runs under ``make test-unit-power``) and proofs as jobs of
        pre-entry targets as a power-down request after MGMT is released),
        checked by ``mode_off_wake_pin``, ``mode_off_wake_host`` and
        ``mode_off_wake_timer`` with CL6, CL7 and CL7_MEM off before the entry,
-       and by ``test_off`` of unit testbench ``aon``. No test has BOOTROM off
-       before an OFF entry, so that case is not covered.
+       and by ``test_off`` of unit testbench ``aon``. ``mode_off_bootrom_off``
+       enters OFF with BOOTROM powered down and checks that BOOTROM leaves
+       reset before MGMT and goes down again only after MGMT is released.
    * - 4
      - RST_REQ = WARM moves HOST_PIPE and the cluster clocks to the boot
        clock, so the PCIe link drops and CLK_CFG no longer describes the
