@@ -5015,6 +5015,12 @@ module.
      - four-phase crossing with held data
      - target of SYS into its sequencer clock
 
+The mux gate and the clock OR also take ``rst_ni``, one bit per input,
+which is the reset of the logic that drives that input. Only their one-hot
+checks read it. Each check starts once every bit has fallen to 0, because an
+input can hold a random start value until its first reset. The port drives
+no logic and synthesis removes it.
+
 Formal check
 ------------
 

@@ -7,6 +7,7 @@ module shp_clk_mux_gate #(
   input  logic [NumSrc-1:0] clk_i,
   input  logic [NumSrc-1:0] en_i,  // each in its own source clock
   input  logic              test_en_i,
+  input  logic [NumSrc-1:0] rst_ni,  // reset of each leg's enable, read by the checks only
   output logic              clk_o
 );
 
@@ -24,15 +25,32 @@ module shp_clk_mux_gate #(
   shp_clk_or #(
     .Width(NumSrc)
   ) u_or (
-    .clk_i(leg),
-    .clk_o(clk_o)
+    .clk_i (leg),
+    .rst_ni(rst_ni),
+    .clk_o (clk_o)
   );
 
 `ifndef SYNTHESIS
-  // Two legs high at once would merge pulses of different sources. Time 0 holds the random
-  // start state of a two-state run, before any reset.
+  // CHECK START
+  // The check starts once every leg has seen its reset fall to 0, because the enables and the
+  // gate latches hold random start values until then.
+  logic [NumSrc-1:0] reset_seen;
+
+  for (genvar s = 0; s < NumSrc; s++) begin : g_reset_seen
+    bit seen;
+
+    initial seen = 1'b0;
+
+    always @(negedge rst_ni[s]) begin
+      if (rst_ni[s] === 1'b0) seen <= 1'b1;
+    end
+
+    assign reset_seen[s] = seen;
+  end
+
+  // Two legs high at once would merge pulses of different sources.
   always_comb begin
-    OneLegAtATime_A: assert final ($realtime == 0 || $isunknown(leg) || $onehot0(leg))
+    OneLegAtATime_A: assert final (!(&reset_seen) || $isunknown(leg) || $onehot0(leg))
       else $error("%m: two mux legs active");
   end
 `endif

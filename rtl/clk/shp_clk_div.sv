@@ -292,8 +292,9 @@ module shp_clk_div
   shp_clk_or #(
     .Width(2)
   ) u_div_or (
-    .clk_i({bypass_clk, div_q}),
-    .clk_o(div_clk)
+    .clk_i ({bypass_clk, div_q}),
+    .rst_ni({rst_ni, rst_ni}),
+    .clk_o (div_clk)
   );
 
   shp_clk_gate u_gate (

@@ -144,6 +144,7 @@ module shp_clk_glitchfree_mux #(
     .clk_i    (gate_clk),
     .en_i     (gate_en),
     .test_en_i(1'b0),
+    .rst_ni   (src_rst_ni),
     .clk_o    (clk_o)
   );
 

@@ -244,8 +244,9 @@ module shp_ro_prediv
   shp_clk_or #(
     .Width(2)
   ) u_out (
-    .clk_i({bypass_clk, div_q}),
-    .clk_o(ro_div_clk_o)
+    .clk_i ({bypass_clk, div_q}),
+    .rst_ni({2{group_rst_n[RstOut]}}),
+    .clk_o (ro_div_clk_o)
   );
 
   // RUNNING VALUE BACK TO THE REFERENCE

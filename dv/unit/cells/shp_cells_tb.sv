@@ -9,6 +9,7 @@ module shp_cells_tb;
   logic fast_clk;
   logic slow_clk;
   logic rst_n;
+  logic clk_rst_n;  // reset of the mux gate and clock OR inputs, high before the first reset
   realtime fast_half;
   realtime slow_half;
 
@@ -158,6 +159,7 @@ module shp_cells_tb;
   logic gated_clk;
   logic [1:0] mux_en;
   logic mux_clk;
+  int   mux_two_hot = 0;  // changes of the legs into two high
 
   shp_clk_gate u_gate (
     .clk_i     (fast_clk),
@@ -172,6 +174,7 @@ module shp_cells_tb;
     .clk_i     ({slow_clk, fast_clk}),
     .en_i      (mux_en),
     .test_en_i (1'b0),
+    .rst_ni    ({2{clk_rst_n}}),
     .clk_o     (mux_clk)
   );
 
@@ -192,8 +195,9 @@ module shp_cells_tb;
   shp_clk_or #(
     .Width(3)
   ) u_clk_or (
-    .clk_i(or_in),
-    .clk_o(or_clk)
+    .clk_i (or_in),
+    .rst_ni({3{clk_rst_n}}),
+    .clk_o (or_clk)
   );
 
   shp_rst_comb #(
@@ -241,6 +245,10 @@ module shp_cells_tb;
     end
   end
 
+  always @(u_mux_gate.leg) begin
+    if (!$isunknown(u_mux_gate.leg) && $countones(u_mux_gate.leg) > 1) mux_two_hot++;
+  end
+
   // Synchronizers of the mux enables, as a glitch-free mux drives them
   task automatic mux_select(input int src);
     // Turn the old leg off in its own clock, then the new leg on in its own clock.
@@ -265,6 +273,7 @@ module shp_cells_tb;
     logic [15:0] last_gray;
 
     rst_n         = 1'b0;
+    clk_rst_n     = 1'b1;
     rst_sync_in_n = 1'b0;
     sync_d        = '0;
     f2s_pulse     = 1'b0;
@@ -272,14 +281,27 @@ module shp_cells_tb;
     hs_src_valid  = 1'b0;
     hs_src_data   = '0;
     gate_en       = 1'b0;
-    mux_en        = 2'b01;
+    mux_en        = 2'b11;
     and_en        = 1'b0;
-    or_in         = '0;
+    or_in         = 3'b110;
     comb_in_n     = '1;
     f2s_seen      = 0;
     s2f_seen      = 0;
-    #23.3;
+
+    // Mux gate and clock OR: two inputs high before the first reset are not checked
+    #12.0;
+    check(mux_two_hot > 0, "two mux legs high before the reset");
+    check(u_mux_gate.reset_seen == '0 && u_clk_or.reset_seen == '0,
+          "mux gate and clock OR checks idle before the reset");
+    clk_rst_n = 1'b0;
+    mux_en    = 2'b01;
+    or_in     = '0;
+    #0.1;
+    check(&u_mux_gate.reset_seen && &u_mux_gate.u_or.reset_seen && &u_clk_or.reset_seen,
+          "mux gate and clock OR checks start at the reset");
+    #11.2;
     rst_n = 1'b1;
+    clk_rst_n = 1'b1;
     rst_sync_in_n = 1'b1;
 
     // Synchronizer passes a level within three destination edges
@@ -394,6 +416,17 @@ module shp_cells_tb;
       comb_in_n = 3'(i);
       #0.1;
       check(comb_out_n === (i == 7), $sformatf("reset combiner output for inputs %03b", i));
+    end
+
+    // A run with +CELL_TWO_HOT must end in the one-hot errors of the mux gate and the clock OR
+    if ($test$plusargs("CELL_TWO_HOT")) begin
+      @(negedge slow_clk);
+      mux_en = 2'b11;
+      or_in  = 3'b101;
+      repeat (2) @(posedge slow_clk);
+      #1.0;
+      mux_en = 2'b01;
+      or_in  = '0;
     end
 
     report("shp_cells_tb");
