@@ -6791,6 +6791,12 @@ Requests that meet
    * - ``DROOP_MARGIN`` written in mid-stretch, or a threshold move during
        a droop
      - the threshold moves; the slices follow ``droop_i`` whatever moved it
+   * - ``droop_i`` pulse while the threshold moves (its bits can reach the
+       detector at different times in an OPP step, a thermal cap or an AVS
+       trim step)
+     - a droop like any other. It is caught, counted in ``DROOP_CNT`` while
+       the cluster is NORMAL, and stretched. This costs rate but never
+       shortens a cycle
    * - ``DROOP_CNT`` write and a counted event in one cycle
      - the count is 1
    * - ``DROOP_ERR`` clear while the detector is still stuck

@@ -1722,7 +1722,9 @@ every half period. The detector compares the supply with the threshold code
 on the regulator's scale (400 mV + 5 mV per code), gated by
 ``droop_en_o``, and drives ``droop_i`` 1 ns later. The isolation clamp holds
 it at 0. A test can also force the output high, give pulses shorter than a
-clock period, chatter or stick, all past the comparator and its enable.
+clock period, chatter or stick, all past the comparator and its enable. It
+can also pulse the output once at the next move of the threshold, as a
+detector does when the threshold bits reach it at different times.
 
 A period checker (``dv/models/shp_tb_period_checker.sv``) on each COMPUTE
 clock judges every period at the lowest supply it saw, with the silicon
@@ -1835,6 +1837,14 @@ removed edges of every slice.
        every detector enabled and no load: no detector rise. A real 80 mV
        droop is seen at OPP 7 and OPP 0
      - D1
+   * - ``droop_threshold_skew``
+     - COMPUTE OPP 6 to 7 with the meters of the pair, CL0_CORE and CL7_CORE
+       on: every detector pulses once (1 to 2.75 ns) at its threshold move,
+       before the switch. Each pulse is counted once, stretched on all 16
+       slices within the attack bound, and the raise ends at OPP 7 with no
+       CLK_FAIL, failover or DVFS_ERR. Figure: latest passing pair after the
+       pulse
+     -
    * - ``droop_stuck_chatter``
      - STUCK and the interrupt between the limit and one microsecond after,
        not again after a clear in the same high period; chatter at 16 ns

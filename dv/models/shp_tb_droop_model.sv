@@ -40,6 +40,8 @@ module shp_tb_droop_model #(
   logic    forced = 1'b0;
   bit      stuck = 1'b0;
   int      chatter_left = 0;
+  real     skew_ns = 0.0;     // width of the pulse at the next threshold move, 0 for none
+  logic    skew = 1'b0;
   event    wake;
 
   // RESULTS
@@ -47,6 +49,8 @@ module shp_tb_droop_model #(
   int unsigned compare_rises = 0;
   real         lowest_mv = 1.0e6;
   realtime     last_rise = -1.0;
+  int unsigned skew_pulses = 0;
+  realtime     skew_move = -1.0;    // threshold move of the last skew pulse
 
   function automatic real code_mv(logic [7:0] code);
     return 400.0 + 5.0 * real'(code);
@@ -123,9 +127,22 @@ module shp_tb_droop_model #(
 
   always @(posedge compare_q) compare_rises++;
 
+  // THRESHOLD SKEW
+  // The threshold bits reach the comparator at different times, so a moving code can read
+  // above the supply for a moment. An armed model pulses its output once at the next move.
+  always @(thresh_i) begin
+    if (skew_ns > 0.0 && en_i === 1'b1 && !$isunknown(thresh_i)) begin
+      skew_move = $realtime;
+      skew_pulses++;
+      skew <= #(detect_ns * 1ns) 1'b1;
+      skew <= #((detect_ns + skew_ns) * 1ns) 1'b0;
+      skew_ns = 0.0;
+    end
+  end
+
   // OUTPUT
   // The isolation clamp holds the output at 0 while the cluster is off
-  always_comb droop_o = iso_en_i === 1'b0 && (compare_q === 1'b1 || forced || stuck);
+  always_comb droop_o = iso_en_i === 1'b0 && (compare_q === 1'b1 || forced || stuck || skew === 1'b1);
 
   always @(posedge droop_o) begin
     rises++;
@@ -183,6 +200,10 @@ module shp_tb_droop_model #(
       chatter_left--;
     end
   endtask
+
+  function automatic void skew_at_next_move(real width_ns);
+    skew_ns = width_ns;
+  endfunction
 
   function automatic void set_level(bit level);
     forced = level;

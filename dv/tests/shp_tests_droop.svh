@@ -63,6 +63,32 @@ class droop_steps;
     endcase
   endfunction
 
+  static function void skew(int n, real width_ns);
+    case (n)
+      0: g_droop[0].u_droop.skew_at_next_move(width_ns);
+      1: g_droop[1].u_droop.skew_at_next_move(width_ns);
+      2: g_droop[2].u_droop.skew_at_next_move(width_ns);
+      3: g_droop[3].u_droop.skew_at_next_move(width_ns);
+      4: g_droop[4].u_droop.skew_at_next_move(width_ns);
+      5: g_droop[5].u_droop.skew_at_next_move(width_ns);
+      6: g_droop[6].u_droop.skew_at_next_move(width_ns);
+      default: g_droop[7].u_droop.skew_at_next_move(width_ns);
+    endcase
+  endfunction
+
+  static function int skew_pulses(int n);
+    case (n)
+      0: return g_droop[0].u_droop.skew_pulses;
+      1: return g_droop[1].u_droop.skew_pulses;
+      2: return g_droop[2].u_droop.skew_pulses;
+      3: return g_droop[3].u_droop.skew_pulses;
+      4: return g_droop[4].u_droop.skew_pulses;
+      5: return g_droop[5].u_droop.skew_pulses;
+      6: return g_droop[6].u_droop.skew_pulses;
+      default: return g_droop[7].u_droop.skew_pulses;
+    endcase
+  endfunction
+
   static function int rises(int n);
     case (n)
       0: return g_droop[0].u_droop.rises;
@@ -963,6 +989,111 @@ task automatic test_droop_opp_threshold();
   droop_steps::finish("OPP threshold");
 endtask
 
+// DETECTOR PULSE AT A THRESHOLD MOVE
+// The COMPUTE code rises at the regulator's ack of an OPP 6 to 7 raise, and every detector
+// pulses once as its threshold bits skew. The slices still run on the old PLL then, so each
+// pulse is scored as a droop on the old grid, and the raise must end with no meter failure.
+task automatic test_droop_threshold_skew();
+  localparam int Window = 200;
+  int           meters[4] = '{1, 2, 6, 7};
+  ck_opp_stat_t stat;
+  ck_stat_t     clock_stat;
+  logic [31:0]  data;
+  int unsigned  count;
+  int unsigned  base[NUM_CLUSTERS];
+  int           rises_before[NUM_CLUSTERS];
+  logic [7:0]   thresh_before[NUM_CLUSTERS];
+  int unsigned  removed_before[2 * NUM_CLUSTERS];
+  int unsigned  windows_before[2 * NUM_CLUSTERS];
+  int           spare;
+  int           moved;
+  realtime      requested;
+  realtime      deadline;
+  realtime      worst;
+  realtime      bound;
+  tb_steps::set_watchdog(2_000_000);
+  droop_steps::boot(6, 1, 8, 8, DR_ALL, Window);
+
+  // Meters of the pair, CL0_CORE and CL7_CORE, on the limits of the OPP entries
+  foreach (meters[i]) clock_steps::ck_meter_setup(meters[i], Window, 32'hFFFF_0000);
+  tb_steps::reg_write(REG_CLK_FAIL, 32'h3FFF);
+  tb_steps::reg_write(REG_DVFS_ERR, 32'hFFF);
+  tb_steps::reg_write(REG_CLKMON_EN, 32'hC6);
+  #(2 * Window * 10ns);
+
+  // One pulse per detector at the next threshold move, 1 to 2.75 ns wide
+  for (int n = 0; n < NUM_CLUSTERS; n++) begin
+    droop_steps::read_count(n, base[n]);
+    rises_before[n]  = droop_steps::rises(n);
+    thresh_before[n] = droop_thresh[n];
+    droop_steps::skew(n, 1.0 + 0.25 * real'(n));
+  end
+  for (int s = 0; s < 2 * NUM_CLUSTERS; s++) begin
+    removed_before[s] = u_ref_droop.removed_total[s];
+    windows_before[s] = u_ref_droop.windows_checked[s];
+  end
+  u_ref_droop.clear_attack_figures();
+  clock_steps::ck_opp_stat(RAIL_COMPUTE, stat);
+  spare = stat.active_pll ? 0 : 1;
+
+  // RAISE
+  clock_steps::ck_opp_request(RAIL_COMPUTE, 7);
+  requested = $realtime;
+  deadline  = $realtime + 5us;
+  do begin
+    @(posedge sys_clk);
+    moved = 0;
+    for (int n = 0; n < NUM_CLUSTERS; n++) moved += droop_steps::skew_pulses(n) > 0;
+  end while (moved < NUM_CLUSTERS && $realtime < deadline);
+  check(moved == NUM_CLUSTERS, $sformatf("%0d of %0d thresholds moved in the raise", moved, NUM_CLUSTERS));
+  info($sformatf("thresholds moved %0.1f ns after the OPP request", (g_droop[0].u_droop.skew_move - requested) / 1ns));
+  #(droop_steps::release_time());
+
+  // The stretches are scored on the old grid, so the switch must not have started yet
+  check(pll_lock[spare] !== 1'b1, "the spare PLL locked before the stretches were released");
+  u_ref_droop.close_attacks();
+  worst = -1.0e9;
+  bound = 3.0 * u_ref_droop.undivided[0];
+  for (int s = 0; s < 2 * NUM_CLUSTERS; s++) begin
+    check(u_ref_droop.attack_events(s) > 0, $sformatf("slice %0d: no attack scored", s));
+    check(u_ref_droop.removed_total[s] > removed_before[s], $sformatf("slice %0d: no edge removed", s));
+    check(u_ref_droop.windows_checked[s] > windows_before[s], $sformatf("slice %0d: no pattern window scored", s));
+    if (u_ref_droop.attack_worst_of(s) > worst) worst = u_ref_droop.attack_worst_of(s);
+  end
+  info($sformatf("CL0_CORE removed %0d edges after a 1 ns pulse", u_ref_droop.removed_total[0] - removed_before[0]));
+  droop_steps::disarm_all();
+  clock_steps::ck_wait_rail(RAIL_COMPUTE, "raise with threshold skew", stat);
+  check(stat.cur == 7, $sformatf("COMPUTE at OPP %0d after the raise, expected 7", stat.cur));
+  clock_steps::ck_set_rail_pll(RAIL_COMPUTE, 7);
+  ck_env.compute_pll_sel = stat.active_pll;
+  tb_steps::wait_sys(20);
+  droop_steps::arm_all();
+
+  // Counted once each while NORMAL, and seen only at the move
+  for (int n = 0; n < NUM_CLUSTERS; n++) begin
+    check(droop_thresh[n] > thresh_before[n], $sformatf("CL%0d: threshold %0d after the raise, %0d before", n,
+                                                       droop_thresh[n], thresh_before[n]));
+    check(droop_steps::rises(n) - rises_before[n] == 1,
+          $sformatf("CL%0d: detector rose %0d times, one pulse made", n, droop_steps::rises(n) - rises_before[n]));
+    droop_steps::read_count(n, count);
+    check(count == base[n] + 1, $sformatf("CL%0d: DROOP_CNT %0d, expected %0d", n, count, base[n] + 1));
+  end
+
+  // No failover and no DVFS error once the masks of the switch are over
+  #(3 * Window * 10ns);
+  tb_steps::reg_read(REG_CLK_FAIL, data);
+  check(data == 0, $sformatf("CLK_FAIL 'h%04h after a raise with threshold skew", data));
+  tb_steps::reg_read(REG_DVFS_ERR, data);
+  check(data[3:0] == 0, $sformatf("DVFS_ERR 'h%03h after a raise with threshold skew", data));
+  for (int c = C_CL0_CORE; c < C_CL0_CORE + 2 * NUM_CLUSTERS; c++) begin
+    clock_steps::ck_clk_stat(c, clock_stat);
+    check(!clock_stat.failover, $sformatf("clock %0d failed over", c));
+  end
+  droop_meters_alive(1);
+  figure("droop_threshold_skew_attack_ps", longint'(worst * 1000.0 / 1ns), longint'(bound * 1000.0 / 1ns) - 1);
+  droop_steps::finish("threshold skew");
+endtask
+
 // STUCK AND CHATTERING DETECTORS
 task automatic test_droop_stuck_chatter();
   logic [31:0] data;
@@ -1358,6 +1489,7 @@ task automatic run_droop_test(input string name, output bit known);
     "droop_failover":          fork test_droop_failover(); join
     "droop_power_cycle":       fork test_droop_power_cycle(); join
     "droop_opp_threshold":     fork test_droop_opp_threshold(); join
+    "droop_threshold_skew":    fork test_droop_threshold_skew(); join
     "droop_stuck_chatter":     fork test_droop_stuck_chatter(); join
     "droop_stuck_lock":        fork test_droop_stuck_lock(); join
     "droop_midstretch":        fork test_droop_midstretch(); join
