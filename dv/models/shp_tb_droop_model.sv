@@ -41,6 +41,7 @@ module shp_tb_droop_model #(
   bit      stuck = 1'b0;
   int      chatter_left = 0;
   real     skew_ns = 0.0;     // width of the pulse at the next threshold move, 0 for none
+  real     skew_width;
   logic    skew = 1'b0;
   event    wake;
 
@@ -132,11 +133,14 @@ module shp_tb_droop_model #(
   // above the supply for a moment. An armed model pulses its output once at the next move.
   always @(thresh_i) begin
     if (skew_ns > 0.0 && en_i === 1'b1 && !$isunknown(thresh_i)) begin
-      skew_move = $realtime;
+      skew_width = skew_ns;
+      skew_ns    = 0.0;
+      skew_move  = $realtime;
       skew_pulses++;
-      skew <= #(detect_ns * 1ns) 1'b1;
-      skew <= #((detect_ns + skew_ns) * 1ns) 1'b0;
-      skew_ns = 0.0;
+      #(detect_ns * 1ns);
+      skew = 1'b1;
+      #(skew_width * 1ns);
+      skew = 1'b0;
     end
   end
 
