@@ -1951,9 +1951,21 @@ come from that run. The figures are:
    * - ``droop_removed_with_en_clear``, ``droop_removed_idle``
      - 0
      - 0
+   * - ``droop_threshold_skew_attack_ps``
+     - 944 (Verilator), 2021 (simulator)
+     - 7499
 
 A negative attack figure means that no two edges in a row passed after the
 rise, so the latest passing pair began before it.
+
+``droop_threshold_skew`` came later. It passes under Verilator, where the
+other 18 droop runs passed beside it, and in the simulator, in about 22 us
+of simulated time. Its pulses land 513 ns after the OPP request, at the
+regulator's ack. We planted two faults in a copy of shp_droop to see it
+fail in the simulator. A count that ignores detector edges for 15 cycles
+after a threshold change left DROOP_CNT at 0, which the model and the test
+both reported. Slices that never see ``EN`` removed no edge, which the model
+reported as missing removals at level 7.
 
 The droop tests have no bound cover module, because ``dv/cover`` binds into
 the units and the droop tests were written from the ports. Their cover
