@@ -5015,6 +5015,12 @@ module.
      - four-phase crossing with held data
      - target of SYS into its sequencer clock
 
+The mux gate and the clock OR also take ``rst_ni``, one bit per input,
+which is the reset of the logic that drives that input. Only their one-hot
+checks read it. Each check starts once every bit has fallen to 0, because an
+input can hold a random start value until its first reset. The port drives
+no logic and synthesis removes it.
+
 Formal check
 ------------
 
@@ -6785,6 +6791,12 @@ Requests that meet
    * - ``DROOP_MARGIN`` written in mid-stretch, or a threshold move during
        a droop
      - the threshold moves; the slices follow ``droop_i`` whatever moved it
+   * - ``droop_i`` pulse while the threshold moves (its bits can reach the
+       detector at different times in an OPP step, a thermal cap or an AVS
+       trim step)
+     - a droop like any other. It is caught, counted in ``DROOP_CNT`` while
+       the cluster is NORMAL, and stretched. This costs rate but never
+       shortens a cycle
    * - ``DROOP_CNT`` write and a counted event in one cycle
      - the count is 1
    * - ``DROOP_ERR`` clear while the detector is still stuck

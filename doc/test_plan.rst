@@ -1730,7 +1730,9 @@ every half period. The detector compares the supply with the threshold code
 on the regulator's scale (400 mV + 5 mV per code), gated by
 ``droop_en_o``, and drives ``droop_i`` 1 ns later. The isolation clamp holds
 it at 0. A test can also force the output high, give pulses shorter than a
-clock period, chatter or stick, all past the comparator and its enable.
+clock period, chatter or stick, all past the comparator and its enable. It
+can also pulse the output once at the next move of the threshold, as a
+detector does when the threshold bits reach it at different times.
 
 A period checker (``dv/models/shp_tb_period_checker.sv``) on each COMPUTE
 clock judges every period at the lowest supply it saw, with the silicon
@@ -1843,6 +1845,14 @@ removed edges of every slice.
        every detector enabled and no load: no detector rise. A real 80 mV
        droop is seen at OPP 7 and OPP 0
      - D1
+   * - ``droop_threshold_skew``
+     - COMPUTE OPP 6 to 7 with the meters of the pair, CL0_CORE and CL7_CORE
+       on: every detector pulses once (1 to 2.75 ns) at its threshold move,
+       before the switch. Each pulse is counted once, stretched on all 16
+       slices within the attack bound, and the raise ends at OPP 7 with no
+       CLK_FAIL, failover or DVFS_ERR. Figure: latest passing pair after the
+       pulse
+     -
    * - ``droop_stuck_chatter``
      - STUCK and the interrupt between the limit and one microsecond after,
        not again after a clear in the same high period; chatter at 16 ns
@@ -1949,9 +1959,21 @@ come from that run. The figures are:
    * - ``droop_removed_with_en_clear``, ``droop_removed_idle``
      - 0
      - 0
+   * - ``droop_threshold_skew_attack_ps``
+     - 944 (Verilator), 2021 (simulator)
+     - 7499
 
 A negative attack figure means that no two edges in a row passed after the
 rise, so the latest passing pair began before it.
+
+``droop_threshold_skew`` came later. It passes under Verilator, where the
+other 18 droop runs passed beside it, and in the simulator, in about 22 us
+of simulated time. Its pulses land 513 ns after the OPP request, at the
+regulator's ack. We planted two faults in a copy of shp_droop to see it
+fail in the simulator. A count that ignores detector edges for 15 cycles
+after a threshold change left DROOP_CNT at 0, which the model and the test
+both reported. Slices that never see ``EN`` removed no edge, which the model
+reported as missing removals at level 7.
 
 The droop tests have no bound cover module, because ``dv/cover`` binds into
 the units and the droop tests were written from the ports. Their cover
