@@ -736,6 +736,55 @@ package shp_pkg;
     logic [DROOP_STEP_W-1:0] step;
   } droop_slice_cfg_t;
 
+  // ACTIVITY-BASED POWER CAPPING
+  localparam int unsigned ACT_CNT_W = 24;  // activity units in one window, saturating
+  localparam int unsigned PCAP_LEVEL_W = 3;  // 0 none, k removes one edge of every 9 - k
+  localparam int unsigned PCAP_PERIOD_W = 8;
+  localparam int unsigned PCAP_RUN_W = 4;
+  localparam int unsigned PCAP_HYST_W = 4;
+  localparam int unsigned PCAP_TIMEOUT_W = 8;
+  localparam int unsigned PCAP_ENERGY_W = 8;
+  localparam int unsigned PCAP_EST_W = ACT_CNT_W + PCAP_ENERGY_W;
+
+  localparam logic [PCAP_PERIOD_W-1:0] PCAP_PERIOD_RESET = 8'd10;
+  localparam logic [PCAP_RUN_W-1:0] PCAP_RELEASE_RESET = 4'd4;
+  localparam logic [PCAP_HYST_W-1:0] PCAP_HYST_RESET = 4'd4;
+  localparam logic [PCAP_TIMEOUT_W-1:0] PCAP_TIMEOUT_RESET = 8'd20;
+  localparam logic [PCAP_ENERGY_W-1:0] PCAP_ENERGY_RESET = 8'd16;
+  localparam logic [PCAP_EST_W-1:0] PCAP_BUDGET_RESET = '1;
+
+  typedef logic [NUM_CLUSTERS-1:0][PCAP_LEVEL_W-1:0] cap_level_vec_t;
+
+  // Register block to shp_pcap (sys_clk)
+  typedef struct packed {
+    cl_vec_t                                     en;
+    logic [PCAP_PERIOD_W-1:0]                    period_us;
+    logic [PCAP_RUN_W-1:0]                       release_count;
+    logic [PCAP_HYST_W-1:0]                      hyst;
+    logic [PCAP_TIMEOUT_W-1:0]                   timeout_us;
+    logic [NUM_OPPS-1:0][PCAP_ENERGY_W-1:0]      energy;
+    logic [NUM_CLUSTERS-1:0][PCAP_EST_W-1:0]     budget;
+  } pcap_cfg_t;
+
+  typedef struct packed {
+    logic ceiling;
+    logic timeout;
+    logic overrun;
+  } pcap_err_t;
+
+  typedef struct packed {
+    logic [PCAP_LEVEL_W-1:0] level;
+    logic [PCAP_RUN_W-1:0]   run;   // judged windows toward a release
+    logic                    busy;  // request up or answer outstanding
+  } pcap_cl_stat_t;
+
+  // shp_pcap to the register block (sys_clk)
+  typedef struct packed {
+    pcap_cl_stat_t [NUM_CLUSTERS-1:0]        cl;
+    logic [NUM_CLUSTERS-1:0][PCAP_EST_W-1:0] estimate;
+    pcap_err_t [NUM_CLUSTERS-1:0]            err_evt;  // one cycle per cause
+  } pcap_stat_t;
+
   // Interrupt causes, bit positions in IRQ_STATUS
   localparam int unsigned IRQ_PD_DONE = 0;
   localparam int unsigned IRQ_PD_ERR = 1;
@@ -749,7 +798,8 @@ package shp_pkg;
   localparam int unsigned IRQ_SYS_MODE = 9;
   localparam int unsigned IRQ_AVS = 10;
   localparam int unsigned IRQ_DROOP = 11;
-  localparam int unsigned NUM_IRQ = 12;
+  localparam int unsigned IRQ_PCAP = 12;
+  localparam int unsigned NUM_IRQ = 13;
 
   // REGISTER MAP
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
@@ -835,6 +885,13 @@ package shp_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_DROOP_MARGIN0 = 12'hA20;  // 8 words
   localparam logic [APB_ADDR_W-1:0] REG_DROOP_CNT0 = 12'hA40;  // 8 words
 
+  localparam logic [APB_ADDR_W-1:0] REG_PCAP_CTRL = 12'hB00;
+  localparam logic [APB_ADDR_W-1:0] REG_PCAP_ERR = 12'hB04;
+  localparam logic [APB_ADDR_W-1:0] REG_PCAP_ENERGY0 = 12'hB20;  // 8 words, one per COMPUTE OPP
+  localparam logic [APB_ADDR_W-1:0] REG_PCAP_BUDGET0 = 12'hB40;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_PCAP_STAT0 = 12'hB60;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_PCAP_EST0 = 12'hB80;  // 8 words
+
   // Lock groups, bit positions in LOCK
   localparam int unsigned LOCK_CLK = 0;
   localparam int unsigned LOCK_DVFS = 1;
@@ -842,6 +899,7 @@ package shp_pkg;
   localparam int unsigned LOCK_RST = 3;
   localparam int unsigned LOCK_AVS = 4;
   localparam int unsigned LOCK_DROOP = 5;
+  localparam int unsigned LOCK_PCAP = 6;
 
   localparam logic [31:0] PRCM_ID = 32'h5348_0100;
 
