@@ -414,6 +414,26 @@ synchronized inside the PRCM. Reset values are those seen while
      - sys_clk
      - 0
      - droop threshold code per cluster
+   * - ``act_req_o``
+     - out
+     - 8
+     - sys_clk
+     - 0
+     - four-phase activity request per cluster (power capping)
+   * - ``act_ack_i``
+     - in
+     - 8
+     - async
+     - 
+     - activity answer per cluster, held high until the request falls,
+       isolation clamp 0
+   * - ``act_cnt_i``
+     - in
+     - 8 x 24
+     - CLn_CORE
+     - 
+     - activity units in the closed window, held while ``act_ack_i`` is
+       high
    * - ``tsens_code_i``
      - in
      - 8 x 12
@@ -586,6 +606,10 @@ state. The rules that span units are collected here.
        the core reset, and the mode FSM stays busy through the hot path. A
        request picked before the hot request is applied follows the first
        row
+   * - one COMPUTE slice
+     - thermal throttle, droop stretching and the cluster's cap level
+     - the deepest of the three levels runs; the droop release ends at the
+       cap level; a stop takes priority over all three
    * - W1C flags
      - an event and a firmware clear of the same bit in one cycle
      - the event wins and the bit stays set
@@ -615,15 +639,19 @@ Reset of each clock domain alone
        core hold, the whole sys_clk domain; the cause log survives
    * - cold reset (``core_rst_n``)
      - registers, scheduler, domain controllers (every domain back to OFF),
-       Q-Channels, DVFS and thermal; clocks return to the boot setting
+       Q-Channels, DVFS, thermal, AVS, droop and power capping (every cap
+       level 0, ``act_req_o`` low); clocks return to the boot setting
        through the glitch-free path before the core reset asserts; the
        always-on unit reruns the boot from the core release
    * - warm reset
      - only the warm-class functional resets, after their Q-Channels are
-       quiesced; power states, retention, clocks, PLLs, rails and every
-       register stay as they were; the system mode returns to ACTIVE
+       quiesced; power states, retention, clocks, PLLs, rails, cap levels
+       and every register stay as they were; the system mode returns to
+       ACTIVE; a cluster is not sampled for power capping while its core
+       reset is asserted
    * - one functional reset ``rst_no[r]``
-     - nothing inside the PRCM
+     - nothing inside the PRCM; a CLn_CORE reset restarts the cluster's
+       activity window, so its next activity answer is not judged
 
 No APB transfer completes while ``core_rst_n`` is asserted, and the first
 access after its release is served normally.
@@ -696,6 +724,7 @@ request, no window crossing). The cases are:
   * MON_WINDOW whose WINDOW field is above the meter's longest window, 4368
     for meter 0 and 14562 for meters 1 to 12 (see the clock monitor);
   * DROOP_CTRL with STEP below 8, and DROOP_LIMIT whose LIMIT field is 0;
+  * PCAP_CTRL with PERIOD, RELEASE_COUNT, HYST or TIMEOUT 0;
   * RST_REQ with the value 3.
 
 A read of an unmapped address returns PRDATA 0 with PSLVERR. A read of a WO
@@ -796,6 +825,7 @@ bit   group  registers
 4     AVS    AVS_CTRL (partly), AVS_WIN, AVS_LIMIT, CPM_MASK,
              CPM_TIMEOUT
 5     DROOP  DROOP_CTRL (partly), DROOP_LIMIT, DROOP_MARGIN
+6     PCAP   PCAP_CTRL, PCAP_ENERGY, PCAP_BUDGET
 ===== ====== ========================================================
 
 The AVS lock refuses every write of AVS_WIN, AVS_LIMIT, CPM_MASK and
@@ -815,6 +845,10 @@ EVT_IE. Every other DROOP_CTRL write ends with PSLVERR and changes nothing.
 DROOP_CNT and DROOP_ERR are outside the group, so under the lock firmware
 can still give a cluster its rate back from a stuck detector, clear the
 error and clear the counts.
+
+The power-capping lock refuses every write of PCAP_CTRL, PCAP_ENERGY and
+PCAP_BUDGET, the clearing of an EN bit included. PCAP_STAT and PCAP_EST are
+RO, and PCAP_ERR is outside the group and stays writable.
 
 A write ends with PSLVERR when any check refuses it, so a value check and a
 lock give the same outcome and neither takes precedence. A locked AVS_CTRL
@@ -855,6 +889,8 @@ bit   cause        set by
 10    AVS          any AVS_ERR bit set
 11    DROOP        any DROOP_ERR bit set, or a droop event counted while
                    DROOP_CTRL.EVT_IE is 1 (``droop_stat_i.irq_evt``)
+12    PCAP         any PCAP_ERR bit set (CEILING, TIMEOUT or OVERRUN of any
+                   cluster)
 ===== ============ ===============================================================
 
 Clearing a unit flag (for example a bit of PD_DONE) does not clear
@@ -875,9 +911,10 @@ offset name         access reset         lock  fields
 ====== ============ ====== ============= ===== ================================
 0x000  ID           RO     0x53480100    -     [31:0] block identifier
 0x004  LOCK         W1S    0x0           -     [0] CLK, [1] DVFS, [2] THERM,
-                                                 [3] RST, [4] AVS, [5] DROOP
-0x008  IRQ_STATUS   W1C    0x0           -     [11:0] causes (table above)
-0x00C  IRQ_ENABLE   RW     0x0           -     [11:0] enables
+                                                 [3] RST, [4] AVS, [5] DROOP,
+                                                 [6] PCAP
+0x008  IRQ_STATUS   W1C    0x0           -     [12:0] causes (table above)
+0x00C  IRQ_ENABLE   RW     0x0           -     [12:0] enables
 ====== ============ ====== ============= ===== ================================
 
 Power
@@ -1124,13 +1161,47 @@ the data. The write pulses ``droop_cfg_o.cnt_clr[n]`` for one cycle, in the
 cycle after the write takes effect. A clear and a counted event in the same
 cycle leave the count at 1.
 
+Power capping
+~~~~~~~~~~~~~
+
+====== ================== ====== ============ ===== ==========================================
+offset name               access reset        lock  fields
+====== ================== ====== ============ ===== ==========================================
+0xB00  PCAP_CTRL          RW     0x14440A00   PCAP  [7:0] EN per cluster, [15:8] PERIOD
+                                                    microseconds 1 to 255, [19:16]
+                                                    RELEASE_COUNT 1 to 15, [23:20] HYST 1 to
+                                                    15, [31:24] TIMEOUT microseconds 1 to 255
+0xB04  PCAP_ERR           W1C    0x0          -     [7:0] CEILING, [15:8] TIMEOUT, [23:16]
+                                                    OVERRUN, one bit per cluster each
+0xB20  PCAP_ENERGY[e]     RW     0x10         PCAP  [7:0] energy per activity unit at COMPUTE
+                                                    OPP e; e = 0..7, stride 4
+0xB40  PCAP_BUDGET[n]     RW     0xFFFFFFFF   PCAP  [31:0] budget per sample period, in the
+                                                    units of the estimate; n = 0..7, stride 4
+0xB60  PCAP_STAT[n]       RO     0x0          -     [2:0] LEVEL, [7:4] RUN, [8] BUSY;
+                                                    n = 0..7, stride 4
+0xB80  PCAP_EST[n]        RO     0x0          -     [31:0] estimate of the last answer;
+                                                    n = 0..7, stride 4
+====== ================== ====== ============ ===== ==========================================
+
+The power-capping registers drive ``pcap_cfg_o`` and reset with
+``core_rst_n``, so a warm reset leaves capping running. A write of
+PCAP_CTRL with PERIOD, RELEASE_COUNT, HYST or TIMEOUT 0 is refused with
+PSLVERR and changes nothing. PCAP_STAT reads the live
+``pcap_stat_i.cl[n]``: LEVEL is the cluster's cap level, RUN the judged
+windows counted toward a release and BUSY is 1 while the request is up or
+its synchronized answer has not yet fallen. PCAP_EST[n] reads
+``pcap_stat_i.estimate[n]``. Each ``pcap_stat_i.err_evt`` bit sets its
+PCAP_ERR bit, registered once in shp_regs like the droop events, and the
+PCAP interrupt cause.
+
 Configuration outputs
 ---------------------
 
 Every RW register outside the always-on window drives its unit directly from
 its flops (``pd_cfg_o``, ``clk_cfg_o.failover_div``, ``mon_cfg_o``,
 ``dvfs_cfg_o``, ``therm_cfg_o``, every field of ``avs_cfg_o`` but
-``ctrl_we`` and every field of ``droop_cfg_o`` but ``cnt_clr``), so a new
+``ctrl_we``, every field of ``droop_cfg_o`` but ``cnt_clr``, and
+``pcap_cfg_o``), so a new
 value reaches the unit in the cycle after the write. Meter settings change
 only while the meter is disabled, which the refused-value rule above
 enforces.
@@ -6635,7 +6706,9 @@ shortened.
 
 Two divided edges in a row are never removed. A pattern counts the divided
 edges that pass the mux and divider; a removed edge is the last of its
-group of N. The slice reports a stretching flag while its level is not 0.
+group of N. The slice reports a stretching flag while its droop level is
+deeper than the cap level it has taken (see `Activity-based power capping
+(shp_pcap)`_), so the cap alone never raises the flag.
 
 Attack
 ------
@@ -6678,9 +6751,10 @@ synchronizer, and no level is skipped.
 Throttle, stop and mux switch
 -----------------------------
 
-- The thermal throttle is level 7. The slice runs the deeper of the
-  throttle's level and the droop's level, so a throttle during a release
-  removes every other edge at once, and the release goes on under it.
+- The thermal throttle is level 7. The slice runs the deepest of the
+  throttle's level, the droop's level and its cluster's cap level, so a
+  throttle during a release removes every other edge at once, and the
+  release goes on under it. The droop release ends at the cap level.
 - A stop (clock-stop handshake or ``gated``) takes priority over both, and
   the first pulse after a restart always passes, as without droop.
 - No edge is removed from the time a mux switch request is seen in the
@@ -6695,6 +6769,8 @@ Stretching flag
 
 Each COMPUTE slice's flag passes a two-flop synchronizer into ``sys_clk``.
 ``DROOP_STAT.STRETCHING[n]`` is the OR of the CLn_CORE and CLn_MEM flags.
+The flag is high only while the droop level is deeper than the cap level
+that the slice has taken, so under a cap alone it reads 0.
 
 Events, counts and the stuck error
 ----------------------------------
@@ -6802,7 +6878,8 @@ These are the project's own targets for this feature.
 - Each release level lasts exactly ``STEP`` divided periods (``HOLD`` for
   level 7 after the droop falls), give or take the synchronizer's
   uncertainty, and no level is skipped.
-- With ``EN`` clear, or with no droop and no throttle, no edge is removed.
+- With ``EN`` clear, or with no droop and no throttle, no edge is removed
+  beyond the cap level.
 - Every earlier target holds with droop enabled and idle. The COMPUTE raise
   keeps its limit of 4 slow-clock periods on clock gaps with a droop landing
   in the switch, and the critical sample reaches the throttle within 16
@@ -6939,6 +7016,492 @@ The unit's concurrent assertions check that a threshold never exceeds the
 rail code minus the margin (saturating at 0), that a count changes only by
 one step up or on a clear, that no count changes outside NORMAL, and that
 STUCK comes only after the limit.
+
+Activity-based power capping (shp_pcap)
+=======================================
+
+The COMPUTE rail is shared, so its OPP and voltage are chip-wide, but the
+power that a cluster draws follows its own workload. Each cluster counts its
+activity, the PRCM turns the count into an estimate of the cluster's dynamic
+power at the running OPP, and a cluster whose estimate is over its budget is
+slowed on its own with the edge-removal patterns of its two COMPUTE slices
+(CLn_CORE and CLn_MEM). The cap is a slow loop, one decision per sample
+period of microseconds. It runs beside the throttle and the droop
+stretching and never makes either of them lighter. It changes no OPP.
+Firmware reads ``PCAP_ERR.CEILING`` and lowers the OPP if it wants.
+
+shp_pcap runs on ``sys_clk`` and is reset by ``core_rst_n``. It drives the
+activity ports, keeps the estimate, the cap level and the release run of
+every cluster, and sends the levels to shp_clkgen and shp_clkmon.
+
+Activity port
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Meaning
+   * - ``act_req_o``
+     - out
+     - 8
+     - sys_clk
+     - four-phase request per cluster
+   * - ``act_ack_i``
+     - in
+     - 8
+     - async (CLn_CORE)
+     - answer, held high until the request falls
+   * - ``act_cnt_i``
+     - in
+     - 8 x 24
+     - CLn_CORE
+     - activity units in the closed window, held while ``act_ack_i`` is
+       high
+
+The port is a four-phase handshake with held data, like the CPM port of
+AVS. ``act_req_o[n]`` is a ``sys_clk`` flop. The ack passes a two-flop
+synchronizer, and the count is captured in the first cycle in which the
+synchronized ack reads 1. The request falls at the edge that captures the
+count. A request is raised only while the synchronized ack reads 0, so a
+handshake is open from the rise of the request until the synchronized ack
+reads 0 again. The isolation clamp of ``act_ack_i`` is 0, so a cluster that
+is off never answers.
+
+The cluster counts activity units (weighted events, at most 16 per
+CLn_CORE cycle) and closes its window at the rising edge of the request as
+seen in its own clock, not when it answers. A window therefore runs from
+one request edge to the next whatever the handshake's latency. The count is
+the number of units in the closed window and saturates at 2^24 - 1. A
+cluster reset restarts the window. A cluster that leaves reset while the
+request is high treats the request as a rising edge and answers it, with
+the count since its reset.
+
+Samples
+-------
+
+A period counter counts microsecond ticks from the release of
+``core_rst_n`` and makes a sample tick on the tick that brings it to
+``PCAP_CTRL.PERIOD``, then restarts from 0. The tick is common to every
+cluster. A ``PERIOD`` write acts at once, and a counter already at or above
+the new value makes its sample tick on the next microsecond tick.
+
+At a sample tick, cluster n is eligible when ``PCAP_CTRL.EN[n]`` is 1, CLn
+is NORMAL (``pd_state``), its clocks run (``clk_running`` of CLn in
+shp_clkgen, which is 0 while they are stopped for IDLE or a clock-stop
+handshake) and its core reset is released. For each eligible cluster:
+
+- if its handshake is closed, the request rises at the tick;
+- if its handshake is still open, the tick is skipped for that cluster and
+  sets ``PCAP_ERR.OVERRUN[n]``. The period is then too short for the
+  cluster's clock, and firmware lengthens it.
+
+A cluster that is not eligible is not sampled and sets no error. A request
+that is up when the cluster's clocks stop or its reset asserts stays up,
+because a four-phase request cannot be withdrawn.
+
+A request that has not been answered after ``PCAP_CTRL.TIMEOUT``
+microseconds sets ``PCAP_ERR.TIMEOUT[n]``. The timeout counts the
+microsecond ticks that find the request up, the synchronized ack 0, the
+cluster's clocks running and its reset released, and it expires on the
+tick that brings the count to ``TIMEOUT``. It is set once per request. The
+request stays up after a timeout, and a late answer is taken like any
+other. Until it comes, every tick at which the cluster is eligible is
+skipped with OVERRUN.
+
+Judged windows
+--------------
+
+The answer to the request of tick i carries the count of the window from
+tick i - 1 to tick i. Only a clean window of exactly one period is judged.
+The window is judged when all of these hold:
+
+- the requests of ticks i - 1 and i both rose, so no tick was skipped or
+  found the cluster not eligible between them;
+- from tick i - 1 until the answer to the request of tick i is captured,
+  the cluster was eligible in every cycle (``EN`` set, NORMAL, clocks
+  running, reset released);
+- no COMPUTE transition ran in that time (``compute_busy`` stayed 0);
+- the cluster's cap level did not change in that time.
+
+Every other answer only opens the next window and takes no decision. This
+covers the first answer after ``EN`` is set, after a core reset, after a
+return to NORMAL or a clock restart, after a skipped tick, and the window
+in which a new level landed. The condition runs to the capture rather than
+to tick i because the estimate reads the OPP at the capture.
+
+Estimate
+--------
+
+Every captured answer gives an estimate
+
+  E = ``act_cnt_i[n]`` x ``PCAP_ENERGY[opp]``
+
+where opp is the running OPP of the COMPUTE rail (``OPP_STAT[0].CUR``) at
+the capture and ``PCAP_ENERGY[e]`` is an 8-bit energy per activity unit for
+COMPUTE entry e, at nominal voltage. E is 32 bits wide and exact. It is
+compared with the cluster's 32-bit ``PCAP_BUDGET[n]``, which firmware gives
+in the same units per sample period. Leakage is not estimated, because
+stretching does not change it, so the budget is a dynamic-power budget. A
+negative AVS trim makes the estimate a little high, which errs on the safe
+side. ``PCAP_EST[n]`` shows E of the last captured answer, judged or not.
+
+``PCAP_BUDGET``, ``PCAP_ENERGY``, ``HYST`` and ``RELEASE_COUNT`` are taken
+at each sample tick, and the answers to that tick's requests are decided
+with the values taken then. A write applies from the next sample.
+
+Decision
+--------
+
+A judged window at level k is decided as follows.
+
+- **Over budget.** E > ``PCAP_BUDGET[n]``: at k below 7 the level becomes
+  k + 1 at once. At level 7 the level stays and ``PCAP_ERR.CEILING[n]`` is
+  set, because only a lower OPP can help then.
+- **Release test.** Otherwise, at k of 1 or more, the estimate scaled to
+  level k - 1 must be below the budget less a hysteresis band:
+
+    E x (9 - k)^2 < (B - (B >> ``HYST``)) x (10 - k)(8 - k)
+
+  where B is ``PCAP_BUDGET[n]``. Both sides are formed with constant
+  multiplies and compared at full width (38 bits). A window passes the test
+  only when it also saw no throttle and no stretching (below). A window
+  that passes adds one to the release run. When the run reaches
+  ``RELEASE_COUNT`` the level becomes k - 1.
+- At level 0 and not over budget nothing changes.
+
+The release run restarts at 0 on every level change, whatever its cause,
+and on every judged window that does not pass the release test. Answers
+that are not judged leave it as it is.
+
+A window in which ``throttle_i`` was 1, or the cluster's stretching flag
+(``stretch_i[n]``) was 1, in any cycle from tick i - 1 to the capture can
+make the level deeper but never passes the release test, because the
+removed edges lowered its count. It therefore restarts the run.
+
+The release predicts the estimate at the lighter level, so that the level
+settles instead of wandering. Level k keeps 8 - k divided edges of every
+9 - k, so moving from k to k - 1 multiplies the rate by
+(9 - k)^2 / ((10 - k)(8 - k)):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level k
+     - Edges kept
+     - (9 - k)^2
+     - (10 - k)(8 - k)
+   * - 1
+     - 7 of 8
+     - 64
+     - 63
+   * - 2
+     - 6 of 7
+     - 49
+     - 48
+   * - 3
+     - 5 of 6
+     - 36
+     - 35
+   * - 4
+     - 4 of 5
+     - 25
+     - 24
+   * - 5
+     - 3 of 4
+     - 16
+     - 15
+   * - 6
+     - 2 of 3
+     - 9
+     - 8
+   * - 7
+     - 1 of 2
+     - 4
+     - 3
+
+The band set by ``HYST`` covers the count's jitter of about one divided
+edge per window. A window whose count reads one edge high or low may move
+the estimate across the budget, but not across both the budget and the
+band.
+
+Cap levels in the slices
+------------------------
+
+Levels 0 to 7 are the stretch levels of the droop section: level k removes
+one divided edge of every 9 - k, level 7 removes every other edge and
+level 0 none. ``cap_level_o[n]`` is a 3-bit register per cluster. It goes
+to the CLn_CORE slice (slice 1 + n) and the CLn_MEM slice (slice 9 + n) of
+shp_clkgen and to shp_clkmon. It moves by one level at a time, except for
+the drop to 0 below. Each slice takes it through a two-flop synchronizer on
+its undivided clock and uses a value only after two equal samples, like the
+stretch configuration, so the slices need no minimum spacing between
+changes.
+
+Each COMPUTE slice runs the deepest of three levels: the throttle (level
+7), its droop level and its cluster's cap level. The droop release steps
+down from 7 and ends at the cap level, where the cap takes over. Every
+slice rule of the droop section still holds under a cap: two divided edges
+in a row are never removed, a stop takes priority, the first pulse after a
+restart passes, and no edge is removed from a mux switch request until the
+first edge on the new source. The cap level reaches the gate only through
+the rising-edge register of the lighter levels, so the half-period path to
+the gate is unchanged.
+
+The stretching flag of a slice means that its droop level is deeper than
+the cap level the slice has taken. The cap alone never raises it.
+``DROOP_STAT.STRETCHING``, the droop meter mask and the release test above
+all read this flag.
+
+Meters while capped
+-------------------
+
+A capped cluster clock runs below its rate for as long as the cap holds,
+which can be hours, so the meters of CL0_CORE and CL7_CORE keep their loss
+and range checks while capped. The loss check is unchanged. At cap level k
+of 1 or more the range check judges count x (9 - k) against the limits x
+(8 - k), with constant multiplies, where the limits are those the meter
+uses uncapped (for a clock on a PLL, the source's limits and the divider).
+At level 0 the check is unchanged. The window in which the cluster's
+``cap_level_o`` changes and the window after it are masked, so a window is
+judged only when the level was the same through it and through the window
+before. No other window is masked for the cap.
+
+While the droop runs deeper than the cap, the stretching flag masks the
+meter as before, and the throttle raises the meter mask as before.
+
+Mode changes
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - level and release run
+   * - CLn enters QUIESCE or CLK_STOP, or its clocks stop for IDLE
+     - kept; no sample while not eligible, so a deny, a cancelled
+       power-down or an aborted mode entry that returns CLn to NORMAL finds
+       it still capped
+   * - CLn enters POWEROFF or FAULT
+     - both 0 in that cycle, and held at 0 while CLn is in POWEROFF, OFF or
+       FAULT; samples resume after CLn is NORMAL again
+   * - ``PCAP_CTRL.EN[n]`` cleared
+     - no more samples; at every sample tick after the clear the level
+       becomes one lighter until it is 0, so a capped cluster does not
+       come back to full rate in one step
+   * - ``PCAP_CTRL.EN[n]`` set again
+     - the step-down stops at the level reached; the first answer only
+       opens a window
+   * - warm reset
+     - kept, and the cap keeps running; CLn is not sampled while its core
+       reset is asserted, and its first answer after the release is not
+       judged
+   * - cold reset
+     - every level and run 0, ``act_req_o`` low
+
+An answer captured while ``EN`` is clear closes its handshake and updates
+``PCAP_EST`` but takes no decision. A decision that would land while CLn is
+in POWEROFF, OFF or FAULT is dropped, CEILING included.
+
+Apart from the two cases of an ``EN`` clear that meets a decision and the
+drop to 0, a cluster's level changes at most once per sample period.
+
+Registers
+---------
+
+The registers are listed in the register map: ``PCAP_CTRL``, ``PCAP_ERR``,
+``PCAP_ENERGY[e]``, ``PCAP_BUDGET[n]``, ``PCAP_STAT[n]`` and
+``PCAP_EST[n]``, with lock group 6 and interrupt cause 12. The lock covers
+every PCAP register but ``PCAP_ERR``, the ``EN`` bits included, because a
+cap that a locked chip relies on for its power limit must not be turned off
+by software. A warm reset does not reach them.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - ``EN[n]`` cleared in the cycle of a sample tick
+     - shp_pcap sees the register in the cycle after the write; a tick that
+       still sees ``EN`` set raises the request, whose answer closes the
+       handshake and takes no decision; the step-down starts at the first
+       tick that sees ``EN`` clear
+   * - ``PCAP_BUDGET``, ``PCAP_ENERGY``, ``HYST`` or ``RELEASE_COUNT``
+       written while a decision is pending
+     - the decision uses the values taken at the tick of its request; a
+       value that reaches shp_pcap in the cycle of a tick or earlier is
+       used for that tick's samples
+   * - ``PERIOD`` or ``TIMEOUT`` written
+     - acts at once on the period counter and the running timeouts
+   * - ack edge meeting the timeout
+     - a timeout expires only on a tick that finds the synchronized ack 0;
+       an answer seen in that cycle is captured with no error; an answer
+       after the timeout is captured normally
+   * - sample tick meeting an open handshake
+     - the tick is skipped with OVERRUN (if the cluster is eligible); this
+       includes the cycle of the capture and the cycles until the
+       synchronized ack reads 0; the next answer is not judged
+   * - POWEROFF or FAULT entry meeting a decision
+     - the level and run go to 0 and the decision is dropped
+   * - a judged decision at level 7 and over budget
+     - CEILING is set once per such window; the level stays 7
+   * - cap level change meeting a droop, the throttle or a stop
+     - the slice runs the deepest level; a droop release ends at the new
+       cap level; a stop still takes priority
+   * - cap level change during a mux switch
+     - no edge removed until the first edge on the new source; the pattern
+       then restarts with a pass at the new level
+   * - ``PCAP_ERR`` clear meeting an error event of the same bit
+     - the event wins and the bit stays set
+   * - cold reset in mid-handshake
+     - ``act_req_o`` falls with the reset; the cluster drops its ack when
+       it sees the request low, and a tick that still finds the
+       synchronized ack high is skipped with OVERRUN
+
+Latency
+-------
+
+A0 is the ack edge at the port. The level of an over-budget answer leaves
+shp_pcap on the seventh ``sys_clk`` edge after A0, or the eighth where the
+first synchronizer flop misses the edge, so at most 8 cycles after it. A
+release follows the same pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - ``sys_clk`` edges
+     - what changes
+   * - ack synchronizer
+     - A1, A2
+     - synchronized ack reads 1 after A2
+   * - capture
+     - A3
+     - count, OPP and window flags captured, ``act_req_o`` falls
+   * - multiply
+     - A4, A5
+     - E and E x (9 - k)^2
+   * - compare
+     - A6
+     - E against the budget, the scaled estimate against the bound;
+       ``stat_o.estimate[n]`` (``PCAP_EST``)
+   * - level register
+     - A7
+     - ``cap_level_o[n]``, ``stat_o.cl[n].level`` and ``run``,
+       ``err_evt[n].ceiling``
+
+shp_clkgen and shp_clkmon take ``cap_level_o`` without a further register.
+In each slice of the cluster the new level passes the two-flop synchronizer
+on the undivided clock and is taken from two equal samples, and the
+rising-edge register of the lighter levels then uses it. The pattern
+decisions run the new level from at most 4 undivided periods after the
+level leaves shp_pcap.
+
+Other outputs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - changes on
+   * - ``act_req_o[n]``, rising
+     - the edge that samples the sample tick
+   * - ``err_evt[n].overrun``, one cycle
+     - the edge that samples the skipped sample tick
+   * - ``err_evt[n].timeout``, one cycle
+     - the edge that samples the microsecond tick that expires the timeout
+   * - ``stat_o.cl[n].busy``
+     - the edge after ``act_req_o`` or the synchronized ack changes
+   * - ``cap_level_o[n]``, ``EN`` step-down
+     - the edge that samples the sample tick
+   * - ``cap_level_o[n]``, POWEROFF or FAULT
+     - the edge after ``pd_state_i`` enters the state
+
+PCAP_ERR, IRQ_STATUS and ``irq_o`` follow an error event as stated in
+`Events and interrupts`_.
+
+Reset
+-----
+
+``core_rst_n`` clears every level, run, estimate, window flag, timeout and
+the period counter, and drives ``act_req_o`` to 0. The registers return to
+their reset values in the same reset, so ``EN`` is 0 and the budgets are
+0xFFFFFFFF, above any estimate. A warm reset does not reach the unit or
+its registers. The first sample tick comes ``PERIOD`` microseconds after
+the release, by which time the ack synchronizers have filled.
+
+Targets
+-------
+
+These are the project's own targets for this feature.
+
+- From the ack edge at the port of an answer that puts a cluster over
+  budget, the slices of that cluster run the deeper level from their first
+  pattern decision after 16 ``sys_clk`` cycles plus 4 undivided periods.
+- Closed loop, with a cluster that emits a fixed number of activity units
+  per passed CLn_CORE edge: after a step of activity to above the budget,
+  the estimate is within the budget from at most (2 x levels needed + 2)
+  sample periods on. At steady activity the level then stays at one value,
+  or moves between two adjacent values where the budget lies within the
+  count's jitter of a level's estimate.
+- With ``EN`` clear, or with every estimate below the budget, the cap
+  removes no edge. Every earlier target holds with capping enabled and
+  under budget, and the droop attack bound and the critical sample to
+  throttle figure hold with a cap level running.
+
+shp_pcap
+--------
+
+.. list-table:: shp_pcap
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``us_tick_i``
+     - in
+     - microsecond tick in ``sys_clk``
+   * - ``cfg_i``
+     - in
+     - ``pcap_cfg_t`` from shp_regs
+   * - ``stat_o``
+     - out
+     - ``pcap_stat_t`` to shp_regs; ``err_evt`` bits are one-cycle events
+   * - ``pd_state_i``
+     - in
+     - ``pd_state_e`` of every domain, of which CL0 to CL7 are read
+   * - ``clk_running_i``
+     - in
+     - ``clk_running_o`` of shp_clkgen, bits CL0 to CL7
+   * - ``rst_released_i``
+     - in
+     - CLn_CORE reset released, per cluster, from the reset unit's status
+   * - ``compute_opp_i``, ``compute_busy_i``
+     - in
+     - ``cur`` and ``busy`` of the COMPUTE rail in shp_dvfs
+   * - ``throttle_i``
+     - in
+     - thermal throttle of the COMPUTE slices
+   * - ``stretch_i``
+     - in
+     - ``stretch_o`` of shp_clkgen (droop level deeper than the cap level
+       taken, OR of the two slices)
+   * - ``act_req_o``, ``act_ack_i``, ``act_cnt_i``
+     - 
+     - activity ports of the top
+   * - ``cap_level_o``
+     - out
+     - ``cap_level_vec_t`` to ``cap_level_i`` of shp_clkgen and
+       shp_clkmon
+
+The handshake logic of the activity port and of the CPM port of shp_avs is
+one shared module.
 
 Thermal monitor (shp_therm)
 ===========================
