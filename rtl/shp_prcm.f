@@ -59,6 +59,7 @@ ${SHP_ROOT}/rtl/regs/shp_regs_events.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_tables.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_check.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_droop.sv
+${SHP_ROOT}/rtl/regs/shp_regs_pcap.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_mode_hold.sv
 ${SHP_ROOT}/rtl/regs/shp_regs.sv
 ${SHP_ROOT}/rtl/top/shp_prcm_top.sv

@@ -44,6 +44,8 @@ module shp_regs
     input  trim_t        [NUM_AVS_RAILS-1:0] avs_trim_i,
     output droop_cfg_t                       droop_cfg_o,
     input  droop_stat_t                      droop_stat_i,
+    output pcap_cfg_t                        pcap_cfg_o,
+    input  pcap_stat_t                       pcap_stat_i,
     output logic                             irq_o
 );
 
@@ -140,6 +142,7 @@ module shp_regs
       .meter_en_i (clkmon_en_q),
       .avs_cfg_i  (avs_cfg_o),
       .droop_cfg_i(droop_cfg_o),
+      .pcap_cfg_i (pcap_cfg_o),
       .err_o      (err)
   );
 
@@ -394,6 +397,28 @@ module shp_regs
       .irq_evt_o   (droop_irq_evt)
   );
 
+  // POWER-CAPPING REGISTERS
+  logic [APB_DATA_W-1:0] rd_pcap;
+  logic [APB_DATA_W-1:0] rd_pcap_q;
+  logic                  pcap_write;
+  logic                  pcap_irq_evt;
+
+  assign pcap_write = wr_en && dec_q.kind inside {RK_PCAP_CTRL, RK_PCAP_ERR, RK_PCAP_ENERGY,
+                                                  RK_PCAP_BUDGET};
+
+  shp_regs_pcap u_pcap (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .write_i    (pcap_write),
+      .kind_i     (dec_q.kind),
+      .index_i    (dec_q.index),
+      .wdata_i    (wdata_q),
+      .rdata_o    (rd_pcap),
+      .pcap_cfg_o (pcap_cfg_o),
+      .pcap_stat_i(pcap_stat_i),
+      .irq_evt_o  (pcap_irq_evt)
+  );
+
   // EVENTS AND INTERRUPT
   logic     [NUM_IRQ-1:0] irq_status;
   logic     [NUM_IRQ-1:0] irq_enable;
@@ -434,6 +459,7 @@ module shp_regs
       .aon_irq_evt_i    (aon_irq_evt_i),
       .avs_err_evt_i    (avs_stat_i.err_evt),
       .droop_evt_i      (droop_irq_evt),
+      .pcap_evt_i       (pcap_irq_evt),
       .write_i          (wr_en),
       .kind_i           (dec_q.kind),
       .wdata_i          (wdata_q),
@@ -573,6 +599,7 @@ module shp_regs
       rd_opp_rail_q <= '0;
       rd_tables_q   <= '0;
       rd_droop_q    <= '0;
+      rd_pcap_q     <= '0;
     end else if (exec) begin
       rd_scalar_q   <= rd_scalar;
       rd_pd_stat_q  <= rd_pd_stat;
@@ -582,6 +609,7 @@ module shp_regs
       rd_opp_rail_q <= rd_opp_rail;
       rd_tables_q   <= rd_tables;
       rd_droop_q    <= rd_droop;
+      rd_pcap_q     <= rd_pcap;
     end
   end
 
@@ -600,6 +628,8 @@ module shp_regs
       read_word = rd_tables_q;
       RK_DROOP_CTRL, RK_DROOP_LIMIT, RK_DROOP_STAT, RK_DROOP_ERR, RK_DROOP_MARGIN, RK_DROOP_CNT:
       read_word = rd_droop_q;
+      RK_PCAP_CTRL, RK_PCAP_ERR, RK_PCAP_ENERGY, RK_PCAP_BUDGET, RK_PCAP_STAT, RK_PCAP_EST:
+      read_word = rd_pcap_q;
       RK_AON: read_word = aon_rdata_q;
       default: read_word = rd_scalar_q;
     endcase

@@ -19,6 +19,7 @@ module shp_regs_check
     input logic       [NUM_METERS-1:0] meter_en_i,
     input avs_cfg_t                    avs_cfg_i,
     input droop_cfg_t                  droop_cfg_i,
+    input pcap_cfg_t                   pcap_cfg_i,
 
     output logic err_o  // the transfer ends with PSLVERR
 );
@@ -102,6 +103,7 @@ module shp_regs_check
   // REFUSED VALUES
   logic avs_ctrl_bad;
   logic avs_win_bad;
+  logic pcap_ctrl_bad;
   logic value_bad;
 
   always_comb begin
@@ -110,6 +112,10 @@ module shp_regs_check
                    || wdata_i[AVS_STEP_UP_LSB+:AVS_STEP_W] == '0;
     avs_win_bad  = wdata_i[CPM_CODE_W-1:0] >= wdata_i[AVS_LO_LSB+:CPM_CODE_W]
                    || wdata_i[AVS_LO_LSB+:CPM_CODE_W] >= wdata_i[AVS_HI_LSB+:CPM_CODE_W];
+    pcap_ctrl_bad = wdata_i[PCAP_PERIOD_LSB+:PCAP_PERIOD_W] == '0
+                    || wdata_i[PCAP_RELEASE_LSB+:PCAP_RUN_W] == '0
+                    || wdata_i[PCAP_HYST_LSB+:PCAP_HYST_W] == '0
+                    || wdata_i[PCAP_TIMEOUT_LSB+:PCAP_TIMEOUT_W] == '0;
 
     value_bad = 1'b0;
     case (dec_i.kind)
@@ -123,6 +129,7 @@ module shp_regs_check
       RK_AVS_WIN: value_bad = avs_win_bad;
       RK_DROOP_CTRL: value_bad = wdata_i[DROOP_STEP_LSB+:DROOP_STEP_W] < DROOP_STEP_MIN;
       RK_DROOP_LIMIT: value_bad = wdata_i[CNT_W-1:0] == '0;
+      RK_PCAP_CTRL: value_bad = pcap_ctrl_bad;
       default: value_bad = 1'b0;
     endcase
   end
@@ -166,5 +173,6 @@ module shp_regs_check
                               ) == '0, clk_i, rst_ni)
   `SHP_ASSERT(DroopLockHolds_A, lock_i[LOCK_DROOP] |=> $stable(droop_held)
                                 && (droop_cfg_i.en & ~$past(droop_cfg_i.en)) == '0, clk_i, rst_ni)
+  `SHP_ASSERT(PcapLockHolds_A, lock_i[LOCK_PCAP] |=> $stable(pcap_cfg_i), clk_i, rst_ni)
 
 endmodule

@@ -29,6 +29,7 @@ module shp_regs_events
     input logic                            aon_irq_evt_i,
     input avs_err_t    [NUM_AVS_RAILS-1:0] avs_err_evt_i,
     input logic                            droop_evt_i,
+    input logic                            pcap_evt_i,
 
     // REGISTER WRITE
     input logic                       write_i,  // one cycle
@@ -318,6 +319,7 @@ module shp_regs_events
     irq_set[IRQ_SYS_MODE]    = aon_evt_q;
     irq_set[IRQ_AVS]         = |avs_err_set;
     irq_set[IRQ_DROOP]       = droop_evt_i;
+    irq_set[IRQ_PCAP]        = pcap_evt_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -3,7 +3,7 @@ package shp_regs_pkg;
 
   import shp_pkg::*;
 
-  typedef enum logic [5:0] {
+  typedef enum logic [6:0] {
     RK_NONE,
     RK_ID,
     RK_LOCK,
@@ -63,11 +63,17 @@ package shp_regs_pkg;
     RK_DROOP_STAT,
     RK_DROOP_ERR,
     RK_DROOP_MARGIN,
-    RK_DROOP_CNT
+    RK_DROOP_CNT,
+    RK_PCAP_CTRL,
+    RK_PCAP_ERR,
+    RK_PCAP_ENERGY,
+    RK_PCAP_BUDGET,
+    RK_PCAP_STAT,
+    RK_PCAP_EST
   } reg_kind_e;
 
   localparam int unsigned REG_IDX_W = 6;
-  localparam int unsigned NUM_LOCKS = 6;
+  localparam int unsigned NUM_LOCKS = 7;
 
   // CLK_CFG divider field, read by the refusal checks and the clock registers
   localparam int unsigned CLK_CFG_DIV_LSB = 8;
@@ -85,6 +91,12 @@ package shp_regs_pkg;
   localparam int unsigned DROOP_EVT_IE_BIT = 8;
   localparam int unsigned DROOP_HOLD_LSB = 16;
   localparam int unsigned DROOP_STEP_LSB = 24;
+
+  // PCAP_CTRL fields, EN per cluster from bit 0
+  localparam int unsigned PCAP_PERIOD_LSB = 8;
+  localparam int unsigned PCAP_RELEASE_LSB = 16;
+  localparam int unsigned PCAP_HYST_LSB = 20;
+  localparam int unsigned PCAP_TIMEOUT_LSB = 24;
 
   typedef struct packed {
     reg_kind_e            kind;
@@ -153,6 +165,8 @@ package shp_regs_pkg;
       REG_DROOP_LIMIT: dec.kind = RK_DROOP_LIMIT;
       REG_DROOP_STAT: dec.kind = RK_DROOP_STAT;
       REG_DROOP_ERR: dec.kind = RK_DROOP_ERR;
+      REG_PCAP_CTRL: dec.kind = RK_PCAP_CTRL;
+      REG_PCAP_ERR: dec.kind = RK_PCAP_ERR;
       // always-on window
       REG_RST_REQ, REG_SYS_MODE, REG_IDLE_MASK, REG_SLEEP_MASK, REG_WAKE_EN, REG_AON_TIMER:
       dec.kind = RK_AON;
@@ -271,6 +285,26 @@ package shp_regs_pkg;
       dec.kind  = RK_DROOP_CNT;
       dec.index = REG_IDX_W'(word);
     end
+    word = array_word(addr, REG_PCAP_ENERGY0, NUM_OPPS);
+    if (word >= 0) begin
+      dec.kind  = RK_PCAP_ENERGY;
+      dec.index = REG_IDX_W'(word);
+    end
+    word = array_word(addr, REG_PCAP_BUDGET0, NUM_CLUSTERS);
+    if (word >= 0) begin
+      dec.kind  = RK_PCAP_BUDGET;
+      dec.index = REG_IDX_W'(word);
+    end
+    word = array_word(addr, REG_PCAP_STAT0, NUM_CLUSTERS);
+    if (word >= 0) begin
+      dec.kind  = RK_PCAP_STAT;
+      dec.index = REG_IDX_W'(word);
+    end
+    word = array_word(addr, REG_PCAP_EST0, NUM_CLUSTERS);
+    if (word >= 0) begin
+      dec.kind  = RK_PCAP_EST;
+      dec.index = REG_IDX_W'(word);
+    end
 
     // ACCESS AND LOCK ATTRIBUTES
     case (dec.kind)
@@ -284,7 +318,9 @@ package shp_regs_pkg;
       RK_THERM_STAT,
       RK_THERM_TEMP,
       RK_AVS_STAT,
-      RK_DROOP_STAT:
+      RK_DROOP_STAT,
+      RK_PCAP_STAT,
+      RK_PCAP_EST:
       dec.read_only = 1'b1;
       RK_CLK_CFG, RK_FAILOVER_DIV, RK_CLKMON_EN, RK_MON_WINDOW, RK_MON_LIMIT:
       dec.lock_group = NUM_LOCKS'(1 << LOCK_CLK);
@@ -295,6 +331,7 @@ package shp_regs_pkg;
       RK_AVS_CTRL, RK_AVS_WIN, RK_AVS_LIMIT, RK_CPM_MASK, RK_CPM_TIMEOUT:
       dec.lock_group = NUM_LOCKS'(1 << LOCK_AVS);
       RK_DROOP_CTRL, RK_DROOP_LIMIT, RK_DROOP_MARGIN: dec.lock_group = NUM_LOCKS'(1 << LOCK_DROOP);
+      RK_PCAP_CTRL, RK_PCAP_ENERGY, RK_PCAP_BUDGET: dec.lock_group = NUM_LOCKS'(1 << LOCK_PCAP);
       default: ;
     endcase
     return dec;
