@@ -226,6 +226,10 @@ module shp_prcm_top
   clk_vec_t                      droop_mon_mask;
   logic [VCODE_W-1:0]            compute_code;
 
+  // POWER CAPPING
+  pcap_cfg_t                     pcap_cfg;
+  pcap_stat_t                    pcap_stat;
+
   // SYSTEM MODE
   dom_vec_t             aon_idle_clk_stop;
   dom_vec_t             aon_sleep_ret;
@@ -656,8 +660,15 @@ module shp_prcm_top
     .avs_trim_i   (avs_trim_applied),
     .droop_cfg_o  (droop_cfg),
     .droop_stat_i (droop_stat),
+    .pcap_cfg_o   (pcap_cfg),
+    .pcap_stat_i  (pcap_stat),
     .irq_o        (irq_o)
   );
+
+  // The power-capping unit is not instantiated yet, so its registers read a unit at rest.
+  logic unused_pcap_cfg;
+  assign unused_pcap_cfg = ^pcap_cfg;
+  assign pcap_stat       = '0;
 
   `SHP_ASSERT_DOMAIN(sys_clk_i, core_rst_n)
   `SHP_ASSERT_DOMAIN(sys_clk_i, aon_rst_n)
