@@ -7,6 +7,7 @@ ${SHP_ROOT}/rtl/regs/shp_regs_events.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_tables.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_check.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_droop.sv
+${SHP_ROOT}/rtl/regs/shp_regs_pcap.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_mode_hold.sv
 ${SHP_ROOT}/rtl/regs/shp_regs.sv
 ${SHP_ROOT}/dv/unit/regs/shp_regs_tb.sv

@@ -52,6 +52,8 @@ module shp_regs_tb;
   trim_t     [NUM_AVS_RAILS-1:0] avs_trim;
   droop_cfg_t                    droop_cfg;
   droop_stat_t                   droop_stat;
+  pcap_cfg_t                     pcap_cfg;
+  pcap_stat_t                    pcap_stat;
   logic                          irq;
 
   shp_regs u_dut (
@@ -94,6 +96,8 @@ module shp_regs_tb;
       .avs_trim_i      (avs_trim),
       .droop_cfg_o     (droop_cfg),
       .droop_stat_i    (droop_stat),
+      .pcap_cfg_o      (pcap_cfg),
+      .pcap_stat_i     (pcap_stat),
       .irq_o           (irq)
   );
 
@@ -135,9 +139,9 @@ module shp_regs_tb;
 
   function automatic void build_map();
     add("ID", 'h000, AccRO, 32'h5348_0100, 32'hFFFF_FFFF, -1);
-    add("LOCK", 'h004, AccW1S, 0, 32'h3F, -1);
-    add("IRQ_STATUS", 'h008, AccW1C, 0, 32'hFFF, -1);
-    add("IRQ_ENABLE", 'h00C, AccRW, 0, 32'hFFF, -1);
+    add("LOCK", 'h004, AccW1S, 0, 32'h7F, -1);
+    add("IRQ_STATUS", 'h008, AccW1C, 0, 32'h1FFF, -1);
+    add("IRQ_ENABLE", 'h00C, AccRW, 0, 32'h1FFF, -1);
     add("PD_REQ_SET", 'h040, AccWO, 0, 32'hFF_FFFF, -1);
     add("PD_REQ_CLR", 'h044, AccWO, 0, 32'hFF_FFFF, -1);
     add("PD_TARGET", 'h048, AccStatus, 0, 32'hFF_FFFF, -1);
@@ -236,6 +240,15 @@ module shp_regs_tb;
       add($sformatf("DROOP_MARGIN%0d", n), 'hA20 + 4 * n, AccRW, 'h08, 32'hFF, 5);
       add($sformatf("DROOP_CNT%0d", n), 'hA40 + 4 * n, AccClear, 0, 32'hFFFF, -1);
     end
+
+    add("PCAP_CTRL", 'hB00, AccRW, 32'h1444_0A00, 32'hFFFF_FFFF, 6);
+    add("PCAP_ERR", 'hB04, AccW1C, 0, 32'hFF_FFFF, -1);
+    for (int e = 0; e < 8; e++) add($sformatf("PCAP_ENERGY%0d", e), 'hB20 + 4 * e, AccRW, 'h10, 32'hFF, 6);
+    for (int n = 0; n < 8; n++) begin
+      add($sformatf("PCAP_BUDGET%0d", n), 'hB40 + 4 * n, AccRW, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 6);
+      add($sformatf("PCAP_STAT%0d", n), 'hB60 + 4 * n, AccStatus, 0, 32'h1F7, -1);
+      add($sformatf("PCAP_EST%0d", n), 'hB80 + 4 * n, AccStatus, 0, 32'hFFFF_FFFF, -1);
+    end
   endfunction
 
   function automatic bit is_avs_ctrl(input int addr);
@@ -248,6 +261,16 @@ module shp_regs_tb;
 
   function automatic bit is_droop_ctrl(input int addr);
     return addr == 'hA00;
+  endfunction
+
+  function automatic bit is_pcap_ctrl(input int addr);
+    return addr == 'hB00;
+  endfunction
+
+  // A legal PCAP_CTRL: PERIOD, RELEASE_COUNT, HYST and TIMEOUT all above 0
+  function automatic logic [31:0] pcap_ctrl_legal();
+    return {8'($urandom_range(1, 255)), 4'($urandom_range(1, 15)), 4'($urandom_range(1, 15)),
+            8'($urandom_range(1, 255)), 8'($urandom())};
   endfunction
 
   // A legal AVS_WIN: CRIT < LO < HI
@@ -281,7 +304,7 @@ module shp_regs_tb;
   int          busy_lag_set[] = '{0, 1, 2, 8, -1};
   int          stale_evt_lag = -1;  // SYS_MODE event of an earlier transition after the acknowledge
   logic [31:0] model_value[int];  // expected contents of RW registers outside the window
-  logic [ 5:0] model_lock;  // LOCK bits the testbench has set since the last reset
+  logic [ 6:0] model_lock;  // LOCK bits the testbench has set since the last reset
 
   // Longest MON_WINDOW of each meter: the RO meter sees up to 1.5 GHz, the others 450 MHz
   function automatic int window_max(input int meter);
@@ -307,6 +330,9 @@ module shp_regs_tb;
     if (is_avs_win(addr)) return !(data[7:0] < data[15:8] && data[15:8] < data[23:16]);
     if (is_droop_ctrl(addr)) return data[31:24] < 8;
     if (addr == 'hA04) return data[15:0] == 0;
+    if (is_pcap_ctrl(addr)) begin
+      return data[15:8] == 0 || data[19:16] == 0 || data[23:20] == 0 || data[31:24] == 0;
+    end
     return 1'b0;
   endfunction
 
@@ -491,6 +517,12 @@ module shp_regs_tb;
       check(rdata == map[a].reset, $sformatf(
             "%s reset value %h, expected %h", map[a].name, rdata, map[a].reset));
     end
+    check(pcap_cfg.en == '0 && pcap_cfg.period_us == 8'd10 && pcap_cfg.release_count == 4'd4
+          && pcap_cfg.hyst == 4'd4 && pcap_cfg.timeout_us == 8'd20, "power-capping outputs at reset");
+    for (int i = 0; i < 8; i++) begin
+      check(pcap_cfg.energy[i] == 8'h10 && pcap_cfg.budget[i] == 32'hFFFF_FFFF, $sformatf(
+            "energy %0d and budget %0d at reset", i, i));
+    end
     check(droop_cfg.en == '0 && !droop_cfg.evt_irq_en && droop_cfg.hold == 8'd16
           && droop_cfg.step == 8'd16 && droop_cfg.limit_us == 16'd50 && droop_cfg.cnt_clr == '0,
           "droop outputs at reset");
@@ -534,6 +566,7 @@ module shp_regs_tb;
         if (is_avs_win(a) && pass == 2) value = avs_win_legal();
         if (is_droop_ctrl(a) && pass == 2) value[31:24] = 8'($urandom_range(8, 255));
         if (a == 'hA04 && pass == 2) value[15:0] = 16'($urandom_range(1, 'hFFFF));
+        if (is_pcap_ctrl(a) && pass == 2) value = pcap_ctrl_legal();
         count_before = clk_we_count;
         avs_count_before = avs_we_count[(a - 'h900) / 4 % 2];
         apb_write(a, value, err);
@@ -752,9 +785,9 @@ module shp_regs_tb;
     check(!err, "AVS_ERR is not in the lock group");
     apb_write('hA24, 32'h0000_0013, err);
     check(!err && droop_cfg.margin[1] == 8'h13, "DROOP_MARGIN open while CLK and AVS are locked");
-    apb_write('h004, 32'h2E, err);
+    apb_write('h004, 32'h6E, err);
     apb_read('h004, rdata, err);
-    check(rdata == 32'h3F, "every group locked");
+    check(rdata == 32'h7F, "every group locked");
     foreach (map[a]) begin
       if (map[a].lock < 0 || map[a].acc != AccRW) continue;
       count_before = aon_requests;
@@ -1404,6 +1437,8 @@ module shp_regs_tb;
   int       avs_set_cycle;
   int       droop_clear_cycle;
   int       droop_set_cycle;
+  int       pcap_clear_cycle;
+  int       pcap_set_cycle;
 
   always @(posedge clk) begin
     cycle_count++;
@@ -1411,6 +1446,8 @@ module shp_regs_tb;
     if (u_dut.u_events.avs_err_set[0]) avs_set_cycle = cycle_count;
     if (u_dut.u_droop.clear_err && u_dut.u_droop.wdata_i[2]) droop_clear_cycle = cycle_count;
     if (u_dut.u_droop.stuck_evt_q[2]) droop_set_cycle = cycle_count;
+    if (u_dut.u_pcap.clear_err && u_dut.u_pcap.wdata_i[13]) pcap_clear_cycle = cycle_count;
+    if (u_dut.u_pcap.err_evt_q[13]) pcap_set_cycle = cycle_count;
   end
 
   task automatic pulse_avs(input int rail, input avs_err_t cause);
@@ -2000,6 +2037,270 @@ module shp_regs_tb;
     check(droop_cfg.limit_us == 16'h77, "DROOP_LIMIT taken with only AVS locked");
   endtask
 
+  // POWER-CAPPING REGISTERS
+  task automatic pcap_ctrl_refused(input logic [31:0] value, input string what);
+    logic [31:0] kept;
+    apb_read('hB00, kept, err);
+    apb_write('hB00, value, err);
+    check(err, $sformatf("PCAP_CTRL %s refused", what));
+    apb_read('hB00, rdata, err);
+    check(rdata == kept && pcap_cfg.en == kept[7:0] && pcap_cfg.period_us == kept[15:8]
+          && pcap_cfg.release_count == kept[19:16] && pcap_cfg.hyst == kept[23:20]
+          && pcap_cfg.timeout_us == kept[31:24], $sformatf(
+          "refused PCAP_CTRL %s changes nothing", what));
+  endtask
+
+  task automatic test_pcap_outputs();
+    logic [31:0] value;
+
+    // PCAP_CTRL fields reach the unit
+    apb_write('hB00, 32'h9C7E_2A5A, err);
+    check(!err && pcap_cfg.en == 8'h5A && pcap_cfg.period_us == 8'h2A
+          && pcap_cfg.release_count == 4'hE && pcap_cfg.hyst == 4'h7 && pcap_cfg.timeout_us == 8'h9C,
+          "PCAP_CTRL fields drive the power-capping unit");
+    apb_write('hB00, 32'hFFFF_FFFF, err);
+    apb_read('hB00, rdata, err);
+    check(!err && rdata == 32'hFFFF_FFFF && pcap_cfg.period_us == 8'hFF
+          && pcap_cfg.release_count == 4'hF && pcap_cfg.hyst == 4'hF && pcap_cfg.timeout_us == 8'hFF,
+          $sformatf("PCAP_CTRL takes its largest fields (%h)", rdata));
+    apb_write('hB00, 32'h0111_0100, err);
+    check(!err && pcap_cfg.en == '0 && pcap_cfg.period_us == 8'd1 && pcap_cfg.release_count == 4'd1
+          && pcap_cfg.hyst == 4'd1 && pcap_cfg.timeout_us == 8'd1,
+          "PCAP_CTRL takes 1 in every field with every EN clear");
+
+    // a 0 in any one of the four fields is refused, whatever the others hold
+    for (int i = 0; i < 12; i++) begin
+      value = pcap_ctrl_legal();
+      case (i % 4)
+        0: value[15:8] = 8'h00;
+        1: value[19:16] = 4'h0;
+        2: value[23:20] = 4'h0;
+        default: value[31:24] = 8'h00;
+      endcase
+      pcap_ctrl_refused(value, $sformatf("with field %0d at 0 (%h)", i % 4, value));
+    end
+    pcap_ctrl_refused(32'h0000_00FF, "of zeros with every EN set");
+
+    // energies and budgets, one element at a time
+    for (int e = 0; e < 8; e++) begin
+      apb_write('hB20 + 4 * e, 32'hABCD_EF00 | (8'h21 + e), err);
+      apb_read('hB20 + 4 * e, rdata, err);
+      check(!err && rdata == 32'(8'h21 + e) && pcap_cfg.energy[e] == 8'h21 + e, $sformatf(
+            "PCAP_ENERGY%0d reads %h and drives the unit", e, rdata));
+    end
+    for (int e = 0; e < 8; e++) begin
+      check(pcap_cfg.energy[e] == 8'h21 + e, $sformatf("PCAP_ENERGY%0d kept its own value", e));
+    end
+    apb_write('hB20, 32'h0, err);
+    check(!err && pcap_cfg.energy[0] == 8'h00, "PCAP_ENERGY 0 accepted");
+    for (int n = 0; n < 8; n++) begin
+      value = $urandom();
+      apb_write('hB40 + 4 * n, value, err);
+      apb_read('hB40 + 4 * n, rdata, err);
+      check(!err && rdata == value && pcap_cfg.budget[n] == value, $sformatf(
+            "PCAP_BUDGET%0d reads %h and drives the unit", n, rdata));
+    end
+    apb_write('hB44, 32'h0, err);
+    check(!err && pcap_cfg.budget[1] == 32'h0, "PCAP_BUDGET 0 accepted");
+
+    // partial strobes change nothing
+    value = pcap_cfg.budget[2];
+    apb_write('hB48, 32'h1234_5678, err, 4'h3);
+    check(err && pcap_cfg.budget[2] == value, "PCAP_BUDGET partial strobe refused");
+    apb_write('hB00, 32'h1444_0AFF, err, 4'hE);
+    check(err && pcap_cfg.en == '0, "PCAP_CTRL partial strobe refused");
+
+    // back to the reset values for the tests that follow
+    apb_write('hB00, 32'h1444_0A00, err);
+    for (int i = 0; i < 8; i++) begin
+      apb_write('hB20 + 4 * i, 32'h10, err);
+      apb_write('hB40 + 4 * i, 32'hFFFF_FFFF, err);
+    end
+  endtask
+
+  task automatic test_pcap_status();
+    for (int i = 0; i < 10; i++) begin
+      for (int n = 0; n < 8; n++) begin
+        pcap_stat.cl[n]       = pcap_cl_stat_t'($urandom());
+        pcap_stat.estimate[n] = $urandom();
+      end
+      @(negedge clk);
+      for (int n = 0; n < 8; n++) begin
+        apb_read('hB60 + 4 * n, rdata, err);
+        check(!err && rdata == {23'h0, pcap_stat.cl[n].busy, pcap_stat.cl[n].run, 1'b0,
+                                pcap_stat.cl[n].level}, $sformatf("PCAP_STAT%0d reads %h", n, rdata));
+        apb_read('hB80 + 4 * n, rdata, err);
+        check(!err && rdata == pcap_stat.estimate[n], $sformatf("PCAP_EST%0d reads %h", n, rdata));
+      end
+    end
+    apb_write('hB60, 32'h0, err);
+    check(err, "PCAP_STAT write refused");
+    apb_write('hB9C, 32'h0, err);
+    check(err, "PCAP_EST write refused");
+    pcap_stat = '0;
+  endtask
+
+  task automatic pulse_pcap(input cl_vec_t ceiling, input cl_vec_t timeout, input cl_vec_t overrun);
+    @(negedge clk);
+    for (int n = 0; n < 8; n++) begin
+      pcap_stat.err_evt[n] = '{ceiling: ceiling[n], timeout: timeout[n], overrun: overrun[n]};
+    end
+    @(negedge clk);
+    pcap_stat.err_evt = '0;
+  endtask
+
+  task automatic test_pcap_errors();
+    int meets;
+    apb_write('h00C, 32'h0, err);
+    apb_write('hB04, 32'hFF_FFFF, err);
+    apb_write('h008, 32'h1FFF, err);
+
+    // each cause of each cluster sets its own bit and the PCAP cause, and nothing else
+    for (int n = 0; n < 8; n++) begin
+      for (int cause = 0; cause < 3; cause++) begin
+        pulse_pcap(cause == 0 ? cl_vec_t'(1 << n) : '0, cause == 1 ? cl_vec_t'(1 << n) : '0,
+                   cause == 2 ? cl_vec_t'(1 << n) : '0);
+        repeat (2) @(negedge clk);
+        apb_read('hB04, rdata, err);
+        check(!err && rdata == 32'(1 << (8 * cause + n)), $sformatf(
+              "PCAP_ERR cause %0d of cluster %0d alone (%h)", cause, n, rdata));
+        apb_read('h008, rdata, err);
+        check(rdata == 32'h1000, $sformatf("cause %0d of cluster %0d sets IRQ cause 12 (%h)",
+                                           cause, n, rdata));
+        apb_write('hB04, 32'(1 << (8 * cause + n)), err);
+        apb_read('hB04, rdata, err);
+        check(!err && rdata == 0, $sformatf("PCAP_ERR cause %0d of cluster %0d W1C", cause, n));
+        apb_read('h008, rdata, err);
+        check(rdata == 32'h1000, "clearing PCAP_ERR keeps IRQ_STATUS");
+        apb_write('h008, 32'h1000, err);
+        apb_read('h008, rdata, err);
+        check(rdata == 32'h0, "IRQ_STATUS PCAP cause W1C");
+      end
+    end
+
+    // several bits at once, W1C of some of them
+    pulse_pcap(8'h81, 8'h42, 8'h24);
+    repeat (2) @(negedge clk);
+    apb_read('hB04, rdata, err);
+    check(rdata == 32'h24_4281, $sformatf("PCAP_ERR of several clusters and causes (%h)", rdata));
+    apb_write('hB04, 32'hFF20_4001, err);
+    apb_read('hB04, rdata, err);
+    check(rdata == 32'h04_0280, $sformatf("PCAP_ERR W1C clears only written bits (%h)", rdata));
+    apb_write('hB04, 32'h0, err);
+    apb_read('hB04, rdata, err);
+    check(rdata == 32'h04_0280, "PCAP_ERR write of 0 clears nothing");
+    apb_write('hB04, 32'hFF_FFFF, err);
+    apb_write('h008, 32'h1FFF, err);
+
+    // irq in the third cycle after the event, only when enabled
+    apb_write('h00C, 32'h1000, err);
+    @(negedge clk);
+    check(!irq, "PCAP cause clear, irq low");
+    pcap_stat.err_evt[6].overrun = 1'b1;
+    @(negedge clk);
+    pcap_stat.err_evt = '0;
+    check(!irq, "irq low one cycle after the power-capping event");
+    @(negedge clk);
+    check(!irq, "irq low two cycles after the power-capping event");
+    @(negedge clk);
+    check(irq, "irq high in the third cycle after the power-capping event");
+    apb_write('h008, 32'h1000, err);
+    repeat (2) @(negedge clk);
+    check(!irq, "W1C of the PCAP cause drops irq");
+    apb_write('h00C, 32'h0FFF, err);
+    pulse_pcap(8'h00, 8'h10, 8'h00);
+    repeat (4) @(negedge clk);
+    check(!irq, "PCAP cause disabled, irq low");
+    apb_write('h00C, 32'h0, err);
+
+    // a set that meets a W1C of its bit is kept, one before it is cleared
+    meets = 0;
+    for (int offset = 0; offset < 8; offset++) begin
+      apb_write('hB04, 32'hFF_FFFF, err);
+      repeat (3) @(negedge clk);
+      pcap_clear_cycle = -1;
+      pcap_set_cycle   = -1;
+      fork
+        apb_write('hB04, 32'h2000, err);
+        begin
+          repeat (offset) @(negedge clk);
+          pcap_stat.err_evt[5].timeout = 1'b1;
+          @(negedge clk);
+          pcap_stat.err_evt = '0;
+        end
+      join
+      repeat (3) @(negedge clk);
+      apb_read('hB04, rdata, err);
+      check(pcap_clear_cycle > 0 && pcap_set_cycle > 0, "PCAP_ERR clear and set both seen");
+      if (pcap_set_cycle == pcap_clear_cycle) meets++;
+      check(rdata[13] == (pcap_set_cycle >= pcap_clear_cycle), $sformatf(
+            "PCAP_ERR TIMEOUT 5 with the set %0d cycles from the clear reads %0d",
+            pcap_set_cycle - pcap_clear_cycle, rdata[13]));
+    end
+    check(meets > 0, "a PCAP_ERR set met a clear in the same cycle");
+    apb_write('hB04, 32'hFF_FFFF, err);
+    apb_write('h008, 32'h1FFF, err);
+  endtask
+
+  // POWER-CAPPING LOCK
+  task automatic test_pcap_lock();
+    logic [31:0] value;
+    pcap_cfg_t   held;
+    reset_dut();
+
+    model_write('hB00, 32'h3567_14FF, "before the lock");
+    for (int e = 0; e < 8; e++) model_write('hB20 + 4 * e, 32'h30 + e, "before the lock");
+    for (int n = 0; n < 8; n++) model_write('hB40 + 4 * n, 32'h1000_0000 * (n + 1), "before the lock");
+
+    apb_write('h004, 32'h40, err);
+    model_lock[6] = 1'b1;
+    apb_read('h004, rdata, err);
+    check(!err && rdata == 32'h40, "LOCK PCAP alone set");
+    held = pcap_cfg;
+
+    // every PCAP_CTRL write is refused, the same value and an EN clear included
+    value = model_of('hB00);
+    model_write('hB00, value, "PCAP_CTRL same value");
+    model_write('hB00, {value[31:8], 8'h00}, "PCAP_CTRL every EN cleared");
+    model_write('hB00, {value[31:8], 8'h7F}, "PCAP_CTRL EN 7 cleared");
+    model_write('hB00, {value[31:16], 8'h20, value[7:0]}, "PCAP_CTRL PERIOD changed");
+    model_write('hB00, {value[31:16], 8'h00, value[7:0]}, "PCAP_CTRL PERIOD 0");
+    for (int i = 0; i < 20; i++) model_write('hB00, $urandom(), "PCAP_CTRL random");
+    for (int e = 0; e < 8; e++) begin
+      model_write('hB20 + 4 * e, 32'h30 + e, $sformatf("PCAP_ENERGY%0d same value", e));
+      model_write('hB20 + 4 * e, $urandom(), $sformatf("PCAP_ENERGY%0d locked", e));
+    end
+    for (int n = 0; n < 8; n++) begin
+      model_write('hB40 + 4 * n, model_of('hB40 + 4 * n), $sformatf("PCAP_BUDGET%0d same value", n));
+      model_write('hB40 + 4 * n, $urandom(), $sformatf("PCAP_BUDGET%0d locked", n));
+    end
+    check(pcap_cfg == held, "the power-capping unit sees no change under the lock");
+
+    // PCAP_ERR stays writable
+    pulse_pcap(8'h00, 8'h00, 8'h08);
+    repeat (3) @(negedge clk);
+    apb_read('hB04, rdata, err);
+    check(rdata == 32'h08_0000, $sformatf("PCAP_ERR OVERRUN of cluster 3 under the lock (%h)", rdata));
+    apb(1'b1, 'hB04, 32'h08_0000, rdata, err, waits);
+    check(!err, "PCAP_ERR clear taken under the lock");
+    apb_read('hB04, rdata, err);
+    check(rdata == 32'h0, "PCAP_ERR cleared under the lock");
+    apb_write('h008, 32'h1FFF, err);
+
+    // other groups stay open, and the other groups' locks leave PCAP open
+    model_write('hA24, 32'h0000_0055, "DROOP_MARGIN with only PCAP locked");
+    check(droop_cfg.margin[1] == 8'h55, "DROOP_MARGIN taken with only PCAP locked");
+    reset_dut();
+    apb_write('h004, 32'h3F, err);
+    model_lock[5:0] = '1;
+    model_write('hB00, 32'h0213_0405, "PCAP_CTRL with every other group locked");
+    model_write('hB28, 32'h0000_0077, "PCAP_ENERGY with every other group locked");
+    model_write('hB5C, 32'hCAFE_0001, "PCAP_BUDGET with every other group locked");
+    check(pcap_cfg.en == 8'h05 && pcap_cfg.period_us == 8'h04 && pcap_cfg.energy[2] == 8'h77
+          && pcap_cfg.budget[7] == 32'hCAFE_0001, "PCAP registers taken with every other group locked");
+    reset_dut();
+  endtask
+
   task automatic test_reset_during_transfer();
     int cycles;
     // an access that starts during reset completes after release
@@ -2058,6 +2359,7 @@ module shp_regs_tb;
     avs_stat = '0;
     avs_trim = '0;
     droop_stat = '0;
+    pcap_stat = '0;
     cnt_clr_count = '{default: 0};
     cnt_clr_wide = 0;
     psel = 1'b0;
@@ -2106,6 +2408,10 @@ module shp_regs_tb;
     test_droop_status();
     test_droop_errors();
     test_droop_lock();
+    test_pcap_outputs();
+    test_pcap_status();
+    test_pcap_errors();
+    test_pcap_lock();
 
     report("regs");
     $finish;
