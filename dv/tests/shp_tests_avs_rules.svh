@@ -629,9 +629,9 @@ task automatic test_avr_registers();
   avs_rules_steps::write_avs(REG_AVS_STAT0, 32'h0);
   foreach (addresses[i]) tb_steps::reg_read_check(addresses[i], avr_model.avs_read(addresses[i]));
 
-  // IRQ_STATUS and IRQ_ENABLE are 12 bits wide
+  // IRQ_STATUS and IRQ_ENABLE are 13 bits wide
   tb_steps::reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-  tb_steps::reg_read_check(REG_IRQ_ENABLE, 32'hFFF);
+  tb_steps::reg_read_check(REG_IRQ_ENABLE, 32'h1FFF);
   tb_steps::reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_AVS);
   tb_steps::reg_write(REG_IRQ_STATUS, 32'hFFF);
 
