@@ -16,6 +16,7 @@
 #define SHP_PRCM_LOCK_RST               (1u << 3)
 #define SHP_PRCM_LOCK_AVS               (1u << 4)
 #define SHP_PRCM_LOCK_DROOP             (1u << 5)
+#define SHP_PRCM_LOCK_PCAP              (1u << 6)
 #define SHP_PRCM_IRQ_STATUS             0x008u
 #define SHP_PRCM_IRQ_ENABLE             0x00Cu
 #define SHP_PRCM_IRQ_PD_DONE            (1u << 0)
@@ -30,7 +31,8 @@
 #define SHP_PRCM_IRQ_SYS_MODE           (1u << 9)
 #define SHP_PRCM_IRQ_AVS                (1u << 10)
 #define SHP_PRCM_IRQ_DROOP              (1u << 11)
-#define SHP_PRCM_IRQ_ALL                0xFFFu
+#define SHP_PRCM_IRQ_PCAP               (1u << 12)
+#define SHP_PRCM_IRQ_ALL                0x1FFFu
 
 /* DOMAINS (bit positions in every domain vector) */
 #define SHP_PRCM_DOM_CL(n)              (n)
@@ -334,5 +336,35 @@
 #define SHP_PRCM_DROOP_MARGIN_MASK      0xFFu
 #define SHP_PRCM_DROOP_CNT(n)           (0xA40u + 4u * (n))
 #define SHP_PRCM_DROOP_CNT_MASK         0xFFFFu
+
+/* POWER CAPPING (clusters 0 to 7, COMPUTE OPPs 0 to 7); a 0 in PERIOD,
+ * RELEASE_COUNT, HYST or TIMEOUT is refused, and the lock covers EN too */
+#define SHP_PRCM_PCAP_CLUSTER_COUNT     8u
+#define SHP_PRCM_PCAP_CTRL              0xB00u
+#define SHP_PRCM_PCAP_CTRL_EN(n)        (1u << (n))
+#define SHP_PRCM_PCAP_CTRL_EN_MASK      0xFFu
+#define SHP_PRCM_PCAP_CTRL_PERIOD_SHIFT 8u
+#define SHP_PRCM_PCAP_CTRL_PERIOD_MASK  (0xFFu << 8)   /* microseconds */
+#define SHP_PRCM_PCAP_CTRL_RELEASE_COUNT_SHIFT 16u
+#define SHP_PRCM_PCAP_CTRL_RELEASE_COUNT_MASK (0xFu << 16)
+#define SHP_PRCM_PCAP_CTRL_HYST_SHIFT   20u
+#define SHP_PRCM_PCAP_CTRL_HYST_MASK    (0xFu << 20)
+#define SHP_PRCM_PCAP_CTRL_TIMEOUT_SHIFT 24u
+#define SHP_PRCM_PCAP_CTRL_TIMEOUT_MASK (0xFFu << 24)  /* microseconds */
+#define SHP_PRCM_PCAP_CTRL_RESET        0x14440A00u
+#define SHP_PRCM_PCAP_ERR               0xB04u
+#define SHP_PRCM_PCAP_ERR_CEILING(n)    (1u << (n))
+#define SHP_PRCM_PCAP_ERR_TIMEOUT(n)    (1u << (8u + (n)))
+#define SHP_PRCM_PCAP_ERR_OVERRUN(n)    (1u << (16u + (n)))
+#define SHP_PRCM_PCAP_ENERGY(e)         (0xB20u + 4u * (e))
+#define SHP_PRCM_PCAP_ENERGY_MASK       0xFFu
+#define SHP_PRCM_PCAP_BUDGET(n)         (0xB40u + 4u * (n))
+#define SHP_PRCM_PCAP_STAT(n)           (0xB60u + 4u * (n))
+#define SHP_PRCM_PCAP_STAT_LEVEL_SHIFT  0u
+#define SHP_PRCM_PCAP_STAT_LEVEL_MASK   0x7u
+#define SHP_PRCM_PCAP_STAT_RUN_SHIFT    4u
+#define SHP_PRCM_PCAP_STAT_RUN_MASK     (0xFu << 4)
+#define SHP_PRCM_PCAP_STAT_BUSY         (1u << 8)
+#define SHP_PRCM_PCAP_EST(n)            (0xB80u + 4u * (n))
 
 #endif /* SHP_PRCM_REGS_H */
