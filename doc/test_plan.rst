@@ -894,6 +894,58 @@ of the held one had decided. The voltage checker did not fire in any run but
 the negative control. Seeds 3 to 9 of ``random_mix_avs`` also pass under
 Verilator.
 
+Power-capping registers in the register unit testbench
+-------------------------------------------------------
+
+The register unit testbench (``dv/unit/regs``) checks shp_regs alone
+against a map written from the interface specification (Registers). The
+power-capping registers are in that map, so the common walks cover their
+reset values, read-back, the refused writes to PCAP_STAT and PCAP_EST and
+the locked writes of LOCK bit 6. The stand-in for shp_pcap is a status
+struct that the testbench drives. The tasks below add the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - What it checks
+   * - ``test_reset_values``
+     - PCAP_CTRL reads 0x14440A00, PCAP_ENERGY 0x10, PCAP_BUDGET 0xFFFFFFFF,
+       PCAP_ERR 0, and ``pcap_cfg_o`` holds the same values
+   * - ``test_read_write``
+     - three writes of each RW register, PCAP_CTRL with a random word, its
+       complement and a word with every field legal; PSLVERR and the
+       read-back as the map's refusal rule says
+   * - ``test_pcap_outputs``
+     - the PCAP_CTRL fields on ``pcap_cfg_o`` at their largest and at 1;
+       a 0 in each of PERIOD, RELEASE_COUNT, HYST and TIMEOUT refused with
+       the others legal, and the register and the output unchanged after it;
+       every PCAP_ENERGY and PCAP_BUDGET element on its own output, 0
+       accepted in both; partial strobes refused
+   * - ``test_pcap_status``
+     - PCAP_STAT (LEVEL, RUN, BUSY) and PCAP_EST of every cluster from
+       random status, and writes to both refused
+   * - ``test_pcap_errors``
+     - each of CEILING, TIMEOUT and OVERRUN of each cluster sets its own
+       PCAP_ERR bit and IRQ cause 12 alone; W1C clears only the bits
+       written, a write of 0 clears nothing, and clearing PCAP_ERR keeps
+       IRQ_STATUS; ``irq_o`` rises in the third cycle after the event and
+       only while the cause is enabled; a set that meets the W1C of its bit
+       in the same cycle, swept over 8 offsets, leaves the bit set
+   * - ``test_pcap_lock``
+     - with LOCK bit 6 alone, every write of PCAP_CTRL (the same value, an
+       EN clear and random words), PCAP_ENERGY and PCAP_BUDGET refused and
+       ``pcap_cfg_o`` unchanged; PCAP_ERR still cleared; DROOP_MARGIN still
+       written; with every other LOCK bit set, the PCAP registers still
+       written
+   * - ``test_lock``
+     - every group locked (LOCK reads 0x7F) refuses every locked register,
+       the PCAP ones included
+
+``make test-unit-regs`` passes in the simulator and under Verilator with
+5594 checks each. With the HYST check removed from the refusal logic, or
+the TIMEOUT event wired to the OVERRUN bit, the simulator run fails.
+
 Coverage
 --------
 
