@@ -7107,10 +7107,11 @@ A request that has not been answered after ``PCAP_CTRL.TIMEOUT``
 microseconds sets ``PCAP_ERR.TIMEOUT[n]``. The timeout counts the
 microsecond ticks that find the request up, the synchronized ack 0, the
 cluster's clocks running and its reset released, and it expires on the
-tick that brings the count to ``TIMEOUT``. It is set once per request. The
-request stays up after a timeout, and a late answer is taken like any
-other. Until it comes, every tick at which the cluster is eligible is
-skipped with OVERRUN.
+tick that brings the count to ``TIMEOUT``. The count holds while any of
+these is false and starts from 0 with each request. TIMEOUT is set once per
+request. The request stays up after a timeout, and a late answer is taken
+like any other. Until it comes, every tick at which the cluster is eligible
+is skipped with OVERRUN.
 
 Judged windows
 --------------
@@ -7223,10 +7224,10 @@ settles instead of wandering. Level k keeps 8 - k divided edges of every
      - 4
      - 3
 
-The band set by ``HYST`` covers the count's jitter of about one divided
-edge per window. A window whose count reads one edge high or low may move
-the estimate across the budget, but not across both the budget and the
-band.
+The band set by ``HYST`` is there for the count's jitter of about one
+divided edge per window. Firmware picks ``HYST`` so that B >> ``HYST`` is
+larger than the estimate of the activity in one divided period, and the
+level then settles on one value or two adjacent ones.
 
 Cap levels in the slices
 ------------------------
@@ -7263,12 +7264,13 @@ A capped cluster clock runs below its rate for as long as the cap holds,
 which can be hours, so the meters of CL0_CORE and CL7_CORE keep their loss
 and range checks while capped. The loss check is unchanged. At cap level k
 of 1 or more the range check judges count x (9 - k) against the limits x
-(8 - k), with constant multiplies, where the limits are those the meter
-uses uncapped (for a clock on a PLL, the source's limits and the divider).
-At level 0 the check is unchanged. The window in which the cluster's
-``cap_level_o`` changes and the window after it are masked, so a window is
-judged only when the level was the same through it and through the window
-before. No other window is masked for the cap.
+(8 - k), with constant multiplies. The count and the limits are those of
+the uncapped check, so for a clock on a PLL the count is first multiplied
+by the divider and the limits are the source's. At level 0 the check is
+unchanged. The window in which the cluster's ``cap_level_o`` changes and
+the window after it are masked, so a window is judged only when the level
+was the same through it and through the window before. No other window is
+masked for the cap.
 
 While the droop runs deeper than the cap, the stretching flag masks the
 meter as before, and the throttle raises the meter mask as before.
@@ -7432,9 +7434,10 @@ Reset
 ``core_rst_n`` clears every level, run, estimate, window flag, timeout and
 the period counter, and drives ``act_req_o`` to 0. The registers return to
 their reset values in the same reset, so ``EN`` is 0 and the budgets are
-0xFFFFFFFF, above any estimate. A warm reset does not reach the unit or
-its registers. The first sample tick comes ``PERIOD`` microseconds after
-the release, by which time the ack synchronizers have filled.
+0xFFFFFFFF, above any estimate. While the reset is asserted no request is
+raised and no answer is taken. The first sample tick comes ``PERIOD``
+microseconds after the release, by which time the ack synchronizers have
+filled. A warm reset does not reach the unit or its registers.
 
 Targets
 -------
