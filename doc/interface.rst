@@ -7372,7 +7372,8 @@ Latency
 A0 is the ack edge at the port. The level of an over-budget answer leaves
 shp_pcap on the seventh ``sys_clk`` edge after A0, or the eighth where the
 first synchronizer flop misses the edge, so at most 8 cycles after it. A
-release follows the same pipeline.
+release follows the same pipeline. Every cluster has a pipeline of its own,
+so answers of several clusters in one cycle do not wait for each other.
 
 .. list-table::
    :header-rows: 1
