@@ -7317,9 +7317,10 @@ Registers
 The registers are listed in the register map: ``PCAP_CTRL``, ``PCAP_ERR``,
 ``PCAP_ENERGY[e]``, ``PCAP_BUDGET[n]``, ``PCAP_STAT[n]`` and
 ``PCAP_EST[n]``, with lock group 6 and interrupt cause 12. The lock covers
-every PCAP register but ``PCAP_ERR``, the ``EN`` bits included, because a
-cap that a locked chip relies on for its power limit must not be turned off
-by software. A warm reset does not reach them.
+every PCAP register but ``PCAP_ERR``. Unlike the droop lock it also covers
+the ``EN`` bits, because a locked chip relies on the cap for its power
+limit and software must not be able to turn it off. A warm reset does not
+reach the registers.
 
 Requests that meet
 ------------------
