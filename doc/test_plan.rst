@@ -942,8 +942,8 @@ struct that the testbench drives. The tasks below add the rest.
      - every group locked (LOCK reads 0x7F) refuses every locked register,
        the PCAP ones included
 
-``make test-unit-regs`` passes in the simulator and under Verilator with
-5594 checks each. With the HYST check removed from the refusal logic, or
+``make test-unit-regs`` passes in the simulator (5595 checks) and under
+Verilator (5601 checks, because the random draws differ). With the HYST check removed from the refusal logic, or
 the TIMEOUT event wired to the OVERRUN bit, the simulator run fails.
 
 Coverage
