@@ -7068,8 +7068,9 @@ synchronizer, and the count is captured in the first cycle in which the
 synchronized ack reads 1. The request falls at the edge that captures the
 count. A request is raised only while the synchronized ack reads 0, so a
 handshake is open from the rise of the request until the synchronized ack
-reads 0 again. The isolation clamp of ``act_ack_i`` is 0, so a cluster that
-is off never answers.
+reads 0 again. An ack that rises while the request is low is not taken,
+but it holds the handshake open. The isolation clamp of ``act_ack_i`` is 0,
+so a cluster that is off never answers.
 
 The cluster counts activity units (weighted events, at most 16 per
 CLn_CORE cycle) and closes its window at the rising edge of the request as
