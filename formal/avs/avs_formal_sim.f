@@ -2,6 +2,7 @@
 ${SHP_ROOT}/rtl/pkg/shp_pkg.sv
 ${SHP_ROOT}/dv/unit/shp_unit_pkg.sv
 ${SHP_ROOT}/rtl/cells/shp_sync_2ff.sv
+${SHP_ROOT}/rtl/cells/shp_req_ack_capture.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs_pkg.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs_vreg.sv
 ${SHP_ROOT}/rtl/dvfs/shp_dvfs_pll.sv
