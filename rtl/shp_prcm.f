@@ -13,6 +13,7 @@ ${SHP_ROOT}/rtl/cells/shp_clk_or.sv
 ${SHP_ROOT}/rtl/cells/shp_rst_comb.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_gate.sv
 ${SHP_ROOT}/rtl/cells/shp_clk_mux_gate.sv
+${SHP_ROOT}/rtl/cells/shp_req_ack_capture.sv
 ${SHP_ROOT}/rtl/aon/shp_aon_boot.sv
 ${SHP_ROOT}/rtl/aon/shp_aon_wake.sv
 ${SHP_ROOT}/rtl/aon/shp_aon_mode_cdc.sv
@@ -54,6 +55,9 @@ ${SHP_ROOT}/rtl/avs/shp_avs.sv
 ${SHP_ROOT}/rtl/therm/shp_therm_chan.sv
 ${SHP_ROOT}/rtl/therm/shp_therm.sv
 ${SHP_ROOT}/rtl/droop/shp_droop.sv
+${SHP_ROOT}/rtl/pcap/shp_pcap_port.sv
+${SHP_ROOT}/rtl/pcap/shp_pcap_decide.sv
+${SHP_ROOT}/rtl/pcap/shp_pcap.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_pkg.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_events.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_tables.sv

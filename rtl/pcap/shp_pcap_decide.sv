@@ -1,0 +1,313 @@
+// Shared estimate pipeline and the cap level and release run of every cluster.
+`include "shp_assert.svh"
+
+module shp_pcap_decide
+  import shp_pkg::*;
+#(
+    parameter int unsigned Clusters = NUM_CLUSTERS,
+    parameter int unsigned CountW   = ACT_CNT_W,
+    parameter int unsigned EnergyW  = PCAP_ENERGY_W,
+    localparam int unsigned EstW    = CountW + EnergyW,
+    localparam int unsigned IndexW  = (Clusters > 1) ? $clog2(Clusters) : 1,
+    localparam int unsigned LevelW  = PCAP_LEVEL_W,
+    localparam int unsigned RunW    = PCAP_RUN_W,
+    localparam int unsigned HystW   = PCAP_HYST_W
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             tick_i,           // sample period tick
+    input  logic [Clusters-1:0]              en_i,
+    input  logic [Clusters-1:0]              down_i,           // POWEROFF or FAULT since NORMAL
+    input  logic [   HystW-1:0]              hyst_i,
+    input  logic [    RunW-1:0]              release_count_i,
+    input  logic [Clusters-1:0][   EstW-1:0] budget_i,
+    input  logic [Clusters-1:0]              pending_i,
+    input  logic [Clusters-1:0][ CountW-1:0] cnt_i,
+    input  logic [Clusters-1:0][EnergyW-1:0] energy_i,
+    input  logic [Clusters-1:0]              judged_i,
+    input  logic [Clusters-1:0]              calm_i,
+    output logic [Clusters-1:0]              grant_o,
+    output logic [Clusters-1:0][ LevelW-1:0] level_o,
+    output logic [Clusters-1:0][   RunW-1:0] run_o,
+    output logic [Clusters-1:0]              level_change_o,
+    output logic [Clusters-1:0][   EstW-1:0] estimate_o,
+    output logic [Clusters-1:0]              ceiling_o         // one cycle, over budget at 7
+);
+
+  localparam int unsigned HalfW = EnergyW / 2;
+  localparam int unsigned ProdW = EstW + 7;  // difference times at most 64
+  localparam logic [LevelW-1:0] Deepest = '1;
+
+  typedef struct packed {
+    logic              valid;
+    logic [IndexW-1:0] cluster;
+    logic              judged;
+    logic              calm;
+    logic [LevelW-1:0] level;
+  } entry_t;
+
+  logic   [            Clusters-1:0]             kill;
+  logic   [            Clusters-1:0]             grant;
+  logic   [              CountW-1:0]             cnt_sel;
+  logic   [             EnergyW-1:0]             energy_sel;
+  logic   [                EstW-1:0]             budget_sel;
+  entry_t                                        entry;
+
+  entry_t                                        s1_q;
+  logic   [        HalfW+CountW-1:0]             s1_low_q;
+  logic   [EnergyW-HalfW+CountW-1:0]             s1_high_q;
+  logic   [                EstW-1:0]             s1_budget_q;
+  logic   [                EstW-1:0]             s1_band_q;
+  entry_t                                        s2_q;
+  logic   [                EstW-1:0]             s2_est_q;
+  logic   [                EstW-1:0]             s2_budget_q;
+  logic   [                EstW-1:0]             s2_bound_q;
+  entry_t                                        s3_q;
+  logic                                          s3_over_q;
+  logic   [                  EstW:0]             s3_margin_q;  // bound - E, sign on top
+  logic   [                EstW-1:0]             s3_bound_q;
+  entry_t                                        s4_q;
+  logic   [               ProdW-1:0]             s4_scaled_q;
+  logic   [                EstW-1:0]             s4_bound_q;
+  entry_t                                        s5_q;
+  logic                                          s5_pass_q;
+
+  logic   [               ProdW-1:0]             scaled;
+  logic   [            Clusters-1:0]             deeper;
+  logic   [            Clusters-1:0]             judge_release;
+  logic   [            Clusters-1:0][LevelW-1:0] level_d;
+  logic   [            Clusters-1:0][LevelW-1:0] level_q;
+  logic   [            Clusters-1:0][  RunW-1:0] run_d;
+  logic   [            Clusters-1:0][  RunW-1:0] run_q;
+  logic   [            Clusters-1:0]             ceiling_d;
+  logic   [            Clusters-1:0]             ceiling_q;
+  logic   [            Clusters-1:0][  EstW-1:0] estimate_q;
+
+  // An entry in flight loses its judgement when its cluster's level moves, when EN clears or
+  // when the cluster goes down, so a decision always acts on the level its window ran at.
+  assign kill = level_change_o | ~en_i | down_i;
+
+  function automatic entry_t advance(entry_t e, logic [Clusters-1:0] k, logic keep);
+    entry_t next;
+    next        = e;
+    next.judged = e.judged && keep && !k[e.cluster];
+    return next;
+  endfunction
+
+  // SELECT
+  // Lowest index first. Every cluster has at most one answer waiting and a new one only after
+  // its next tick, so no answer waits more than Clusters - 1 cycles.
+  assign grant = pending_i & ~(pending_i - Clusters'(1));
+
+  always_comb begin
+    entry      = '0;
+    cnt_sel    = '0;
+    energy_sel = '0;
+    budget_sel = '0;
+    for (int unsigned n = 0; n < Clusters; n++) begin
+      if (grant[n]) begin
+        entry.valid   = 1'b1;
+        entry.cluster = IndexW'(n);
+        entry.judged  = judged_i[n] && !kill[n];
+        entry.calm    = calm_i[n];
+        entry.level   = level_q[n];
+        cnt_sel       = cnt_i[n];
+        energy_sel    = energy_i[n];
+        budget_sel    = budget_i[n];
+      end
+    end
+  end
+
+  assign grant_o = grant;
+
+  // PIPELINE
+  // The 24x8 product is split into two 24x4 partial products and their sum. The release test
+  // E x (9-k)^2 < bound x (10-k)(8-k) is taken as (bound - E) x (9-k)^2 > bound, which is the same
+  // test because (10-k)(8-k) = (9-k)^2 - 1, and needs one constant multiply instead of two.
+  function automatic logic [ProdW-1:0] scale(logic [EstW-1:0] margin, logic [LevelW-1:0] level);
+    logic [ProdW-1:0] m;
+    m = ProdW'(margin);
+    unique case (level)
+      3'd1: return m << 6;  // 64
+      3'd2: return (m << 5) + (m << 4) + m;  // 49
+      3'd3: return (m << 5) + (m << 2);  // 36
+      3'd4: return (m << 4) + (m << 3) + m;  // 25
+      3'd5: return m << 4;  // 16
+      3'd6: return (m << 3) + m;  // 9
+      3'd7: return m << 2;  // 4
+      default: return '0;
+    endcase
+  endfunction
+
+  assign scaled = scale(s3_margin_q[EstW-1:0], s3_q.level);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_q        <= '0;
+      s1_low_q    <= '0;
+      s1_high_q   <= '0;
+      s1_budget_q <= '0;
+      s1_band_q   <= '0;
+      s2_q        <= '0;
+      s2_est_q    <= '0;
+      s2_budget_q <= '0;
+      s2_bound_q  <= '0;
+      s3_q        <= '0;
+      s3_over_q   <= 1'b0;
+      s3_margin_q <= '0;
+      s3_bound_q  <= '0;
+      s4_q        <= '0;
+      s4_scaled_q <= '0;
+      s4_bound_q  <= '0;
+      s5_q        <= '0;
+      s5_pass_q   <= 1'b0;
+      estimate_q  <= '0;
+    end else begin
+      // Partial products and the hysteresis band
+      s1_q        <= entry;
+      s1_low_q    <= cnt_sel * energy_sel[HalfW-1:0];
+      s1_high_q   <= cnt_sel * energy_sel[EnergyW-1:HalfW];
+      s1_budget_q <= budget_sel;
+      s1_band_q   <= budget_sel >> hyst_i;
+
+      // Estimate and release bound
+      s2_q        <= advance(s1_q, kill, 1'b1);
+      s2_est_q    <= EstW'(s1_low_q) + (EstW'(s1_high_q) << HalfW);
+      s2_budget_q <= s1_budget_q;
+      s2_bound_q  <= s1_budget_q - s1_band_q;
+
+      // Budget compare and release margin
+      s3_q        <= advance(s2_q, kill, 1'b1);
+      s3_over_q   <= s2_est_q > s2_budget_q;
+      s3_margin_q <= {1'b0, s2_bound_q} - {1'b0, s2_est_q};
+      s3_bound_q  <= s2_bound_q;
+      if (s2_q.valid) begin
+        estimate_q[s2_q.cluster] <= s2_est_q;
+      end
+
+      // Margin scaled to the next lighter level
+      s4_q        <= advance(s3_q, kill, !s3_over_q);
+      s4_scaled_q <= s3_margin_q[EstW] ? '0 : scaled;
+      s4_bound_q  <= s3_bound_q;
+
+      // Release test
+      s5_q        <= advance(s4_q, kill, 1'b1);
+      s5_pass_q   <= s4_scaled_q > ProdW'(s4_bound_q);
+    end
+  end
+
+  // LEVELS
+  always_comb begin
+    deeper        = '0;
+    judge_release = '0;
+    for (int unsigned n = 0; n < Clusters; n++) begin
+      deeper[n] = s3_q.valid && s3_q.judged && s3_over_q && (s3_q.cluster == IndexW'(n));
+      judge_release[n] = s5_q.valid && s5_q.judged && (s5_q.cluster == IndexW'(n))
+          && (level_q[n] != '0);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned n = 0; n < Clusters; n++) begin
+      level_d[n]   = level_q[n];
+      run_d[n]     = run_q[n];
+      ceiling_d[n] = 1'b0;
+      if (down_i[n]) begin
+        level_d[n] = '0;
+        run_d[n]   = '0;
+      end else if (!en_i[n]) begin
+        run_d[n] = '0;
+        if (tick_i && level_q[n] != '0) begin
+          level_d[n] = level_q[n] - LevelW'(1);
+        end
+      end else if (deeper[n]) begin
+        run_d[n] = '0;
+        if (level_q[n] == Deepest) begin
+          ceiling_d[n] = 1'b1;
+        end else begin
+          level_d[n] = level_q[n] + LevelW'(1);
+        end
+      end else if (judge_release[n]) begin
+        if (s5_pass_q && s5_q.calm) begin
+          if (run_q[n] + RunW'(1) >= release_count_i) begin
+            level_d[n] = level_q[n] - LevelW'(1);
+            run_d[n]   = '0;
+          end else begin
+            run_d[n] = run_q[n] + RunW'(1);
+          end
+        end else begin
+          run_d[n] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q   <= '0;
+      run_q     <= '0;
+      ceiling_q <= '0;
+    end else begin
+      level_q   <= level_d;
+      run_q     <= run_d;
+      ceiling_q <= ceiling_d;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned n = 0; n < Clusters; n++) begin
+      level_change_o[n] = level_d[n] != level_q[n];
+    end
+  end
+
+  assign level_o    = level_q;
+  assign run_o      = run_q;
+  assign estimate_o = estimate_q;
+  assign ceiling_o  = ceiling_q;
+
+  // ASSERTIONS
+  `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
+  `SHP_ASSERT(OneGrant_A, $onehot0(grant), clk_i, rst_ni)
+  `SHP_ASSERT(
+      DecisionOnLevel_A,
+      s3_q.valid && s3_q.judged && en_i[s3_q.cluster] && !down_i[s3_q.cluster] |-> s3_q.level == level_q[s3_q.cluster],
+      clk_i, rst_ni)
+  `SHP_ASSERT(
+      ReleaseOnLevel_A,
+      s5_q.valid && s5_q.judged && en_i[s5_q.cluster] && !down_i[s5_q.cluster] |-> s5_q.level == level_q[s5_q.cluster],
+      clk_i, rst_ni)
+  `SHP_ASSERT(OneDecisionPerCycle_A, !(|(deeper & judge_release)), clk_i, rst_ni)
+  for (genvar n = 0; n < Clusters; n++) begin : g_level_checks
+    `SHP_ASSERT(LevelOneStep_A,
+                $changed(
+                    level_q[n]
+                ) |-> $past(
+                    down_i[n]
+                ) || int'(level_q[n]) == int'($past(
+                    level_q[n]
+                )) + 1 || int'(level_q[n]) + 1 == int'($past(
+                    level_q[n]
+                )),
+                clk_i, rst_ni)
+    `SHP_ASSERT(DeeperFromJudged_A,
+                int'(level_q[n]) == int'($past(level_q[n])) + 1 |-> $past(deeper[n]), clk_i, rst_ni)
+    `SHP_ASSERT(LighterFromJudgedOrTick_A,
+                int'(level_q[n]) + 1 == int'($past(
+                    level_q[n]
+                )) |-> $past(
+                    judge_release[n] || (!en_i[n] && tick_i)
+                ),
+                clk_i, rst_ni)
+    `SHP_ASSERT(RunFromJudged_A, $changed(run_q[n]) && run_q[n] != '0 |-> $past(judge_release[n]),
+                clk_i, rst_ni)
+    `SHP_ASSERT(DownAtZero_A, $past(down_i[n]) |-> level_q[n] == '0 && run_q[n] == '0, clk_i,
+                rst_ni)
+    `SHP_ASSERT(CeilingAtDeepest_A, ceiling_q[n] |-> level_q[n] == Deepest, clk_i, rst_ni)
+  end
+  `SHP_COVER(Deeper_C, |deeper, clk_i, rst_ni)
+  `SHP_COVER(Release_C, |judge_release && s5_pass_q && s5_q.calm, clk_i, rst_ni)
+  `SHP_COVER(ReleaseNotCalm_C, |judge_release && s5_pass_q && !s5_q.calm, clk_i, rst_ni)
+  `SHP_COVER(Ceiling_C, |ceiling_q, clk_i, rst_ni)
+  `SHP_COVER(KilledInFlight_C, s2_q.valid && s2_q.judged && kill[s2_q.cluster], clk_i, rst_ni)
+
+endmodule
