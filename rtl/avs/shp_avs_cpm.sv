@@ -44,6 +44,7 @@ module shp_avs_cpm
       .timeout_us_i(timeout_us_i),
       .start_i     (start_i && select_i && normal_i && !abort_i),
       .drop_i      (drop),
+      .hold_i      (1'b0),
       .ack_i       (ack_i),
       .data_i      (code_i),
       .req_o       (req_o),

@@ -13,6 +13,7 @@ module shp_req_ack_capture #(
     input  logic [TimerW-1:0] timeout_us_i,
     input  logic              start_i,       // taken only while idle
     input  logic              drop_i,        // abandon the open request
+    input  logic              hold_i,        // leave the answer unclaimed for now
     input  logic              ack_i,         // asynchronous
     input  logic [ Width-1:0] data_i,        // held while ack is high
     output logic              req_o,
@@ -32,6 +33,7 @@ module shp_req_ack_capture #(
   hs_state_e              state_d;
   hs_state_e              state_q;
   logic                   ack_sync;
+  logic                   answered;
   logic                   capture;
   logic                   drop;
   logic                   tick;
@@ -59,7 +61,8 @@ module shp_req_ack_capture #(
   // HANDSHAKE
   assign busy_o = state_q != HsIdle;
   assign drop = busy_o && drop_i;
-  assign capture = (state_q == HsReq) && ack_sync && !drop;
+  assign answered = (state_q == HsReq) && ack_sync;
+  assign capture = answered && !drop && !hold_i;
 
   // The timer counts the ticks of the wait and expires on the tick that brings it to the limit,
   // so a limit of 0 behaves as 1. A request that stays up past its limit expires once.
