@@ -266,42 +266,36 @@ module shp_pcap_decide
   assign ceiling_o  = ceiling_q;
 
   // ASSERTIONS
+  logic [Clusters-1:0] rise;
+  logic [Clusters-1:0] fall;
+  logic                s3_acts;
+  logic                s5_acts;
+
+  always_comb begin
+    for (int unsigned n = 0; n < Clusters; n++) begin
+      rise[n] = {1'b0, level_d[n]} == {1'b0, level_q[n]} + 1'b1;
+      fall[n] = {1'b0, level_d[n]} + 1'b1 == {1'b0, level_q[n]};
+    end
+  end
+
+  assign s3_acts = s3_q.valid && s3_q.judged && en_i[s3_q.cluster] && !down_i[s3_q.cluster];
+  assign s5_acts = s5_q.valid && s5_q.judged && en_i[s5_q.cluster] && !down_i[s5_q.cluster];
+
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(OneGrant_A, $onehot0(grant), clk_i, rst_ni)
-  `SHP_ASSERT(
-      DecisionOnLevel_A,
-      s3_q.valid && s3_q.judged && en_i[s3_q.cluster] && !down_i[s3_q.cluster] |-> s3_q.level == level_q[s3_q.cluster],
-      clk_i, rst_ni)
-  `SHP_ASSERT(
-      ReleaseOnLevel_A,
-      s5_q.valid && s5_q.judged && en_i[s5_q.cluster] && !down_i[s5_q.cluster] |-> s5_q.level == level_q[s5_q.cluster],
-      clk_i, rst_ni)
+  `SHP_ASSERT(DecisionOnLevel_A, s3_acts |-> s3_q.level == level_q[s3_q.cluster], clk_i, rst_ni)
+  `SHP_ASSERT(ReleaseOnLevel_A, s5_acts |-> s5_q.level == level_q[s5_q.cluster], clk_i, rst_ni)
   `SHP_ASSERT(OneDecisionPerCycle_A, !(|(deeper & judge_release)), clk_i, rst_ni)
+
   for (genvar n = 0; n < Clusters; n++) begin : g_level_checks
-    `SHP_ASSERT(LevelOneStep_A,
-                $changed(
-                    level_q[n]
-                ) |-> $past(
-                    down_i[n]
-                ) || int'(level_q[n]) == int'($past(
-                    level_q[n]
-                )) + 1 || int'(level_q[n]) + 1 == int'($past(
-                    level_q[n]
-                )),
-                clk_i, rst_ni)
-    `SHP_ASSERT(DeeperFromJudged_A,
-                int'(level_q[n]) == int'($past(level_q[n])) + 1 |-> $past(deeper[n]), clk_i, rst_ni)
-    `SHP_ASSERT(LighterFromJudgedOrTick_A,
-                int'(level_q[n]) + 1 == int'($past(
-                    level_q[n]
-                )) |-> $past(
-                    judge_release[n] || (!en_i[n] && tick_i)
-                ),
-                clk_i, rst_ni)
-    `SHP_ASSERT(RunFromJudged_A, $changed(run_q[n]) && run_q[n] != '0 |-> $past(judge_release[n]),
-                clk_i, rst_ni)
-    `SHP_ASSERT(DownAtZero_A, $past(down_i[n]) |-> level_q[n] == '0 && run_q[n] == '0, clk_i,
+    `SHP_ASSERT(LevelOneStep_A, level_change_o[n] |-> rise[n] || fall[n] || down_i[n], clk_i,
                 rst_ni)
+    `SHP_ASSERT(DeeperFromJudged_A, rise[n] |-> deeper[n] && en_i[n], clk_i, rst_ni)
+    `SHP_ASSERT(LighterFromJudgedOrTick_A,
+                fall[n] |-> judge_release[n] || down_i[n] || (!en_i[n] && tick_i), clk_i, rst_ni)
+    `SHP_ASSERT(RunFromJudged_A, run_d[n] != run_q[n] && run_d[n] != '0 |-> judge_release[n], clk_i,
+                rst_ni)
+    `SHP_ASSERT(DownAtZero_A, down_i[n] |=> level_q[n] == '0 && run_q[n] == '0, clk_i, rst_ni)
     `SHP_ASSERT(CeilingAtDeepest_A, ceiling_q[n] |-> level_q[n] == Deepest, clk_i, rst_ni)
   end
   `SHP_COVER(Deeper_C, |deeper, clk_i, rst_ni)

@@ -66,7 +66,9 @@ module shp_pcap_port
 
   // HANDSHAKE
   // A request is never withdrawn: it stays up through a clock stop, a reset of the cluster and
-  // its own timeout, because the cluster may still be closing its window on it.
+  // its own timeout, because the cluster may still be closing its window on it. An answer that
+  // comes while the last one still waits for the estimate pipeline is held at the port until
+  // that one is taken, at most Clusters - 1 cycles.
   shp_req_ack_capture #(
       .Width   (CountW),
       .TimerW  (TimerW),
@@ -79,6 +81,7 @@ module shp_pcap_port
       .timeout_us_i(timeout_us_i),
       .start_i     (start),
       .drop_i      (1'b0),
+      .hold_i      (pending_q),
       .ack_i       (ack_i),
       .data_i      (cnt_i),
       .req_o       (req_o),
@@ -92,7 +95,7 @@ module shp_pcap_port
   // SAMPLE
   assign live      = normal_i && running_i && released_i;
   assign sample    = tick_i && en_i && live;
-  assign open      = hs_busy || ack_sync || pending_q;
+  assign open      = hs_busy || ack_sync;
   assign start     = sample && !open;
 
   // WINDOW
@@ -167,7 +170,7 @@ module shp_pcap_port
   `SHP_ASSERT(ReqRiseAckLow_A, $rose(req_o) |-> !$past(ack_sync), clk_i, rst_ni)
   `SHP_ASSERT(ReqHeldUntilAck_A, req_o && !ack_sync |=> req_o, clk_i, rst_ni)
   `SHP_ASSERT(ReqFallsAfterAck_A, $fell(req_o) |-> $past(ack_sync), clk_i, rst_ni)
-  `SHP_ASSERT(OneOutstanding_A, !(req_o && pending_q), clk_i, rst_ni)
+  `SHP_ASSERT(OneOutstanding_A, $rose(req_o) |-> $past(!req_o && !ack_sync), clk_i, rst_ni)
   `SHP_ASSERT(CaptureNeedsSlot_A, capture |-> !pending_q, clk_i, rst_ni)
   `SHP_ASSERT(GrantPending_A, grant_i |-> pending_q, clk_i, rst_ni)
   `SHP_ASSERT(OverrunAtTick_A, overrun_o |-> $past(tick_i && en_i), clk_i, rst_ni)
