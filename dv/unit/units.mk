@@ -56,6 +56,10 @@ UNIT_TBS += droop
 droop_F   := dv/unit/droop/droop.f
 droop_TOP := shp_droop_tb
 
+UNIT_TBS += pcap
+pcap_F    := dv/unit/pcap/pcap.f
+pcap_TOP  := shp_pcap_tb
+
 # The progress harness with its concurrent assertions, under random answers
 UNIT_TBS += progress
 progress_F   := formal/progress/progress_sim.f
