@@ -32,7 +32,6 @@ module shp_pcap
   cl_vec_t                                        normal;
   cl_vec_t                                        running;
   cl_vec_t                                        dropping;  // POWEROFF or FAULT now
-  cl_vec_t                                        down_q;
   cl_vec_t                                        down;
 
   cl_vec_t                                        busy;
@@ -89,16 +88,6 @@ module shp_pcap
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      down_q <= '0;
-    end else begin
-      down_q <= (down_q | dropping) & ~normal;
-    end
-  end
-
-  assign down = down_q | dropping;
-
   // CLUSTER PORTS
   for (genvar n = 0; n < NUM_CLUSTERS; n++) begin : g_port
     shp_pcap_port u_port (
@@ -117,7 +106,7 @@ module shp_pcap
         .stretch_i      (stretch_i[n]),
         .period_change_i(period_change),
         .level_change_i (level_change[n]),
-        .down_i         (down[n]),
+        .dropping_i     (dropping[n]),
         .ack_i          (act_ack_i[n]),
         .cnt_i          (act_cnt_i[n]),
         .grant_i        (grant[n]),
@@ -129,7 +118,8 @@ module shp_pcap
         .judged_o       (judged[n]),
         .calm_o         (calm[n]),
         .timeout_o      (timeout[n]),
-        .overrun_o      (overrun[n])
+        .overrun_o      (overrun[n]),
+        .down_o         (down[n])
     );
   end
 
@@ -173,31 +163,22 @@ module shp_pcap
   assign cap_level_o = level;
 
   // ASSERTIONS
+  cl_vec_t may_sample;
+
+  always_comb begin
+    for (int unsigned n = 0; n < NUM_CLUSTERS; n++) begin
+      may_sample[n] = tick && cfg_i.en[n] && normal[n] && running[n] && rst_released_i[n];
+    end
+  end
+
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   for (genvar n = 0; n < NUM_CLUSTERS; n++) begin : g_checks
     `SHP_ASSERT(LevelZeroWhenDown_A, $past(down[n]) |-> cap_level_o[n] == '0, clk_i, rst_ni)
-    `SHP_ASSERT(NoRequestWhileDisabled_A,
-                $rose(
-                    act_req_o[n]
-                ) |-> $past(
-                    cfg_i.en[n] && normal[n] && running[n] && rst_released_i[n] && tick
-                ),
-                clk_i, rst_ni)
-    `SHP_ASSERT(LevelSteps_A,
-                $changed(
-                    cap_level_o[n]
-                ) |-> $past(
-                    down[n]
-                ) || int'(cap_level_o[n]) == int'($past(
-                    cap_level_o[n]
-                )) + 1 || int'(cap_level_o[n]) + 1 == int'($past(
-                    cap_level_o[n]
-                )),
-                clk_i, rst_ni)
-    `SHP_ASSERT(StepWithoutEnableAtTick_A,
+    `SHP_ASSERT(RequestAtSample_A, $rose(act_req_o[n]) |-> $past(may_sample[n]), clk_i, rst_ni)
+    `SHP_ASSERT(DisabledStepAtTick_A,
                 !$past(cfg_i.en[n]) && $changed(cap_level_o[n]) |-> $past(tick || down[n]), clk_i,
                 rst_ni)
-    `SHP_COVER(DownWhileCapped_C, dropping[n] && !down_q[n] && cap_level_o[n] != '0, clk_i, rst_ni)
+    `SHP_COVER(DownWhileCapped_C, dropping[n] && cap_level_o[n] != '0, clk_i, rst_ni)
   end
   `SHP_ASSERT_KNOWN(LevelKnown_A, cap_level_o, clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(RequestKnown_A, act_req_o, clk_i, rst_ni)

@@ -23,7 +23,7 @@ module shp_pcap_port
     input  logic               stretch_i,
     input  logic               period_change_i,
     input  logic               level_change_i,
-    input  logic               down_i,           // POWEROFF or FAULT since the last NORMAL
+    input  logic               dropping_i,       // POWEROFF or FAULT
     input  logic               ack_i,            // asynchronous
     input  logic [ CountW-1:0] cnt_i,
     input  logic               grant_i,          // answer taken into the estimate pipeline
@@ -35,7 +35,8 @@ module shp_pcap_port
     output logic               judged_o,
     output logic               calm_o,           // no throttle or stretching in the window
     output logic               timeout_o,
-    output logic               overrun_o
+    output logic               overrun_o,
+    output logic               down_o            // POWEROFF or FAULT since the last NORMAL
 );
 
   logic               hs_busy;
@@ -59,10 +60,16 @@ module shp_pcap_port
   logic               judge_q;
   logic               calm_d;
   logic               calm_q;
+  logic               answer_judge_d;
+  logic               answer_judge_q;
+  logic               answer_calm_q;
+  logic [EnergyW-1:0] answer_energy_q;
   logic               pending_d;
   logic               pending_q;
   logic [EnergyW-1:0] energy_q;
   logic               overrun_q;
+  logic               down_q;
+  logic               down;
 
   // HANDSHAKE
   // A request is never withdrawn: it stays up through a clock stop, a reset of the cluster and
@@ -98,18 +105,22 @@ module shp_pcap_port
   assign open      = hs_busy || ack_sync;
   assign start     = sample && !open;
 
+  // POWER-DOWN
+  assign down      = down_q || dropping_i;
+
   // WINDOW
   assign clean_now = live && en_i && !compute_busy_i && !level_change_i && !period_change_i;
   assign quiet_now = !throttle_i && !stretch_i;
-  assign kill      = (req_o && !live) || level_change_i || !en_i || down_i;
+  assign kill      = (req_o && !live) || level_change_i || !en_i || down;
 
   always_comb begin
-    window_d  = window_q;
-    clean_d   = clean_q && clean_now;
-    quiet_d   = quiet_q && quiet_now;
-    judge_d   = judge_q;
-    calm_d    = calm_q;
-    pending_d = pending_q;
+    window_d       = window_q;
+    clean_d        = clean_q && clean_now;
+    quiet_d        = quiet_q && quiet_now;
+    judge_d        = judge_q;
+    calm_d         = calm_q;
+    answer_judge_d = answer_judge_q;
+    pending_d      = pending_q;
 
     // The tick cycle belongs to both windows
     if (start) begin
@@ -122,14 +133,18 @@ module shp_pcap_port
       window_d = 1'b0;
     end
 
-    if (kill) begin
-      judge_d = 1'b0;
-    end
-
+    // The answer keeps the judgement of its own request, because the next request can rise
+    // while the answer still waits for the estimate pipeline.
     if (capture) begin
-      pending_d = 1'b1;
+      pending_d      = 1'b1;
+      answer_judge_d = judge_q;
     end else if (grant_i) begin
       pending_d = 1'b0;
+    end
+
+    if (kill) begin
+      judge_d        = 1'b0;
+      answer_judge_d = 1'b0;
     end
   end
 
@@ -140,29 +155,40 @@ module shp_pcap_port
       quiet_q   <= 1'b0;
       judge_q   <= 1'b0;
       calm_q    <= 1'b0;
+      answer_judge_q  <= 1'b0;
+      answer_calm_q   <= 1'b0;
+      answer_energy_q <= '0;
       pending_q <= 1'b0;
       energy_q  <= '0;
       overrun_q <= 1'b0;
+      down_q    <= 1'b0;
     end else begin
       window_q  <= window_d;
       clean_q   <= clean_d;
       quiet_q   <= quiet_d;
       judge_q   <= judge_d;
       calm_q    <= calm_d;
+      answer_judge_q <= answer_judge_d;
       pending_q <= pending_d;
       overrun_q <= sample && open;
+      down_q    <= down && !normal_i;
       if (start) begin
         energy_q <= energy_i;
+      end
+      if (capture) begin
+        answer_calm_q   <= calm_q;
+        answer_energy_q <= energy_q;
       end
     end
   end
 
   assign busy_o    = open;
   assign pending_o = pending_q;
-  assign energy_o  = energy_q;
-  assign judged_o  = judge_q;
-  assign calm_o    = calm_q;
+  assign energy_o  = answer_energy_q;
+  assign judged_o  = answer_judge_q;
+  assign calm_o    = answer_calm_q;
   assign overrun_o = overrun_q;
+  assign down_o    = down;
 
   // ASSERTIONS
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
@@ -176,9 +202,11 @@ module shp_pcap_port
   `SHP_ASSERT(OverrunAtTick_A, overrun_o |-> $past(tick_i && en_i), clk_i, rst_ni)
   `SHP_ASSERT(JudgedCleanWindow_A, $rose(req_o) && judge_q |-> $past(window_q && clean_q), clk_i,
               rst_ni)
-  `SHP_ASSERT(NoJudgeWithoutEnable_A, judge_q |-> $past(en_i && !down_i), clk_i, rst_ni)
+  `SHP_ASSERT(NoJudgeWithoutEnable_A, judge_q |-> $past(en_i && !down), clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(ReqKnown_A, req_o, clk_i, rst_ni)
   `SHP_COVER(Overrun_C, overrun_o, clk_i, rst_ni)
+  `SHP_ASSERT(AnswerJudgedOnce_A, $rose(answer_judge_q) |-> $past(capture), clk_i, rst_ni)
+  `SHP_COVER(RequestOverWaitingAnswer_C, req_o && pending_q, clk_i, rst_ni)
   `SHP_COVER(JudgedAnswer_C, capture && judge_q, clk_i, rst_ni)
   `SHP_COVER(UnjudgedAnswer_C, capture && !judge_q, clk_i, rst_ni)
   `SHP_COVER(ReqThroughStop_C, req_o && !running_i, clk_i, rst_ni)
