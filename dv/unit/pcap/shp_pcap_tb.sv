@@ -152,48 +152,51 @@ module shp_pcap_tb;
   int     m_energy_q;
   bit     m_tick;
   int     m_ticks;
-  bit     m_meta      [Clusters];
-  bit     m_sync      [Clusters];
-  bit     m_req       [Clusters];
-  int     m_timer     [Clusters];
-  bit     m_overdue   [Clusters];
-  bit     m_window    [Clusters];
-  bit     m_clean     [Clusters];
-  bit     m_quiet     [Clusters];
-  bit     m_judge     [Clusters];
-  bit     m_calm      [Clusters];
-  bit     m_wait      [Clusters];
-  longint m_cnt       [Clusters];
-  int     m_energy    [Clusters];
-  bit     m_down_q    [Clusters];
-  int     m_level     [Clusters];
-  int     m_run       [Clusters];
-  longint m_est       [Clusters];
-  bit     m_ceiling   [Clusters];
-  bit     m_timeout   [Clusters];
-  bit     m_overrun   [Clusters];
+  bit     m_meta         [Clusters];
+  bit     m_sync         [Clusters];
+  bit     m_req          [Clusters];
+  int     m_timer        [Clusters];
+  bit     m_overdue      [Clusters];
+  bit     m_window       [Clusters];
+  bit     m_clean        [Clusters];
+  bit     m_quiet        [Clusters];
+  bit     m_judge        [Clusters];
+  bit     m_calm         [Clusters];
+  bit     m_wait         [Clusters];
+  bit     m_answer_judge [Clusters];  // judgement, window flag and energy kept with the answer
+  bit     m_answer_calm  [Clusters];
+  int     m_answer_energy[Clusters];
+  longint m_cnt          [Clusters];
+  int     m_energy       [Clusters];
+  bit     m_down_q       [Clusters];
+  int     m_level        [Clusters];
+  int     m_run          [Clusters];
+  longint m_est          [Clusters];
+  bit     m_ceiling      [Clusters];
+  bit     m_timeout      [Clusters];
+  bit     m_overrun      [Clusters];
 
   // Pipeline stages 1 to Stages, one answer each
-  bit     f_valid     [1:Stages];
-  int     f_cl        [1:Stages];
-  bit     f_judged    [1:Stages];
-  bit     f_calm      [1:Stages];
-  int     f_level     [1:Stages];
-  longint f_est       [1:Stages];
-  longint f_budget    [1:Stages];
-  int     f_hyst      [1:Stages];
+  bit     f_valid        [1:Stages];
+  int     f_cl           [1:Stages];
+  bit     f_judged       [1:Stages];
+  bit     f_calm         [1:Stages];
+  int     f_level        [1:Stages];
+  longint f_est          [1:Stages];
+  longint f_budget       [1:Stages];
+  int     f_hyst         [1:Stages];
 
   // Events the model predicts, counted for the scenario checks
-  int     requests    [Clusters];
-  int     judged_count[Clusters];
-  int     unjudged    [Clusters];
-  int     deepers     [Clusters];
-  int     releases    [Clusters];
-  int     en_steps    [Clusters];
-  int     ceilings    [Clusters];
-  int     timeouts    [Clusters];
-  int     overruns    [Clusters];
-  int     calm_lost   [Clusters];  // judged passing windows that could not count
+  int     requests       [Clusters];
+  int     judged_count   [Clusters];
+  int     unjudged       [Clusters];
+  int     deepers        [Clusters];
+  int     releases       [Clusters];
+  int     en_steps       [Clusters];
+  int     ceilings       [Clusters];
+  int     timeouts       [Clusters];
+  int     overruns       [Clusters];
+  int     calm_lost      [Clusters];  // judged passing windows that could not count
 
   function automatic bit over_budget(longint est, longint budget);
     return est > budget;
@@ -215,26 +218,29 @@ module shp_pcap_tb;
     m_period_q = int'(PCAP_PERIOD_RESET);
     m_energy_q = 0;
     for (int n = 0; n < Clusters; n++) begin
-      m_meta[n]    = 1'b0;
-      m_sync[n]    = 1'b0;
-      m_req[n]     = 1'b0;
-      m_timer[n]   = 0;
-      m_overdue[n] = 1'b0;
-      m_window[n]  = 1'b0;
-      m_clean[n]   = 1'b0;
-      m_quiet[n]   = 1'b0;
-      m_judge[n]   = 1'b0;
-      m_calm[n]    = 1'b0;
-      m_wait[n]    = 1'b0;
-      m_cnt[n]     = 0;
-      m_energy[n]  = 0;
-      m_down_q[n]  = 1'b0;
-      m_level[n]   = 0;
-      m_run[n]     = 0;
-      m_est[n]     = 0;
-      m_ceiling[n] = 1'b0;
-      m_timeout[n] = 1'b0;
-      m_overrun[n] = 1'b0;
+      m_meta[n]          = 1'b0;
+      m_sync[n]          = 1'b0;
+      m_req[n]           = 1'b0;
+      m_timer[n]         = 0;
+      m_overdue[n]       = 1'b0;
+      m_window[n]        = 1'b0;
+      m_clean[n]         = 1'b0;
+      m_quiet[n]         = 1'b0;
+      m_judge[n]         = 1'b0;
+      m_calm[n]          = 1'b0;
+      m_wait[n]          = 1'b0;
+      m_answer_judge[n]  = 1'b0;
+      m_answer_calm[n]   = 1'b0;
+      m_answer_energy[n] = 0;
+      m_cnt[n]           = 0;
+      m_energy[n]        = 0;
+      m_down_q[n]        = 1'b0;
+      m_level[n]         = 0;
+      m_run[n]           = 0;
+      m_est[n]           = 0;
+      m_ceiling[n]       = 1'b0;
+      m_timeout[n]       = 1'b0;
+      m_overrun[n]       = 1'b0;
     end
     for (int s = 1; s <= Stages; s++) f_valid[s] = 1'b0;
   endfunction
@@ -351,10 +357,10 @@ module shp_pcap_tb;
     if (grant >= 0) begin
       f_valid[1]  = 1'b1;
       f_cl[1]     = grant;
-      f_judged[1] = m_judge[grant] && !kill[grant];
-      f_calm[1]   = m_calm[grant];
+      f_judged[1] = m_answer_judge[grant] && !kill[grant];
+      f_calm[1]   = m_answer_calm[grant];
       f_level[1]  = m_level[grant];
-      f_est[1]    = m_cnt[grant] * longint'(m_energy[grant]);
+      f_est[1]    = m_cnt[grant] * longint'(m_answer_energy[grant]);
       f_budget[1] = longint'(cfg.budget[grant]);
       f_hyst[1]   = int'(cfg.hyst);
     end
@@ -389,6 +395,20 @@ module shp_pcap_tb;
       end
       if (counting && m_req[n] && m_timer[n] < 255) m_timer[n]++;
 
+      // Answer, taken with the judgement of its own request
+      if (capture) begin
+        m_wait[n]          = 1'b1;
+        m_cnt[n]           = longint'(act_cnt[n]);
+        m_answer_judge[n]  = m_judge[n] && !kill[n];
+        m_answer_calm[n]   = m_calm[n];
+        m_answer_energy[n] = m_energy[n];
+        if (m_answer_judge[n]) judged_count[n]++;
+        else unjudged[n]++;
+      end else if (grant == n) begin
+        m_wait[n] = 1'b0;
+      end
+      if (kill[n]) m_answer_judge[n] = 1'b0;
+
       // Window and judgement of the request
       if (start) begin
         m_judge[n] = m_window[n] && m_clean[n] && clean_now;
@@ -407,15 +427,6 @@ module shp_pcap_tb;
       end
       if (kill[n]) m_judge[n] = 1'b0;
 
-      // Answer
-      if (capture) begin
-        m_wait[n] = 1'b1;
-        m_cnt[n]  = longint'(act_cnt[n]);
-        if (m_judge[n]) judged_count[n]++;
-        else unjudged[n]++;
-      end else if (grant == n) begin
-        m_wait[n] = 1'b0;
-      end
       if (start) m_req[n] = 1'b1;
       else if (capture) m_req[n] = 1'b0;
 
@@ -943,6 +954,32 @@ module shp_pcap_tb;
           "met: eight answers at once, worst %0.2f cycles", latency_worst));
   endtask
 
+  // Answers that come just before the next tick, all at once: a new request can rise while the
+  // last answer of the same cluster still waits for the estimate pipeline.
+  int overlap_cycles = 0;
+
+  always @(negedge clk) begin
+    for (int n = 0; n < Clusters; n++) if (checking && act_req[n] && m_wait[n]) overlap_cycles++;
+  end
+
+  task automatic test_late_answers();
+    restart();
+    overlap_cycles = 0;
+    for (int delay = 28; delay <= 38; delay++) begin
+      cfg.en = '0;
+      periods(2);
+      for (int n = 0; n < Clusters; n++) begin
+        cfg.budget[n] = 32'd10;
+        up_delay[n]   = delay;
+        down_delay[n] = 0;
+      end
+      cfg.en = '1;
+      periods(4);
+    end
+    check(overlap_cycles > 0, "late: a request rose over a waiting answer");
+    check(deepers[7] > 0, "late: late answers of the last cluster were judged");
+  endtask
+
   task automatic test_reset_mid();
     restart();
     for (int n = 0; n < Clusters; n++) begin
@@ -1088,6 +1125,7 @@ module shp_pcap_tb;
     test_enable_clear();
     test_modes();
     test_met();
+    test_late_answers();
     test_reset_mid();
     test_random(200000);
     report("shp_pcap_tb");
