@@ -279,7 +279,8 @@ FORMAL_JOBS := progress/pd_progress.sby:stage2 clk/clk_pulse.sby:cover clk/clk_p
                power/pd_order.sby:prove power/pd_budget.sby:prove power/pd_budget.sby:fixed \
                power/pd_bound.sby power/pd_reach.sby lpi/lpi_order.sby:prove lpi/lpi_order.sby:cover \
                avs/avs_formal.sby:negative avs/avs_formal.sby:step avs/avs_formal.sby:owner \
-               avs/avs_formal.sby:cover
+               avs/avs_formal.sby:cover pcap/pcap_formal.sby:step pcap/pcap_formal.sby:down \
+               pcap/pcap_formal.sby:request pcap/pcap_formal.sby:cover
 FORMAL_CPU_LIMIT  ?= 600
 FORMAL_WALL_LIMIT ?= 1800
 
