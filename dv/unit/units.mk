@@ -75,6 +75,11 @@ UNIT_TBS += avsformal
 avsformal_F   := formal/avs/avs_formal_sim.f
 avsformal_TOP := shp_avs_formal_sim
 
+# The power capping harness with its properties as concurrent assertions, under random answers
+UNIT_TBS += pcapformal
+pcapformal_F   := formal/pcap/pcap_formal_sim.f
+pcapformal_TOP := shp_pcap_formal_sim
+
 # Most unit runs take seconds of CPU and their builds minutes, so their models are compiled
 # without optimization. The clkgen run takes minutes and keeps the default. The runtime library
 # keeps the flags of VERILATOR_OPT, and so its cached objects.
