@@ -1303,6 +1303,19 @@ so a window of W cycles is run to depth W + 2.
      - ``progress/pd_progress.sby:cover``
      - smtbmc cover, 60
      - reached
+   * - power capping: a step by decision only after a judged answer since
+       the last one, one level at a time, with EN clear only at a period
+       tick; level and run 0 from POWEROFF or FAULT to the next NORMAL; a
+       request rises only with the synchronized ack low, falls only after
+       it was seen high and is held until then
+     - ``pcap/pcap_formal.sby:step``, ``:down``, ``:request``
+     - PDR
+     - proved, unbounded
+   * - reachability of a deeper step, a release, a request over a waiting
+       answer and a capped cluster powering down
+     - ``pcap/pcap_formal.sby:cover``
+     - smtbmc cover, 50
+     - reached
 
 Each property also runs as a concurrent assertion in a testbench of
 ``make test``:
@@ -1329,6 +1342,11 @@ Each property also runs as a concurrent assertion in a testbench of
      - ``formal/progress/shp_progress_sva.sv``, bound into the progress
        harness
      - ``progress``
+   * - ``pcap/*``
+     - ``formal/pcap/shp_pcap_formal_sva.sv``, bound into the power capping
+       harness, besides the assertions of ``shp_pcap_port``,
+       ``shp_pcap_decide`` and ``shp_req_ack_capture``
+     - ``pcapformal``, and ``pcap`` for the RTL assertions
 
 The ``pdformal`` bench drives the power harness with random requests on
 both ports, hot shutdown, MODE_BUSY, microsecond ticks and RUSH_LIMIT,
@@ -1507,6 +1525,115 @@ in the simulator (seeds 1 and 3) and 67 in Verilator, and the cluster
 made 107 to 136 P-Channel requests per seed. A copy with every window
 lowered to 10 cycles fails ``MilestoneOnTime_A`` and ``ProgressBound_A``
 in the simulator.
+
+Power capping unit
+~~~~~~~~~~~~~~~~~~
+
+The harness in ``formal/pcap`` builds the eight cluster ports and the
+shared estimate pipeline at full width (24-bit counts, 8-bit energies and
+timeouts). The period tick, the acks, the counts, the cluster states and
+every setting are free in every cycle, and the only assumption is that a
+domain is never NORMAL and POWEROFF or FAULT at once. The properties do not
+depend on the estimate, so the proofs stay small: the four jobs took 16 CPU
+seconds together. An observer arms a cluster when an answer enters the port
+with its window judged and disarms it at the next step by decision (EN set,
+not down). A step without the arm is a second step from one judged window.
+
+The first run of the step job failed on a fault of the port. A request of
+the next tick could rise while the previous answer of the same cluster still
+waited for the pipeline, and that answer was then taken with the judgement
+and energy entry of the new request. The port now keeps them with the
+answer. The unit testbench case ``late answers`` below was added for it and
+fails on the old port.
+
+``shp_pcap_formal_sim`` (``formal/pcap/pcap_formal_sim.f``, unit
+``pcapformal``) drives the harness with random answers, ticks every 40 to
+80 cycles, short state and setting changes and rare ack glitches, and fails
+when a deeper step, a release, a drop to 0, an EN-clear step, a judged
+answer or an OVERRUN never occurs. On seed 1 it ran 400,000 cycles in the
+simulator and in Verilator with no failed assertion.
+
+The unit testbench ``dv/unit/pcap`` checks ``shp_pcap`` every cycle
+against a cycle model written from the rules: the period tick, the
+synchronized ack, the request and its skip, the timeout counted only with
+clocks running and reset released, the window flags, the judgement kept
+with each answer, one answer a cycle into the pipeline, lowest cluster
+first, the estimate, the deeper step at the compare stage and the release
+test at the last stage, computed as E x (9 - k)^2 against
+(BUDGET - (BUDGET >> HYST)) x (10 - k)(8 - k) in 64-bit arithmetic. It
+compares the requests, the levels, RUN, BUSY, EST and the three error events
+of every cluster. The cluster models answer after a programmable delay with
+a programmable count, drive a random count while their ack is low, freeze
+while their clocks are stopped or their reset is held, read 0 while
+isolated, and can stay mute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checks beyond the model
+   * - step
+     - the first answer after EN opens a window, the window in which a new
+       level lands is not judged (levels 0, 1, 1, 2, 2, 3 after six
+       periods), an estimate equal to the budget holds
+   * - ceiling
+     - level 7 after 14 periods, then CEILING on every judged window
+   * - release
+     - the two sides of the test equal at level 3 (no release), one count
+       lower releases after RELEASE_COUNT windows, a window over the bound
+       restarts the run, HYST 1 holds above the band and releases below it
+   * - throttle and stretching
+     - a pulse in every window keeps the level, a throttled window over
+       budget still steps deeper, quiet windows release
+   * - overrun
+     - answers slower than the period are never judged and set OVERRUN, an
+       ack still high at the tick does too
+   * - timeout
+     - TIMEOUT once between 2 and 3 microseconds with a limit of 3, the
+       request kept up, later ticks skipped, the timer held with the clocks
+       stopped or the reset held
+   * - windows not judged
+     - first after EN, a COMPUTE transition, a clock restart, a cluster
+       reset, a QUIESCE, a PERIOD write
+   * - EN clear
+     - one level lighter per period from 5 to 0, no request
+   * - modes
+     - QUIESCE and CLK_STOP keep the level, POWEROFF and FAULT drop it in
+       the next cycle, no step on the first answer after power-up
+   * - eight at once
+     - every cluster answering in the same cycle
+   * - late answers
+     - answers of every cluster just before the next tick, so that a request
+       rises over a waiting answer
+   * - reset
+     - reset values, a reset in mid-traffic, the first cycle after it
+   * - random
+     - 200,000 cycles of random delays, counts, budgets, settings, states,
+       clock stops, resets, throttle and stretching pulses
+
+On seed 1 the bench passed in the simulator and in Verilator with
+15,388,270 checks. The latency figures, in sys_clk cycles from the ack edge
+at the port to the deeper level at ``cap_level_o``, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Limit
+   * - ``pcap_latency_alone``
+     - 6.52
+     - 8
+   * - ``pcap_latency_met`` (eight answers in one cycle)
+     - 13.52
+     - 15
+
+The path is two synchronizer stages, the capture, the select and first
+partial products, their sum, the budget compare and the level register, so
+an answer waits Clusters - 1 = 7 cycles at most for the shared pipeline.
+
+Three mutant rows were drawn for the unit (rows 41 to 43). Each was killed
+by ``test-unit-pcap-sim``.
 
 Random mixed traffic
 --------------------
