@@ -72,6 +72,7 @@ module shp_pcap_decide
   entry_t                                        s5_q;
   logic                                          s5_pass_q;
 
+  logic   [               ProdW-1:0]             margin;
   logic   [               ProdW-1:0]             scaled;
   logic   [            Clusters-1:0]             deeper;
   logic   [            Clusters-1:0]             judge_release;
@@ -124,22 +125,20 @@ module shp_pcap_decide
   // The 24x8 product is split into two 24x4 partial products and their sum. The release test
   // E x (9-k)^2 < bound x (10-k)(8-k) is taken as (bound - E) x (9-k)^2 > bound, which is the same
   // test because (10-k)(8-k) = (9-k)^2 - 1, and needs one constant multiply instead of two.
-  function automatic logic [ProdW-1:0] scale(logic [EstW-1:0] margin, logic [LevelW-1:0] level);
-    logic [ProdW-1:0] m;
-    m = ProdW'(margin);
-    unique case (level)
-      3'd1: return m << 6;  // 64
-      3'd2: return (m << 5) + (m << 4) + m;  // 49
-      3'd3: return (m << 5) + (m << 2);  // 36
-      3'd4: return (m << 4) + (m << 3) + m;  // 25
-      3'd5: return m << 4;  // 16
-      3'd6: return (m << 3) + m;  // 9
-      3'd7: return m << 2;  // 4
-      default: return '0;
-    endcase
-  endfunction
+  assign margin  = ProdW'(s3_margin_q[EstW-1:0]);
 
-  assign scaled = scale(s3_margin_q[EstW-1:0], s3_q.level);
+  always_comb begin
+    unique case (s3_q.level)
+      3'd1: scaled = margin << 6;
+      3'd2: scaled = (margin << 5) + (margin << 4) + margin;
+      3'd3: scaled = (margin << 5) + (margin << 2);
+      3'd4: scaled = (margin << 4) + (margin << 3) + margin;
+      3'd5: scaled = margin << 4;
+      3'd6: scaled = (margin << 3) + margin;
+      3'd7: scaled = margin << 2;
+      default: scaled = '0;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
