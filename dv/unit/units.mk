@@ -56,6 +56,10 @@ UNIT_TBS += droop
 droop_F   := dv/unit/droop/droop.f
 droop_TOP := shp_droop_tb
 
+UNIT_TBS += pcap
+pcap_F    := dv/unit/pcap/pcap.f
+pcap_TOP  := shp_pcap_tb
+
 # The progress harness with its concurrent assertions, under random answers
 UNIT_TBS += progress
 progress_F   := formal/progress/progress_sim.f
@@ -70,6 +74,11 @@ pdformal_TOP := shp_pd_formal_sim
 UNIT_TBS += avsformal
 avsformal_F   := formal/avs/avs_formal_sim.f
 avsformal_TOP := shp_avs_formal_sim
+
+# The power capping harness with its properties as concurrent assertions, under random answers
+UNIT_TBS += pcapformal
+pcapformal_F   := formal/pcap/pcap_formal_sim.f
+pcapformal_TOP := shp_pcap_formal_sim
 
 # Most unit runs take seconds of CPU and their builds minutes, so their models are compiled
 # without optimization. The clkgen run takes minutes and keeps the default. The runtime library
