@@ -1,4 +1,4 @@
-// Slice divider 1..64 with the stop, run, throttle and droop gate, all on the undivided clock.
+// Slice divider 1..64 with the stop, run, throttle, droop and cap gate, all on the undivided clock.
 `include "shp_assert.svh"
 
 module shp_clk_div
@@ -21,9 +21,10 @@ module shp_clk_div
   input  logic                    droop_en_i,    // sys_clk, static
   input  logic [DROOP_HOLD_W-1:0] droop_hold_i,  // sys_clk, static
   input  logic [DROOP_STEP_W-1:0] droop_step_i,  // sys_clk, static
+  input  logic [PCAP_LEVEL_W-1:0] cap_level_i,   // sys_clk, quasi-static
   input  logic                    hush_i,        // sequencer clock, no removal once acknowledged
   output logic                    hush_ack_o,
-  output logic                    stretch_o,     // a droop level runs
+  output logic                    stretch_o,     // a droop level deeper than the cap runs
   output logic                    gated_o,
   output logic                    rst_safe_o,    // the next undivided edge raises no divided edge
   output logic                    clk_o
@@ -106,7 +107,7 @@ module shp_clk_div
   assign next_div = take_q ? div_prev_q : cur_div_q;
   assign next_tag = take_q ? tag_prev_q : cur_tag_q;
 
-  // STOP, THROTTLE AND DROOP
+  // STOP, THROTTLE, DROOP AND CAP
   if (Gateable) begin : g_stop
     logic [2:0] dom_sync;
 
@@ -143,6 +144,7 @@ module shp_clk_div
       .en_i      (droop_en_i),
       .hold_i    (droop_hold_i),
       .step_i    (droop_step_i),
+      .cap_i     (cap_level_i),
       .hush_i    (hush_i),
       .hush_ack_o(hush_ack_o),
       .throttle_i(throttle),
@@ -156,7 +158,8 @@ module shp_clk_div
   end else begin : g_no_throttle
     logic unused_throttle;
 
-    assign unused_throttle = ^{throttle_i, droop_i, droop_en_i, droop_hold_i, droop_step_i, hush_i};
+    assign unused_throttle = ^{throttle_i, droop_i, droop_en_i, droop_hold_i, droop_step_i,
+                               cap_level_i, hush_i};
     assign throttle        = 1'b0;
     assign droop_seen      = 1'b0;
     assign stretch_level   = '0;

@@ -34,11 +34,12 @@ module shp_clk_slice
   input  logic                           stop_arm_i,
   input  logic                           qacceptn_i,
   input  logic                           throttle_i,
-  // DROOP, COMPUTE SLICES ONLY
+  // DROOP AND CAP, COMPUTE SLICES ONLY
   input  logic                           droop_i,            // asynchronous
   input  logic                           droop_en_i,         // sys_clk, static
   input  logic        [DROOP_HOLD_W-1:0] droop_hold_i,       // sys_clk, static
   input  logic        [DROOP_STEP_W-1:0] droop_step_i,       // sys_clk, static
+  input  logic        [PCAP_LEVEL_W-1:0] cap_level_i,        // sys_clk, quasi-static
   output logic                           stretch_o,          // sys_clk
   // STATUS, SYS_CLK
   output slice_stat_t                    stat_o,
@@ -547,6 +548,7 @@ module shp_clk_slice
     .droop_en_i  (droop_en_i),
     .droop_hold_i(droop_hold_i),
     .droop_step_i(droop_step_i),
+    .cap_level_i (cap_level_i),
     .hush_i      (hush),
     .hush_ack_o  (hush_ack),
     .stretch_o   (stretch_run),

@@ -10,6 +10,7 @@ module shp_clk_stretch
   input  logic                     en_i,        // sys_clk, static
   input  logic [ DROOP_HOLD_W-1:0] hold_i,      // sys_clk, static
   input  logic [ DROOP_STEP_W-1:0] step_i,      // sys_clk, static
+  input  logic [ PCAP_LEVEL_W-1:0] cap_i,       // sys_clk, quasi-static
   input  logic                     hush_i,      // sequencer clock
   output logic                     hush_ack_o,
   input  logic                     throttle_i,  // synchronized
@@ -17,8 +18,8 @@ module shp_clk_stretch
   input  logic                     decide_i,    // a divided rising edge is decided now
   output logic                     remove_o,    // that edge is removed
   output logic                     droop_o,     // caught droop, synchronized
-  output logic [DROOP_LEVEL_W-1:0] level_o,
-  output logic                     stretch_o
+  output logic [DROOP_LEVEL_W-1:0] level_o,     // deeper of the release and cap levels
+  output logic                     stretch_o     // release level deeper than the cap level
 );
 
   localparam int unsigned CfgW = 1 + DROOP_HOLD_W + DROOP_STEP_W;
@@ -70,6 +71,36 @@ module shp_clk_stretch
   // A STEP below the register block's minimum acts as the minimum, so every level removes.
   assign step_len = (step_q < DROOP_STEP_MIN) ? DROOP_STEP_MIN : step_q;
 
+  // CAP LEVEL
+  // The power-capping unit holds a level for a microsecond at least, so two equal samples pass
+  // over a sample that caught it half old and half new. The take acts on the armed flags in the
+  // cycle it is made, which keeps the level change at three edges after the first sample.
+  logic [PCAP_LEVEL_W-1:0] cap_sync;
+  logic [PCAP_LEVEL_W-1:0] cap_prev_q;
+  logic [PCAP_LEVEL_W-1:0] cap_d;
+  logic [PCAP_LEVEL_W-1:0] cap_q;
+
+  shp_sync_2ff #(
+    .Width(PCAP_LEVEL_W)
+  ) u_cap_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (cap_i),
+    .q_o   (cap_sync)
+  );
+
+  assign cap_d = (cap_sync == cap_prev_q) ? cap_sync : cap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_prev_q <= '0;
+      cap_q      <= '0;
+    end else begin
+      cap_prev_q <= cap_sync;
+      cap_q      <= cap_d;
+    end
+  end
+
   // CAUGHT DROOP
   logic droop;
   logic attack;
@@ -102,11 +133,14 @@ module shp_clk_stretch
 
   // RELEASE LEVEL
   // count_q is the number of divided edges still to run at level_q. Only a HOLD of 0 leaves a
-  // count of 0, and then the next edge already runs one level lighter.
+  // count of 0, and then the next edge already runs one level lighter. The release ends at the
+  // cap level: once level_q is no deeper than the cap it drops to 0 and the cap alone sets the
+  // pattern, so a later, lighter cap never brings a droop level back.
   logic [DROOP_LEVEL_W-1:0] level_d;
   logic [DROOP_LEVEL_W-1:0] level_q;
   logic [ DROOP_STEP_W-1:0] count_d;
   logic [ DROOP_STEP_W-1:0] count_q;
+  logic [DROOP_LEVEL_W-1:0] release_arm;
   logic [DROOP_LEVEL_W-1:0] arm_level_d;
 
   always_comb begin
@@ -115,10 +149,12 @@ module shp_clk_stretch
     if (attack) begin
       level_d = Deepest;
       count_d = DROOP_STEP_W'(hold_q);
-    end else if (level_q != '0 && count_q == '0) begin
+    end else if (level_q <= DROOP_LEVEL_W'(cap_d)) begin
+      level_d = '0;
+    end else if (count_q == '0) begin
       level_d = level_q - 1'b1;
       count_d = decide_i ? step_len - 1'b1 : step_len;
-    end else if (level_q != '0 && decide_i) begin
+    end else if (decide_i) begin
       if (count_q == DROOP_STEP_W'(1)) begin
         level_d = level_q - 1'b1;
         count_d = step_len;
@@ -128,7 +164,9 @@ module shp_clk_stretch
     end
   end
 
-  assign arm_level_d = (level_d != '0 && count_d == '0) ? level_d - 1'b1 : level_d;
+  assign release_arm = (level_d != '0 && count_d == '0) ? level_d - 1'b1 : level_d;
+  assign arm_level_d = (release_arm > DROOP_LEVEL_W'(cap_d)) ? release_arm
+                     : DROOP_LEVEL_W'(cap_d);
 
   // EDGE PATTERN
   // pass_q counts the edges passed since the last removal. Level k removes an edge once 8 - k
@@ -193,13 +231,13 @@ module shp_clk_stretch
     if (!rst_ni) begin
       stretch_q <= 1'b0;
     end else begin
-      stretch_q <= level_d != '0;
+      stretch_q <= level_d > DROOP_LEVEL_W'(cap_d);
     end
   end
 
   assign hush_ack_o = ack_q;
   assign droop_o    = droop;
-  assign level_o    = level_q;
+  assign level_o    = (level_q > DROOP_LEVEL_W'(cap_q)) ? level_q : DROOP_LEVEL_W'(cap_q);
   assign stretch_o  = stretch_q;
 
   // ASSERTIONS
@@ -212,9 +250,12 @@ module shp_clk_stretch
   logic [        PassW-1:0] passes_q;
   logic [ DROOP_STEP_W-1:0] run_q;
   logic [ DROOP_STEP_W-1:0] len_q;
+  logic [DROOP_LEVEL_W-1:0] release_level;
   logic [DROOP_LEVEL_W-1:0] arm_level;
 
-  assign arm_level = (level_q != '0 && count_q == '0) ? level_q - 1'b1 : level_q;
+  assign release_level = (level_q != '0 && count_q == '0) ? level_q - 1'b1 : level_q;
+  assign arm_level     = (release_level > DROOP_LEVEL_W'(cap_q)) ? release_level
+                       : DROOP_LEVEL_W'(cap_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,15 +309,20 @@ module shp_clk_stretch
   `SHP_ASSERT(LevelNotLate_A, decide_i && arm_level != '0 && !quiet_q && !restarted_q
               && {1'b0, passes_q} + {1'b0, arm_level} >= RemoveAt |-> remove_o, clk_i, rst_ni)
   `SHP_ASSERT(AckMeansQuiet_A, ack_q |-> quiet_q, clk_i, rst_ni)
+  `SHP_ASSERT(CapNotLighter_A, decide_i && cap_q != '0 && !quiet_q && !restarted_q
+              && {1'b0, passes_q} + {1'b0, DROOP_LEVEL_W'(cap_q)} >= RemoveAt |-> remove_o,
+              clk_i, rst_ni)
 
   // RELEASE LEVEL
   `SHP_ASSERT(AttackDeepest_A, attack |=> level_q == Deepest, clk_i, rst_ni)
   `SHP_ASSERT(DeeperOnlyByAttack_A, level_q > $past(level_q) |-> $past(attack), clk_i, rst_ni)
-  `SHP_ASSERT(LighterByOne_A, level_q < $past(level_q) |-> level_q == $past(level_q) - 1'b1,
-              clk_i, rst_ni)
-  `SHP_ASSERT(LighterAfterStep_A, level_q < $past(level_q) |-> $past({1'b0, run_q} + decide_i)
-              >= $past({1'b0, len_q}), clk_i, rst_ni)
+  `SHP_ASSERT(LighterByOne_A, level_q < $past(level_q) |-> level_q == $past(level_q) - 1'b1
+              || (level_q == '0 && $past(level_q) <= DROOP_LEVEL_W'(cap_q)), clk_i, rst_ni)
+  `SHP_ASSERT(LighterAfterStep_A, level_q < $past(level_q) && $past(level_q) > DROOP_LEVEL_W'(
+              cap_q) |-> $past({1'b0, run_q} + decide_i) >= $past({1'b0, len_q}), clk_i, rst_ni)
   `SHP_ASSERT(StepAtLeastMinimum_A, step_len >= DROOP_STEP_MIN, clk_i, rst_ni)
-  `SHP_ASSERT(StretchFlag_A, stretch_q == (level_q != '0), clk_i, rst_ni)
+  `SHP_ASSERT(StretchFlag_A, stretch_q == (level_q > DROOP_LEVEL_W'(cap_q)), clk_i, rst_ni)
+  `SHP_ASSERT(CapTakesTwoSamples_A, $changed(cap_q) |-> $past(cap_sync) == cap_q && $past(
+              cap_sync, 2) == cap_q, clk_i, rst_ni)
 
 endmodule

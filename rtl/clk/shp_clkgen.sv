@@ -24,6 +24,7 @@ module shp_clkgen
   input  logic                         throttle_i,
   input  cl_vec_t                      droop_i,  // asynchronous
   input  droop_slice_cfg_t             droop_cfg_i,  // static
+  input  cap_level_vec_t               cap_level_i,  // quasi-static
   output cl_vec_t                      stretch_o,
   input  dom_vec_t                     clk_stop_req_i,
   input  dom_vec_t                     clk_stop_arm_i,
@@ -129,8 +130,9 @@ module shp_clkgen
     logic stop_req;
     logic stop_arm;
     logic qacceptn;
-    logic droop;
-    logic droop_en;
+    logic                    droop;
+    logic                    droop_en;
+    logic [PCAP_LEVEL_W-1:0] cap_level;
 
     if (InDomain) begin : g_dom
       assign stop_req = clk_stop_req_i[Dom];
@@ -142,16 +144,19 @@ module shp_clkgen
       assign qacceptn = 1'b1;
     end
 
-    // CLn_CORE and CLn_MEM take the droop of cluster n
+    // CLn_CORE and CLn_MEM take the droop and cap level of cluster n
     if (c >= C_CL0_CORE && c < C_CL0_CORE + NUM_CLUSTERS) begin : g_core_droop
-      assign droop    = droop_i[c-C_CL0_CORE];
-      assign droop_en = droop_cfg_i.en[c-C_CL0_CORE];
+      assign droop     = droop_i[c-C_CL0_CORE];
+      assign droop_en  = droop_cfg_i.en[c-C_CL0_CORE];
+      assign cap_level = cap_level_i[c-C_CL0_CORE];
     end else if (c >= C_CL0_MEM && c < C_CL0_MEM + NUM_CLUSTERS) begin : g_mem_droop
-      assign droop    = droop_i[c-C_CL0_MEM];
-      assign droop_en = droop_cfg_i.en[c-C_CL0_MEM];
+      assign droop     = droop_i[c-C_CL0_MEM];
+      assign droop_en  = droop_cfg_i.en[c-C_CL0_MEM];
+      assign cap_level = cap_level_i[c-C_CL0_MEM];
     end else begin : g_no_droop
-      assign droop    = 1'b0;
-      assign droop_en = 1'b0;
+      assign droop     = 1'b0;
+      assign droop_en  = 1'b0;
+      assign cap_level = '0;
     end
 
     // The REF leg of SYS is timed on the RO with shorter timeouts, which still exceed three
@@ -186,6 +191,7 @@ module shp_clkgen
       .droop_en_i       (droop_en),
       .droop_hold_i     (droop_cfg_i.hold),
       .droop_step_i     (droop_cfg_i.step),
+      .cap_level_i      (cap_level),
       .stretch_o        (stretch[c]),
       .stat_o           (slice_stat_o[c]),
       .mon_mask_o       (mon_mask_o[c]),
