@@ -16,6 +16,7 @@ module shp_clkmon
     input  slice_stat_t [NUM_CLOCKS-1:0]                  slice_stat_i,
     input  clk_vec_t                                      gen_mask_i,
     input  clk_vec_t                                      droop_mask_i,
+    input  cap_level_vec_t                                cap_level_i,
     input  logic        [  NUM_SRCS-1:0]                  src_mask_i,
     input  logic        [  NUM_PLLS-1:0][METER_CNT_W-1:0] pll_lo_i,
     input  logic        [  NUM_PLLS-1:0][METER_CNT_W-1:0] pll_hi_i,
@@ -34,6 +35,8 @@ module shp_clkmon
   logic [NUM_METERS-1:0][METER_CNT_W-1:0] lo;
   logic [NUM_METERS-1:0][METER_CNT_W-1:0] hi;
   logic [NUM_METERS-1:0][      DIV_W-1:0] scale;
+  logic [NUM_METERS-1:0][PCAP_LEVEL_W-1:0] level;
+  logic [NUM_METERS-1:0]                  level_change;
 
   logic [NUM_METERS-1:0]                  result_toggle;
   logic [NUM_METERS-1:0][METER_CNT_W-1:0] result_count;
@@ -54,6 +57,20 @@ module shp_clkmon
     end
     for (int g = 0; g < NUM_GEN_MON; g++) begin
       meas_clk[MeterGen0+g] = gen_clk_i[MON_CLK[g]];
+    end
+  end
+
+  // CAP LEVELS
+  // A COMPUTE clock runs its cluster's cap level, and every other clock none
+  always_comb begin
+    level = '0;
+    for (int g = 0; g < NUM_GEN_MON; g++) begin
+      for (int n = 0; n < NUM_CLUSTERS; n++) begin
+        if (MON_CLK[g] == CLK_IDX_W'(C_CL0_CORE + n)
+            || MON_CLK[g] == CLK_IDX_W'(C_CL0_MEM + n)) begin
+          level[MeterGen0+g] = cap_level_i[n];
+        end
+      end
     end
   end
 
@@ -81,7 +98,7 @@ module shp_clkmon
         if (pll == 2'(k)) pll_masked = src_mask_i[int'(SRC_PLL0)+k];
       end
       mask_d[MeterGen0+g] = gen_mask_i[MON_CLK[g]] || droop_mask_i[MON_CLK[g]]
-                         || (on_pll && pll_masked);
+                         || (on_pll && pll_masked) || level_change[MeterGen0+g];
       if (on_pll) begin
         lo[MeterGen0+g]    = pll_lo_i[pll];
         hi[MeterGen0+g]    = pll_hi_i[pll];
@@ -127,6 +144,8 @@ module shp_clkmon
         .lo_i           (lo[m]),
         .hi_i           (hi[m]),
         .scale_i        (scale[m]),
+        .level_i        (level[m]),
+        .level_change_o (level_change[m]),
         .fail_clr_i     (cfg_i.fail_clr[m]),
         .fail_o         (fail[m]),
         .fail_evt_o     (fail_evt[m]),

@@ -13,6 +13,8 @@ module shp_clkmon_eval
     input  logic [METER_CNT_W-1:0] lo_i,
     input  logic [METER_CNT_W-1:0] hi_i,
     input  logic [      DIV_W-1:0] scale_i,          // divider, or 1
+    input  logic [PCAP_LEVEL_W-1:0] level_i,         // cap level of the measured clock, or 0
+    output logic                   level_change_o,   // level_i differs from the last cycle's
     input  logic                   fail_clr_i,
     output logic                   fail_o,
     output logic                   fail_evt_o,
@@ -20,8 +22,16 @@ module shp_clkmon_eval
     output logic [METER_CNT_W-1:0] count_o
 );
 
-  localparam int unsigned ProductW = METER_CNT_W + DIV_W;
-  localparam int unsigned LowScaleW = 4;
+  localparam int unsigned RateW = 4;  // passes and edges of the cap pattern, 1 to 9
+  localparam int unsigned ScaleW = DIV_W + RateW;
+  localparam int unsigned ProductW = METER_CNT_W + ScaleW;
+  localparam int unsigned LimitW = METER_CNT_W + RateW - 1;
+  localparam int unsigned LowScaleW = 5;
+
+  logic [PCAP_LEVEL_W-1:0] level_q;
+  logic                    level_change;
+  logic                    changed_q;
+  logic [      ScaleW-1:0] rate_scale;
 
   logic                   toggle_sync;
   logic                   toggle_q;
@@ -32,7 +42,8 @@ module shp_clkmon_eval
   logic                   masked1_q;
   logic [METER_CNT_W-1:0] lo1_q;
   logic [METER_CNT_W-1:0] hi1_q;
-  logic [      DIV_W-1:0] scale1_q;
+  logic [     ScaleW-1:0] scale1_q;
+  logic [PCAP_LEVEL_W-1:0] level1_q;
 
   logic                   valid2_q;
   logic                   masked2_q;
@@ -40,16 +51,16 @@ module shp_clkmon_eval
   logic                   full2_q;
   logic [   ProductW-1:0] part_low2_q;
   logic [   ProductW-1:0] part_high2_q;
-  logic [METER_CNT_W-1:0] lo2_q;
-  logic [METER_CNT_W-1:0] hi2_q;
+  logic [     LimitW-1:0] lo2_q;
+  logic [     LimitW-1:0] hi2_q;
 
   logic                   valid3_q;
   logic                   masked3_q;
   logic                   zero3_q;
   logic                   full3_q;
   logic [   ProductW-1:0] product3_q;
-  logic [METER_CNT_W-1:0] lo3_q;
-  logic [METER_CNT_W-1:0] hi3_q;
+  logic [     LimitW-1:0] lo3_q;
+  logic [     LimitW-1:0] hi3_q;
 
   logic                   checked;
   logic                   out_of_range;
@@ -80,6 +91,50 @@ module shp_clkmon_eval
 
   assign new_result = toggle_sync ^ toggle_q;
 
+  // CAP LEVEL
+  // The meter masks the window in which the level changes and the two after it. The first
+  // result taken after a change is masked here as well, because its window may have ended
+  // before the change reached the meter.
+  assign level_change = level_i != level_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q   <= '0;
+      changed_q <= 1'b0;
+    end else begin
+      level_q   <= level_i;
+      changed_q <= level_change || (changed_q && !new_result);
+    end
+  end
+
+  // At level k the clock passes 8 - k of every 9 - k divided edges, so the count is scaled by
+  // 9 - k here and the limits by 8 - k in stage 2.
+  always_comb begin
+    unique case (level_i)
+      3'd1:    rate_scale = ScaleW'(scale_i) * ScaleW'(8);
+      3'd2:    rate_scale = ScaleW'(scale_i) * ScaleW'(7);
+      3'd3:    rate_scale = ScaleW'(scale_i) * ScaleW'(6);
+      3'd4:    rate_scale = ScaleW'(scale_i) * ScaleW'(5);
+      3'd5:    rate_scale = ScaleW'(scale_i) * ScaleW'(4);
+      3'd6:    rate_scale = ScaleW'(scale_i) * ScaleW'(3);
+      3'd7:    rate_scale = ScaleW'(scale_i) * ScaleW'(2);
+      default: rate_scale = ScaleW'(scale_i);
+    endcase
+  end
+
+  function automatic logic [LimitW-1:0] rate_limit(input logic [METER_CNT_W-1:0] limit,
+                                                   input logic [PCAP_LEVEL_W-1:0] level);
+    unique case (level)
+      3'd1:    return LimitW'(limit) * LimitW'(7);
+      3'd2:    return LimitW'(limit) * LimitW'(6);
+      3'd3:    return LimitW'(limit) * LimitW'(5);
+      3'd4:    return LimitW'(limit) * LimitW'(4);
+      3'd5:    return LimitW'(limit) * LimitW'(3);
+      3'd6:    return LimitW'(limit) * LimitW'(2);
+      default: return LimitW'(limit);
+    endcase
+  endfunction
+
   // STAGE 1: CAPTURE COUNT AND LIMITS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,20 +144,22 @@ module shp_clkmon_eval
       lo1_q     <= '0;
       hi1_q     <= '0;
       scale1_q  <= '0;
+      level1_q  <= '0;
     end else begin
       valid1_q <= new_result;
       if (new_result) begin
         count1_q  <= result_count_i;
-        masked1_q <= result_masked_i;
+        masked1_q <= result_masked_i || changed_q || level_change;
         lo1_q     <= lo_i;
         hi1_q     <= hi_i;
-        scale1_q  <= scale_i;
+        scale1_q  <= rate_scale;
+        level1_q  <= level_i;
       end
     end
   end
 
   // STAGE 2: PARTIAL PRODUCTS
-  // The scale by the divider is split over two stages to meet 450 MHz.
+  // The scale by the divider and the cap rate is split over two stages to meet 450 MHz.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid2_q     <= 1'b0;
@@ -120,9 +177,9 @@ module shp_clkmon_eval
         zero2_q      <= (count1_q == '0);
         full2_q      <= (count1_q == '1);
         part_low2_q  <= ProductW'(count1_q) * ProductW'(scale1_q[LowScaleW-1:0]);
-        part_high2_q <= ProductW'(count1_q) * ProductW'(scale1_q[DIV_W-1:LowScaleW]);
-        lo2_q        <= lo1_q;
-        hi2_q        <= hi1_q;
+        part_high2_q <= ProductW'(count1_q) * ProductW'(scale1_q[ScaleW-1:LowScaleW]);
+        lo2_q        <= rate_limit(lo1_q, level1_q);
+        hi2_q        <= rate_limit(hi1_q, level1_q);
       end
     end
   end
@@ -153,7 +210,8 @@ module shp_clkmon_eval
   // STAGE 4: CHECK AND FAILURE STATE
   assign checked = valid3_q && enable_i && !masked3_q;
   // A saturated count is above every limit, whatever HI says
-  assign out_of_range = (product3_q < ProductW'(lo3_q)) || (product3_q > ProductW'(hi3_q)) || full3_q;
+  assign out_of_range = (product3_q < ProductW'(lo3_q)) || (product3_q > ProductW'(hi3_q))
+                     || full3_q;
   assign set_lost = checked && zero3_q;
   assign set_range = checked && !zero3_q && out_of_range && range_prev_q;
   assign set_fail = set_lost || set_range;
@@ -184,6 +242,7 @@ module shp_clkmon_eval
   assign fail_evt_o = fail_evt_q;
   assign lost_o     = lost_q;
   assign count_o    = count1_q;
+  assign level_change_o = level_change;
 
   // ASSERTIONS
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
@@ -191,6 +250,7 @@ module shp_clkmon_eval
   `SHP_ASSERT(EventSetsFail_A, fail_evt_q |-> fail_q, clk_i, rst_ni)
   `SHP_ASSERT(NoFailWhenDisabled_A, !enable_i |-> !set_fail, clk_i, rst_ni)
   `SHP_ASSERT(FailHeldUntilClear_A, (fail_q && !fail_clr_i) |=> fail_q, clk_i, rst_ni)
+  `SHP_ASSERT(ChangeMasksNextResult_A, level_change |=> changed_q, clk_i, rst_ni)
   `SHP_ASSERT(OneResultInFlight_A, new_result |-> !valid1_q && !valid2_q && !valid3_q, clk_i,
               rst_ni)
   `SHP_ASSERT_KNOWN(OutputsKnown_A, {fail_q, fail_evt_q, lost_q}, clk_i, rst_ni)
