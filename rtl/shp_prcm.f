@@ -54,6 +54,7 @@ ${SHP_ROOT}/rtl/avs/shp_avs.sv
 ${SHP_ROOT}/rtl/therm/shp_therm_chan.sv
 ${SHP_ROOT}/rtl/therm/shp_therm.sv
 ${SHP_ROOT}/rtl/droop/shp_droop.sv
+${SHP_ROOT}/rtl/pcap/shp_pcap.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_pkg.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_events.sv
 ${SHP_ROOT}/rtl/regs/shp_regs_tables.sv

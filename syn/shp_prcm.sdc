@@ -143,20 +143,21 @@ set_false_path -from [get_cells u_clkgen.u_seq_clock.u_seq_rst/out_q*] \
 
 # PORTS
 set sys_in  [get_ports {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i* tsens_code_i* tsens_valid_i*}]
-set sys_out [get_ports {pready_o prdata_o* pslverr_o irq_o sw_trickle_en_o* sw_main_en_o* iso_en_o* ret_save_o* ret_restore_o* sram_pm_o* qreqn_o* preq_o* pstate_o* pll_en_o* pll_cfg_o* vreg_code_o* vreg_req_o* cpm_req_o* droop_en_o* droop_thresh_o*}]
+set sys_out [get_ports {pready_o prdata_o* pslverr_o irq_o sw_trickle_en_o* sw_main_en_o* iso_en_o* ret_save_o* ret_restore_o* sram_pm_o* qreqn_o* preq_o* pstate_o* pll_en_o* pll_cfg_o* vreg_code_o* vreg_req_o* cpm_req_o* droop_en_o* droop_thresh_o* act_req_o*}]
 set ref_in  [get_ports {otp_ack_i otp_rdata_i* otp_err_i}]
 set ref_out [get_ports {otp_req_o otp_addr_o* ro_en_o ro_trim_o*}]
 # Asynchronous inputs enter through synchronizers. Only their wire to the first
 # stage is timed, against the clock that samples them.
 set async_ref [get_ports {por_ni brownout_i wdog_rst_req_i dbg_rst_req_i wake_pin_i host_wake_i}]
-set async_sys [get_ports {sw_trickle_ack_i* sw_main_ack_i* qacceptn_i* qdeny_i* qactive_i* paccept_i* pdeny_i* pactive_i* pll_lock_i* vreg_ack_i* cpm_ack_i* droop_i*}]
+set async_sys [get_ports {sw_trickle_ack_i* sw_main_ack_i* qacceptn_i* qdeny_i* qactive_i* paccept_i* pdeny_i* pactive_i* pll_lock_i* vreg_ack_i* cpm_ack_i* droop_i* act_ack_i*}]
 set async_delay 200.0
 # A monitor code comes from the monitor's clock but is held from before its ack
 # rises until after the request falls, and it is captured only once the ack has
 # passed the two-flop synchronizer. It therefore needs no synchronizer of its
 # own, and it is timed into the capture flops against sys_clk with the delay of
 # the asynchronous inputs, which also keeps the eight bits of a code together.
-set held_sys [get_ports {cpm_code_i*}]
+# A cluster's activity count is held the same way while its ack is high.
+set held_sys [get_ports {cpm_code_i* act_cnt_i*}]
 
 set_input_delay  -max [expr {$port_share * $sys_period}] -clock sys_clk $sys_in
 set_input_delay  -min 0.0 -clock sys_clk $sys_in

@@ -79,6 +79,11 @@ module shp_prcm_top
   output cl_vec_t                              droop_en_o,
   output logic [NUM_CLUSTERS-1:0][VCODE_W-1:0] droop_thresh_o,
 
+  // CLUSTER ACTIVITY COUNTERS
+  output cl_vec_t                              act_req_o,
+  input  cl_vec_t                              act_ack_i,
+  input  logic [NUM_CLUSTERS-1:0][ACT_CNT_W-1:0] act_cnt_i,
+
   // TEMPERATURE SENSORS (sys_clk)
   input  logic [NUM_SENSORS-1:0][TEMP_W-1:0]   tsens_code_i,
   input  logic [NUM_SENSORS-1:0]               tsens_valid_i,
@@ -225,6 +230,12 @@ module shp_prcm_top
   cl_vec_t                       droop_stretch;
   clk_vec_t                      droop_mon_mask;
   logic [VCODE_W-1:0]            compute_code;
+
+  // POWER CAPPING
+  pcap_cfg_t                     pcap_cfg;
+  pcap_stat_t                    pcap_stat;
+  cap_level_vec_t                cap_level;
+  cl_vec_t                       cl_rst_released;
 
   // SYSTEM MODE
   dom_vec_t             aon_idle_clk_stop;
@@ -495,6 +506,7 @@ module shp_prcm_top
     .throttle_i        (throttle),
     .droop_i           (droop_i),
     .droop_cfg_i       (droop_slice_cfg),
+    .cap_level_i       (cap_level),
     .stretch_o         (droop_stretch),
     .clk_stop_req_i    (pd_clk_stop_req | aon_idle_clk_stop),
     .clk_stop_arm_i    (pd_clk_stop_arm),
@@ -521,6 +533,7 @@ module shp_prcm_top
     .slice_stat_i  (slice_stat),
     .gen_mask_i    (gen_mon_mask),
     .droop_mask_i  (droop_mon_mask),
+    .cap_level_i   (cap_level),
     .src_mask_i    (src_mon_mask),
     .pll_lo_i      (pll_mon_lo),
     .pll_hi_i      (pll_mon_hi),
@@ -599,6 +612,31 @@ module shp_prcm_top
     .mon_mask_o    (droop_mon_mask)
   );
 
+  // POWER CAPPING
+  // A cluster's window is judged only while every reset of its domain is released
+  for (genvar n = 0; n < NUM_CLUSTERS; n++) begin : g_cl_rst
+    assign cl_rst_released[n] = rst_released[D_CL0+n];
+  end
+
+  shp_pcap u_pcap (
+    .clk_i         (sys_clk_i),
+    .rst_ni        (core_rst_n),
+    .us_tick_i     (us_tick_sys),
+    .cfg_i         (pcap_cfg),
+    .stat_o        (pcap_stat),
+    .pd_state_i    (pd_state),
+    .clk_running_i (clk_running),
+    .rst_released_i(cl_rst_released),
+    .compute_opp_i (dvfs_stat.rail[RAIL_COMPUTE].cur),
+    .compute_busy_i(dvfs_stat.rail[RAIL_COMPUTE].busy),
+    .throttle_i    (throttle),
+    .stretch_i     (droop_stretch),
+    .act_req_o     (act_req_o),
+    .act_ack_i     (act_ack_i),
+    .act_cnt_i     (act_cnt_i),
+    .cap_level_o   (cap_level)
+  );
+
   // THERMAL
   shp_therm u_therm (
     .clk_i          (sys_clk_i),
@@ -656,6 +694,8 @@ module shp_prcm_top
     .avs_trim_i   (avs_trim_applied),
     .droop_cfg_o  (droop_cfg),
     .droop_stat_i (droop_stat),
+    .pcap_cfg_o   (pcap_cfg),
+    .pcap_stat_i  (pcap_stat),
     .irq_o        (irq_o)
   );
 
