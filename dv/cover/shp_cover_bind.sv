@@ -88,6 +88,8 @@ bind shp_clk_div shp_cover_div u_cover_div (
     .en_i        (droop_en_i),
     .droop_seen_i(droop_seen),
     .level_i     (stretch_level),
+    .cap_i       (cap_level_i),
+    .stretch_i   (stretch_o),
     .hush_ack_i  (hush_ack_o)
 );
 

@@ -1,4 +1,4 @@
-// Cover points of a slice divider: divider changes, the throttle and droop stretching.
+// Cover points of a slice divider: divider changes, the throttle, droop stretching and the cap.
 `include "shp_assert.svh"
 
 module shp_cover_div
@@ -14,6 +14,8 @@ module shp_cover_div
     input logic                     en_i,          // sys_clk
     input logic                     droop_seen_i,  // caught and synchronized
     input logic [DROOP_LEVEL_W-1:0] level_i,
+    input logic [ PCAP_LEVEL_W-1:0] cap_i,         // sys_clk
+    input logic                     stretch_i,
     input logic                     hush_ack_i
 );
 
@@ -58,5 +60,14 @@ module shp_cover_div
   `SHP_COVER(ShortDroop_C, $rose(droop_seen_i) && !$past(droop_i) && !$past(droop_i, 2), clk_i,
              rst_ni)
   `SHP_COVER(EnClearedInStretch_C, $fell(en_i) && level_i != 3'd0, clk_i, rst_ni)
+
+  // CAP
+  `SHP_COVER(CapDeepest_C, cap_i == 3'd7 && !stretch_i, clk_i, rst_ni)
+  `SHP_COVER(CapLightest_C, cap_i == 3'd1 && !stretch_i, clk_i, rst_ni)
+  `SHP_COVER(ReleaseEndsAtCap_C, $fell(stretch_i) && cap_i != 3'd0, clk_i, rst_ni)
+  `SHP_COVER(DroopUnderCap_C, droop_seen_i && en_i && cap_i != 3'd0, clk_i, rst_ni)
+  `SHP_COVER(CapWithThrottle_C, cap_i != 3'd0 && throttle_i, clk_i, rst_ni)
+  `SHP_COVER(CapInSwitch_C, cap_i != 3'd0 && hush_ack_i, clk_i, rst_ni)
+  `SHP_COVER(CapAtStop_C, cap_i != 3'd0 && stop_i, clk_i, rst_ni)
 
 endmodule

@@ -1,4 +1,4 @@
-// Self-checking testbench of the slice divider's reset-release enable, clock stop and thermal throttle.
+// Self-checking testbench of the slice divider's reset-release enable, clock stop, throttle, droop and cap.
 `timescale 1ns / 1ps
 
 module shp_clkdiv_tb;
@@ -56,6 +56,7 @@ module shp_clkdiv_tb;
   logic             droop_en;
   logic [DROOP_HOLD_W-1:0] droop_hold;
   logic [DROOP_STEP_W-1:0] droop_step;
+  logic [PCAP_LEVEL_W-1:0] cap;
   logic             hush;
   logic             hush_ack;
   logic             stretch;
@@ -81,6 +82,7 @@ module shp_clkdiv_tb;
     .droop_en_i  (droop_en),
     .droop_hold_i(droop_hold),
     .droop_step_i(droop_step),
+    .cap_level_i (cap),
     .hush_i      (hush),
     .hush_ack_o  (hush_ack),
     .stretch_o   (stretch),
@@ -605,6 +607,7 @@ module shp_clkdiv_tb;
     .en_i      (droop_en),
     .hold_i    (droop_hold),
     .step_i    (droop_step),
+    .cap_i     (cap),
     .throttle_i(throttle),
     .stop_i    (stop_req),
     .hush_i    (hush),
@@ -612,6 +615,8 @@ module shp_clkdiv_tb;
     .check_i   (model_check),
     .record_i  (model_check),
     .level_o   (),
+    .cap_o     (),
+    .stretch_o (),
     .seen_o    (),
     .passes_o  (),
     .errors_o  (),
@@ -1018,6 +1023,420 @@ module shp_clkdiv_tb;
     model_verdict($sformatf("hush at divider %0d", n));
   endtask
 
+  // POWER CAPPING
+  // A cap level k removes one divided edge of every 9 - k. Each case is checked edge by edge
+  // against the model, and the pattern, the latency and the flag against the specification.
+  localparam int CapDividers[5] = '{1, 2, 3, 16, 64};
+
+  task automatic set_cap(input int level);
+    @(posedge sys_clk);
+    cap <= PCAP_LEVEL_W'(level);
+  endtask
+
+  // Removals among the recorded edges from from_t to to_t: their count, the shortest and longest
+  // number of edges from one removal to the next, and removals that follow a removal
+  task automatic removal_gaps(input realtime from_t, input realtime to_t, output int removals,
+                              output int shortest, output int longest, output int doubles);
+    int last;
+    removals = 0;
+    shortest = 1000;
+    longest  = 0;
+    doubles  = 0;
+    last     = -1;
+    foreach (u_model.edge_time[i]) begin
+      if (u_model.edge_time[i] < from_t || u_model.edge_time[i] > to_t) continue;
+      if (!u_model.edge_passed[i]) begin
+        removals++;
+        if (last >= 0) begin
+          if (i - last < shortest) shortest = i - last;
+          if (i - last > longest) longest = i - last;
+        end
+        if (i > 0 && !u_model.edge_passed[i-1]) doubles++;
+        last = i;
+      end
+    end
+  endtask
+
+  // EVERY LEVEL
+  // Once a level is taken the gaps between removals are all 9 - k, and the stretching flag never
+  // rises under a cap alone.
+  task automatic test_cap_levels(input int n);
+    int      levels[8] = '{1, 2, 3, 4, 5, 6, 7, 0};
+    realtime t0;
+    int      removals;
+    int      shortest;
+    int      longest;
+    int      doubles;
+    int      bad;
+    set_div(n);
+    set_droop(1'b1, 3, 8);
+    wait_model(0, 1'b1, "cap levels");
+    model_check = 1'b1;
+    bad = 0;
+    foreach (levels[l]) begin
+      int k;
+      k = levels[l];
+      set_cap(k);
+      src_cycles(8 + 9 * n);
+      u_model.clear_results();
+      t0 = $realtime;
+      fork
+        begin
+          src_cycles((4 * 9 + 2) * n);
+        end
+        begin
+          @(posedge stretch);
+          bad++;
+          $error("cap %0d at divider %0d: stretching flag raised by the cap alone", k, n);
+        end
+      join_any
+      disable fork;
+      removal_gaps(t0, $realtime, removals, shortest, longest, doubles);
+      if (k == 0) begin
+        if (removals != 0) begin
+          bad++;
+          $error("cap 0 at divider %0d: %0d edges removed", n, removals);
+        end
+      end else if (removals < 4 || shortest != 9 - k || longest != 9 - k || doubles != 0) begin
+        bad++;
+        $error("cap %0d at divider %0d: %0d removals, gaps %0d to %0d, expected %0d",
+               k, n, removals, shortest, longest, 9 - k);
+      end
+    end
+    model_check = 1'b0;
+    check(bad == 0, $sformatf("cap levels at divider %0d: %0d levels wrong", n, bad));
+    model_verdict($sformatf("cap levels at divider %0d", n));
+  endtask
+
+  // LATENCY
+  // The cap register changes on a sys_clk edge S and the first synchronizer flop takes it on the
+  // next source edge E1. The first divided edge at or after E1 + 4 source periods runs the new
+  // level, and every edge before it the old one. From none to 7 that edge is removed, because
+  // seven edges have passed, and from 7 to none every edge from it on passes.
+  task automatic cap_change_case(input int n, input int offset, output realtime latency);
+    realtime first_edge;
+    realtime due;
+    realtime sys_edge;
+    realtime first_removed;
+    bit      early;
+    bit      late;
+    bit      removed_after;
+    set_cap(0);
+    wait_model(0, 1'b1, "cap change");
+    @(posedge clk_out);
+    #((real'(offset) + 0.3) * src_period);
+    u_model.clear_results();
+    @(posedge sys_clk);
+    sys_edge = $realtime;
+    cap <= PCAP_LEVEL_W'(7);
+    #(0.001);
+    @(posedge src_clk);
+    first_edge = $realtime;
+    due        = first_edge + 4.0 * src_period - 0.01;
+    src_cycles(4 + 3 * n);
+    first_removed = -1.0;
+    early         = 1'b0;
+    foreach (u_model.edge_time[i]) begin
+      if (u_model.edge_time[i] <= sys_edge) continue;
+      if (u_model.edge_time[i] < due && !u_model.edge_passed[i]) early = 1'b1;
+      if (u_model.edge_time[i] >= due && first_removed < 0.0) begin
+        first_removed = u_model.edge_passed[i] ? 0.0 : u_model.edge_time[i];
+      end
+    end
+    check(!early && first_removed > 0.0, $sformatf(
+          "cap none to 7 at divider %0d, offset %0d: the first edge from E1 + 4 periods %s",
+          n, offset, early ? "came after an earlier removal" : "was not removed"));
+    latency = (first_removed > 0.0) ? (first_removed - first_edge) / src_period : 99.0;
+
+    // And back to none from the pattern of level 7, which must still remove an edge among the
+    // last two divided edges before E1 + 4 periods
+    u_model.clear_results();
+    src_cycles(2 * n + 2);
+    @(posedge sys_clk);
+    cap <= PCAP_LEVEL_W'(0);
+    #(0.001);
+    @(posedge src_clk);
+    first_edge    = $realtime;
+    due           = first_edge + 4.0 * src_period - 0.01;
+    src_cycles(8 + 4 * n);
+    removed_after = 1'b0;
+    late          = 1'b1;
+    foreach (u_model.edge_time[i]) begin
+      if (u_model.edge_time[i] >= due && !u_model.edge_passed[i]) removed_after = 1'b1;
+      if (u_model.edge_time[i] < due && u_model.edge_time[i] >= due - real'(2 * n) * src_period
+          && !u_model.edge_passed[i]) late = 1'b0;
+    end
+    check(!removed_after && !late, $sformatf(
+          "cap 7 to none at divider %0d, offset %0d: %s", n, offset,
+          removed_after ? "an edge was removed from E1 + 4 periods on"
+                        : "level 7 ended before E1 + 4 periods"));
+  endtask
+
+  task automatic test_cap_latency(input realtime source, input string opp);
+    realtime shifts[3] = '{0.371, 0.741, 1.113};
+    realtime latency;
+    realtime worst;
+    set_source(source);
+    foreach (CapDividers[d]) begin
+      int n;
+      n = CapDividers[d];
+      set_div(n);
+      set_droop(1'b0, 3, 8);
+      model_check = 1'b1;
+      worst = 0.0;
+      foreach (shifts[s]) begin
+        sys_shift = shifts[s];
+        sys_cycles(2);
+        for (int offset = 0; offset < n && offset < 8; offset++) begin
+          cap_change_case(n, offset, latency);
+          if (latency > worst) worst = latency;
+        end
+      end
+      model_check = 1'b0;
+      $display("FIGURE cap_change_%s_div%0d_periods %0.2f %0d", opp, n, worst, n + 3);
+      model_verdict($sformatf("cap change at divider %0d, %s", n, opp));
+    end
+    set_cap(0);
+    set_source(FastSrc);
+  endtask
+
+  // CAP AND DROOP
+  // The attack bound holds under every cap level. After the droop the release steps from 7 down
+  // to the cap level and stays there: gaps grow from 2 to 9 - k without a skip and then hold,
+  // and the flag falls HOLD + (6 - k) STEP edges after the droop. At cap 7 the droop changes no
+  // edge and the flag stays low.
+  task automatic test_cap_droop(input int n, input int hold, input int step);
+    int      caps[4] = '{2, 5, 6, 7};
+    realtime t0;
+    realtime t1;
+    realtime start;
+    realtime flag_fall;
+    int      after;
+    int      spread;
+    int      last_removed;
+    int      gap;
+    int      prev_gap;
+    int      order_errors;
+    bit      flag_rose;
+    set_div(n);
+    set_droop(1'b1, hold, step);
+    spread = (3 + n - 1) / n;
+    foreach (caps[c]) begin
+      int k;
+      k = caps[c];
+      set_cap(k);
+      wait_model(0, 1'b0, "cap and droop");
+      src_cycles(8 + 9 * n);
+      u_model.clear_results();
+      model_check = 1'b1;
+      @(posedge clk_out);
+      #(0.37 * src_period);
+      droop = 1'b1;
+      t0    = $realtime;
+      flag_rose = 1'b0;
+      fork
+        begin
+          src_cycles(5 * n + 3);
+        end
+        begin
+          @(posedge stretch);
+          flag_rose = 1'b1;
+        end
+      join_any
+      disable fork;
+      droop = 1'b0;
+      t1    = $realtime;
+      if (passed_pairs(t0 + real'(n + 2) * src_period, t1, start) != 0) begin
+        check(1'b0, $sformatf("cap %0d and droop at divider %0d: two edges passed at %0.3f ns", k,
+                              n, start));
+      end
+      if (k == 7) begin
+        src_cycles((hold + 6 * step + 8) * n);
+        check(!flag_rose && stretch === 1'b0, $sformatf(
+              "cap 7 and droop at divider %0d: the stretching flag rose", n));
+        flag_fall = t1;
+      end else begin
+        check(flag_rose || stretch === 1'b1, $sformatf(
+              "cap %0d and droop at divider %0d: the stretching flag did not rise", k, n));
+        if (stretch === 1'b1) @(negedge stretch);
+        flag_fall = $realtime;
+        src_cycles(3 * (9 - k) * n);
+      end
+      model_check = 1'b0;
+
+      // Gaps after the droop fell, and edges from the droop to the flag
+      after        = 0;
+      last_removed = -1;
+      prev_gap     = 2;
+      order_errors = 0;
+      foreach (u_model.edge_time[i]) begin
+        if (u_model.edge_time[i] > t1 && u_model.edge_time[i] <= flag_fall) after++;
+        if (u_model.edge_time[i] <= t0 + real'(n + 2) * src_period) continue;
+        if (!u_model.edge_passed[i]) begin
+          if (last_removed >= 0) begin
+            gap = i - last_removed;
+            if (gap < 2 || gap > 9 - k || gap < prev_gap || gap > prev_gap + 1) order_errors++;
+            prev_gap = gap;
+          end
+          last_removed = i;
+        end
+      end
+      if (prev_gap != 9 - k) order_errors++;
+      check(order_errors == 0, $sformatf(
+            "cap %0d and droop at divider %0d: removal gaps out of order, skipped or past 9 - k (%0d)",
+            k, n, order_errors));
+      if (k != 7) begin
+        check(after >= hold + (6 - k) * step && after <= hold + (6 - k) * step + spread, $sformatf(
+              "cap %0d and droop at divider %0d: flag fell %0d edges after the droop, expected %0d to %0d",
+              k, n, after, hold + (6 - k) * step, hold + (6 - k) * step + spread));
+        $display("FIGURE cap%0d_droop_release_div%0d_edges %0d %0d", k, n, after,
+                 hold + (6 - k) * step);
+      end
+    end
+    model_verdict($sformatf("cap and droop at divider %0d", n));
+    set_cap(0);
+    wait_model(0, 1'b1, "cap and droop done");
+  endtask
+
+  // A cap level raised during a release above the running level takes over at once, and one
+  // lowered during a release lets it run on to the new level.
+  task automatic test_cap_in_release(input int n);
+    set_div(n);
+    set_droop(1'b1, 2, 8);
+    set_cap(1);
+    wait_model(0, 1'b0, "cap in a release");
+    model_check = 1'b1;
+    @(posedge clk_out);
+    #(0.23 * src_period);
+    droop_pulse(real'(3 * n) * src_period);
+    wait_model(4, 1'b0, "cap in a release");
+    set_cap(5);
+    src_cycles(8);
+    check(stretch === 1'b0 && u_model.level == 0, $sformatf(
+          "cap raised to 5 over release level 4 at divider %0d: flag %0b, model level %0d", n,
+          stretch, u_model.level));
+    src_cycles(4 * 9 * n);
+    set_cap(0);
+    @(posedge clk_out);
+    #(0.23 * src_period);
+    droop_pulse(real'(3 * n) * src_period);
+    wait_model(5, 1'b0, "cap in a release");
+    set_cap(3);
+    wait_model(4, 1'b0, "cap in a release");
+    src_cycles(2 * n);
+    check(stretch === 1'b1, $sformatf("cap lowered in a release at divider %0d: flag dropped", n));
+    @(negedge stretch);
+    @(negedge src_clk);
+    @(negedge src_clk);
+    check(u_model.level == 0 && u_model.cap == 3, $sformatf(
+          "cap lowered in a release at divider %0d: release ended at level %0d, cap %0d", n,
+          u_model.level, u_model.cap));
+    src_cycles(4 * 6 * n);
+    model_check = 1'b0;
+    model_verdict($sformatf("cap changed in a release at divider %0d", n));
+    set_cap(0);
+    wait_model(0, 1'b1, "cap in a release done");
+  endtask
+
+  // CAP AND THROTTLE
+  // The throttle removes every other edge whatever the cap, and the cap pattern comes back when
+  // it drops, never with two removals in a row.
+  task automatic test_cap_throttle(input int n);
+    int      caps[3] = '{1, 4, 7};
+    realtime t0;
+    realtime t1;
+    int      removals;
+    int      shortest;
+    int      longest;
+    int      doubles;
+    set_div(n);
+    set_droop(1'b0, 3, 8);
+    foreach (caps[c]) begin
+      set_cap(caps[c]);
+      src_cycles(8 + 9 * n);
+      u_model.clear_results();
+      model_check = 1'b1;
+      @(posedge sys_clk);
+      throttle <= 1'b1;
+      src_cycles(4 + 2 * n);
+      t0 = $realtime;
+      src_cycles(12 * n);
+      t1 = $realtime;
+      removal_gaps(t0, t1, removals, shortest, longest, doubles);
+      check(removals >= 5 && shortest == 2 && longest == 2 && doubles == 0, $sformatf(
+            "throttle under cap %0d at divider %0d: %0d removals, gaps %0d to %0d", caps[c], n,
+            removals, shortest, longest));
+      @(posedge sys_clk);
+      throttle <= 1'b0;
+      src_cycles(4 + 9 * n);
+      t0 = $realtime;
+      src_cycles(3 * 9 * n);
+      removal_gaps(t0, $realtime, removals, shortest, longest, doubles);
+      check(removals >= 2 && shortest == 9 - caps[c] && longest == 9 - caps[c] && doubles == 0,
+            $sformatf("cap %0d after the throttle at divider %0d: gaps %0d to %0d", caps[c], n,
+                      shortest, longest));
+      removal_gaps(0.0, $realtime, removals, shortest, longest, doubles);
+      check(doubles == 0, $sformatf("cap %0d and throttle at divider %0d: two removals in a row",
+                                    caps[c], n));
+      model_check = 1'b0;
+    end
+    model_verdict($sformatf("cap and throttle at divider %0d", n));
+    set_cap(0);
+  endtask
+
+  // CAP ACROSS A SWITCH
+  // No edge is removed from the acknowledge of the hush until it drops, and the pattern restarts
+  // with a pass. A stop under a cap lets the first edge after the restart pass.
+  task automatic test_cap_hush(input int n);
+    int      caps[2] = '{7, 4};
+    realtime t_start;
+    realtime t_drop;
+    int      removed;
+    set_div(n);
+    set_droop(1'b0, 3, 8);
+    removed = 0;
+    foreach (caps[c]) begin
+      set_cap(caps[c]);
+      src_cycles(8 + 9 * n);
+      u_model.clear_results();
+      model_check = 1'b1;
+      for (int phase = 0; phase < n || phase < 4; phase++) begin
+        @(posedge clk_out);
+        #((real'(phase % n) + 0.2) * src_period);
+        @(posedge sys_clk);
+        hush <= 1'b1;
+        while (hush_ack !== 1'b1) @(posedge sys_clk);
+        sys_cycles(2);
+        t_start = $realtime;
+        src_cycles(10 * n + phase % 5);
+        @(posedge sys_clk);
+        hush <= 1'b0;
+        t_drop = $realtime;
+        while (hush_ack !== 1'b0) @(posedge sys_clk);
+        src_cycles(2 * 9 * n);
+        removed += removed_between(t_start, t_drop);
+      end
+
+      // Stop and restart under the cap
+      @(posedge sys_clk);
+      stop_req <= 1'b1;
+      wait (gated === 1'b1);
+      src_cycles(6);
+      u_model.clear_results();
+      @(posedge sys_clk);
+      stop_req <= 1'b0;
+      wait (gated === 1'b0);
+      src_cycles(2 * 9 * n);
+      check(u_model.edge_passed.size() > 9 && u_model.edge_passed[0], $sformatf(
+            "cap %0d at divider %0d: the first edge after a restart was removed", caps[c], n));
+      model_check = 1'b0;
+    end
+    check(removed == 0, $sformatf("cap across a switch at divider %0d: %0d edges removed", n,
+                                  removed));
+    model_verdict($sformatf("cap across a switch at divider %0d", n));
+    set_cap(0);
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -1045,6 +1464,7 @@ module shp_clkdiv_tb;
     droop_en     = 1'b0;
     droop_hold   = DROOP_HOLD_RESET;
     droop_step   = DROOP_STEP_RESET;
+    cap          = '0;
     hush         = 1'b0;
     model_rst_n  = 1'b1;
 `ifdef VERILATOR
@@ -1104,6 +1524,21 @@ module shp_clkdiv_tb;
     test_hush(3);
     test_droop_mix(2);
     set_source(FastSrc);
+    $display("%0.1f ns: cap levels", $realtime);
+    foreach (CapDividers[i]) test_cap_levels(CapDividers[i]);
+    $display("%0.1f ns: cap level change latency", $realtime);
+    test_cap_latency(FastSrc, "opp7");
+    test_cap_latency(SlowSrc, "opp0");
+    $display("%0.1f ns: cap and droop", $realtime);
+    test_cap_droop(1, 6, 8);
+    test_cap_droop(3, 0, 9);
+    test_cap_droop(16, 4, 8);
+    test_cap_in_release(1);
+    test_cap_in_release(16);
+    $display("%0.1f ns: cap and throttle", $realtime);
+    foreach (CapDividers[i]) test_cap_throttle(CapDividers[i]);
+    $display("%0.1f ns: cap across a switch", $realtime);
+    foreach (CapDividers[i]) test_cap_hush(CapDividers[i]);
 
     report("clkdiv");
     $finish;

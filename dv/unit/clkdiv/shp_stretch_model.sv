@@ -14,13 +14,16 @@ module shp_stretch_model
   input  logic                    en_i,
   input  logic [DROOP_HOLD_W-1:0] hold_i,
   input  logic [DROOP_STEP_W-1:0] step_i,
+  input  logic [PCAP_LEVEL_W-1:0] cap_i,       // cap level before its synchronizer
   input  logic                    throttle_i,
   input  logic                    stop_i,      // stop request before its synchronizer
   input  logic                    hush_i,      // switch hush before its synchronizer
   input  logic                    stretch_i,   // the divider's stretching flag
   input  logic                    check_i,     // compare every decided edge with the model
   input  logic                    record_i,    // keep the decided edges for the testbench
-  output int                      level_o,
+  output int                      level_o,     // release level, 0 once it reaches the cap
+  output int                      cap_o,       // cap level taken
+  output bit                      stretch_o,   // release level deeper than the cap level
   output bit                      seen_o,      // the caught droop as the slice sees it
   output int                      passes_o,
   output int                      errors_o,    // edges and flags that differ from the model
@@ -30,7 +33,9 @@ module shp_stretch_model
   // The specification's rule, kept here as plain variables. Every input passes two flops of the
   // undivided clock as in the slice. The configuration is taken from two equal samples, the
   // droop is caught at once and cleared on an edge once the pin is low and the caught level has
-  // been seen for a cycle.
+  // been seen for a cycle. The cap level is taken from two equal samples like the
+  // configuration. The pattern runs the deeper of the release and cap levels, and the release
+  // ends once it is no deeper than the cap.
   typedef struct packed {
     logic                    en;
     logic [DROOP_HOLD_W-1:0] hold;
@@ -59,6 +64,10 @@ module shp_stretch_model
   int      count;         // edges still to run at the level
   int      passes;        // edges passed since the last removal
   bit      quiet;
+  int      cap_meta;
+  int      cap_sync;
+  int      cap_prev;
+  int      cap;           // taken
 
   // RESULTS
   // Every decided edge is kept with its time, the level it ran at and what the clock did, while
@@ -95,6 +104,8 @@ module shp_stretch_model
   end
 
   assign level_o   = level;
+  assign cap_o     = cap;
+  assign stretch_o = level > cap;
   assign seen_o    = seen;
   assign passes_o  = passes;
   assign errors_o  = mismatches + flag_errors;
@@ -125,6 +136,10 @@ module shp_stretch_model
     count        = 0;
     passes       = 1;
     quiet        = 1'b0;
+    cap_meta     = 0;
+    cap_sync     = 0;
+    cap_prev     = 0;
+    cap          = 0;
     pending      = 1'b0;
     gated_before = 1'b1;
   endtask
@@ -139,6 +154,8 @@ module shp_stretch_model
       bit   attack;
       bit   lighter;
       bit   remove;
+      int   run;
+      int   cap_next;
       int   step_len;
       bit   clear_before;
       cfg_t cfg_next;
@@ -151,19 +168,26 @@ module shp_stretch_model
       // With a HOLD of 0 the edges after the droop already run one level lighter.
       attack = seen && cfg.en;
       lighter = level != 0 && count == 0;
-      remove = slot && removes(lighter ? level - 1 : level, passes, thr || attack);
+      run = lighter ? level - 1 : level;
+      if (cap > run) run = cap;
+      remove = slot && removes(run, passes, thr || attack);
       if (slot) begin
         pending        = 1'b1;
         pending_remove = remove;
-        pending_level  = attack ? 7 : (lighter ? level - 1 : level);
+        pending_level  = attack ? 7 : run;
         pending_time   = $realtime;
       end
+
+      // The cap level taken at this edge already decides the next one
+      cap_next = (cap_sync == cap_prev) ? cap_sync : cap;
 
       // Release level: an edge at each level, and STEP edges at each lighter one
       step_len = (cfg.step < DROOP_STEP_MIN) ? int'(DROOP_STEP_MIN) : int'(cfg.step);
       if (attack) begin
         level = 7;
         count = int'(cfg.hold);
+      end else if (level <= cap_next) begin
+        level = 0;
       end else if (lighter) begin
         level--;
         count = slot ? step_len - 1 : step_len;
@@ -191,6 +215,10 @@ module shp_stretch_model
       cfg_sync     = cfg_meta;
       cfg_meta     = '{en: en_i, hold: hold_i, step: step_i};
       cfg          = cfg_next;
+      cap          = cap_next;
+      cap_prev     = cap_sync;
+      cap_sync     = cap_meta;
+      cap_meta     = int'(cap_i);
       thr          = thr_meta;
       thr_meta     = throttle_i;
       stop         = stop_meta;
@@ -209,11 +237,11 @@ module shp_stretch_model
   // The rise of a passed edge is at the rising edge of the undivided clock, so it is looked for
   // half a period later.
   always @(negedge clk_i) begin
-    if (check_i && rst_ni && stretch_i !== (level != 0)) begin
+    if (check_i && rst_ni && stretch_i !== (level > cap)) begin
       flag_errors++;
       if (flag_errors <= 10) begin
-        $error("%m: stretching flag %0b at %0.3f ns, the model runs level %0d", stretch_i,
-               $realtime, level);
+        $error("%m: stretching flag %0b at %0.3f ns, the model runs level %0d under cap %0d",
+               stretch_i, $realtime, level, cap);
       end
     end
     if (pending) begin
