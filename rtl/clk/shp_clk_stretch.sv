@@ -73,8 +73,9 @@ module shp_clk_stretch
 
   // CAP LEVEL
   // The power-capping unit holds a level for a microsecond at least, so two equal samples pass
-  // over a sample that caught it half old and half new. The take acts on the armed flags in the
-  // cycle it is made, which keeps the level change at three edges after the first sample.
+  // over a sample that caught it half old and half new. The take reaches the armed flags in the
+  // cycle it is made, so the fourth undivided edge after the first stage takes a new level is
+  // the first divided edge decided under it.
   logic [PCAP_LEVEL_W-1:0] cap_sync;
   logic [PCAP_LEVEL_W-1:0] cap_prev_q;
   logic [PCAP_LEVEL_W-1:0] cap_d;
@@ -151,7 +152,7 @@ module shp_clk_stretch
       count_d = DROOP_STEP_W'(hold_q);
     end else if (level_q <= DROOP_LEVEL_W'(cap_d)) begin
       level_d = '0;
-    end else if (count_q == '0) begin
+    end else if (level_q != '0 && count_q == '0) begin
       level_d = level_q - 1'b1;
       count_d = decide_i ? step_len - 1'b1 : step_len;
     end else if (decide_i) begin
@@ -318,11 +319,11 @@ module shp_clk_stretch
   `SHP_ASSERT(DeeperOnlyByAttack_A, level_q > $past(level_q) |-> $past(attack), clk_i, rst_ni)
   `SHP_ASSERT(LighterByOne_A, level_q < $past(level_q) |-> level_q == $past(level_q) - 1'b1
               || (level_q == '0 && $past(level_q) <= DROOP_LEVEL_W'(cap_q)), clk_i, rst_ni)
-  `SHP_ASSERT(LighterAfterStep_A, level_q < $past(level_q) && $past(level_q) > DROOP_LEVEL_W'(
-              cap_q) |-> $past({1'b0, run_q} + decide_i) >= $past({1'b0, len_q}), clk_i, rst_ni)
+  `SHP_ASSERT(LighterAfterStep_A, level_q < $past(level_q) && $past(level_q) > DROOP_LEVEL_W'(cap_q)
+              |-> $past({1'b0, run_q} + decide_i) >= $past({1'b0, len_q}), clk_i, rst_ni)
   `SHP_ASSERT(StepAtLeastMinimum_A, step_len >= DROOP_STEP_MIN, clk_i, rst_ni)
   `SHP_ASSERT(StretchFlag_A, stretch_q == (level_q > DROOP_LEVEL_W'(cap_q)), clk_i, rst_ni)
-  `SHP_ASSERT(CapTakesTwoSamples_A, $changed(cap_q) |-> $past(cap_sync) == cap_q && $past(
-              cap_sync, 2) == cap_q, clk_i, rst_ni)
+  `SHP_ASSERT(CapTakesTwoSamples_A, $changed(cap_q) |-> $past(cap_sync) == cap_q
+              && $past(cap_sync, 2) == cap_q, clk_i, rst_ni)
 
 endmodule
