@@ -1384,6 +1384,34 @@ module shp_clkdiv_tb;
     set_cap(0);
   endtask
 
+  // DIVIDER CHANGES UNDER A CAP
+  // The pattern runs on across a divider change, into and out of divide 1, edge for edge with
+  // the model and never with two removals in a row.
+  task automatic test_cap_div_change();
+    int      dividers[6] = '{3, 1, 2, 1, 16, 3};
+    int      removals;
+    int      shortest;
+    int      longest;
+    int      doubles;
+    set_div(5);
+    set_droop(1'b0, 3, 8);
+    set_cap(4);
+    src_cycles(8 + 9 * 5);
+    u_model.clear_results();
+    model_check = 1'b1;
+    foreach (dividers[i]) begin
+      set_div(dividers[i]);
+      src_cycles(4 * 9 * dividers[i]);
+    end
+    model_check = 1'b0;
+    removal_gaps(0.0, $realtime, removals, shortest, longest, doubles);
+    check(removals >= 20 && doubles == 0 && shortest == 5 && longest == 5, $sformatf(
+          "divider changes under cap 4: %0d removals, %0d in a row, gaps %0d to %0d", removals,
+          doubles, shortest, longest));
+    model_verdict("divider changes under a cap");
+    set_cap(0);
+  endtask
+
   // CAP ACROSS A SWITCH
   // No edge is removed from the acknowledge of the hush until it drops, and the pattern restarts
   // with a pass. A stop under a cap lets the first edge after the restart pass.
@@ -1539,6 +1567,8 @@ module shp_clkdiv_tb;
     foreach (CapDividers[i]) test_cap_throttle(CapDividers[i]);
     $display("%0.1f ns: cap across a switch", $realtime);
     foreach (CapDividers[i]) test_cap_hush(CapDividers[i]);
+    $display("%0.1f ns: divider changes under a cap", $realtime);
+    test_cap_div_change();
 
     report("clkdiv");
     $finish;

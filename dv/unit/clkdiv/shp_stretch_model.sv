@@ -146,6 +146,49 @@ module shp_stretch_model
 
   initial reset_state();
 
+  // CONTEXT OF THE LAST DECISION
+  bit             ctx_attack;
+  bit             ctx_lighter;
+  int             ctx_cap_next;
+  int             ctx_step_len;
+  int             ctx_hold;
+  bit             ctx_remove;
+  bit             ctx_stop;
+  bit             ctx_hush;
+  int             before_level;
+  int             before_count;
+  int             before_passes;
+  bit             before_quiet;
+  logic [DIV_W-1:0] pending_div;
+
+  // Release level: an edge at each level, and STEP edges at each lighter one. Then the pattern.
+  task automatic advance(input bit slot);
+    if (ctx_attack) begin
+      level = 7;
+      count = ctx_hold;
+    end else if (level <= ctx_cap_next) begin
+      level = 0;
+    end else if (ctx_lighter) begin
+      level--;
+      count = slot ? ctx_step_len - 1 : ctx_step_len;
+    end else if (level != 0 && slot) begin
+      count--;
+      if (count == 0) begin
+        level--;
+        count = ctx_step_len;
+      end
+    end
+
+    if (ctx_stop) begin
+      passes = 0;
+    end else if (slot) begin
+      if (ctx_remove) passes = 0;
+      else if (quiet) passes = 1;
+      else if (passes < 7) passes++;
+    end
+    quiet = ctx_hush || (quiet && !slot && !ctx_stop);
+  endtask
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reset_state();
@@ -181,33 +224,24 @@ module shp_stretch_model
       // The cap level taken at this edge already decides the next one
       cap_next = (cap_sync == cap_prev) ? cap_sync : cap;
 
-      // Release level: an edge at each level, and STEP edges at each lighter one
-      step_len = (cfg.step < DROOP_STEP_MIN) ? int'(DROOP_STEP_MIN) : int'(cfg.step);
-      if (attack) begin
-        level = 7;
-        count = int'(cfg.hold);
-      end else if (level <= cap_next) begin
-        level = 0;
-      end else if (lighter) begin
-        level--;
-        count = slot ? step_len - 1 : step_len;
-      end else if (level != 0 && slot) begin
-        count--;
-        if (count == 0) begin
-          level--;
-          count = step_len;
-        end
-      end
-
-      // Edge pattern
-      if (stop) begin
-        passes = 0;
-      end else if (slot) begin
-        if (remove) passes = 0;
-        else if (quiet) passes = 1;
-        else if (passes < 7) passes++;
-      end
-      quiet        = hush || (quiet && !slot && !stop);
+      // The release level and the pattern move with the decision. Their state before it is kept,
+      // because an edge on which the divider changes to 1 rises on no output, which the model
+      // sees only half a period later.
+      step_len       = (cfg.step < DROOP_STEP_MIN) ? int'(DROOP_STEP_MIN) : int'(cfg.step);
+      ctx_attack     = attack;
+      ctx_lighter    = lighter;
+      ctx_cap_next   = cap_next;
+      ctx_step_len   = step_len;
+      ctx_hold       = int'(cfg.hold);
+      ctx_remove     = remove;
+      ctx_stop       = stop;
+      ctx_hush       = hush;
+      before_level   = level;
+      before_count   = count;
+      before_passes  = passes;
+      before_quiet   = quiet;
+      pending_div    = div_i;
+      advance(slot);
 
       // Synchronizers, the catcher and the two-sample configuration
       cfg_next     = (cfg_sync == cfg_prev) ? cfg_sync : cfg;
@@ -237,6 +271,16 @@ module shp_stretch_model
   // The rise of a passed edge is at the rising edge of the undivided clock, so it is looked for
   // half a period later.
   always @(negedge clk_i) begin
+    // The reload that enters divide 1 cancels its own edge, so that decision is taken back
+    if (pending && div_i == DIV_W'(1) && pending_div != DIV_W'(1)) begin
+      pending = 1'b0;
+      level   = before_level;
+      count   = before_count;
+      passes  = before_passes;
+      quiet   = before_quiet;
+      ctx_remove = 1'b0;
+      advance(1'b0);
+    end
     if (check_i && rst_ni && stretch_i !== (level > cap)) begin
       flag_errors++;
       if (flag_errors <= 10) begin
