@@ -22,7 +22,8 @@ module shp_clk_pulse_fv
   input logic       urgent,
   input logic       en_sel,
   input logic [1:0] hold_sel,
-  input logic [1:0] step_sel
+  input logic [1:0] step_sel,
+  input logic [2:0] cap_sel
 );
 
   localparam int unsigned NumSrc = 2;
@@ -70,6 +71,7 @@ module shp_clk_pulse_fv
   logic              en_q;
   logic [       7:0] hold_q;
   logic [       7:0] step_q;
+  logic [       2:0] cap_q;
 
   shp_rst_sync u_sys_rst (
     .clk_i (clk_s),
@@ -87,6 +89,7 @@ module shp_clk_pulse_fv
       en_q     <= 1'b0;
       hold_q   <= DROOP_HOLD_RESET;
       step_q   <= DROOP_STEP_RESET;
+      cap_q    <= '0;
     end else begin
       tgt_q    <= tgt_sel ? 2'b10 : 2'b01;
       div_q    <= (div_sel == 2'd0) ? DIV_W'(1) : DIV_W'(div_sel);
@@ -96,6 +99,7 @@ module shp_clk_pulse_fv
       en_q     <= en_sel;
       hold_q   <= {6'd0, hold_sel};
       step_q   <= {6'd2, step_sel};
+      cap_q    <= cap_sel;
     end
   end
 
@@ -245,6 +249,7 @@ module shp_clk_pulse_fv
     .droop_en_i  (en_q),
     .droop_hold_i(hold_q),
     .droop_step_i(step_q),
+    .cap_level_i (cap_q),
     .hush_i      (hush),
     .hush_ack_o  (hush_ack),
     .stretch_o   (stretch),
@@ -255,16 +260,19 @@ module shp_clk_pulse_fv
 
   // EDGE RECORD
   // The harness keeps its own record of the divider's decisions on the undivided clock: whether
-  // the last decided edge was removed, whether none was decided since a stop, the level before
-  // the last edge, and how many edges the present level still has to run, counted down from the
-  // length it was entered with.
+  // the last decided edge was removed, whether none was decided since a stop, the edges passed
+  // since the last removal, the level before the last edge, and how many edges the present level
+  // still has to run, counted down from the length it was entered with.
   logic             decide;
   logic             remove;
   logic             throttle_seen;
   logic             attack;
   logic             quiet;
   logic [      2:0] level;
+  logic [      2:0] cap;
+  logic [      2:0] release_level;
   logic [      2:0] arm_level;
+  logic [      2:0] passes_q;
   logic             removed_q;
   logic             restarted_q;
   logic [      2:0] level_prev_q;
@@ -278,13 +286,16 @@ module shp_clk_pulse_fv
   assign attack        = u_div.g_throttle.u_stretch.attack;
   assign quiet         = u_div.g_throttle.u_stretch.quiet_q;
   assign level         = u_div.g_throttle.u_stretch.level_q;
-  assign arm_level     = (level != '0 && u_div.g_throttle.u_stretch.count_q == '0) ? level - 1'b1
+  assign cap           = u_div.g_throttle.u_stretch.cap_q;
+  assign release_level = (level != '0 && u_div.g_throttle.u_stretch.count_q == '0) ? level - 1'b1
                        : level;
+  assign arm_level     = (release_level > cap) ? release_level : cap;
 
   always_ff @(posedge mux_clk or negedge mux_rst_n) begin
     if (!mux_rst_n) begin
       removed_q     <= 1'b0;
       restarted_q   <= 1'b0;
+      passes_q      <= 3'd1;
       level_prev_q  <= '0;
       attack_prev_q <= 1'b0;
       left_q        <= '0;
@@ -293,9 +304,17 @@ module shp_clk_pulse_fv
       if (u_div.stop) begin
         removed_q   <= 1'b0;
         restarted_q <= 1'b1;
+        passes_q    <= '0;
       end else if (decide) begin
         removed_q   <= remove;
         restarted_q <= 1'b0;
+        if (remove) begin
+          passes_q <= '0;
+        end else if (quiet) begin
+          passes_q <= 3'd1;
+        end else if (passes_q != 3'd7) begin
+          passes_q <= passes_q + 1'b1;
+        end
       end
       level_prev_q  <= level;
       attack_prev_q <= attack;
@@ -365,8 +384,18 @@ module shp_clk_pulse_fv
                 && !restarted_q));
       NoRemovalQuiet_A : assert (!(decide && remove && quiet));
       AttackDeepest_A : assert (!(attack_prev_q && level != 3'd7));
-      LighterByOne_A : assert (!(level < level_prev_q && level != level_prev_q - 1'b1));
-      LighterAfterStep_A : assert (!(level < level_prev_q && early_q));
+      // A release level steps down by one after its count, and ends at 0 once it is no deeper
+      // than the cap level, which was taken in the cycle before
+      LighterByOne_A :
+      assert (!(level < level_prev_q && level != level_prev_q - 1'b1
+                && !(level == '0 && level_prev_q <= cap)));
+      LighterAfterStep_A : assert (!(level < level_prev_q && early_q && level_prev_q > cap));
+      // The pattern never runs lighter than the cap level taken: an edge after 8 - k passes is
+      // removed
+      CapNotLighter_A :
+      assert (!(decide && !remove && !quiet && !restarted_q && cap != '0
+                && {1'b0, passes_q} + {1'b0, cap} >= 4'd8));
+      PassesMatch_A : assert (passes_q == u_div.g_throttle.u_stretch.pass_q);
       // The record's count and the divider's agree while a level runs. This holds by itself and
       // lets the solver prove the one above.
       LeftMatchesCount_A :
@@ -408,6 +437,8 @@ module shp_clk_pulse_fv
       DroopRemoves_C : cover (decide && remove && attack && !throttle_seen);
       LighterLevelRemoves_C : cover (decide && remove && level == 3'd6 && !attack);
       RegularSwitchUnderDroop_C : cover (sw_q != sw_ack_q && !forced_q && attack && out_clk);
+      CapRemoves_C : cover (decide && remove && cap == 3'd5 && level == '0 && !attack);
+      ReleaseEndsAtCap_C : cover (level == '0 && level_prev_q != '0 && cap != '0);
     end
   end
 
