@@ -44,13 +44,26 @@ def apply_operator(text):
     return None, None
 
 
-def candidates(unit_dir, match=None):
+def changed_lines(path, since):
+    """Numbers of the lines of path that were added or changed after revision since."""
+    out = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT, capture_output=True,
+                         text=True, check=True).stdout
+    lines = set()
+    for hunk in re.finditer(r"^@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@", out, re.M):
+        start = int(hunk.group(1))
+        count = 1 if hunk.group(2) is None else int(hunk.group(2))
+        lines.update(range(start, start + count))
+    return lines
+
+
+def candidates(unit_dir, match=None, since=None):
     rows = []
     for dirpath, _, files in os.walk(os.path.join(ROOT, unit_dir)):
         for fname in sorted(files):
             if not fname.endswith(".sv") or (match and not re.search(match, fname)):
                 continue
             path = os.path.join(dirpath, fname)
+            allowed = changed_lines(path, since) if since else None
             with open(path) as handle:
                 sim_only = False
                 for number, text in enumerate(handle, start=1):
@@ -60,6 +73,8 @@ def candidates(unit_dir, match=None):
                     elif re.match(r"\s*`endif", body):
                         sim_only = False
                     if sim_only or not body.strip() or SKIP.search(body):
+                        continue
+                    if allowed is not None and number not in allowed:
                         continue
                     name, _ = apply_operator(body)
                     if name:
@@ -102,7 +117,8 @@ def save(rows):
 def draw(args):
     rows = load()
     taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidates(args.dir, args.match) if (c[0], str(c[1])) not in taken]
+    pool = [c for c in candidates(args.dir, args.match, args.since)
+            if (c[0], str(c[1])) not in taken]
     control = [f"{f}:{n}" for f, n, k in pool if k == "control"]
     data = [f"{f}:{n}" for f, n, k in pool if k == "data"]
     want_control = (args.count + 1) // 2
@@ -255,6 +271,7 @@ def main():
     d.add_argument("--unit", required=True)
     d.add_argument("--dir", required=True)
     d.add_argument("--match", default=None, help="regular expression on the file name")
+    d.add_argument("--since", default=None, help="draw only lines added or changed after this revision")
     d.add_argument("--count", type=int, required=True)
     d.add_argument("--seed", type=int, required=True)
     d.add_argument("--test", required=True, help="make arguments that run the catching test")
