@@ -142,11 +142,11 @@ def draw(args):
 
 
 EQY_TEMPLATE = """[gold]
-read_slang -D SYNTHESIS shp_pkg.sv gold.sv --top {top}
+read_slang -D SYNTHESIS shp_pkg.sv {cells} gold.sv --top {top}
 prep -top {top}
 
 [gate]
-read_slang -D SYNTHESIS shp_pkg.sv gate.sv --top {top}
+read_slang -D SYNTHESIS shp_pkg.sv {cells} gate.sv --top {top}
 prep -top {top}
 
 [strategy simple]
@@ -156,16 +156,23 @@ depth 5
 
 
 def prove_equivalent(row, work, target):
-    """Prove the mutated module equal to the original with eqy, both read for synthesis."""
+    """Prove the mutated module equal to the original with eqy, both read for synthesis.
+
+    The wrapper cells are read beside it, so that a module holding a synchronizer elaborates.
+    """
     proof = os.path.join(work, "eqy")
     os.makedirs(proof, exist_ok=True)
     shutil.copy(os.path.join(ROOT, "rtl", "pkg", "shp_pkg.sv"), proof)
     shutil.copy(os.path.join(ROOT, "rtl", "pkg", "shp_assert.svh"), proof)
+    cells = sorted(name for name in os.listdir(os.path.join(ROOT, "rtl", "cells"))
+                   if name.endswith(".sv"))
+    for name in cells:
+        shutil.copy(os.path.join(ROOT, "rtl", "cells", name), proof)
     shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(proof, "gold.sv"))
     shutil.copy(target, os.path.join(proof, "gate.sv"))
     top = os.path.splitext(os.path.basename(row["file"]))[0]
     with open(os.path.join(proof, "mutant.eqy"), "w") as handle:
-        handle.write(EQY_TEMPLATE.format(top=top))
+        handle.write(EQY_TEMPLATE.format(top=top, cells=" ".join(cells)))
     proc = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=proof, stdout=subprocess.PIPE,
                           stderr=subprocess.STDOUT, text=True)
     with open(os.path.join(work, "eqy.log"), "w") as handle:
