@@ -74,6 +74,7 @@ module shp_clkgen_tb;
   logic                         throttle;
   cl_vec_t                      droop;
   droop_slice_cfg_t             droop_cfg;
+  cap_level_vec_t               cap_level;
   cl_vec_t                      stretch;
   dom_vec_t                     stop_req;
   dom_vec_t                     stop_arm;
@@ -109,6 +110,7 @@ module shp_clkgen_tb;
     .throttle_i       (throttle),
     .droop_i          (droop),
     .droop_cfg_i      (droop_cfg),
+    .cap_level_i      (cap_level),
     .stretch_o        (stretch),
     .clk_stop_req_i   (stop_req),
     .clk_stop_arm_i   (stop_arm),
@@ -1245,6 +1247,8 @@ module shp_clkgen_tb;
   bit model_check;
   bit model_record;
   int model_level  [NUM_CLOCKS];
+  int model_cap    [NUM_CLOCKS];
+  bit model_stretch[NUM_CLOCKS];
   bit model_seen   [NUM_CLOCKS];
   int model_passes [NUM_CLOCKS];
   int model_errors [NUM_CLOCKS];
@@ -1269,6 +1273,7 @@ module shp_clkgen_tb;
       .en_i      (droop_cfg.en[Cluster]),
       .hold_i    (droop_cfg.hold),
       .step_i    (droop_cfg.step),
+      .cap_i     (cap_level[Cluster]),
       .throttle_i(throttle),
       .stop_i    (stop_raw),
       .hush_i    (u_dut.g_slice[c].u_slice.hush),
@@ -1276,6 +1281,8 @@ module shp_clkgen_tb;
       .check_i   (model_check),
       .record_i  (model_record && (c == WatchCore || c == WatchMem)),
       .level_o   (model_level[c]),
+      .cap_o     (model_cap[c]),
+      .stretch_o (model_stretch[c]),
       .seen_o    (model_seen[c]),
       .passes_o  (model_passes[c]),
       .errors_o  (model_errors[c]),
@@ -1310,7 +1317,7 @@ module shp_clkgen_tb;
   always @(posedge sys_clk) begin
     for (int n = 0; n < NUM_CLUSTERS; n++) begin
       bit flag;
-      flag         = model_level[C_CL0_CORE+n] != 0 || model_level[C_CL0_MEM+n] != 0;
+      flag         = model_stretch[C_CL0_CORE+n] || model_stretch[C_CL0_MEM+n];
       flag_held[n] = (flag == flag_last[n]) ? flag_held[n] + 1 : 0;
       flag_last[n] = flag;
       if (model_check && flag_held[n] >= 5 && stretch[n] !== flag) begin
@@ -1680,6 +1687,435 @@ module shp_clkgen_tb;
     #(200.0);
   endtask
 
+  // POWER CAPPING
+  // A cap level k removes one divided edge of every 9 - k on both clocks of its cluster. The
+  // models check every COMPUTE edge, and each case adds the rates, gaps, latency and flags of the
+  // specification.
+  bit cap_flag_watch;
+  int cap_flag_errors;
+
+  always @(posedge sys_clk) begin
+    if (cap_flag_watch && stretch !== '0) begin
+      cap_flag_errors++;
+      if (cap_flag_errors <= 10) $error("stretch_o %b under a cap alone", stretch);
+    end
+  end
+
+  task automatic set_caps(input cap_level_vec_t levels);
+    @(posedge sys_clk);
+    cap_level <= levels;
+  endtask
+
+  function automatic cap_level_vec_t rotated_caps(input int shift);
+    cap_level_vec_t levels;
+    for (int n = 0; n < NUM_CLUSTERS; n++) levels[n] = PCAP_LEVEL_W'((n + shift) % 8);
+    return levels;
+  endfunction
+
+  // Removals of a watched clock from from_t to to_t: their count, the shortest and longest
+  // distance in edges from one to the next, and removals right after a removal
+  task automatic watch_gaps(input bit mem, input realtime from_t, input realtime to_t,
+                            output int removals, output int shortest, output int longest,
+                            output int doubles);
+    realtime times [$];
+    bit      passed[$];
+    int      last;
+    if (mem) begin
+      times  = g_model[WatchMem].u_model.edge_time;
+      passed = g_model[WatchMem].u_model.edge_passed;
+    end else begin
+      times  = g_model[WatchCore].u_model.edge_time;
+      passed = g_model[WatchCore].u_model.edge_passed;
+    end
+    removals = 0;
+    shortest = 1000;
+    longest  = 0;
+    doubles  = 0;
+    last     = -1;
+    foreach (times[i]) begin
+      if (times[i] < from_t || times[i] > to_t || passed[i]) continue;
+      removals++;
+      if (last >= 0) begin
+        if (i - last < shortest) shortest = i - last;
+        if (i - last > longest) longest = i - last;
+      end
+      if (i > 0 && !passed[i-1]) doubles++;
+      last = i;
+    end
+  endtask
+
+  // EVERY LEVEL
+  // Every cluster runs another level, rotated between rounds, so each level runs at each pair of
+  // dividers. Each COMPUTE clock must give (8 - k) / (9 - k) of its edges within two, CL2's
+  // removals must be exactly 9 - k edges apart, and no stretching flag may rise.
+  task automatic test_cap_levels();
+    int      core_divs[5] = '{1, 2, 3, 16, 64};
+    int      mem_divs[5] = '{3, 1, 2, 1, 16};
+    realtime period;
+    realtime window;
+    realtime t0;
+    int      bad;
+    bad = 0;
+    set_droop_cfg('1, 3, 8);
+    period = src_period(SRC_PLL0);
+    foreach (core_divs[d]) begin
+      int n;
+      int m;
+      int widest;
+      n      = core_divs[d];
+      m      = mem_divs[d];
+      widest = (n > m) ? n : m;
+      compute_dividers(n, m);
+      model_check = 1'b1;
+      for (int r = 0; r < ((widest >= 16) ? 2 : 8); r++) begin
+        cap_level_vec_t levels;
+        levels = rotated_caps(r * 3 + d);
+        set_caps(levels);
+        #(real'(8 + 18 * widest) * period);
+        clear_watch();
+        clear_figures();
+        model_record   = 1'b1;
+        cap_flag_watch = 1'b1;
+        t0             = $realtime;
+        window         = real'(72 * widest) * period;
+        #(window);
+        model_record   = 1'b0;
+        cap_flag_watch = 1'b0;
+        for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+          int  k;
+          int  div;
+          real edges;
+          real expected;
+          k        = int'(levels[(c < C_CL0_MEM) ? c - C_CL0_CORE : c - C_CL0_MEM]);
+          div      = (c < C_CL0_MEM) ? n : m;
+          edges    = window / (real'(div) * period);
+          expected = (k == 0) ? edges : edges * real'(8 - k) / real'(9 - k);
+          if (real'(rises[c]) < expected - 2.0 || real'(rises[c]) > expected + 2.0) begin
+            bad++;
+            $error("cap %0d on clock %0d at divider %0d: %0d rises, expected %0.1f", k, c, div,
+                   rises[c], expected);
+          end
+        end
+        for (int w = 0; w < 2; w++) begin
+          int removals;
+          int shortest;
+          int longest;
+          int doubles;
+          int k;
+          k = int'(levels[WatchCluster]);
+          watch_gaps(w == 1, t0, $realtime, removals, shortest, longest, doubles);
+          if ((k == 0 && removals != 0) || (k != 0 && (removals < 3 || shortest != 9 - k
+                                                       || longest != 9 - k || doubles != 0))) begin
+            bad++;
+            $error("cap %0d on CL2_%s at dividers %0d and %0d: %0d removals, gaps %0d to %0d", k,
+                   w == 1 ? "MEM" : "CORE", n, m, removals, shortest, longest);
+          end
+        end
+      end
+      model_verdict($sformatf("cap levels at dividers %0d and %0d", n, m));
+      model_check = 1'b0;
+    end
+    check(bad == 0 && cap_flag_errors == 0, $sformatf(
+          "cap levels: %0d rates or patterns wrong, %0d flag errors", bad, cap_flag_errors));
+    set_caps('0);
+  endtask
+
+  // LATENCY
+  // CL2's level changes on a sys_clk edge S. The first divided edge of each CL2 clock at or after
+  // E1 + 4 undivided periods, E1 being the first undivided edge of that slice after S, runs the
+  // new level, and every edge before it the old one. From none to 7 that edge is removed.
+  task automatic test_cap_latency();
+    int      core_divs[2] = '{1, 3};
+    int      mem_divs[2] = '{3, 1};
+    realtime period;
+    realtime worst[2];
+    int      bad;
+    bad = 0;
+    set_droop_cfg('0, 3, 8);
+    period = src_period(SRC_PLL0);
+    foreach (core_divs[d]) begin
+      compute_dividers(core_divs[d], mem_divs[d]);
+      model_check = 1'b1;
+      worst = '{0.0, 0.0};
+      for (int phase = 0; phase < 12; phase++) begin
+        realtime sys_edge;
+        realtime first_edge[2];
+        cap_level_vec_t levels;
+        levels = '0;
+        set_caps(levels);
+        #(real'(16 + 8 * 3) * period + 0.37 * real'(phase));
+        clear_watch();
+        model_record = 1'b1;
+        levels[WatchCluster] = 3'd7;
+        @(posedge sys_clk);
+        sys_edge = $realtime;
+        cap_level <= levels;
+        fork
+          begin
+            #(0.001);
+            @(posedge slice_clk[WatchCore]);
+            first_edge[0] = $realtime;
+          end
+          begin
+            #(0.001);
+            @(posedge slice_clk[WatchMem]);
+            first_edge[1] = $realtime;
+          end
+        join
+        #(real'(8 + 3 * 3) * period);
+        model_record = 1'b0;
+        for (int w = 0; w < 2; w++) begin
+          realtime times [$];
+          bit      passed[$];
+          realtime due;
+          realtime first_removed;
+          bit      early;
+          if (w == 1) begin
+            times  = g_model[WatchMem].u_model.edge_time;
+            passed = g_model[WatchMem].u_model.edge_passed;
+          end else begin
+            times  = g_model[WatchCore].u_model.edge_time;
+            passed = g_model[WatchCore].u_model.edge_passed;
+          end
+          due           = first_edge[w] + 4.0 * period - 0.01;
+          first_removed = -1.0;
+          early         = 1'b0;
+          foreach (times[i]) begin
+            if (times[i] <= sys_edge) continue;
+            if (times[i] < due && !passed[i]) early = 1'b1;
+            if (times[i] >= due && first_removed < 0.0) begin
+              first_removed = passed[i] ? 0.0 : times[i];
+            end
+          end
+          if (early || first_removed <= 0.0) begin
+            bad++;
+            $error("cap change on CL2_%s at dividers %0d and %0d, phase %0d: %s",
+                   w == 1 ? "MEM" : "CORE", core_divs[d], mem_divs[d], phase,
+                   early ? "removal before E1 + 4 periods" : "first edge from E1 + 4 not removed");
+          end else if ((first_removed - first_edge[w]) / period > worst[w]) begin
+            worst[w] = (first_removed - first_edge[w]) / period;
+          end
+        end
+      end
+      $display("FIGURE cap_change_core_div%0d_periods %0.2f %0d", core_divs[d], worst[0],
+               core_divs[d] + 3);
+      $display("FIGURE cap_change_mem_div%0d_periods %0.2f %0d", mem_divs[d], worst[1],
+               mem_divs[d] + 3);
+      model_verdict($sformatf("cap change at dividers %0d and %0d", core_divs[d], mem_divs[d]));
+      model_check = 1'b0;
+    end
+    check(bad == 0, $sformatf("cap change latency: %0d cases wrong", bad));
+    set_caps('0);
+  endtask
+
+  // CAP AND DROOP
+  // Under a cap the attack bound holds on both CL2 clocks, the cluster flag rises with the droop
+  // and falls once the release has reached the cap, which then holds its own pattern. At cap 7
+  // the droop changes no edge and the flag stays low. Every other cluster keeps its pattern.
+  task automatic test_cap_droop();
+    int      core_divs[2] = '{1, 16};
+    int      mem_divs[2] = '{3, 1};
+    int      caps[3] = '{2, 5, 7};
+    realtime period;
+    int      bad;
+    bad = 0;
+    set_droop_cfg('1, 3, 8);
+    period = src_period(SRC_PLL0);
+    foreach (core_divs[d]) begin
+      int n;
+      int m;
+      int widest;
+      n      = core_divs[d];
+      m      = mem_divs[d];
+      widest = (n > m) ? n : m;
+      compute_dividers(n, m);
+      model_check = 1'b1;
+      foreach (caps[c]) begin
+        cap_level_vec_t levels;
+        realtime        t0;
+        realtime        t1;
+        bit             rose;
+        int             removals;
+        int             shortest;
+        int             longest;
+        int             doubles;
+        levels = rotated_caps(d + c);
+        levels[WatchCluster] = PCAP_LEVEL_W'(caps[c]);
+        set_caps(levels);
+        #(real'(8 + 18 * widest) * period);
+        wait_level(WatchCore, 0, 1'b0, "cap and droop");
+        clear_watch();
+        model_record = 1'b1;
+        @(posedge gen_clk[WatchCore]);
+        #(0.41 * period);
+        droop[WatchCluster] = 1'b1;
+        t0   = $realtime;
+        rose = 1'b0;
+        fork
+          begin
+            #(real'(3 * widest + 6) * period);
+          end
+          begin
+            wait (stretch[WatchCluster] === 1'b1);
+            rose = 1'b1;
+          end
+        join_any
+        disable fork;
+        droop[WatchCluster] = 1'b0;
+        t1 = $realtime;
+        if (pass_pairs(1'b0, t0 + real'(n + 2) * period, t1) != 0
+            || pass_pairs(1'b1, t0 + real'(m + 2) * period, t1) != 0) begin
+          bad++;
+          $error("cap %0d and droop at dividers %0d and %0d: two edges passed", caps[c], n, m);
+        end
+        if (caps[c] == 7) begin
+          #(real'((3 + 6 * 8 + 8) * widest) * period);
+          if (rose || stretch[WatchCluster] !== 1'b0) begin
+            bad++;
+            $error("cap 7 and droop at dividers %0d and %0d: cluster flag rose", n, m);
+          end
+        end else begin
+          if (!rose) wait (stretch[WatchCluster] === 1'b1);
+          wait (stretch[WatchCluster] === 1'b0);
+          #(real'(4 * (9 - caps[c]) * widest) * period);
+        end
+        model_record = 1'b0;
+        for (int w = 0; w < 2; w++) begin
+          watch_gaps(w == 1, $realtime - real'(3 * (9 - caps[c]) * widest) * period, $realtime,
+                     removals, shortest, longest, doubles);
+          if (removals < 2 || shortest != 9 - caps[c] || longest != 9 - caps[c]) begin
+            bad++;
+            $error("cap %0d after a droop on CL2_%s at dividers %0d and %0d: gaps %0d to %0d",
+                   caps[c], w == 1 ? "MEM" : "CORE", n, m, shortest, longest);
+          end
+          watch_gaps(w == 1, 0.0, $realtime, removals, shortest, longest, doubles);
+          if (doubles != 0) begin
+            bad++;
+            $error("cap %0d and droop on CL2_%s: two removals in a row", caps[c],
+                   w == 1 ? "MEM" : "CORE");
+          end
+        end
+      end
+      model_verdict($sformatf("cap and droop at dividers %0d and %0d", n, m));
+      model_check = 1'b0;
+    end
+    check(bad == 0, $sformatf("cap and droop: %0d cases wrong", bad));
+    set_caps('0);
+  endtask
+
+  // CAP AND THROTTLE
+  // The throttle removes every other edge of every COMPUTE clock whatever its cap, and each
+  // cluster's pattern comes back when it drops.
+  task automatic test_cap_throttle();
+    realtime period;
+    realtime t0;
+    int      removals;
+    int      shortest;
+    int      longest;
+    int      doubles;
+    int      bad;
+    bad = 0;
+    compute_dividers(2, 3);
+    set_droop_cfg('1, 3, 8);
+    period = src_period(SRC_PLL0);
+    model_check = 1'b1;
+    for (int r = 0; r < 3; r++) begin
+      cap_level_vec_t levels;
+      levels = rotated_caps(3 * r + 1);
+      set_caps(levels);
+      #(real'(8 + 18 * 3) * period);
+      clear_watch();
+      model_record = 1'b1;
+      @(posedge sys_clk);
+      throttle <= 1'b1;
+      #(real'(8 + 4 * 3) * period);
+      t0 = $realtime;
+      #(real'(12 * 3) * period);
+      for (int w = 0; w < 2; w++) begin
+        watch_gaps(w == 1, t0, $realtime, removals, shortest, longest, doubles);
+        if (removals < 5 || shortest != 2 || longest != 2) begin
+          bad++;
+          $error("throttle under cap %0d on CL2_%s: gaps %0d to %0d", levels[WatchCluster],
+                 w == 1 ? "MEM" : "CORE", shortest, longest);
+        end
+      end
+      @(posedge sys_clk);
+      throttle <= 1'b0;
+      #(real'(8 + 9 * 3) * period);
+      t0 = $realtime;
+      #(real'(4 * 9 * 3) * period);
+      model_record = 1'b0;
+      for (int w = 0; w < 2; w++) begin
+        int k;
+        k = int'(levels[WatchCluster]);
+        watch_gaps(w == 1, t0, $realtime, removals, shortest, longest, doubles);
+        if ((k == 0 && removals != 0)
+            || (k != 0 && (removals < 2 || shortest != 9 - k || longest != 9 - k))) begin
+          bad++;
+          $error("cap %0d after the throttle on CL2_%s: gaps %0d to %0d", k,
+                 w == 1 ? "MEM" : "CORE", shortest, longest);
+        end
+        watch_gaps(w == 1, 0.0, $realtime, removals, shortest, longest, doubles);
+        if (doubles != 0) bad++;
+      end
+    end
+    model_verdict("cap and throttle");
+    model_check = 1'b0;
+    check(bad == 0, $sformatf("cap and throttle: %0d cases wrong", bad));
+    set_caps('0);
+  endtask
+
+  // CAP IN A PAIR MOVE
+  // Every COMPUTE clock at divide 1 under a cap moves between a 400 MHz and a 450 MHz PLL at
+  // phases that step through the cap pattern. No clock may stay low longer than four periods of
+  // the slower PLL, and the models, which see each slice's hush, must agree on every edge.
+  task automatic test_cap_switch();
+    realtime slow;
+    realtime worst;
+    int      cases;
+    int      over;
+    pll_half[0] = 1.25;
+    pll_half[1] = 1.111;
+    slow        = 2.5;
+    pll_half[3] = 1.111;
+    write_cfg(C_SYS, SRC_PLL3, 1);
+    wait_idle(C_SYS, 2000.0, "cap switch setup");
+    compute_dividers(1, 1);
+    set_droop_cfg('1, 2, 8);
+    model_check = 1'b1;
+    worst = 0.0;
+    cases = 0;
+    over  = 0;
+    for (int step = 0; step < 24; step++) begin
+      set_caps(rotated_caps(step));
+      #(20.0 + 0.53 * real'(step));
+      for (int c = C_CL0_CORE; c < C_NOC; c++) gap_longest[c] = 0.0;
+      @(posedge sys_clk);
+      gap_watch = 1'b1;
+      pll_sel <= ~pll_sel;
+      #(40.0);
+      for (int c = C_CL0_CORE; c < C_NOC; c++) wait_idle(c, 2000.0, "cap switch");
+      #(20.0);
+      gap_watch = 1'b0;
+      for (int c = C_CL0_CORE; c < C_NOC; c++) begin
+        if (gap_longest[c] > worst) worst = gap_longest[c];
+        if (gap_longest[c] > 4.0 * slow + 0.01) over++;
+      end
+      cases++;
+    end
+    check(over == 0 && cases == 24, $sformatf(
+          "cap in a pair move: %0d clock gaps over 4 slow periods in %0d moves, longest %0.3f ns",
+          over, cases, worst));
+    $display("FIGURE cap_switch_gap_ns %0.3f %0.3f", worst, 4.0 * slow);
+    model_verdict("cap in a pair move");
+    model_check = 1'b0;
+    set_caps('0);
+    pll_half[0] = 1.25;
+    pll_half[1] = 1.5;
+    pll_half[3] = 2.0;
+    #(200.0);
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -1711,6 +2147,9 @@ module shp_clkgen_tb;
     throttle         = 1'b0;
     droop            = '0;
     droop_cfg        = '{en: '0, hold: DROOP_HOLD_RESET, step: DROOP_STEP_RESET};
+    cap_level        = '0;
+    cap_flag_watch   = 1'b0;
+    cap_flag_errors  = 0;
     model_check      = 1'b0;
     model_record     = 1'b0;
     model_errors_seen = 0;
@@ -1807,6 +2246,16 @@ module shp_clkgen_tb;
     test_droop_mix();
     announce("droop_switch");
     test_droop_switch();
+    announce("cap_levels");
+    test_cap_levels();
+    announce("cap_latency");
+    test_cap_latency();
+    announce("cap_droop");
+    test_cap_droop();
+    announce("cap_throttle");
+    test_cap_throttle();
+    announce("cap_switch");
+    test_cap_switch();
     check(stretch_errors == 0, $sformatf("%0d cluster stretching flag errors", stretch_errors));
 
     check(pulse_violations == 0, $sformatf("%0d pulse-width violations", pulse_violations));
