@@ -55,9 +55,12 @@ module shp_clkmon_tb;
 
   // GENERATED CLOCKS
   // Each monitored slice is a counter on its real source; the reported
-  // source and divider can be set apart from the real ones.
+  // source and divider can be set apart from the real ones. A cap pattern of
+  // level k lets 8 - k divided edges pass and removes the next, decided while
+  // the divided clock is low.
   clk_src_e                     real_src   [NUM_GEN_MON];
   int                           real_div   [NUM_GEN_MON];
+  int                           real_cap   [NUM_GEN_MON];
   clk_vec_t                     gen_clk;
   bit                           gen_gate   [NUM_GEN_MON];
   slice_stat_t [NUM_CLOCKS-1:0] slice_stat;
@@ -75,14 +78,27 @@ module shp_clkmon_tb;
 
   for (genvar g = 0; g < NUM_GEN_MON; g++) begin : g_gen
     int   cnt = 0;
+    int   passes = 0;
     logic src;
     logic div_out = 0;
+    logic divided;
+    logic pass = 1;
     always_comb src = src_level(real_src[g]);
     always @(posedge src) begin
       cnt = (cnt + 1 >= real_div[g]) ? 0 : cnt + 1;
       div_out <= (cnt < (real_div[g] + 1) / 2) && real_div[g] > 1;
     end
-    assign gen_clk[MON_CLK[g]] = gen_gate[g] ? 1'b0 : (real_div[g] == 1) ? src : div_out;
+    assign divided = (real_div[g] == 1) ? src : div_out;
+    always @(negedge divided) begin
+      if (real_cap[g] != 0 && passes >= 8 - real_cap[g]) begin
+        pass   = 1'b0;
+        passes = 0;
+      end else begin
+        pass = 1'b1;
+        if (passes < 7) passes++;
+      end
+    end
+    assign gen_clk[MON_CLK[g]] = gen_gate[g] ? 1'b0 : divided & pass;
   end
 
   for (genvar c = 0; c < NUM_CLOCKS; c++) begin : g_unmon
@@ -98,6 +114,7 @@ module shp_clkmon_tb;
   mon_stat_t stat;
   clk_vec_t gen_mask;
   clk_vec_t droop_mask;
+  cap_level_vec_t cap_level;
   logic [NUM_SRCS-1:0] src_mask;
   logic [NUM_PLLS-1:0][METER_CNT_W-1:0] pll_lo;
   logic [NUM_PLLS-1:0][METER_CNT_W-1:0] pll_hi;
@@ -117,6 +134,7 @@ module shp_clkmon_tb;
       .slice_stat_i(slice_stat),
       .gen_mask_i  (gen_mask),
       .droop_mask_i(droop_mask),
+      .cap_level_i (cap_level),
       .src_mask_i  (src_mask),
       .pll_lo_i    (pll_lo),
       .pll_hi_i    (pll_hi),
@@ -200,6 +218,8 @@ module shp_clkmon_tb;
     cfg = '0;
     gen_mask = '0;
     droop_mask = '0;
+    cap_level = '0;
+    for (int g = 0; g < NUM_GEN_MON; g++) real_cap[g] = 0;
     src_mask = '0;
     ref_run = 1;
     ro_run = 1;
@@ -540,6 +560,76 @@ module shp_clkmon_tb;
     check(!src_fail[SRC_REF], "REF loss cleared by firmware after the core reset");
   endtask
 
+  // A capped cluster clock is judged against its pattern's rate: count x (9 - k) against the
+  // limits x (8 - k). CL0_CORE runs PLL0 undivided and CL7_CORE PLL1 divided by 4.
+  task automatic test_cap_range();
+    realtime t0;
+    restart();
+    enable_all();
+    #(2 * WindowNs);
+
+    // Every level on both clocks, the clocks following the level at once
+    for (int k = 1; k <= 8; k++) begin
+      @(posedge sys_clk);
+      cap_level[0] <= PCAP_LEVEL_W'(k % 8);
+      cap_level[7] <= PCAP_LEVEL_W'(8 - k);
+      real_cap[1] = k % 8;
+      real_cap[2] = 8 - k;
+      #(6 * WindowNs);
+      check(stat.fail == '0, $sformatf("CL0_CORE at cap %0d, CL7_CORE at cap %0d: no failure",
+                                       k % 8, 8 - k));
+      check(stat.count[6] < 16'd800 || k == 8, $sformatf("CL0_CORE at cap %0d counts %0d", k % 8,
+                                                          stat.count[6]));
+    end
+
+    // A pattern that lags its level by most of a window is masked
+    for (int k = 1; k <= 7; k += 3) begin
+      @(posedge sys_clk);
+      cap_level[0] <= PCAP_LEVEL_W'(k);
+      #(0.8 * WindowNs);
+      real_cap[1] = k;
+      #(5 * WindowNs);
+      check(stat.fail == '0, $sformatf("CL0_CORE pattern lagging cap %0d: no failure", k));
+      @(posedge sys_clk);
+      cap_level[0] <= '0;
+      #(0.8 * WindowNs);
+      real_cap[1] = 0;
+      #(5 * WindowNs);
+      check(stat.fail == '0, "CL0_CORE pattern lagging the cap's end: no failure");
+    end
+
+    // A level the clock does not run is judged once two windows after the change have passed
+    t0 = $realtime;
+    @(posedge sys_clk);
+    cap_level[0] <= PCAP_LEVEL_W'(7);
+    expect_fail(6, t0, 3.0, 5.5, 0, "CL0_CORE reported at cap 7 while running uncapped");
+    check(gen_fail == (clk_vec_t'(1) << C_CL0_CORE), "only CL0_CORE fails over");
+
+    // A capped clock whose divider is upset to half its setting runs at twice the pattern's rate
+    restart();
+    enable_all();
+    cap_level[7] = 3'd2;
+    real_cap[2]  = 2;
+    #(6 * WindowNs);
+    expect_no_fail("CL7_CORE at cap 2");
+    t0 = $realtime;
+    real_div[2] = 2;
+    expect_fail(7, t0, 1.0, 3.0, 0, "CL7_CORE at cap 2 with its divider upset to 2");
+    check(gen_fail == (clk_vec_t'(1) << (C_CL0_CORE + 7)), "only CL7_CORE fails over");
+
+    // A capped clock that stops is lost
+    restart();
+    enable_all();
+    cap_level[0] = 3'd5;
+    real_cap[1]  = 5;
+    #(6 * WindowNs);
+    expect_no_fail("CL0_CORE at cap 5");
+    t0 = $realtime;
+    gen_gate[1] = 1;
+    expect_fail(6, t0, 0.9, 2.5, 1, "CL0_CORE stopped at cap 5");
+    gen_gate[1] = 0;
+  endtask
+
   initial begin
     run_on      = 1'b1;
     shown_limit = 30;
@@ -553,6 +643,7 @@ module shp_clkmon_tb;
     test_range();
     test_mask();
     test_droop_mask();
+    test_cap_range();
     test_disabled();
     test_ref_loss();
     test_core_reset();
