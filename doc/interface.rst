@@ -4707,9 +4707,14 @@ table and its sequencer. The other 24 slices have neither, and their
    * - ``droop_cfg_i``
      - ``sys_clk``, static
      - ``EN`` per cluster, ``HOLD`` and ``STEP`` (``droop_slice_cfg_t``)
+   * - ``cap_level_i``
+     - ``sys_clk``, changes at most once a microsecond per cluster
+     - cap level of cluster n (0 none, k removes one divided edge of every
+       9 - k), to CLn_CORE and CLn_MEM
    * - ``stretch_o``
      - ``sys_clk``
      - per cluster, OR of the two slices' synchronized stretching flags
+       (release level deeper than the cap level the slice has taken)
 
 Decision
 ~~~~~~~~
@@ -4720,8 +4725,9 @@ enable. The stretch block keeps on the rising edge a count of the edges
 passed since the last removal (0 to 7), the release level and the number of
 divided edges still to run at that level. From them it registers, for the
 next edge, three armed flags: one for the throttle and one for the caught
-droop, both set when the last decided edge passed, and one for the release
-level k, set when at least 8 - k edges have passed. An edge is removed when
+droop, both set when the last decided edge passed, and one for level k, the
+deeper of the release level and the cap level, set when at least 8 - k
+edges have passed. An edge is removed when
 
 ``(throttle & throttle armed) | (caught droop & droop armed) | level armed``
 
@@ -4754,7 +4760,7 @@ synchronizer flop misses the change, every figure is one edge later.
      - E2
    * - first divided rising edge decided at level 7
      - the first at or after E3
-   * - stretching flag of the slice (level not 0)
+   * - stretching flag of the slice (level deeper than the cap level)
      - E3, and 2 to 3 ``sys_clk`` edges later on ``stretch_o``
    * - catcher output falls, droop longer than 3 undivided periods
      - F3
@@ -4765,6 +4771,9 @@ synchronizer flop misses the change, every figure is one edge later.
      - the fourth, so edges from the fifth on use it
    * - hush seen, acknowledge raised
      - the second and third edges after the hush rises
+   * - new cap level in force, counted from the edge on which the first
+       synchronizer flop takes it (C1)
+     - divided edges from C1 + 4 on are decided under it
 
 Every divided rising edge from E3 on is decided under level 7. Two edges in
 a row can therefore pass only when the second rises by E2, that is within 2
@@ -4832,12 +4841,46 @@ removing only once it sees the hush, as the droop section allows:
 The throttle obeys the same window, so a throttle that rises during a
 COMPUTE switch takes effect only after it.
 
+Cap level
+~~~~~~~~~
+
+The cap level of cluster n reaches CLn_CORE and CLn_MEM through a
+two-flop synchronizer and is taken only from two equal samples, like
+``HOLD`` and ``STEP``. The slice then runs the deepest of three levels:
+the throttle (level 7 on its own path), the droop release level, and the
+cap level. The cap level enters only the level armed flag, which is a
+rising-edge register, so the half period to the gate enable is unchanged.
+
+- A cap level alone gives the pattern of its level: 8 - k edges pass and
+  the next is removed. No two edges in a row are removed, a stop restarts
+  the pattern with a pass, and no edge is removed inside the switch window.
+  A divider change does not restart the pattern.
+- A droop still selects level 7 at once. The release then steps down as
+  above until the next step would be no deeper than the cap level, and it
+  ends there: the release level drops to 0 and the cap level alone sets the
+  pattern. A cap level that rises to or above the running release level
+  ends the release at once in the same way. A release that has ended does
+  not come back when the cap level falls later.
+- A cap level that falls while a release runs above it lets the release
+  run on to the new level.
+- The stretching flag is 1 while the release level is deeper than the cap
+  level taken. A cap alone never raises it, and at cap level 7 a droop
+  does not raise it either, because the pattern does not change.
+
+The unit that sets the cap level changes it at most once a microsecond,
+and the take needs three undivided edges, so a take never misses a level.
+The divided edge at the fourth undivided edge after the first flop takes
+the level (C1 + 4) is the first one decided under it, and every edge
+before it runs the old level. At divide 1 that is 4 undivided periods
+after C1, at divide D the first divided edge at or after C1 + 4. Where the
+first flop misses the change, the figure is one edge later.
+
 Reset
 ~~~~~
 
 The stretch block is reset with the divider (``aon_rst_ni`` released in the
 undivided clock): level 0, count 0, ``EN`` 0, ``HOLD`` and ``STEP`` 16 (the
-register reset values), one pass counted, no hush. The catcher's clear
+register reset values), cap level 0, one pass counted, no hush. The catcher's clear
 starts at 1, so it empties on the edges it sees in reset. The switch hold
 is reset with the sequencer (``aon_rst_ni`` released in ``sys_clk``), with
 the boot target and no hush. A cold reset reaches the slices only through
@@ -4891,6 +4934,42 @@ before to 41 ns after ``compute_pll_sel_i`` changes.
    * - ``droop_i`` to ``stretch_o``, ``sys_clk`` at 250 MHz
      - 11.7 ns
      - none
+
+Cap figures
+~~~~~~~~~~~
+
+The divider testbench adds these cases, each checked edge by edge against
+the model: every cap level at dividers 1, 2, 3, 16 and 64 (removals
+exactly 9 - k edges apart, flag low); the level change from none to 7 and
+back at every undivided cycle of the divided period (at most eight) and
+three ``sys_clk`` phases, at 450 and 100 MHz sources; a droop under cap
+levels 2, 5, 6 and 7 at dividers 1, 3 and 16; a cap level raised over and
+lowered under a running release; the throttle under cap levels 1, 4 and 7;
+the hush and a stop under cap levels 7 and 4; and divider changes between
+5, 3, 1, 2, 1, 16 and 3 under cap level 4. The clock generator testbench
+runs every level on the 16 COMPUTE clocks at the divider pairs 1 and 3, 2
+and 1, 3 and 2, 16 and 1, 64 and 16, with each cluster on another level,
+checks the rate of every clock within two edges, and adds the level change
+on both CL2 clocks at 12 phases, a droop under cap levels 2, 5 and 7, the
+throttle over caps, and 24 pair moves at divide 1 under caps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - limit
+   * - first divided edge under a new cap level after C1, dividers 1, 2,
+       3, 16, 64 (undivided periods)
+     - 4, 5, 6, 15, 63
+     - D + 3
+   * - edges from ``droop_i`` falling to the flag falling under cap level k
+       (``HOLD`` 6, ``STEP`` 8, divider 1; k = 2, 5, 6)
+     - 41, 17, 9
+     - ``HOLD`` + (6 - k) ``STEP`` + 3
+   * - longest low phase of a COMPUTE clock in a pair move under caps
+     - 7.48 ns (simulator)
+     - 10 ns (4 periods at 400 MHz)
 
 At the top level, with the droop ports tied to 0, the crit figures of the
 target list are those of the throttle above at every divider and OPP, and
@@ -5031,8 +5110,9 @@ held its level. The assumptions are:
   ever and resume later,
 - both sources are low while the reset is asserted (the first 2 steps),
 - the target, divider (1 to 3) and its tag, loss flags, failover flag, stop,
-  throttle, ``EN``, ``HOLD`` (0 to 3) and ``STEP`` (8 to 11) are free at
-  every sequencer edge, so a loss flag may also come for a live source, and
+  throttle, ``EN``, ``HOLD`` (0 to 3), ``STEP`` (8 to 11) and the cap level
+  (0 to 7) are free at every sequencer edge, so a loss flag may also come
+  for a live source, and
   the divider value and tag may change before an echo, which covers any
   sequence of values the sequencer could send,
 - ``droop_i`` is free at every step,
@@ -5046,11 +5126,15 @@ The assertions run in three tasks:
   periods.
 - ``stretch``: never two removed edges in a row; the first edge decided
   after a stop passes; no edge is removed unless the throttle or the caught
-  droop with ``EN`` is seen or the release level is not 0; under the
-  throttle or the caught droop, an edge decided after a passed one is
-  removed unless the hush is in force; nothing is removed while it is; the
-  attack sets level 7; and a level gets lighter only by one and only after
-  the edges it was entered with.
+  droop with ``EN`` is seen or the deeper of the release and cap levels is
+  not 0; under the throttle or the caught droop, an edge decided after a
+  passed one is removed unless the hush is in force; nothing is removed
+  while it is; the attack sets level 7; a release level gets lighter only
+  by one and only after the edges it was entered with, or ends at 0 once it
+  is no deeper than the cap level; and the pattern never runs lighter than
+  the cap level taken, that is an edge decided after 8 - k passes under cap
+  level k is removed unless the hush is in force or a stop came since the
+  last removal.
 - ``switch``: no edge is removed from the start of a switch until an edge
   has passed after the switch ended, for every switch that the sequencer
   starts with the hush acknowledged.
@@ -5062,7 +5146,8 @@ while the hold reads it acknowledged); they are true by themselves and let
 PDR close the proofs.
 
 All three proofs close unbounded by PDR (``make formal``): ``prove`` in
-69 s of CPU time, ``stretch`` in 6 s and ``switch`` in 23 s. The monitor's
+52 s of CPU time, ``stretch`` in 18 s and ``switch`` in 85 s, with the cap
+level free. The monitor's
 level ages saturate at 3, which keeps every comparison exact (no threshold
 exceeds 3) and is what lets the pulse-width proof converge. A bounded check
 of the pulse width to 60 steps and the cover run to 72 steps remain: a
@@ -5076,7 +5161,9 @@ None of the new properties holds vacuously. With a planted fault that lets
 the release level remove one edge early, the bounded run of the
 ``stretch`` assertions fails ``FirstAfterStopPasses_A`` at step 43, and with
 one that lets the droop arm a removal under the hush, that of
-``NoRemovalInSwitch_A`` alone fails at step 43. The properties also run in
+``NoRemovalInSwitch_A`` alone fails at step 43, and with one that lets the
+armed flag take the cap level one undivided cycle late, that of the
+``stretch`` assertions fails ``CapNotLighter_A`` at step 43. The properties also run in
 the simulator as concurrent assertions: the pulse width on every generated
 clock and every undivided clock of the clock generator testbench and on
 the output of the divider testbench, the stretch rules in
@@ -5234,6 +5321,17 @@ the source is the active PLL of the pair as reported in ``slice_stat_i``.
 A generated clock on RO or REF is compared as ``count`` against its own
 ``lo`` and ``hi``.
 
+A COMPUTE clock runs its cluster's cap level k from ``cap_level_i``
+(meters of CL0_CORE and CL7_CORE). At level k it passes 8 - k of every
+9 - k divided edges, so for k from 1 to 7 the scaled count is multiplied
+by 9 - k and the limits by 8 - k:
+``count * div * (9 - k)`` is compared against ``lo * (8 - k)`` and
+``hi * (8 - k)``, exactly and with constant multiplies. ``div`` is 1 on RO
+or REF. The level is taken with the count's limits. A window holds up to
+one removed edge more or less than the pattern's rate, so the limits must
+allow ``2 * div * (9 - k) / (8 - k)`` counts of margin at level k, at most
+``4 * div``.
+
 Checks
 ------
 
@@ -5242,7 +5340,8 @@ For each unmasked result of an enabled meter, in this order:
 - ``count == 0``: the clock is lost. The meter fails at once and
   ``stat_o.lost[m]`` is set.
 - ``count * div < lo``, ``count * div > hi`` (``div`` = 1 where no divider
-  applies) or ``count`` saturated at 0xFFFF: the window is out of range.
+  applies, both sides scaled by the cap level as above) or ``count``
+  saturated at 0xFFFF: the window is out of range.
   The meter fails when the previous checked window of the same meter was
   also out of range.
 - otherwise the window is good and the out-of-range history is cleared.
@@ -5272,6 +5371,13 @@ Planned changes are masked so that they never reach CLK_FAIL.
 COMPUTE slices under the thermal throttle lose one pulse in two, so
 shp_clkgen must also raise ``mon_mask_o`` for CL0_CORE and CL7_CORE while the
 throttle is applied.
+
+A capped clock stays judged, against its pattern's rate. A change of its
+cap level raises the mask for one cycle, so the window in which the change
+is seen and the next two full windows are masked. The first result that
+arrives after the change is not judged either, because its window may have
+ended before the change reached the reference clock. A droop stretch deeper
+than the cap is masked by ``droop_mask_i`` as before.
 
 The mask is combined in sys_clk, registered and synchronized into the
 reference clock, where it is sampled every cycle. A window during which the
@@ -6635,7 +6741,8 @@ shortened.
 
 Two divided edges in a row are never removed. A pattern counts the divided
 edges that pass the mux and divider; a removed edge is the last of its
-group of N. The slice reports a stretching flag while its level is not 0.
+group of N. The slice reports a stretching flag while its droop level is
+deeper than the cap level it has taken (see `Cap level`_).
 
 Attack
 ------

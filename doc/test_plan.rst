@@ -1271,7 +1271,9 @@ so a window of W cycles is run to depth W + 2.
      - proved, unbounded; reached
    * - droop stretching in the divider: no two removed edges in a row,
        none without a droop, throttle or level, the first edge after a stop
-       passes, each level on time, at most one level lighter per STEP
+       passes, each level on time, at most one level lighter per STEP, the
+       release ending at the cap level, never lighter than the cap level
+       taken (cap level free)
      - ``clk/clk_pulse.sby:stretch``
      - PDR
      - proved, unbounded
