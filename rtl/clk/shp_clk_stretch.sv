@@ -155,7 +155,7 @@ module shp_clk_stretch
     end else if (level_q != '0 && count_q == '0) begin
       level_d = level_q - 1'b1;
       count_d = decide_i ? step_len - 1'b1 : step_len;
-    end else if (decide_i) begin
+    end else if (level_q != '0 && decide_i) begin
       if (count_q == DROOP_STEP_W'(1)) begin
         level_d = level_q - 1'b1;
         count_d = step_len;
