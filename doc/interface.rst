@@ -4968,7 +4968,7 @@ throttle over caps, and 24 pair moves at divide 1 under caps.
      - 41, 17, 9
      - ``HOLD`` + (6 - k) ``STEP`` + 3
    * - longest low phase of a COMPUTE clock in a pair move under caps
-     - 7.48 ns (simulator)
+     - 7.48 ns (simulator), 7.42 ns (Verilator)
      - 10 ns (4 periods at 400 MHz)
 
 At the top level, with the droop ports tied to 0, the crit figures of the
