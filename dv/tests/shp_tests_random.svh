@@ -49,6 +49,7 @@ localparam int unsigned RN_METER_WINDOW_REF = 200;     // MON_WINDOW during a me
 localparam int unsigned RN_METER_WINDOW_NS  = 2_000;
 localparam int unsigned RN_SHORT_TIMEOUT_US = 4;
 localparam int unsigned RN_LATE_NS          = 9000;
+localparam int unsigned RN_STEER_WAIT_NS    = 10_000;  // pin wait of a steered overtake
 
 int          rn_late_domain;
 int unsigned rn_late_stage;
@@ -483,10 +484,148 @@ class random_steps;
     if (part != '0) rn_power_request(part, power_off, 1'b1);
   endtask
 
+  // STEERED OVERTAKES
+  // Kinds of overtake that neither the checked logs nor an open path of this window hold yet
+  static function void rn_overtakes_missing(output bit once, output bit twice, output bit after_deny);
+    once       = rn_overtaken_once == 0;
+    twice      = rn_overtaken_twice == 0;
+    after_deny = rn_overtaken_after_deny == 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (rn_path[d] == null || rn_log_unsure[d]) continue;
+      if (rn_path[d].overtakes() == 1) once = 1'b0;
+      else twice = 1'b0;
+      if (rn_path_after_deny[d]) after_deny = 1'b0;
+    end
+  endfunction
+
+  // Domains that a request may move on their own, with no open path or fault in this window
+  static function dom_vec_t rn_steer_options(bit power_off);
+    dom_vec_t options;
+    dom_vec_t candidate;
+    options = '0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (rn_path[d] != null || rn_log_unsure[d] || rn_model.faulted[d]) continue;
+      if (rn_model.power.target[d] != power_off) continue;
+      candidate = rn_model.power.target ^ (dom_vec_t'(1) << d);
+      if (rn_model.power.judge(candidate) == shp_ref_model::VERDICT_ACCEPT) options[d] = 1'b1;
+    end
+    return options;
+  endfunction
+
+  static function int rn_pick_domain(dom_vec_t options);
+    int unsigned skip;
+    skip = rn_pick(0, $countones(options) - 1);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (!options[d]) continue;
+      if (skip == 0) return d;
+      skip--;
+    end
+    return -1;
+  endfunction
+
+  // Ordered pin events of a domain logged in this window
+  static function int unsigned rn_pin_count(int d);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < event_log[d].size(); i++) begin
+      if (shp_ref_model::ordered_kind(event_log[d][i].kind)) count++;
+    end
+    return count;
+  endfunction
+
+  // An ordered pin event of one of the kinds given, at or past ordered index from
+  static function bit rn_pin_seen(int d, int unsigned from, bit [31:0] kinds);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < event_log[d].size(); i++) begin
+      if (!shp_ref_model::ordered_kind(event_log[d][i].kind)) continue;
+      if (count >= from && kinds[event_log[d][i].kind]) return 1'b1;
+      count++;
+    end
+    return 1'b0;
+  endfunction
+
+  // Domain at rest for a target, as its pins show it
+  static function bit rn_pins_at_rest(int d, bit on);
+    if (on) return qreqn[d] === 1'b1 && iso_en[d] === 1'b0 && sw_main_en[d] === 1'b1;
+    return sw_trickle_en[d] === 1'b0 && sw_main_en[d] === 1'b0 && iso_en[d] === 1'b1;
+  endfunction
+
+  static task rn_wait_pins(int d, int unsigned from, bit [31:0] kinds, bit rest_ends, bit on,
+                           string what);
+    realtime deadline;
+    deadline = $realtime + RN_STEER_WAIT_NS * 1ns;
+    while (!rn_pin_seen(d, from, kinds) && !(rest_ends && rn_pins_at_rest(d, on))
+           && $realtime < deadline) begin
+      wait_ref(1);
+    end
+    rn_trace($sformatf("%s %s at its pins", dom_name(d),
+                       $realtime < deadline ? what : "not seen in time,"));
+  endtask
+
+  // A burst that reaches the overtakes still missing. The first request moves one watched
+  // domain and maybe others; its reverse is written once the watched domain has left rest at
+  // its pins, or once its device has denied, and the second reverse once the pins follow the
+  // first. A domain that a request leaves alone is overtaken once.
+  static task rn_op_overtake_steered(bit once, bit twice, bit after_deny);
+    bit          power_off;
+    dom_vec_t    options;
+    dom_vec_t    mask;
+    dom_vec_t    candidate;
+    int          watched;
+    int          other;
+    int unsigned mark;
+    bit [31:0]   kinds;
+
+    power_off = after_deny || rn_chance(50);
+    options   = rn_steer_options(power_off);
+    if (options == '0) begin
+      power_off = !power_off;
+      options   = rn_steer_options(power_off);
+    end
+    if (options == '0) return;
+    watched = rn_pick_domain(options);
+    mask    = dom_vec_t'(1) << watched;
+
+    // A second domain keeps out of the second reverse, so it ends overtaken once
+    options[watched] = 1'b0;
+    if (options != '0 && (once || rn_chance(50))) begin
+      other     = rn_pick_domain(options);
+      candidate = rn_model.power.target ^ (mask | (dom_vec_t'(1) << other));
+      if (rn_model.power.judge(candidate) == shp_ref_model::VERDICT_ACCEPT) mask[other] = 1'b1;
+    end
+    rn_trace($sformatf("steered burst on %s, once %0d twice %0d after a deny %0d", dom_name(watched),
+                       once, twice, after_deny));
+    rn_wait_domains("before a steered burst");
+    mark = rn_pin_count(watched);
+    rn_power_request(mask, power_off, 1'b0, power_off && after_deny ? dom_vec_t'(1) << watched : '0);
+    if (!rn_moving[watched]) return;
+
+    // First reverse, once the device has denied (QREQn back high) or the move has begun
+    kinds = '1;
+    if (power_off && after_deny && rn_move_budget[watched] != 0) kinds = 32'(1) << EV_QREQ_HI;
+    rn_wait_pins(watched, mark, kinds, 1'b0, 1'b0, kinds == '1 ? "on its way" : "denied");
+    mark = rn_pin_count(watched);
+    rn_power_request(rn_moving, !power_off, 1'b1);
+    if (!twice && (mask == dom_vec_t'(1) << watched || rn_chance(50))) return;
+
+    // Second reverse on the watched domain, once its pins follow the first. A move back to
+    // NORMAL after a deny is already at rest, so rest ends the wait as well.
+    if (power_off) kinds = (32'(1) << EV_QREQ_HI) | (32'(1) << EV_ISO_OFF) | (32'(1) << EV_TRICKLE_ON);
+    else kinds = (32'(1) << EV_QREQ_LO) | (32'(1) << EV_MAIN_OFF) | (32'(1) << EV_TRICKLE_OFF);
+    rn_wait_pins(watched, mark, kinds, 1'b1, !rn_last_power_off, "turned back");
+    rn_power_request(dom_vec_t'(1) << watched, power_off, 1'b1);
+  endtask
+
   static task rn_op_power();
     bit overlap;
+    bit once;
+    bit twice;
+    bit after_deny;
     if (rn_overtake_required && !rn_slow && rn_chance(50)) begin
-      rn_op_overtake_burst();
+      rn_overtakes_missing(once, twice, after_deny);
+      if (once || twice || after_deny) rn_op_overtake_steered(once, twice, after_deny);
+      else rn_op_overtake_burst();
       return;
     end
     overlap = rn_chance(rn_overlap_percent) && !rn_slow;
@@ -504,7 +643,8 @@ class random_steps;
     end
   endtask
 
-  static task rn_power_request(dom_vec_t mask, bit power_off, bit overlap = 1'b0);
+  static task rn_power_request(dom_vec_t mask, bit power_off, bit overlap = 1'b0,
+                              dom_vec_t deny = '0);
     dom_vec_t               previous;
     dom_vec_t               candidate;
     dom_vec_t               rn_faulted_before;
@@ -565,7 +705,7 @@ class random_steps;
       end
       if (previous[d] && !rn_model.power.target[d]) begin
         // Some devices deny a few times before they accept
-        if (!overlap && !rn_faulted_before[d] && rn_chance(rn_deny_percent)) begin
+        if (!overlap && !rn_faulted_before[d] && (rn_chance(rn_deny_percent) || deny[d])) begin
           qdev_mode[d]        = QDEV_DENY;
           qdev_deny_budget[d] = rn_pick(1, 3);
           rn_move_budget[d]   = qdev_deny_budget[d];
@@ -1100,16 +1240,15 @@ endclass
 
 task automatic test_random_mix(bit crit, bit slow, int unsigned overlap_percent = 25,
                                int unsigned power_percent = 28, int unsigned deny_percent = 15,
-                               int unsigned ops = 0);
+                               bit overtake_required = 1'b0);
   int unsigned pick;
   rn_crit            = crit;
   rn_slow            = slow;
   rn_overlap_percent = overlap_percent;
   rn_power_percent   = power_percent;
   rn_deny_percent    = deny_percent;
-  rn_overtake_required = ops != 0;
-  if (ops != 0) rn_ops = ops;
-  else if (!$value$plusargs("RN_OPS=%d", rn_ops)) rn_ops = 60;
+  rn_overtake_required = overtake_required;
+  if (!$value$plusargs("RN_OPS=%d", rn_ops)) rn_ops = 60;
   rn_check_every = 8;
   rn_checks_done = 0;
   rn_denies      = 0;
@@ -1165,6 +1304,17 @@ task automatic test_random_mix(bit crit, bit slow, int unsigned overlap_percent 
   end
   set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
   if (rn_model.hot) random_steps::rn_op_reset();
+
+  // Overtakes that a reset or a later request took away are steered once more
+  for (int attempt = 0; attempt < 3 && rn_overtake_required; attempt++) begin
+    bit once;
+    bit twice;
+    bit after_deny;
+    random_steps::rn_overtakes_missing(once, twice, after_deny);
+    if (!(once || twice || after_deny)) break;
+    set_watchdog(RN_STEP_SYS_CYCLES, RN_STEP_REF_CYCLES);
+    random_steps::rn_op_overtake_steered(once, twice, after_deny);
+  end
   random_steps::rn_settle("at the end");
   info($sformatf("random: %0d divider changes checked for a truncated period, %0d metered source stops",
                  rn_op_count[9], rn_op_count[10]));
@@ -1209,7 +1359,7 @@ task automatic run_random_test(input string name, output bit known);
     "random_mix_droop": fork test_random_mix_droop(); join
     "random_crit":    fork test_random_mix(1'b1, 1'b0); join
     "random_timeout": fork test_random_mix(1'b0, 1'b1); join
-    "random_overtake": fork test_random_mix(1'b0, 1'b0, 70, 75, 60, 16); join
+    "random_overtake": fork test_random_mix(1'b0, 1'b0, 70, 75, 60, 1'b1); join
     default: known = 1'b0;
   endcase
 endtask
