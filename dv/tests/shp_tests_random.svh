@@ -498,14 +498,15 @@ class random_steps;
     end
   endfunction
 
-  // Domains that a request may move on their own, with no open path or fault in this window
+  // Domains that a request may move on their own, at rest at their pins and with no open path or
+  // fault in this window
   static function dom_vec_t rn_steer_options(bit power_off);
     dom_vec_t options;
     dom_vec_t candidate;
     options = '0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       if (rn_path[d] != null || rn_log_unsure[d] || rn_model.faulted[d]) continue;
-      if (rn_model.power.target[d] != power_off) continue;
+      if (rn_model.power.target[d] != power_off || !rn_pins_at_rest(d, power_off)) continue;
       candidate = rn_model.power.target ^ (dom_vec_t'(1) << d);
       if (rn_model.power.judge(candidate) == shp_ref_model::VERDICT_ACCEPT) options[d] = 1'b1;
     end
@@ -596,7 +597,6 @@ class random_steps;
     end
     rn_trace($sformatf("steered burst on %s, once %0d twice %0d after a deny %0d", dom_name(watched),
                        once, twice, after_deny));
-    rn_wait_domains("before a steered burst");
     mark = rn_pin_count(watched);
     rn_power_request(mask, power_off, 1'b0, power_off && after_deny ? dom_vec_t'(1) << watched : '0);
     if (!rn_moving[watched]) return;
