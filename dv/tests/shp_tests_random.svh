@@ -564,10 +564,8 @@ class random_steps;
                        $realtime < deadline ? what : "not seen in time,"));
   endtask
 
-  // A burst that reaches the overtakes still missing. The first request moves one watched
-  // domain and maybe others; its reverse is written once the watched domain has left rest at
-  // its pins, or once its device has denied, and the second reverse once the pins follow the
-  // first. A domain that a request leaves alone is overtaken once.
+  // A burst aimed at the overtakes still missing. Each reverse waits for the watched domain's
+  // pins: the first for its device's deny or the start of its move, the second for the turn.
   static task rn_op_overtake_steered(bit once, bit twice, bit after_deny);
     bit          power_off;
     dom_vec_t    options;
@@ -613,7 +611,7 @@ class random_steps;
     // NORMAL after a deny is already at rest, so rest ends the wait as well.
     if (power_off) kinds = (32'(1) << EV_QREQ_HI) | (32'(1) << EV_ISO_OFF) | (32'(1) << EV_TRICKLE_ON);
     else kinds = (32'(1) << EV_QREQ_LO) | (32'(1) << EV_MAIN_OFF) | (32'(1) << EV_TRICKLE_OFF);
-    rn_wait_pins(watched, mark, kinds, 1'b1, !rn_last_power_off, "turned back");
+    rn_wait_pins(watched, mark, kinds, 1'b1, power_off, "turned back");
     rn_power_request(dom_vec_t'(1) << watched, power_off, 1'b1);
   endtask
 
@@ -644,7 +642,7 @@ class random_steps;
   endtask
 
   static task rn_power_request(dom_vec_t mask, bit power_off, bit overlap = 1'b0,
-                              dom_vec_t deny = '0);
+                              dom_vec_t must_deny = '0);
     dom_vec_t               previous;
     dom_vec_t               candidate;
     dom_vec_t               rn_faulted_before;
@@ -705,7 +703,7 @@ class random_steps;
       end
       if (previous[d] && !rn_model.power.target[d]) begin
         // Some devices deny a few times before they accept
-        if (!overlap && !rn_faulted_before[d] && (rn_chance(rn_deny_percent) || deny[d])) begin
+        if (!overlap && !rn_faulted_before[d] && (rn_chance(rn_deny_percent) || must_deny[d])) begin
           qdev_mode[d]        = QDEV_DENY;
           qdev_deny_budget[d] = rn_pick(1, 3);
           rn_move_budget[d]   = qdev_deny_budget[d];
