@@ -1511,10 +1511,10 @@ in the simulator.
 Random mixed traffic
 --------------------
 
-``random_mix``, ``random_crit`` and ``random_timeout`` run 16 operations in
-both simulators in CI and 60 in ``make test-full`` (``RN_OPS`` and
-``RN_OPS_FULL`` in the Makefile), on the seeds named in ``random.list``.
-``random_overtake`` runs its own 16 operations in every run. They mix power requests with valid and invalid masks, OPP
+``random_mix``, ``random_crit``, ``random_timeout`` and ``random_overtake``
+run 16 operations in both simulators in CI and 60 in ``make test-full``
+(``RN_OPS`` and ``RN_OPS_FULL`` in the Makefile), on the seeds named in
+``random.list``. They mix power requests with valid and invalid masks, OPP
 requests on all rails, legal and illegal CLK_CFG writes, sensor ramps
 through warn (and crit in ``random_crit``), THERM_TRIP writes, PLL stops
 with and without their meter, RUSH_LIMIT, FAILOVER_DIV and LOCK writes, and
@@ -1548,6 +1548,32 @@ power operations are bursts: a request on a mask that the power rules
 accept, its reverse before it settles, and then a second reverse of part of
 the mask, so that some domains are overtaken once and some twice.
 
+While one of the three cases (a domain overtaken once, one overtaken twice
+and one overtaken after a deny) is missing from the matched logs and the
+open paths of the window, the bursts are steered from the pin log of one
+watched domain:
+
+- The watched domain is one that the request can move alone, that is at
+  rest at its pins and that has no open path in the window. While no
+  domain is overtaken once, and at random otherwise, a second domain joins
+  the first request if the power rules accept both. It stays out of the
+  second reverse, so it ends overtaken once.
+- Without a deny so far the first request is a power-down, and the watched
+  device denies one to three times before it accepts.
+- The reverse of the request is written once the pins of the watched domain
+  show the deny (QREQn back high) or, when no deny is wanted, the first
+  event of its move.
+- While no domain is overtaken twice, and at random otherwise when a second
+  domain was moved, a second reverse on the watched domain alone is written
+  once its pins turn back (QREQn high, ISO_OFF or trickle on after a
+  power-down, QREQn low, main or trickle off after a power-up) or show it at
+  rest.
+- Each wait ends after 10 us, whatever the pins show.
+
+Before the last checkpoint up to three more steered bursts replace cases
+that a reset or a later request took away. The rest of the run is drawn as
+before.
+
 The log of an overtaken domain is matched against every path of the cancel
 rules, for any number of overtaking requests and with the device's deny
 handshakes in between. The checker keeps each pin-level step the
@@ -1558,15 +1584,10 @@ came before is withdrawn from the model's PD_ERR prediction. A domain with
 a switch fault, one whose log a reset made timing dependent, and one with a
 second overtaken movement between two checkpoints are checked only for
 their final state. Each run prints the number of domains overtaken once,
-twice or more and after a deny, and ``random_overtake`` fails when any of
-the three is zero. The counts depend on the seed and on the timing of the
-design, so the seeds of ``random.list`` are chosen again when a change
-moves them. Seeds 31, 34 and 38 give all three in both simulators. Seed 37
-did until the testbench gained the AVS models, and now gives all three only
-under Verilator, so its simulator run stays as a known issue. Seed 32 gives
-all three under Verilator but overtakes no domain twice in the simulator,
-and that run is a known issue as well. Seeds 31 and 32 were the first two
-seeds of the test and stay in the list beside the later ones. Verilator
+twice or more and after a deny, counted from the logs that matched a path,
+and ``random_overtake`` fails when any of the three is zero. We ran seeds
+31, 32, 34, 37 and 38 in both simulators at 16 operations and in the
+simulator at 60, and every run reached all three cases. Verilator
 5.052 passes a negated bit-select given to a ``bit`` argument of a
 constructor without masking it to one bit, which had started overtaken
 domains from the wrong rest state, so the random test hands such flags to
