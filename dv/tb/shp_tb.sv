@@ -82,6 +82,9 @@ module shp_tb;
   logic [NUM_CLUSTERS-1:0]               droop;
   logic [NUM_CLUSTERS-1:0]               droop_en;
   logic [NUM_CLUSTERS-1:0][VCODE_W-1:0]  droop_thresh;
+  logic [NUM_CLUSTERS-1:0]               act_req;
+  logic [NUM_CLUSTERS-1:0]               act_ack;
+  logic [NUM_CLUSTERS-1:0][ACT_CNT_W-1:0] act_cnt;
 
   // The chip returns SYS through its clock tree
   assign sys_clk = gen_clk[C_SYS];
@@ -148,7 +151,10 @@ module shp_tb;
     .cpm_code_i       (cpm_code),
     .droop_i          (droop),
     .droop_en_o       (droop_en),
-    .droop_thresh_o   (droop_thresh)
+    .droop_thresh_o   (droop_thresh),
+    .act_req_o        (act_req),
+    .act_ack_i        (act_ack),
+    .act_cnt_i        (act_cnt)
   );
 
   // POWER-ON RESET

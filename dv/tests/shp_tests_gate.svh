@@ -36,6 +36,7 @@ class gate_steps;
     check(!$isunknown(cpm_req), $sformatf("%s: cpm_req_o = %b", when, cpm_req));
     check(!$isunknown(droop_en), $sformatf("%s: droop_en_o = %b", when, droop_en));
     check(!$isunknown(droop_thresh), $sformatf("%s: droop_thresh_o = %h", when, droop_thresh));
+    check(!$isunknown(act_req), $sformatf("%s: act_req_o = %b", when, act_req));
     check(!$isunknown(gen_clk), $sformatf("%s: gen_clk_o = %b", when, gen_clk));
     check(!$isunknown(otp_req), $sformatf("%s: otp_req_o = %b", when, otp_req));
     check(!$isunknown(ro_en), $sformatf("%s: ro_en_o = %b", when, ro_en));
