@@ -7206,7 +7206,9 @@ A period counter counts microsecond ticks from the release of
 ``core_rst_n`` and makes a sample tick on the tick that brings it to
 ``PCAP_CTRL.PERIOD``, then restarts from 0. The tick is common to every
 cluster. A ``PERIOD`` write acts at once, and a counter already at or above
-the new value makes its sample tick on the next microsecond tick.
+the new value makes its sample tick on the next microsecond tick. A write
+that changes ``PERIOD`` leaves every open window unjudged, because none of
+them lasts one period any more.
 
 At a sample tick, cluster n is eligible when ``PCAP_CTRL.EN[n]`` is 1, CLn
 is NORMAL (``pd_state``), its clocks run (``clk_running`` of CLn in
@@ -7224,34 +7226,41 @@ because a four-phase request cannot be withdrawn.
 
 A request that has not been answered after ``PCAP_CTRL.TIMEOUT``
 microseconds sets ``PCAP_ERR.TIMEOUT[n]``. The timeout counts the
-microsecond ticks that find the request up, the synchronized ack 0, the
-cluster's clocks running and its reset released, and it expires on the
-tick that brings the count to ``TIMEOUT``. The count holds while any of
-these is false and starts from 0 with each request. TIMEOUT is set once per
-request. The request stays up after a timeout, and a late answer is taken
-like any other. Until it comes, every tick at which the cluster is eligible
-is skipped with OVERRUN.
+microsecond ticks after the rise of the request that find the request
+still up, the cluster's clocks running and its reset released. It expires
+on the tick that brings the count to ``TIMEOUT``, unless the answer is
+captured in that cycle. The tick that raised the request is not counted,
+so with the clocks running throughout the error comes ``TIMEOUT``
+microseconds after that tick. The count holds while the clocks are stopped
+or the reset is asserted and starts from 0 with each request. TIMEOUT is
+set once per request. The request stays up after a timeout, and a late
+answer is taken like any other. Until it comes, every tick at which the
+cluster is eligible is skipped with OVERRUN.
 
 Judged windows
 --------------
 
 The answer to the request of tick i carries the count of the window from
 tick i - 1 to tick i. Only a clean window of exactly one period is judged.
-The window is judged when all of these hold:
+The cycle of a sample tick belongs to both windows that meet there. The
+window is judged when all of these hold:
 
 - the requests of ticks i - 1 and i both rose, so no tick was skipped or
   found the cluster not eligible between them;
-- from tick i - 1 until the answer to the request of tick i is captured,
-  the cluster was eligible in every cycle (``EN`` set, NORMAL, clocks
-  running, reset released);
-- no COMPUTE transition ran in that time (``compute_busy`` stayed 0);
-- the cluster's cap level did not change in that time.
+- from tick i - 1 to tick i, both ticks included, the cluster was eligible
+  in every cycle (``EN`` set, NORMAL, clocks running, reset released), no
+  COMPUTE transition ran (``compute_busy`` stayed 0), ``PERIOD`` did not
+  change and the cluster's cap level did not change;
+- while the request of tick i was up, the cluster stayed NORMAL with its
+  clocks running and its reset released;
+- from tick i until the decision, ``EN`` stayed set, the cluster did not
+  enter POWEROFF or FAULT and its cap level did not change.
 
 Every other answer only opens the next window and takes no decision. This
 covers the first answer after ``EN`` is set, after a core reset, after a
 return to NORMAL or a clock restart, after a skipped tick, and the window
-in which a new level landed. The condition runs to the capture rather than
-to tick i because the estimate reads the OPP at the capture.
+in which a new level landed. A decision that loses its judgement in the
+pipeline is dropped, CEILING included.
 
 Estimate
 --------
@@ -7260,18 +7269,23 @@ Every captured answer gives an estimate
 
   E = ``act_cnt_i[n]`` x ``PCAP_ENERGY[opp]``
 
-where opp is the running OPP of the COMPUTE rail (``OPP_STAT[0].CUR``) at
-the capture and ``PCAP_ENERGY[e]`` is an 8-bit energy per activity unit for
-COMPUTE entry e, at nominal voltage. E is 32 bits wide and exact. It is
+where opp is the running OPP of the COMPUTE rail (``OPP_STAT[0].CUR``) and
+``PCAP_ENERGY[e]`` is an 8-bit energy per activity unit for COMPUTE entry
+e, at nominal voltage. E is 32 bits wide and exact. It is
 compared with the cluster's 32-bit ``PCAP_BUDGET[n]``, which firmware gives
 in the same units per sample period. Leakage is not estimated, because
 stretching does not change it, so the budget is a dynamic-power budget. A
 negative AVS trim makes the estimate a little high, which errs on the safe
 side. ``PCAP_EST[n]`` shows E of the last captured answer, judged or not.
 
-``PCAP_BUDGET``, ``PCAP_ENERGY``, ``HYST`` and ``RELEASE_COUNT`` are taken
-at each sample tick, and the answers to that tick's requests are decided
-with the values taken then. A write applies from the next sample.
+The settings are read at three points of a sample, and a write applies to
+every sample that reaches the point after the write has reached shp_pcap:
+
+- opp and its ``PCAP_ENERGY`` entry in the cycle before the tick that
+  raised the request, where a judged window has had no COMPUTE transition;
+- ``PCAP_BUDGET[n]`` and ``HYST`` in the cycle the answer enters the
+  estimate pipeline (the select stage of the latency table below);
+- ``RELEASE_COUNT`` in the cycle the release test result is applied.
 
 Decision
 --------
@@ -7286,21 +7300,23 @@ A judged window at level k is decided as follows.
 
     E x (9 - k)^2 < (B - (B >> ``HYST``)) x (10 - k)(8 - k)
 
-  where B is ``PCAP_BUDGET[n]``. Both sides are formed with constant
-  multiplies and compared at full width (38 bits). A window passes the test
-  only when it also saw no throttle and no stretching (below). A window
-  that passes adds one to the release run. When the run reaches
-  ``RELEASE_COUNT`` the level becomes k - 1.
+  where B is ``PCAP_BUDGET[n]``. The test is exact. Because (10 - k)(8 -
+  k) = (9 - k)^2 - 1, it is evaluated as (B' - E) x (9 - k)^2 > B', with
+  B' = B - (B >> ``HYST``) and one constant multiply, and it fails
+  whenever E is at or above B'. A window passes the test only when it also
+  saw no throttle and no stretching (below). A window that passes adds one
+  to the release run. When the run reaches ``RELEASE_COUNT`` the level
+  becomes k - 1.
 - At level 0 and not over budget nothing changes.
 
 The release run restarts at 0 on every level change, whatever its cause,
-and on every judged window that does not pass the release test. Answers
-that are not judged leave it as it is.
+and on every judged window that does not pass the release test. It is held
+at 0 while ``EN`` is clear. Answers that are not judged leave it as it is.
 
 A window in which ``throttle_i`` was 1, or the cluster's stretching flag
-(``stretch_i[n]``) was 1, in any cycle from tick i - 1 to the capture can
-make the level deeper but never passes the release test, because the
-removed edges lowered its count. It therefore restarts the run.
+(``stretch_i[n]``) was 1, in any cycle from tick i - 1 to tick i can make
+the level deeper but never passes the release test, because the removed
+edges lowered its count. It therefore restarts the run.
 
 The release predicts the estimate at the lighter level, so that the level
 settles instead of wandering. Level k keeps 8 - k divided edges of every
@@ -7348,51 +7364,25 @@ divided edge per window. Firmware picks ``HYST`` so that B >> ``HYST`` is
 larger than the estimate of the activity in one divided period, and the
 level then settles on one value or two adjacent ones.
 
-Cap levels in the slices
-------------------------
+Cap levels
+----------
 
 Levels 0 to 7 are the stretch levels of the droop section: level k removes
 one divided edge of every 9 - k, level 7 removes every other edge and
 level 0 none. ``cap_level_o[n]`` is a 3-bit register per cluster. It goes
 to the CLn_CORE slice (slice 1 + n) and the CLn_MEM slice (slice 9 + n) of
 shp_clkgen and to shp_clkmon. It moves by one level at a time, except for
-the drop to 0 below. Each slice takes it through a two-flop synchronizer on
-its undivided clock and uses a value only after two equal samples, like the
-stretch configuration, so the slices need no minimum spacing between
-changes.
-
-Each COMPUTE slice runs the deepest of three levels: the throttle (level
-7), its droop level and its cluster's cap level. The droop release steps
-down from 7 and ends at the cap level, where the cap takes over. Every
-slice rule of the droop section still holds under a cap: two divided edges
-in a row are never removed, a stop takes priority, the first pulse after a
-restart passes, and no edge is removed from a mux switch request until the
-first edge on the new source. The cap level reaches the gate only through
-the rising-edge register of the lighter levels, so the half-period path to
-the gate is unchanged.
-
-The stretching flag of a slice means that its droop level is deeper than
-the cap level the slice has taken. The cap alone never raises it.
-``DROOP_STAT.STRETCHING``, the droop meter mask and the release test above
-all read this flag.
-
-Meters while capped
--------------------
+the drop to 0 below. How a slice takes the level and runs it beside the
+throttle and the droop is stated under Cap level in `Clock generator
+(shp_clkgen)`_. The stretching flag of a slice means that its droop level
+is deeper than the cap level the slice has taken, so the cap alone never
+raises it. ``DROOP_STAT.STRETCHING``, the droop meter mask and the release
+test above all read this flag.
 
 A capped cluster clock runs below its rate for as long as the cap holds,
 which can be hours, so the meters of CL0_CORE and CL7_CORE keep their loss
-and range checks while capped. The loss check is unchanged. At cap level k
-of 1 or more the range check judges count x (9 - k) against the limits x
-(8 - k), with constant multiplies. The count and the limits are those of
-the uncapped check, so for a clock on a PLL the count is first multiplied
-by the divider and the limits are the source's. At level 0 the check is
-unchanged. The window in which the cluster's ``cap_level_o`` changes and
-the window after it are masked, so a window is judged only when the level
-was the same through it and through the window before. No other window is
-masked for the cap.
-
-While the droop runs deeper than the cap, the stretching flag masks the
-meter as before, and the throttle raises the meter mask as before.
+and range checks while capped, judged against the cap pattern's rate as
+stated in `Clock monitor (shp_clkmon)`_.
 
 Mode changes
 ------------
@@ -7407,12 +7397,12 @@ Mode changes
        power-down or an aborted mode entry that returns CLn to NORMAL finds
        it still capped
    * - CLn enters POWEROFF or FAULT
-     - both 0 in that cycle, and held at 0 while CLn is in POWEROFF, OFF or
-       FAULT; samples resume after CLn is NORMAL again
+     - both 0 on the edge that samples the new state, and held at 0 until
+       CLn is NORMAL again; samples resume then
    * - ``PCAP_CTRL.EN[n]`` cleared
-     - no more samples; at every sample tick after the clear the level
-       becomes one lighter until it is 0, so a capped cluster does not
-       come back to full rate in one step
+     - no more samples and the run held at 0; at every sample tick after
+       the clear the level becomes one lighter until it is 0, so a capped
+       cluster does not come back to full rate in one step
    * - ``PCAP_CTRL.EN[n]`` set again
      - the step-down stops at the level reached; the first answer only
        opens a window
@@ -7424,11 +7414,12 @@ Mode changes
      - every level and run 0, ``act_req_o`` low
 
 An answer captured while ``EN`` is clear closes its handshake and updates
-``PCAP_EST`` but takes no decision. A decision that would land while CLn is
-in POWEROFF, OFF or FAULT is dropped, CEILING included.
+``PCAP_EST`` but takes no decision.
 
-Apart from the two cases of an ``EN`` clear that meets a decision and the
-drop to 0, a cluster's level changes at most once per sample period.
+A cluster's level changes at most once per sample period, with two
+exceptions. The first step-down after ``EN`` is cleared can follow a
+decision by one cycle, and the drop to 0 on entering POWEROFF or FAULT can
+follow a step by any time.
 
 Registers
 ---------
@@ -7455,12 +7446,13 @@ Requests that meet
        handshake and takes no decision; the step-down starts at the first
        tick that sees ``EN`` clear
    * - ``PCAP_BUDGET``, ``PCAP_ENERGY``, ``HYST`` or ``RELEASE_COUNT``
-       written while a decision is pending
-     - the decision uses the values taken at the tick of its request; a
-       value that reaches shp_pcap in the cycle of a tick or earlier is
-       used for that tick's samples
+       written while a sample is in flight
+     - each value is used by the samples that read it after the write
+       reaches shp_pcap, at the points stated under Estimate, so a budget
+       written after a tick can apply to the answer of that tick
    * - ``PERIOD`` or ``TIMEOUT`` written
-     - acts at once on the period counter and the running timeouts
+     - acts at once on the period counter and the running timeouts; a
+       changed ``PERIOD`` leaves every open window unjudged
    * - ack edge meeting the timeout
      - a timeout expires only on a tick that finds the synchronized ack 0;
        an answer seen in that cycle is captured with no error; an answer
@@ -7469,8 +7461,10 @@ Requests that meet
      - the tick is skipped with OVERRUN (if the cluster is eligible); this
        includes the cycle of the capture and the cycles until the
        synchronized ack reads 0; the next answer is not judged
-   * - POWEROFF or FAULT entry meeting a decision
-     - the level and run go to 0 and the decision is dropped
+   * - POWEROFF or FAULT entry, ``EN`` clear or a level change meeting a
+       decision in the pipeline
+     - the decision is dropped; POWEROFF or FAULT takes the level and run
+       to 0
    * - a judged decision at level 7 and over budget
      - CEILING is set once per such window; the level stays 7
    * - cap level change meeting a droop, the throttle or a stop
@@ -7489,11 +7483,13 @@ Requests that meet
 Latency
 -------
 
-A0 is the ack edge at the port. The level of an over-budget answer leaves
-shp_pcap on the seventh ``sys_clk`` edge after A0, or the eighth where the
-first synchronizer flop misses the edge, so at most 8 cycles after it. A
-release follows the same pipeline. Every cluster has a pipeline of its own,
-so answers of several clusters in one cycle do not wait for each other.
+A0 is the ack edge at the port and A1 the first ``sys_clk`` edge after it.
+One estimate pipeline serves the clusters in turn. A captured answer waits
+at its port until the pipeline takes it, and in each cycle the pipeline
+takes the waiting answer of the lowest cluster index, so an answer waits w
+cycles, where w is the number of lower clusters whose answers wait before
+it (0 to 7). The 24 x 8 bit multiply is formed as two 24 x 4 bit products
+and their sum.
 
 .. list-table::
    :header-rows: 1
@@ -7506,25 +7502,39 @@ so answers of several clusters in one cycle do not wait for each other.
      - synchronized ack reads 1 after A2
    * - capture
      - A3
-     - count, OPP and window flags captured, ``act_req_o`` falls
-   * - multiply
-     - A4, A5
-     - E and E x (9 - k)^2
+     - count and window flags captured, ``act_req_o`` falls
+   * - select
+     - A4 + w
+     - ``PCAP_BUDGET[n]`` and ``HYST`` read, the two partial products
+   * - estimate
+     - A5 + w
+     - E, and the bound B - (B >> ``HYST``)
    * - compare
-     - A6
-     - E against the budget, the scaled estimate against the bound;
-       ``stat_o.estimate[n]`` (``PCAP_EST``)
-   * - level register
-     - A7
-     - ``cap_level_o[n]``, ``stat_o.cl[n].level`` and ``run``,
-       ``err_evt[n].ceiling``
+     - A6 + w
+     - E against the budget, the bound less E; ``stat_o.estimate[n]``
+       (``PCAP_EST``)
+   * - deeper level
+     - A7 + w
+     - over budget: ``cap_level_o[n]``, ``stat_o.cl[n].level`` and
+       ``run``, ``err_evt[n].ceiling``; otherwise the bound less E times
+       (9 - k)^2
+   * - release test
+     - A8 + w
+     - the scaled margin against the bound
+   * - release
+     - A9 + w
+     - ``RELEASE_COUNT`` read; ``cap_level_o[n]``, ``stat_o.cl[n].level``
+       and ``run`` after the release test
+
+Every figure is one edge later where the first synchronizer flop misses
+the ack edge. The level of an over-budget answer therefore leaves shp_pcap
+at most 8 cycles after A0 when it is the only answer waiting, and at most
+15 cycles after A0 when all eight clusters answer in one cycle.
 
 shp_clkgen and shp_clkmon take ``cap_level_o`` without a further register.
-In each slice of the cluster the new level passes the two-flop synchronizer
-on the undivided clock and is taken from two equal samples, and the
-rising-edge register of the lighter levels then uses it. The pattern
-decisions run the new level from at most 4 undivided periods after the
-level leaves shp_pcap.
+The slices of the cluster run the new level from edge C1 + 4 of their
+undivided clock, as stated under Cap level in `Clock generator
+(shp_clkgen)`_.
 
 Other outputs:
 
@@ -7540,7 +7550,7 @@ Other outputs:
    * - ``err_evt[n].timeout``, one cycle
      - the edge that samples the microsecond tick that expires the timeout
    * - ``stat_o.cl[n].busy``
-     - the edge after ``act_req_o`` or the synchronized ack changes
+     - the edge on which ``act_req_o`` or the synchronized ack changes
    * - ``cap_level_o[n]``, ``EN`` step-down
      - the edge that samples the sample tick
    * - ``cap_level_o[n]``, POWEROFF or FAULT
