@@ -1134,3 +1134,76 @@ and each has the test named in the last column.
      - low
      - HOLD and STEP count divided periods, and STEP is at least 8.
      - ``droop_release`` (dividers 1 and 16)
+
+Activity-based power capping
+----------------------------
+
+Power capping per cluster changes the architecture, so its plan had the
+same review against the requirements and the released design before any
+RTL was written. Each row was fixed in the plan and the specification, and
+each names its top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - CL0 capped at level 1 with the stretching flag read as any level
+       other than none. The flag stays high while capped, so no window
+       counts toward a release and the level only gets deeper. The droop
+       mask hides a lost CL0_CORE clock for as long as the cap holds, and
+       DROOP_STAT shows stretching with no droop.
+     - high
+     - The stretching flag means a droop level deeper than the cap level
+       the slice has taken. DROOP_STAT, the droop meter mask and the
+       release rule read that flag.
+     - ``pcap_release`` (release to 0 after the workload falls, DROOP_STAT
+       0 under a cap alone), ``pcap_lost_capped``
+   * - P2
+     - CL4 capped at level 5 and powered down while busy. QUIESCE drops the
+       level to 0, the deny returns CL4 to NORMAL uncapped, the retry after
+       the backoff drops it again, and CL4 runs over budget for as long as
+       the job runs, with no error.
+     - high
+     - The level and the release run are kept through QUIESCE and
+       CLK_STOP and dropped only on entering POWEROFF or FAULT.
+     - ``pcap_mode_kept`` (deny, cancelled power-down, SLEEP entry
+       aborted by a deny)
+   * - P3
+     - CL6 on REF/32 with a 2 us period. At level 1 the handshake outlasts
+       the period, windows become two periods long, the estimate doubles
+       and the level winds up to 7 with CEILING for good. The first answer
+       after EN is set (a count since reset) and after a deny or IDLE (up
+       to two periods) give the same false deeper step.
+     - high
+     - The cluster closes its window at the request edge. Only a window of
+       exactly one period, clean of mode changes, transitions and level
+       changes, is judged, and every other answer only opens the next
+       window. A tick that finds the handshake open is skipped and sets
+       PCAP_ERR.OVERRUN.
+     - ``pcap_slow_cluster`` (OVERRUN with no ratchet; EN set after a long
+       busy time, IDLE exit and a deny return)
+   * - P4
+     - CL7 capped at level 2 for hours with its range check skipped. A
+       divider upset to 1 or a mux left on the wrong source runs CL7 at
+       twice its rate with no CLK_FAIL.
+     - high
+     - The range check stays on while capped, against the cap pattern's
+       rate. Only the window in which a level change is seen and the two
+       after it are masked.
+     - ``pcap_range_capped`` runs the PLL of a capped CL7 25 percent fast.
+       No test yet upsets the divider or the mux of a capped clock.
+   * - P5
+     - CL1_CORE at 450/8, HYST 6, a budget between the level 1 and level 2
+       rates. A jitter of one edge per window makes the level visit 1, 2
+       and 3 for ever.
+     - medium
+     - The release is predicted: the estimate scaled to the next lighter
+       level must be below the budget less the HYST band. The window in
+       which a new level lands is not judged.
+     - ``pcap_budget_levels``, ``pcap_step_converge``
