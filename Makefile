@@ -53,6 +53,9 @@ VERILATOR_COV   := --coverage-line --coverage-user
 # whether assertions are on, and only -O3 inlines and unrolls the mask loop of that query. Link-time
 # optimization would inline the query into the model too, but it needs the whole model in one link.
 VERILATOR_OPT   := -MAKEFLAGS OPT_GLOBAL=-O3
+# The top-level model is compiled at -O2 instead of -Os. Its runs take about 15% less CPU, which
+# over the lists is several times what the larger compile costs.
+VERILATOR_TOP_OPT := -MAKEFLAGS OPT_FAST=-O2
 # With -j the generated files are concatenated into one file per job, and on two cores the
 # concatenation that holds the testbench and the clock logic compiles alone for most of the build.
 # Compiled one by one they cost the same CPU and spread over the cores, and a cached build is
@@ -62,7 +65,7 @@ VERILATOR_OPT   := -MAKEFLAGS OPT_GLOBAL=-O3
 VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-initial unique --output-split 20000 --output-split-cfuncs 2000 --output-groups 0 \
                    -j $(JOBS) --top-module shp_tb \
-                   $(VERILATOR_COV) $(VERILATOR_OPT) $(SHP_ROOT)/dv/tb/shp_tb.vlt
+                   $(VERILATOR_COV) $(VERILATOR_OPT) $(VERILATOR_TOP_OPT) $(SHP_ROOT)/dv/tb/shp_tb.vlt
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
