@@ -103,10 +103,11 @@ test:
 
 test-sim-side: test-top-sim test-top-sim-start test-unit
 
-# Every list in the simulator as well, and the random runs at their full length, outside CI
+# Every list and unit testbench in the simulator as well, and the random runs at their full
+# length, outside CI
 test-full:
 	$(MAKE) --no-print-directory test SIM_LISTS='$(TEST_LISTS)' RN_OPS=$(RN_OPS_FULL) \
-	  RANDOM_START_SEEDS_VERILATOR='1 2 3 4' RANDOM_START_SEEDS_SIM='1 2 3 4'
+	  RANDOM_START_SEEDS_VERILATOR='1 2 3 4' RANDOM_START_SEEDS_SIM='1 2 3 4' UNIT_VERILATOR_ONLY=
 
 VERILATOR_UNIT  := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
                    $(VERILATOR_COV) $(VERILATOR_OPT) $(SHP_ROOT)/dv/tb/shp_tb.vlt

@@ -118,4 +118,10 @@ test-unit-$(1)-verilator:
 	  $(call unit_verdict,$(1),verilator,$(BUILD)/unit/$(1)/verilator.log,$$$$status)
 endef
 
-test-unit: $(foreach u,$(UNIT_TBS),test-unit-$(u))
+# Unit testbenches that CI runs under Verilator only. The clkgen run is the longest in the
+# simulator, and none of the properties it checks uses a sequence operator that Verilator accepts
+# without checking. make test-full runs them in the simulator as well.
+UNIT_VERILATOR_ONLY ?= clkgen
+
+test-unit: $(foreach u,$(UNIT_TBS),$(if $(filter $(u),$(UNIT_VERILATOR_ONLY)),,test-unit-$(u)-sim) \
+                                   test-unit-$(u)-verilator)
