@@ -72,10 +72,11 @@ avsformal_F   := formal/avs/avs_formal_sim.f
 avsformal_TOP := shp_avs_formal_sim
 
 # Most unit runs take seconds of CPU and their builds minutes, so their models are compiled
-# without optimization. The clkgen run takes minutes and keeps the default. The runtime library
-# keeps the flags of VERILATOR_OPT, and so its cached objects.
+# without optimization. The clkgen run takes minutes and is compiled at -O1, which costs less CPU
+# than -Os both to compile and to run. The runtime library keeps the flags of VERILATOR_OPT, and
+# so its cached objects.
 UNIT_OPT_FAST     ?= -O0
-clkgen_OPT_FAST   := -Os
+clkgen_OPT_FAST   := -O1
 
 # The clkgen model is split as the top-level one is, one generated file per compile and the
 # evaluation functions cut at 2000 statements. Its optimized compile costs about 14% less CPU that
