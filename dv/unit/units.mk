@@ -71,12 +71,16 @@ UNIT_TBS += avsformal
 avsformal_F   := formal/avs/avs_formal_sim.f
 avsformal_TOP := shp_avs_formal_sim
 
-# Most unit runs take seconds of CPU and their builds minutes, so their models are compiled
-# without optimization. The clkgen run takes minutes and is compiled at -O1, which costs less CPU
-# than -Os both to compile and to run. The runtime library keeps the flags of VERILATOR_OPT, and
-# so its cached objects.
+# Most unit runs take seconds of CPU, so their models are compiled without optimization. A run
+# of more than about 15 s at -O0 is compiled at -O1, which runs about four times as fast for a
+# third more compile, and so is clkgen, whose run takes minutes. -O1 also costs less CPU than -Os
+# both to compile and to run. The runtime library keeps the flags of VERILATOR_OPT, and so its
+# cached objects.
 UNIT_OPT_FAST     ?= -O0
 clkgen_OPT_FAST   := -O1
+clkdiv_OPT_FAST   := -O1
+clkmon_OPT_FAST   := -O1
+rst_OPT_FAST      := -O1
 
 # The clkgen model is split as the top-level one is, one generated file per compile and the
 # evaluation functions cut at 2000 statements. Its optimized compile costs about 14% less CPU that
