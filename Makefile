@@ -54,7 +54,7 @@ VERILATOR_COV   := --coverage-line --coverage-user
 # optimization would inline the query into the model too, but it needs the whole model in one link.
 VERILATOR_OPT   := -MAKEFLAGS OPT_GLOBAL=-O3
 # The top-level model is compiled at -O1 instead of -Os. Its runs take about 30% less CPU and its
-# compile about 10% less. At -O2 the runs are slower than at -O1 and the compile a third dearer.
+# compile about 13% less. At -O2 the runs are slower than at -O1 and the compile a third dearer.
 VERILATOR_TOP_OPT := -MAKEFLAGS OPT_FAST=-O1
 # With -j the generated files are concatenated into one file per job, and on two cores the
 # concatenation that holds the testbench and the clock logic compiles alone for most of the build.
