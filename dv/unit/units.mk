@@ -90,7 +90,7 @@ clkgen_SPLIT      := --output-split 20000 --output-split-cfuncs 2000 --output-gr
 # Plusargs of every unit run, for example +STOP_AT_FIRST_FAIL to end a run at its first failed check
 UNIT_PLUSARGS ?=
 
-# Unit testbenches that fail on the design as it stands; each is listed in the README's known issues.
+# Unit testbenches that fail on the design as it stands; each is listed with its reason in doc/known_issues.rst.
 UNIT_KNOWN :=
 
 # unit_verdict NAME SIM LOG STATUS: writes PASS, FAIL or KNOWN beside the log; only FAIL fails.
