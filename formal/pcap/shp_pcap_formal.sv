@@ -1,4 +1,4 @@
-// Formal harness: the cluster ports and the estimate pipeline of the power capping unit.
+// Formal harness: the cluster ports and the two estimate pipelines of the power capping unit.
 module shp_pcap_formal
   import shp_pkg::*;
 #(
@@ -6,7 +6,9 @@ module shp_pcap_formal
     parameter int unsigned CountW   = ACT_CNT_W,
     parameter int unsigned EnergyW  = PCAP_ENERGY_W,
     parameter int unsigned TimerW   = PCAP_TIMEOUT_W,
-    localparam int unsigned EstW    = CountW + EnergyW
+    localparam int unsigned EstW    = CountW + EnergyW,
+    localparam int unsigned Lanes   = 2,
+    localparam int unsigned LaneW   = Clusters / Lanes
 ) (
     input logic                               clk_i,
     input logic                               us_tick_i,
@@ -92,31 +94,33 @@ module shp_pcap_formal
     );
   end
 
-  shp_pcap_decide #(
-      .Clusters(Clusters),
-      .CountW  (CountW),
-      .EnergyW (EnergyW)
-  ) u_decide (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .tick_i         (tick_i),
-      .en_i           (en_i),
-      .down_i         (down),
-      .hyst_i         (hyst_i),
-      .release_count_i(release_count_i),
-      .budget_i       (budget_i),
-      .pending_i      (pending),
-      .cnt_i          (cnt),
-      .energy_i       (energy),
-      .judged_i       (judged),
-      .calm_i         (calm),
-      .grant_o        (grant),
-      .level_o        (level),
-      .run_o          (run),
-      .level_change_o (level_change),
-      .estimate_o     (estimate),
-      .ceiling_o      (ceiling)
-  );
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    shp_pcap_decide #(
+        .Clusters(LaneW),
+        .CountW  (CountW),
+        .EnergyW (EnergyW)
+    ) u_decide (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .tick_i         (tick_i),
+        .en_i           (en_i[l*LaneW+:LaneW]),
+        .down_i         (down[l*LaneW+:LaneW]),
+        .hyst_i         (hyst_i),
+        .release_count_i(release_count_i),
+        .budget_i       (budget_i[l*LaneW+:LaneW]),
+        .pending_i      (pending[l*LaneW+:LaneW]),
+        .cnt_i          (cnt[l*LaneW+:LaneW]),
+        .energy_i       (energy[l*LaneW+:LaneW]),
+        .judged_i       (judged[l*LaneW+:LaneW]),
+        .calm_i         (calm[l*LaneW+:LaneW]),
+        .grant_o        (grant[l*LaneW+:LaneW]),
+        .level_o        (level[l*LaneW+:LaneW]),
+        .run_o          (run[l*LaneW+:LaneW]),
+        .level_change_o (level_change[l*LaneW+:LaneW]),
+        .estimate_o     (estimate[l*LaneW+:LaneW]),
+        .ceiling_o      (ceiling[l*LaneW+:LaneW])
+    );
+  end
 
   // OBSERVERS
   // A judged answer arms its cluster for one decision step, and a step by decision (EN set, not
@@ -133,6 +137,7 @@ module shp_pcap_formal
   logic [Clusters-1:0]                   disabled_q;  // EN clear and not down
   logic [Clusters-1:0]                   tick_q;
   logic [Clusters-1:0][PCAP_LEVEL_W-1:0] level_q;
+  logic [Clusters-1:0]                   moved_q;  // level changed since the last sample tick
 
   assign judged_answer = pending & ~pending_q & judged;
   assign decision_step = level_change & en_i & ~down;
@@ -149,6 +154,7 @@ module shp_pcap_formal
       disabled_q <= '0;
       tick_q     <= '0;
       level_q    <= '0;
+      moved_q    <= '0;
     end else begin
       armed_q    <= (armed_q & ~decision_step) | judged_answer;
       pending_q  <= pending;
@@ -160,6 +166,7 @@ module shp_pcap_formal
       disabled_q <= ~en_i & ~down;
       tick_q     <= {Clusters{tick_i}};
       level_q    <= level;
+      moved_q    <= tick_i ? '0 : moved_q | level_change;
     end
   end
 
@@ -181,6 +188,7 @@ module shp_pcap_formal
   logic [Clusters-1:0] rise_ok;
   logic [Clusters-1:0] fall_ok;
   logic [Clusters-1:0] hold_ok;
+  logic [Clusters-1:0] once_ok;
 
   always_comb begin
     for (int unsigned n = 0; n < Clusters; n++) begin
@@ -190,6 +198,7 @@ module shp_pcap_formal
       rise_ok[n]     = !(req[n] && !req_q[n]) || !ack_seen_q[n];
       fall_ok[n]     = !(!req[n] && req_q[n]) || ack_seen_q[n];
       hold_ok[n]     = !(req_q[n] && !ack_seen_q[n]) || req[n];
+      once_ok[n]     = !level_change[n] || down[n] || !moved_q[n];
     end
   end
 
@@ -207,6 +216,7 @@ module shp_pcap_formal
 `ifdef ONE_STEP
       assert (step_ok == '1);
       assert (disabled_ok == '1);
+      assert (once_ok == '1);
 `endif
 `ifdef DOWN_ZERO
       assert (down_ok == '1);
@@ -222,6 +232,7 @@ module shp_pcap_formal
       cover (pending[1] && req[1] && ack_sync_q[1]);
       cover (down[0] && level[0] != '0);
       cover (|(judged_answer & ~armed_q) && run[1] != '0);
+      cover (tick_i && !en_i[0] && moved_q[0] && level[0] != '0);
 `endif
     end
   end

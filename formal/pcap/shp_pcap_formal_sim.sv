@@ -168,15 +168,19 @@ module shp_pcap_formal_sim;
   end
 
   // EVENTS
+  // Steps by decision are counted in the cycle after, from the level they left
+  logic [Clusters-1:0] step_q = '0;
+
+  always @(posedge clk) begin
+    step_q <= u_harness.decision_step;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int n = 0; n < Clusters; n++) begin
       if (u_harness.judged_answer[n]) seen[0]++;
-      if (u_harness.decision_step[n] && u_harness.level_change[n]
-          && u_harness.u_decide.level_d[n] > u_harness.level[n])
-        seen[1]++;
-      if (u_harness.decision_step[n] && u_harness.u_decide.level_d[n] < u_harness.level[n])
-        seen[2]++;
+      if (step_q[n] && u_harness.level[n] > u_harness.level_q[n]) seen[1]++;
+      if (step_q[n] && u_harness.level[n] < u_harness.level_q[n]) seen[2]++;
       if (u_harness.down[n] && u_harness.level[n] != '0) seen[3]++;
       if (!en[n] && u_harness.level_change[n] && !u_harness.down[n]) seen[4]++;
       if (u_harness.overrun[n]) seen[5]++;

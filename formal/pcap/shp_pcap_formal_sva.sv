@@ -29,6 +29,7 @@ module shp_pcap_formal_sva
   logic [Clusters-1:0] pending_q;
   logic [Clusters-1:0] ack_meta_q;
   logic [Clusters-1:0] ack_sync_q;
+  logic [Clusters-1:0] moved_q;  // level changed since the last sample tick
 
   assign judged_answer = pending_i & ~pending_q & judged_i;
   assign decision_step = level_change_i & en_i & ~down_i;
@@ -39,11 +40,13 @@ module shp_pcap_formal_sva
       pending_q  <= '0;
       ack_meta_q <= '0;
       ack_sync_q <= '0;
+      moved_q    <= '0;
     end else begin
       armed_q    <= (armed_q & ~decision_step) | judged_answer;
       pending_q  <= pending_i;
       ack_meta_q <= ack_i;
       ack_sync_q <= ack_meta_q;
+      moved_q    <= tick_i ? '0 : moved_q | level_change_i;
     end
   end
 
@@ -66,6 +69,8 @@ module shp_pcap_formal_sva
     `SHP_ASSERT(DisabledStepAtTick_A,
                 $changed(level_i[n]) && $past(!en_i[n] && !down_i[n]) |-> $past(tick_i), clk_i,
                 rst_ni)
+
+    `SHP_ASSERT(LevelOncePerTick_A, level_change_i[n] && !down_i[n] |-> !moved_q[n], clk_i, rst_ni)
 
     // LEVEL 0 WHILE DOWN
     `SHP_ASSERT(LevelZeroWhileDown_A, down_i[n] |=> level_i[n] == '0 && run_i[n] == '0, clk_i,

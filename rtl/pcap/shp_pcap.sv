@@ -22,6 +22,9 @@ module shp_pcap
     output cap_level_vec_t                                   cap_level_o
 );
 
+  localparam int unsigned Lanes = 2;
+  localparam int unsigned LaneClusters = NUM_CLUSTERS / Lanes;
+
   logic    [PCAP_PERIOD_W-1:0]                    us_count_d;
   logic    [PCAP_PERIOD_W-1:0]                    us_count_q;
   logic    [PCAP_PERIOD_W-1:0]                    period_q;
@@ -124,27 +127,33 @@ module shp_pcap
   end
 
   // ESTIMATE AND DECISION
-  shp_pcap_decide u_decide (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .tick_i         (tick),
-      .en_i           (cfg_i.en),
-      .down_i         (down),
-      .hyst_i         (cfg_i.hyst),
-      .release_count_i(cfg_i.release_count),
-      .budget_i       (cfg_i.budget),
-      .pending_i      (pending),
-      .cnt_i          (cnt),
-      .energy_i       (energy),
-      .judged_i       (judged),
-      .calm_i         (calm),
-      .grant_o        (grant),
-      .level_o        (level),
-      .run_o          (run),
-      .level_change_o (level_change),
-      .estimate_o     (estimate),
-      .ceiling_o      (ceiling)
-  );
+  // Two pipelines, clusters 0 to 3 and 4 to 7, so that an answer waits at most three cycles for
+  // its pipeline when every cluster answers at once.
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    shp_pcap_decide #(
+        .Clusters(LaneClusters)
+    ) u_decide (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .tick_i         (tick),
+        .en_i           (cfg_i.en[l*LaneClusters+:LaneClusters]),
+        .down_i         (down[l*LaneClusters+:LaneClusters]),
+        .hyst_i         (cfg_i.hyst),
+        .release_count_i(cfg_i.release_count),
+        .budget_i       (cfg_i.budget[l*LaneClusters+:LaneClusters]),
+        .pending_i      (pending[l*LaneClusters+:LaneClusters]),
+        .cnt_i          (cnt[l*LaneClusters+:LaneClusters]),
+        .energy_i       (energy[l*LaneClusters+:LaneClusters]),
+        .judged_i       (judged[l*LaneClusters+:LaneClusters]),
+        .calm_i         (calm[l*LaneClusters+:LaneClusters]),
+        .grant_o        (grant[l*LaneClusters+:LaneClusters]),
+        .level_o        (level[l*LaneClusters+:LaneClusters]),
+        .run_o          (run[l*LaneClusters+:LaneClusters]),
+        .level_change_o (level_change[l*LaneClusters+:LaneClusters]),
+        .estimate_o     (estimate[l*LaneClusters+:LaneClusters]),
+        .ceiling_o      (ceiling[l*LaneClusters+:LaneClusters])
+    );
+  end
 
   // STATUS
   always_comb begin
@@ -171,12 +180,26 @@ module shp_pcap
     end
   end
 
+`ifndef SYNTHESIS
+  cl_vec_t level_moved_q;  // level changed since the last microsecond tick
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_moved_q <= '0;
+    end else begin
+      level_moved_q <= us_tick_i ? '0 : level_moved_q | level_change;
+    end
+  end
+`endif
+
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   for (genvar n = 0; n < NUM_CLUSTERS; n++) begin : g_checks
     `SHP_ASSERT(LevelZeroWhenDown_A, $past(down[n]) |-> cap_level_o[n] == '0, clk_i, rst_ni)
     `SHP_ASSERT(RequestAtSample_A, $rose(act_req_o[n]) |-> $past(may_sample[n]), clk_i, rst_ni)
     `SHP_ASSERT(DisabledStepAtTick_A,
                 !$past(cfg_i.en[n]) && $changed(cap_level_o[n]) |-> $past(tick || down[n]), clk_i,
+                rst_ni)
+    `SHP_ASSERT(LevelOncePerMicrosecond_A, level_change[n] && !down[n] |-> !level_moved_q[n], clk_i,
                 rst_ni)
     `SHP_COVER(DownWhileCapped_C, dropping[n] && cap_level_o[n] != '0, clk_i, rst_ni)
   end

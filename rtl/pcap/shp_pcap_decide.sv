@@ -1,4 +1,4 @@
-// Shared estimate pipeline and the cap level and release run of every cluster.
+// Estimate pipeline of a group of clusters and the cap level and release run of each.
 `include "shp_assert.svh"
 
 module shp_pcap_decide
@@ -82,6 +82,8 @@ module shp_pcap_decide
   logic   [            Clusters-1:0][  RunW-1:0] run_q;
   logic   [            Clusters-1:0]             ceiling_d;
   logic   [            Clusters-1:0]             ceiling_q;
+  logic   [            Clusters-1:0]             moved_d;
+  logic   [            Clusters-1:0]             moved_q;  // level changed after the last tick
   logic   [            Clusters-1:0][  EstW-1:0] estimate_q;
 
   // An entry in flight loses its judgement when its cluster's level moves, when EN clears or
@@ -216,7 +218,9 @@ module shp_pcap_decide
         run_d[n]   = '0;
       end else if (!en_i[n]) begin
         run_d[n] = '0;
-        if (tick_i && level_q[n] != '0) begin
+        // A level that moved after the last tick is held to the next one, because the slices
+        // need a level to stay one microsecond before they take the next.
+        if (tick_i && level_q[n] != '0 && !moved_q[n]) begin
           level_d[n] = level_q[n] - LevelW'(1);
         end
       end else if (deeper[n]) begin
@@ -246,16 +250,19 @@ module shp_pcap_decide
       level_q   <= '0;
       run_q     <= '0;
       ceiling_q <= '0;
+      moved_q   <= '0;
     end else begin
       level_q   <= level_d;
       run_q     <= run_d;
       ceiling_q <= ceiling_d;
+      moved_q   <= moved_d;
     end
   end
 
   always_comb begin
     for (int unsigned n = 0; n < Clusters; n++) begin
       level_change_o[n] = level_d[n] != level_q[n];
+      moved_d[n]        = !tick_i && (moved_q[n] || level_change_o[n]);
     end
   end
 
@@ -296,6 +303,9 @@ module shp_pcap_decide
                 rst_ni)
     `SHP_ASSERT(DownAtZero_A, down_i[n] |=> level_q[n] == '0 && run_q[n] == '0, clk_i, rst_ni)
     `SHP_ASSERT(CeilingAtDeepest_A, ceiling_q[n] |-> level_q[n] == Deepest, clk_i, rst_ni)
+    `SHP_ASSERT(StepHeldAfterMove_A, !en_i[n] && moved_q[n] && !down_i[n] |-> !level_change_o[n],
+                clk_i, rst_ni)
+    `SHP_COVER(StepHeld_C, tick_i && !en_i[n] && moved_q[n] && level_q[n] != '0, clk_i, rst_ni)
   end
   `SHP_COVER(Deeper_C, |deeper, clk_i, rst_ni)
   `SHP_COVER(Release_C, |judge_release && s5_pass_q && s5_q.calm, clk_i, rst_ni)

@@ -11,8 +11,11 @@ module shp_pcap_tb;
   localparam int Clusters = NUM_CLUSTERS;
   localparam int Deepest = 7;
   localparam int Stages = 5;  // estimate pipeline, select to release test
+  localparam int Lanes = 2;  // estimate pipelines, each for a group of clusters
+  localparam int LaneClusters = Clusters / Lanes;
   localparam int LatencyAlone = 8;  // sys_clk cycles, ack edge to a deeper level, one answer
-  localparam int LatencyMet = LatencyAlone + Clusters - 1;  // every cluster answering at once
+  // Every cluster answering at once: 16 cycles less 4.5 undivided periods (100 MHz reference)
+  localparam int LatencyMet = 11;
 
   // CLOCK AND MICROSECOND TICK
   logic clk = 1'b0;
@@ -145,8 +148,9 @@ module shp_pcap_tb;
 
   // MODEL
   // Written from the rules of the unit: a sample per PERIOD, requests and the synchronized ack,
-  // the judged window, the estimate and the decisions, and one answer a cycle into a pipeline of
-  // select, multiply, multiply, compare (deeper step), scale, test (release step).
+  // the judged window, the estimate and the decisions, and one answer a cycle into each of two
+  // pipelines (clusters 0 to 3 and 4 to 7) of select, multiply, multiply, compare (deeper step),
+  // scale, test (release step).
   int     m_us_count;
   int     m_period_q;
   int     m_energy_q;
@@ -171,20 +175,21 @@ module shp_pcap_tb;
   bit     m_down_q       [Clusters];
   int     m_level        [Clusters];
   int     m_run          [Clusters];
+  bit     m_moved        [Clusters];  // level changed after the last sample tick
   longint m_est          [Clusters];
   bit     m_ceiling      [Clusters];
   bit     m_timeout      [Clusters];
   bit     m_overrun      [Clusters];
 
-  // Pipeline stages 1 to Stages, one answer each
-  bit     f_valid        [1:Stages];
-  int     f_cl           [1:Stages];
-  bit     f_judged       [1:Stages];
-  bit     f_calm         [1:Stages];
-  int     f_level        [1:Stages];
-  longint f_est          [1:Stages];
-  longint f_budget       [1:Stages];
-  int     f_hyst         [1:Stages];
+  // Pipeline stages 1 to Stages of each lane, one answer each
+  bit     f_valid        [Lanes][1:Stages];
+  int     f_cl           [Lanes][1:Stages];
+  bit     f_judged       [Lanes][1:Stages];
+  bit     f_calm         [Lanes][1:Stages];
+  int     f_level        [Lanes][1:Stages];
+  longint f_est          [Lanes][1:Stages];
+  longint f_budget       [Lanes][1:Stages];
+  int     f_hyst         [Lanes][1:Stages];
 
   // Events the model predicts, counted for the scenario checks
   int     requests       [Clusters];
@@ -237,12 +242,13 @@ module shp_pcap_tb;
       m_down_q[n]        = 1'b0;
       m_level[n]         = 0;
       m_run[n]           = 0;
+      m_moved[n]         = 1'b0;
       m_est[n]           = 0;
       m_ceiling[n]       = 1'b0;
       m_timeout[n]       = 1'b0;
       m_overrun[n]       = 1'b0;
     end
-    for (int s = 1; s <= Stages; s++) f_valid[s] = 1'b0;
+    for (int l = 0; l < Lanes; l++) for (int s = 1; s <= Stages; s++) f_valid[l][s] = 1'b0;
   endfunction
 
   function automatic void model_edge();
@@ -260,7 +266,7 @@ module shp_pcap_tb;
     bit level_change  [Clusters];
     int level_d       [Clusters];
     int run_d         [Clusters];
-    int grant;
+    int grant         [Lanes];
 
     // Sample period
     tick       = 1'b0;
@@ -288,12 +294,16 @@ module shp_pcap_tb;
     end
 
     // Decisions of the answers at the compare and release stages
-    if (f_valid[3] && f_judged[3] && over_budget(f_est[3], f_budget[3])) deeper[f_cl[3]] = 1'b1;
-    if (f_valid[5] && f_judged[5] && m_level[f_cl[5]] != 0) begin
-      release_hit[f_cl[5]] = 1'b1;
-      release_ok[f_cl[5]] = f_calm[5] && release_test(f_est[5], f_budget[5], f_hyst[5], f_level[5]);
-      if (!f_calm[5] && release_test(f_est[5], f_budget[5], f_hyst[5], f_level[5]))
-        calm_lost[f_cl[5]]++;
+    for (int l = 0; l < Lanes; l++) begin
+      if (f_valid[l][3] && f_judged[l][3] && over_budget(f_est[l][3], f_budget[l][3]))
+        deeper[f_cl[l][3]] = 1'b1;
+      if (f_valid[l][5] && f_judged[l][5] && m_level[f_cl[l][5]] != 0) begin
+        bit pass;
+        pass = release_test(f_est[l][5], f_budget[l][5], f_hyst[l][5], f_level[l][5]);
+        release_hit[f_cl[l][5]] = 1'b1;
+        release_ok[f_cl[l][5]] = f_calm[l][5] && pass;
+        if (!f_calm[l][5] && pass) calm_lost[f_cl[l][5]]++;
+      end
     end
 
     // Levels and runs
@@ -306,7 +316,7 @@ module shp_pcap_tb;
         run_d[n]   = 0;
       end else if (!cfg.en[n]) begin
         run_d[n] = 0;
-        if (tick && m_level[n] > 0) begin
+        if (tick && m_level[n] > 0 && !m_moved[n]) begin
           level_d[n] = m_level[n] - 1;
           en_steps[n]++;
         end
@@ -337,32 +347,39 @@ module shp_pcap_tb;
     end
 
     // Pipeline advance, from the last stage back
-    if (f_valid[2]) m_est[f_cl[2]] = f_est[2];
-    for (int s = Stages; s > 1; s--) begin
-      f_valid[s]  = f_valid[s-1];
-      f_cl[s]     = f_cl[s-1];
-      f_judged[s] = f_judged[s-1] && !kill[f_cl[s-1]];
-      if (s - 1 == 3) f_judged[s] = f_judged[s] && !over_budget(f_est[s-1], f_budget[s-1]);
-      f_calm[s]   = f_calm[s-1];
-      f_level[s]  = f_level[s-1];
-      f_est[s]    = f_est[s-1];
-      f_budget[s] = f_budget[s-1];
-      f_hyst[s]   = f_hyst[s-1];
+    for (int l = 0; l < Lanes; l++) begin
+      if (f_valid[l][2]) m_est[f_cl[l][2]] = f_est[l][2];
+      for (int s = Stages; s > 1; s--) begin
+        f_valid[l][s]  = f_valid[l][s-1];
+        f_cl[l][s]     = f_cl[l][s-1];
+        f_judged[l][s] = f_judged[l][s-1] && !kill[f_cl[l][s-1]];
+        if (s - 1 == 3)
+          f_judged[l][s] = f_judged[l][s] && !over_budget(f_est[l][s-1], f_budget[l][s-1]);
+        f_calm[l][s]   = f_calm[l][s-1];
+        f_level[l][s]  = f_level[l][s-1];
+        f_est[l][s]    = f_est[l][s-1];
+        f_budget[l][s] = f_budget[l][s-1];
+        f_hyst[l][s]   = f_hyst[l][s-1];
+      end
     end
 
-    // Lowest waiting cluster enters the pipeline
-    grant      = -1;
-    f_valid[1] = 1'b0;
-    for (int n = Clusters - 1; n >= 0; n--) if (m_wait[n]) grant = n;
-    if (grant >= 0) begin
-      f_valid[1]  = 1'b1;
-      f_cl[1]     = grant;
-      f_judged[1] = m_answer_judge[grant] && !kill[grant];
-      f_calm[1]   = m_answer_calm[grant];
-      f_level[1]  = m_level[grant];
-      f_est[1]    = m_cnt[grant] * longint'(m_answer_energy[grant]);
-      f_budget[1] = longint'(cfg.budget[grant]);
-      f_hyst[1]   = int'(cfg.hyst);
+    // Lowest waiting cluster of each lane enters its pipeline
+    for (int l = 0; l < Lanes; l++) begin
+      int g;
+      g             = -1;
+      f_valid[l][1] = 1'b0;
+      for (int n = (l + 1) * LaneClusters - 1; n >= l * LaneClusters; n--) if (m_wait[n]) g = n;
+      grant[l] = g;
+      if (g >= 0) begin
+        f_valid[l][1]  = 1'b1;
+        f_cl[l][1]     = g;
+        f_judged[l][1] = m_answer_judge[g] && !kill[g];
+        f_calm[l][1]   = m_answer_calm[g];
+        f_level[l][1]  = m_level[g];
+        f_est[l][1]    = m_cnt[g] * longint'(m_answer_energy[g]);
+        f_budget[l][1] = longint'(cfg.budget[g]);
+        f_hyst[l][1]   = int'(cfg.hyst);
+      end
     end
 
     // Cluster ports
@@ -404,7 +421,7 @@ module shp_pcap_tb;
         m_answer_energy[n] = m_energy[n];
         if (m_answer_judge[n]) judged_count[n]++;
         else unjudged[n]++;
-      end else if (grant == n) begin
+      end else if (grant[n/LaneClusters] == n) begin
         m_wait[n] = 1'b0;
       end
       if (kill[n]) m_answer_judge[n] = 1'b0;
@@ -433,6 +450,7 @@ module shp_pcap_tb;
       m_sync[n]   = m_meta[n];
       m_meta[n]   = act_ack[n];
       m_down_q[n] = (m_down_q[n] || dropping[n]) && !normal[n];
+      m_moved[n]  = !tick && (m_moved[n] || level_change[n]);
       m_level[n]  = level_d[n];
       m_run[n]    = run_d[n];
     end
@@ -864,7 +882,9 @@ module shp_pcap_tb;
     int seen[8];
     restart();
     capture_level(0, 5, 32'd1000);
-    cycles(30);
+
+    // Cleared after the next sample tick, so that level 5 has lasted past a tick
+    do cycles(1); while (!m_tick);
     cfg.en[0] = 1'b0;
     for (int k = 0; k < 7; k++) begin
       periods(1);
@@ -885,6 +905,37 @@ module shp_pcap_tb;
     requests[0] = 0;
     periods(3);
     check(requests[0] == 0 && !act_req[0], "enable: no sample with EN clear");
+  endtask
+
+  // EN cleared in the cycle after a deeper step, with a sample tick in that cycle: the new level
+  // stays until the next tick, and the step-down starts there.
+  task automatic test_enable_after_step();
+    int n;
+    n = 1;
+    restart();
+    unit_energy();
+    tick_cycles    = 30;
+    cfg.period_us  = 8'd1;
+    cfg.budget[n]  = 32'd1000;
+    count_value[n] = 2000;
+    cfg.en[n]      = 1'b1;
+    do begin
+      @(posedge clk);
+      #0.05;
+    end while (cap_level[n] != 3'd2);
+    tick_phase = tick_cycles - 1;
+    cfg.en[n]  = 1'b0;
+    cycles(1);
+    check(m_tick, "enable after step: sample tick in the cycle after the step");
+    cycles(1);
+    check(cap_level[n] == 3'd2 && en_steps[n] == 0, $sformatf(
+          "enable after step: level %0d after the first tick", cap_level[n]));
+    cycles(tick_cycles);
+    check(cap_level[n] == 3'd1 && en_steps[n] == 1, $sformatf(
+          "enable after step: level %0d after the second tick", cap_level[n]));
+    cycles(tick_cycles);
+    check(cap_level[n] == 3'd0 && en_steps[n] == 2, $sformatf(
+          "enable after step: level %0d after the third tick", cap_level[n]));
   endtask
 
   task automatic test_modes();
@@ -1012,6 +1063,7 @@ module shp_pcap_tb;
     cfg.hyst          = 4'd3;
     cfg.timeout_us    = 8'd6;
     cfg.period_us     = 8'd4;
+    latency_worst     = 0.0;
     for (int n = 0; n < Clusters; n++) begin
       cfg.budget[n]  = 32'd1500 + 32'(n * 50);
       cfg.en[n]      = 1'b1;
@@ -1067,6 +1119,9 @@ module shp_pcap_tb;
       if ($urandom_range(0, 2999) == 0)
         cfg.energy[$urandom_range(0, 7)] = 8'($urandom_range(8, 30));
     end
+    $display("FIGURE pcap_latency_random %0.2f %0d", latency_worst, LatencyMet);
+    check(latency_worst <= real'(LatencyMet), $sformatf(
+          "random: ack edge to a deeper level at most %0.2f cycles", latency_worst));
     begin
       int all_deeper;
       int all_release;
@@ -1123,6 +1178,7 @@ module shp_pcap_tb;
     test_timeout();
     test_unjudged();
     test_enable_clear();
+    test_enable_after_step();
     test_modes();
     test_met();
     test_late_answers();
