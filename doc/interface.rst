@@ -7402,7 +7402,9 @@ Mode changes
    * - ``PCAP_CTRL.EN[n]`` cleared
      - no more samples and the run held at 0; at every sample tick after
        the clear the level becomes one lighter until it is 0, so a capped
-       cluster does not come back to full rate in one step
+       cluster does not come back to full rate in one step; a tick is
+       skipped when the level changed in a cycle after the previous sample
+       tick
    * - ``PCAP_CTRL.EN[n]`` set again
      - the step-down stops at the level reached; the first answer only
        opens a window
@@ -7416,10 +7418,14 @@ Mode changes
 An answer captured while ``EN`` is clear closes its handshake and updates
 ``PCAP_EST`` but takes no decision.
 
-A cluster's level changes at most once per sample period, with two
-exceptions. The first step-down after ``EN`` is cleared can follow a
-decision by one cycle, and the drop to 0 on entering POWEROFF or FAULT can
-follow a step by any time.
+A cluster's level changes at most once per sample period, except for the
+drop to 0 on entering POWEROFF or FAULT, which can follow a step by any
+time because the cluster's clocks are stopped then. Between two other
+changes of ``cap_level_o[n]`` there is a sample tick, in the cycle of the
+first change or in a later cycle before that of the second. The ``EN``
+step-down keeps to this by skipping a tick when the level changed in a
+cycle after the previous sample tick, so a level that a decision set just
+before the clear is held for one more period.
 
 Registers
 ---------
@@ -7445,6 +7451,10 @@ Requests that meet
        still sees ``EN`` set raises the request, whose answer closes the
        handshake and takes no decision; the step-down starts at the first
        tick that sees ``EN`` clear
+   * - ``EN[n]`` clear reaching shp_pcap after a decision changed the
+       level, before the next sample tick
+     - that tick is skipped and the step-down starts at the tick after it,
+       so the new level lasts at least one period
    * - ``PCAP_BUDGET``, ``PCAP_ENERGY``, ``HYST`` or ``RELEASE_COUNT``
        written while a sample is in flight
      - each value is used by the samples that read it after the write
@@ -7484,12 +7494,13 @@ Latency
 -------
 
 A0 is the ack edge at the port and A1 the first ``sys_clk`` edge after it.
-One estimate pipeline serves the clusters in turn. A captured answer waits
-at its port until the pipeline takes it, and in each cycle the pipeline
-takes the waiting answer of the lowest cluster index, so an answer waits w
-cycles, where w is the number of lower clusters whose answers wait before
-it (0 to 7). The 24 x 8 bit multiply is formed as two 24 x 4 bit products
-and their sum.
+There are two estimate pipelines, one for clusters 0 to 3 and one for
+clusters 4 to 7, and each serves its four clusters in turn. A captured
+answer waits at its port until its pipeline takes it, and in each cycle a
+pipeline takes the waiting answer of its lowest cluster index. An answer
+therefore waits w cycles, where w is the number of lower clusters of the
+same pipeline whose answers wait before it (0 to 3). The 24 x 8 bit
+multiply is formed as two 24 x 4 bit products and their sum.
 
 .. list-table::
    :header-rows: 1
@@ -7528,8 +7539,13 @@ and their sum.
 
 Every figure is one edge later where the first synchronizer flop misses
 the ack edge. The level of an over-budget answer therefore leaves shp_pcap
-at most 8 cycles after A0 when it is the only answer waiting, and at most
-15 cycles after A0 when all eight clusters answer in one cycle.
+at most 8 cycles after A0 when no other answer of its pipeline waits, and
+at most 11 cycles after A0 when all eight clusters answer in one cycle.
+The target below allows 16 ``sys_clk`` cycles plus 4 undivided periods,
+and a slice takes up to one undivided period to its first sampling edge
+and 4 more after it. With the slowest source of a COMPUTE slice (the
+100 MHz reference, 4.5 ``sys_clk`` cycles) the level must therefore leave
+shp_pcap within 11 cycles of A0.
 
 shp_clkgen and shp_clkmon take ``cap_level_o`` without a further register.
 The slices of the cluster run the new level from edge C1 + 4 of their

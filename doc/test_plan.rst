@@ -1591,15 +1591,22 @@ in the simulator.
 Power capping unit
 ~~~~~~~~~~~~~~~~~~
 
-The harness in ``formal/pcap`` builds the eight cluster ports and the
-shared estimate pipeline at full width (24-bit counts, 8-bit energies and
-timeouts). The period tick, the acks, the counts, the cluster states and
+The harness in ``formal/pcap`` builds the eight cluster ports and the two
+estimate pipelines of four clusters each at full width (24-bit counts,
+8-bit energies and timeouts). The period tick, the acks, the counts, the cluster states and
 every setting are free in every cycle, and the only assumption is that a
 domain is never NORMAL and POWEROFF or FAULT at once. The properties do not
-depend on the estimate, so the proofs stay small: the four jobs took 16 CPU
+depend on the estimate, so the proofs stay small: the four jobs took 25 CPU
 seconds together. An observer arms a cluster when an answer enters the port
 with its window judged and disarms it at the next step by decision (EN set,
 not down). A step without the arm is a second step from one judged window.
+
+The step job also proves that a level never changes twice without a sample
+tick in between, in the cycle of the first change or later and before the
+cycle of the second, except for the drop to 0 of a cluster that is down.
+An observer flags a cluster whose level changed since the last tick. With
+the ``EN`` step-down taken at every tick, as it was before the hold was
+added, this assertion fails at depth 18.
 
 The first run of the step job failed on a fault of the port. A request of
 the next tick could rise while the previous answer of the same cluster still
@@ -1619,8 +1626,9 @@ The unit testbench ``dv/unit/pcap`` checks ``shp_pcap`` every cycle
 against a cycle model written from the rules: the period tick, the
 synchronized ack, the request and its skip, the timeout counted only with
 clocks running and reset released, the window flags, the judgement kept
-with each answer, one answer a cycle into the pipeline, lowest cluster
-first, the estimate, the deeper step at the compare stage and the release
+with each answer, one answer a cycle into each of the two pipelines,
+lowest cluster first, the estimate, the ``EN`` step-down held after a
+level change, the deeper step at the compare stage and the release
 test at the last stage, computed as E x (9 - k)^2 against
 (BUDGET - (BUDGET >> HYST)) x (10 - k)(8 - k) in 64-bit arithmetic. It
 compares the requests, the levels, RUN, BUSY, EST and the three error events
@@ -1659,6 +1667,10 @@ isolated, and can stay mute.
        reset, a QUIESCE, a PERIOD write
    * - EN clear
      - one level lighter per period from 5 to 0, no request
+   * - EN clear after a step
+     - EN cleared in the cycle after a deeper step, with a sample tick in
+       that cycle: the level holds through that tick and then steps once
+       per tick (``PERIOD`` 1)
    * - modes
      - QUIESCE and CLK_STOP keep the level, POWEROFF and FAULT drop it in
        the next cycle, no step on the first answer after power-up
@@ -1674,7 +1686,7 @@ isolated, and can stay mute.
        clock stops, resets, throttle and stretching pulses
 
 On seed 1 the bench passed in the simulator and in Verilator with
-15,388,270 checks. The latency figures, in sys_clk cycles from the ack edge
+15,404,547 checks. The latency figures, in sys_clk cycles from the ack edge
 at the port to the deeper level at ``cap_level_o``, are:
 
 .. list-table::
@@ -1687,12 +1699,16 @@ at the port to the deeper level at ``cap_level_o``, are:
      - 6.52
      - 8
    * - ``pcap_latency_met`` (eight answers in one cycle)
-     - 13.52
-     - 15
+     - 9.52
+     - 11
+   * - ``pcap_latency_random`` (random case, from the latest ack rise)
+     - 9.52 (simulator), 8.52 (Verilator)
+     - 11
 
 The path is two synchronizer stages, the capture, the select and first
-partial products, their sum, the budget compare and the level register, so
-an answer waits Clusters - 1 = 7 cycles at most for the shared pipeline.
+partial products, their sum, the budget compare and the level register.
+An answer waits at most three cycles for its pipeline, behind the lower
+clusters of the same four.
 
 Three mutant rows were drawn for the unit (rows 41 to 43). Each was killed
 by ``test-unit-pcap-sim``.
