@@ -1207,3 +1207,27 @@ each names its top-level test.
        level must be below the budget less the HYST band. The window in
        which a new level lands is not judged.
      - ``pcap_budget_levels``, ``pcap_step_converge``
+   * - P6
+     - All eight clusters answer in one cycle, and cluster 7 is over budget
+       with its slices on the 100 MHz reference. One shared estimate
+       pipeline takes cluster 7 seven cycles late, its level leaves
+       shp_pcap 15 cycles after the ack edge, and the slices need 4.5
+       cycles more than the 16 plus 4 undivided periods of the target
+       allow.
+     - medium
+     - Two estimate pipelines, clusters 0 to 3 and 4 to 7. An answer waits
+       at most three cycles, and the level leaves within 11 cycles.
+     - unit testbench ``dv/unit/pcap`` (eight at once,
+       ``pcap_latency_met``)
+   * - P7
+     - A deeper decision changes the level, and an EN clear reaches
+       shp_pcap in the next cycle with a sample tick in it. The step-down
+       takes the level back at once, so it changes k to k + 1 to k one
+       cycle apart, and the slices, which take a level only after two
+       equal samples, may never run k + 1.
+     - medium
+     - The step-down skips a tick when the level changed in a cycle after
+       the previous tick. An assertion in shp_pcap checks that no level
+       changes twice within one microsecond, except for the drop to 0.
+     - unit testbench (EN clear after a step), ``pcap_formal.sby`` step
+       job
