@@ -1228,6 +1228,7 @@ each names its top-level test.
      - medium
      - The step-down skips a tick when the level changed in a cycle after
        the previous tick. An assertion in shp_pcap checks that no level
-       changes twice within one microsecond, except for the drop to 0.
+       changes twice within one microsecond tick interval, except for the drop
+       to 0.
      - unit testbench (EN clear after a step), ``pcap_formal.sby`` step
        job
