@@ -108,14 +108,15 @@ module shp_pcap_decide
     energy_sel = '0;
     budget_sel = '0;
     for (int unsigned n = 0; n < Clusters; n++) begin
+      // The grant is one-hot, so the multiply operands take an AND-OR mux and no priority chain
+      cnt_sel |= cnt_i[n] & {CountW{grant[n]}};
+      energy_sel |= energy_i[n] & {EnergyW{grant[n]}};
       if (grant[n]) begin
         entry.valid   = 1'b1;
         entry.cluster = IndexW'(n);
         entry.judged  = judged_i[n] && !kill[n];
         entry.calm    = calm_i[n];
         entry.level   = level_q[n];
-        cnt_sel       = cnt_i[n];
-        energy_sel    = energy_i[n];
         budget_sel    = budget_i[n];
       end
     end

@@ -151,57 +151,57 @@ module shp_pcap_tb;
   // the judged window, the estimate and the decisions, and one answer a cycle into each of two
   // pipelines (clusters 0 to 3 and 4 to 7) of select, multiply, multiply, compare (deeper step),
   // scale, test (release step).
-  int     m_us_count;
-  int     m_period_q;
-  int     m_energy_q;
-  bit     m_tick;
-  int     m_ticks;
-  bit     m_meta         [Clusters];
-  bit     m_sync         [Clusters];
-  bit     m_req          [Clusters];
-  int     m_timer        [Clusters];
-  bit     m_overdue      [Clusters];
-  bit     m_window       [Clusters];
-  bit     m_clean        [Clusters];
-  bit     m_quiet        [Clusters];
-  bit     m_judge        [Clusters];
-  bit     m_calm         [Clusters];
-  bit     m_wait         [Clusters];
-  bit     m_answer_judge [Clusters];  // judgement, window flag and energy kept with the answer
-  bit     m_answer_calm  [Clusters];
-  int     m_answer_energy[Clusters];
-  longint m_cnt          [Clusters];
-  int     m_energy       [Clusters];
-  bit     m_down_q       [Clusters];
-  int     m_level        [Clusters];
-  int     m_run          [Clusters];
-  bit     m_moved        [Clusters];  // level changed after the last sample tick
-  longint m_est          [Clusters];
-  bit     m_ceiling      [Clusters];
-  bit     m_timeout      [Clusters];
-  bit     m_overrun      [Clusters];
+  int m_us_count;
+  int m_period_q;
+  int m_energy_q;
+  bit m_tick;
+  int m_ticks;
+  bit m_meta[Clusters];
+  bit m_sync[Clusters];
+  bit m_req[Clusters];
+  int m_timer[Clusters];
+  bit m_overdue[Clusters];
+  bit m_window[Clusters];
+  bit m_clean[Clusters];
+  bit m_quiet[Clusters];
+  bit m_judge[Clusters];
+  bit m_calm[Clusters];
+  bit m_wait[Clusters];
+  bit m_answer_judge[Clusters];  // judgement, window flag and energy kept with the answer
+  bit m_answer_calm[Clusters];
+  int m_answer_energy[Clusters];
+  longint m_cnt[Clusters];
+  int m_energy[Clusters];
+  bit m_down_q[Clusters];
+  int m_level[Clusters];
+  int m_run[Clusters];
+  bit m_moved[Clusters];  // level changed after the last sample tick
+  longint m_est[Clusters];
+  bit m_ceiling[Clusters];
+  bit m_timeout[Clusters];
+  bit m_overrun[Clusters];
 
   // Pipeline stages 1 to Stages of each lane, one answer each
-  bit     f_valid        [Lanes][1:Stages];
-  int     f_cl           [Lanes][1:Stages];
-  bit     f_judged       [Lanes][1:Stages];
-  bit     f_calm         [Lanes][1:Stages];
-  int     f_level        [Lanes][1:Stages];
-  longint f_est          [Lanes][1:Stages];
-  longint f_budget       [Lanes][1:Stages];
-  int     f_hyst         [Lanes][1:Stages];
+  bit f_valid[Lanes][1:Stages];
+  int f_cl[Lanes][1:Stages];
+  bit f_judged[Lanes][1:Stages];
+  bit f_calm[Lanes][1:Stages];
+  int f_level[Lanes][1:Stages];
+  longint f_est[Lanes][1:Stages];
+  longint f_budget[Lanes][1:Stages];
+  int f_hyst[Lanes][1:Stages];
 
   // Events the model predicts, counted for the scenario checks
-  int     requests       [Clusters];
-  int     judged_count   [Clusters];
-  int     unjudged       [Clusters];
-  int     deepers        [Clusters];
-  int     releases       [Clusters];
-  int     en_steps       [Clusters];
-  int     ceilings       [Clusters];
-  int     timeouts       [Clusters];
-  int     overruns       [Clusters];
-  int     calm_lost      [Clusters];  // judged passing windows that could not count
+  int requests[Clusters];
+  int judged_count[Clusters];
+  int unjudged[Clusters];
+  int deepers[Clusters];
+  int releases[Clusters];
+  int en_steps[Clusters];
+  int ceilings[Clusters];
+  int timeouts[Clusters];
+  int overruns[Clusters];
+  int calm_lost[Clusters];  // judged passing windows that could not count
 
   function automatic bit over_budget(longint est, longint budget);
     return est > budget;
@@ -266,7 +266,7 @@ module shp_pcap_tb;
     bit level_change  [Clusters];
     int level_d       [Clusters];
     int run_d         [Clusters];
-    int grant         [Lanes];
+    int grant         [   Lanes];
 
     // Sample period
     tick       = 1'b0;
