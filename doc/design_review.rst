@@ -1210,10 +1210,11 @@ each names its top-level test.
    * - P6
      - All eight clusters answer in one cycle, and cluster 7 is over budget
        with its slices on the 100 MHz reference. One shared estimate
-       pipeline takes cluster 7 seven cycles late, its level leaves
-       shp_pcap 15 cycles after the ack edge, and the slices need 4.5
-       cycles more than the 16 plus 4 undivided periods of the target
-       allow.
+       pipeline takes cluster 7 seven cycles late and its level leaves
+       shp_pcap 15 cycles after the ack edge. With up to one undivided
+       period (4.5 cycles) to the first sampling edge of the slices, they
+       run the level 3.5 cycles later than the target of 16 cycles plus 4
+       undivided periods allows.
      - medium
      - Two estimate pipelines, clusters 0 to 3 and 4 to 7. An answer waits
        at most three cycles, and the level leaves within 11 cycles.

@@ -1596,7 +1596,7 @@ estimate pipelines of four clusters each at full width (24-bit counts,
 8-bit energies and timeouts). The period tick, the acks, the counts, the cluster states and
 every setting are free in every cycle, and the only assumption is that a
 domain is never NORMAL and POWEROFF or FAULT at once. The properties do not
-depend on the estimate, so the proofs stay small: the four jobs took 25 CPU
+depend on the estimate, so the proofs stay small: the four jobs took 20 CPU
 seconds together. An observer arms a cluster when an answer enters the port
 with its window judged and disarms it at the next step by decision (EN set,
 not down). A step without the arm is a second step from one judged window.
