@@ -7499,8 +7499,7 @@ clusters 4 to 7, and each serves its four clusters in turn. A captured
 answer waits at its port until its pipeline takes it, and in each cycle a
 pipeline takes the waiting answer of its lowest cluster index. An answer
 therefore waits w cycles, where w is the number of lower clusters of the
-same pipeline whose answers wait before it (0 to 3). The 24 x 8 bit
-multiply is formed as two 24 x 4 bit products and their sum.
+same pipeline whose answers wait before it (0 to 3).
 
 .. list-table::
    :header-rows: 1
@@ -7516,7 +7515,8 @@ multiply is formed as two 24 x 4 bit products and their sum.
      - count and window flags captured, ``act_req_o`` falls
    * - select
      - A4 + w
-     - ``PCAP_BUDGET[n]`` and ``HYST`` read, the two partial products
+     - ``PCAP_BUDGET[n]`` and ``HYST`` read, the product as a sum and a
+       carry
    * - estimate
      - A5 + w
      - E, and the bound B - (B >> ``HYST``)
@@ -7528,12 +7528,15 @@ multiply is formed as two 24 x 4 bit products and their sum.
      - A7 + w
      - over budget: ``cap_level_o[n]``, ``stat_o.cl[n].level`` and
        ``run``, ``err_evt[n].ceiling``; otherwise the bound less E times
-       (9 - k)^2
-   * - release test
+       (9 - k)^2, held as a sum and a carry
+   * - scale
      - A8 + w
+     - the sum and the carry added
+   * - release test
+     - A9 + w
      - the scaled margin against the bound
    * - release
-     - A9 + w
+     - A10 + w
      - ``RELEASE_COUNT`` read; ``cap_level_o[n]``, ``stat_o.cl[n].level``
        and ``run`` after the release test
 

@@ -34,7 +34,6 @@ module shp_pcap_decide
     output logic [Clusters-1:0]              ceiling_o         // one cycle, over budget at 7
 );
 
-  localparam int unsigned HalfW = EnergyW / 2;
   localparam int unsigned ProdW = EstW + 7;  // difference times at most 64
   localparam logic [LevelW-1:0] Deepest = '1;
 
@@ -52,10 +51,12 @@ module shp_pcap_decide
   logic   [             EnergyW-1:0]             energy_sel;
   logic   [                EstW-1:0]             budget_sel;
   entry_t                                        entry;
+  logic   [                EstW-1:0]             product_sum;
+  logic   [                EstW-1:0]             product_carry;
 
   entry_t                                        s1_q;
-  logic   [        HalfW+CountW-1:0]             s1_low_q;
-  logic   [EnergyW-HalfW+CountW-1:0]             s1_high_q;
+  logic   [                EstW-1:0]             s1_sum_q;
+  logic   [                EstW-1:0]             s1_carry_q;
   logic   [                EstW-1:0]             s1_budget_q;
   logic   [                EstW-1:0]             s1_band_q;
   entry_t                                        s2_q;
@@ -67,13 +68,19 @@ module shp_pcap_decide
   logic   [                  EstW:0]             s3_margin_q;  // bound - E, sign on top
   logic   [                EstW-1:0]             s3_bound_q;
   entry_t                                        s4_q;
-  logic   [               ProdW-1:0]             s4_scaled_q;
+  logic   [               ProdW-1:0]             s4_sum_q;
+  logic   [               ProdW-1:0]             s4_carry_q;
   logic   [                EstW-1:0]             s4_bound_q;
   entry_t                                        s5_q;
-  logic                                          s5_pass_q;
+  logic   [               ProdW-1:0]             s5_scaled_q;
+  logic   [                EstW-1:0]             s5_bound_q;
+  entry_t                                        s6_q;
+  logic                                          s6_pass_q;
 
   logic   [               ProdW-1:0]             margin;
-  logic   [               ProdW-1:0]             scaled;
+  logic   [               ProdW-1:0]             term_a;
+  logic   [               ProdW-1:0]             term_b;
+  logic   [               ProdW-1:0]             term_c;
   logic   [            Clusters-1:0]             deeper;
   logic   [            Clusters-1:0]             judge_release;
   logic   [            Clusters-1:0][LevelW-1:0] level_d;
@@ -125,29 +132,64 @@ module shp_pcap_decide
   assign grant_o = grant;
 
   // PIPELINE
-  // The 24x8 product is split into two 24x4 partial products and their sum. The release test
-  // E x (9-k)^2 < bound x (10-k)(8-k) is taken as (bound - E) x (9-k)^2 > bound, which is the same
-  // test because (10-k)(8-k) = (9-k)^2 - 1, and needs one constant multiply instead of two.
-  assign margin  = ProdW'(s3_margin_q[EstW-1:0]);
+  // The product is reduced to a sum and a carry in stage 1 and added in stage 2, because the
+  // operand mux, the partial products and a carry-propagate add do not fit one cycle.
+  always_comb begin
+    logic [EstW-1:0] row;
+    logic [EstW-1:0] sum;
+    product_sum   = EstW'(cnt_sel) & {EstW{energy_sel[0]}};
+    product_carry = '0;
+    for (int unsigned i = 1; i < EnergyW; i++) begin
+      row           = (EstW'(cnt_sel) & {EstW{energy_sel[i]}}) << i;
+      sum           = product_sum ^ product_carry ^ row;
+      product_carry = ((product_sum & product_carry) | (product_sum & row)
+                      | (product_carry & row)) << 1;
+      product_sum   = sum;
+    end
+  end
+
+  // The release test E x (9-k)^2 < bound x (10-k)(8-k) is taken as (bound - E) x (9-k)^2 > bound,
+  // which is the same test because (10-k)(8-k) = (9-k)^2 - 1, and needs one constant multiply
+  // instead of two. The constant takes up to three shifted copies of the margin. They are reduced
+  // to a sum and a carry in stage 4 and added in stage 5, because a three-operand add behind the
+  // level mux does not fit one cycle.
+  assign margin = s3_margin_q[EstW] ? '0 : ProdW'(s3_margin_q[EstW-1:0]);
 
   always_comb begin
+    term_a = '0;
+    term_b = '0;
+    term_c = '0;
     unique case (s3_q.level)
-      3'd1: scaled = margin << 6;
-      3'd2: scaled = (margin << 5) + (margin << 4) + margin;
-      3'd3: scaled = (margin << 5) + (margin << 2);
-      3'd4: scaled = (margin << 4) + (margin << 3) + margin;
-      3'd5: scaled = margin << 4;
-      3'd6: scaled = (margin << 3) + margin;
-      3'd7: scaled = margin << 2;
-      default: scaled = '0;
+      3'd1: term_a = margin << 6;
+      3'd2: begin
+        term_a = margin << 5;
+        term_b = margin << 4;
+        term_c = margin;
+      end
+      3'd3: begin
+        term_a = margin << 5;
+        term_b = margin << 2;
+      end
+      3'd4: begin
+        term_a = margin << 4;
+        term_b = margin << 3;
+        term_c = margin;
+      end
+      3'd5: term_a = margin << 4;
+      3'd6: begin
+        term_a = margin << 3;
+        term_c = margin;
+      end
+      3'd7: term_a = margin << 2;
+      default: ;
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q        <= '0;
-      s1_low_q    <= '0;
-      s1_high_q   <= '0;
+      s1_sum_q    <= '0;
+      s1_carry_q  <= '0;
       s1_budget_q <= '0;
       s1_band_q   <= '0;
       s2_q        <= '0;
@@ -159,22 +201,26 @@ module shp_pcap_decide
       s3_margin_q <= '0;
       s3_bound_q  <= '0;
       s4_q        <= '0;
-      s4_scaled_q <= '0;
+      s4_sum_q    <= '0;
+      s4_carry_q  <= '0;
       s4_bound_q  <= '0;
       s5_q        <= '0;
-      s5_pass_q   <= 1'b0;
+      s5_scaled_q <= '0;
+      s5_bound_q  <= '0;
+      s6_q        <= '0;
+      s6_pass_q   <= 1'b0;
       estimate_q  <= '0;
     end else begin
-      // Partial products and the hysteresis band
+      // Product as sum and carry, and the hysteresis band
       s1_q        <= entry;
-      s1_low_q    <= cnt_sel * energy_sel[HalfW-1:0];
-      s1_high_q   <= cnt_sel * energy_sel[EnergyW-1:HalfW];
+      s1_sum_q    <= product_sum;
+      s1_carry_q  <= product_carry;
       s1_budget_q <= budget_sel;
       s1_band_q   <= budget_sel >> hyst_i;
 
       // Estimate and release bound
       s2_q        <= advance(s1_q, kill, 1'b1);
-      s2_est_q    <= EstW'(s1_low_q) + (EstW'(s1_high_q) << HalfW);
+      s2_est_q    <= s1_sum_q + s1_carry_q;
       s2_budget_q <= s1_budget_q;
       s2_bound_q  <= s1_budget_q - s1_band_q;
 
@@ -187,14 +233,20 @@ module shp_pcap_decide
         estimate_q[s2_q.cluster] <= s2_est_q;
       end
 
-      // Margin scaled to the next lighter level
+      // Scaled margin as sum and carry
       s4_q        <= advance(s3_q, kill, !s3_over_q);
-      s4_scaled_q <= s3_margin_q[EstW] ? '0 : scaled;
+      s4_sum_q    <= term_a ^ term_b ^ term_c;
+      s4_carry_q  <= ((term_a & term_b) | (term_a & term_c) | (term_b & term_c)) << 1;
       s4_bound_q  <= s3_bound_q;
 
-      // Release test
+      // Scaled margin
       s5_q        <= advance(s4_q, kill, 1'b1);
-      s5_pass_q   <= s4_scaled_q > ProdW'(s4_bound_q);
+      s5_scaled_q <= s4_sum_q + s4_carry_q;
+      s5_bound_q  <= s4_bound_q;
+
+      // Release test
+      s6_q        <= advance(s5_q, kill, 1'b1);
+      s6_pass_q   <= s5_scaled_q > ProdW'(s5_bound_q);
     end
   end
 
@@ -204,7 +256,7 @@ module shp_pcap_decide
     judge_release = '0;
     for (int unsigned n = 0; n < Clusters; n++) begin
       deeper[n] = s3_q.valid && s3_q.judged && s3_over_q && (s3_q.cluster == IndexW'(n));
-      judge_release[n] = s5_q.valid && s5_q.judged && (s5_q.cluster == IndexW'(n))
+      judge_release[n] = s6_q.valid && s6_q.judged && (s6_q.cluster == IndexW'(n))
           && (level_q[n] != '0);
     end
   end
@@ -232,7 +284,7 @@ module shp_pcap_decide
           level_d[n] = level_q[n] + LevelW'(1);
         end
       end else if (judge_release[n]) begin
-        if (s5_pass_q && s5_q.calm) begin
+        if (s6_pass_q && s6_q.calm) begin
           if (run_q[n] + RunW'(1) >= release_count_i) begin
             level_d[n] = level_q[n] - LevelW'(1);
             run_d[n]   = '0;
@@ -276,7 +328,7 @@ module shp_pcap_decide
   logic [Clusters-1:0] rise;
   logic [Clusters-1:0] fall;
   logic                s3_acts;
-  logic                s5_acts;
+  logic                s6_acts;
 
   always_comb begin
     for (int unsigned n = 0; n < Clusters; n++) begin
@@ -286,12 +338,12 @@ module shp_pcap_decide
   end
 
   assign s3_acts = s3_q.valid && s3_q.judged && en_i[s3_q.cluster] && !down_i[s3_q.cluster];
-  assign s5_acts = s5_q.valid && s5_q.judged && en_i[s5_q.cluster] && !down_i[s5_q.cluster];
+  assign s6_acts = s6_q.valid && s6_q.judged && en_i[s6_q.cluster] && !down_i[s6_q.cluster];
 
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(OneGrant_A, $onehot0(grant), clk_i, rst_ni)
   `SHP_ASSERT(DecisionOnLevel_A, s3_acts |-> s3_q.level == level_q[s3_q.cluster], clk_i, rst_ni)
-  `SHP_ASSERT(ReleaseOnLevel_A, s5_acts |-> s5_q.level == level_q[s5_q.cluster], clk_i, rst_ni)
+  `SHP_ASSERT(ReleaseOnLevel_A, s6_acts |-> s6_q.level == level_q[s6_q.cluster], clk_i, rst_ni)
   `SHP_ASSERT(OneDecisionPerCycle_A, !(|(deeper & judge_release)), clk_i, rst_ni)
 
   for (genvar n = 0; n < Clusters; n++) begin : g_level_checks
@@ -309,8 +361,8 @@ module shp_pcap_decide
     `SHP_COVER(StepHeld_C, tick_i && !en_i[n] && moved_q[n] && level_q[n] != '0, clk_i, rst_ni)
   end
   `SHP_COVER(Deeper_C, |deeper, clk_i, rst_ni)
-  `SHP_COVER(Release_C, |judge_release && s5_pass_q && s5_q.calm, clk_i, rst_ni)
-  `SHP_COVER(ReleaseNotCalm_C, |judge_release && s5_pass_q && !s5_q.calm, clk_i, rst_ni)
+  `SHP_COVER(Release_C, |judge_release && s6_pass_q && s6_q.calm, clk_i, rst_ni)
+  `SHP_COVER(ReleaseNotCalm_C, |judge_release && s6_pass_q && !s6_q.calm, clk_i, rst_ni)
   `SHP_COVER(Ceiling_C, |ceiling_q, clk_i, rst_ni)
   `SHP_COVER(KilledInFlight_C, s2_q.valid && s2_q.judged && kill[s2_q.cluster], clk_i, rst_ni)
 

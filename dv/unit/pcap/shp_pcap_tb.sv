@@ -10,7 +10,7 @@ module shp_pcap_tb;
   localparam realtime Half = Period / 2.0;
   localparam int Clusters = NUM_CLUSTERS;
   localparam int Deepest = 7;
-  localparam int Stages = 5;  // estimate pipeline, select to release test
+  localparam int Stages = 6;  // estimate pipeline, select to release test
   localparam int Lanes = 2;  // estimate pipelines, each for a group of clusters
   localparam int LaneClusters = Clusters / Lanes;
   localparam int LatencyAlone = 8;  // sys_clk cycles, ack edge to a deeper level, one answer
@@ -150,7 +150,7 @@ module shp_pcap_tb;
   // Written from the rules of the unit: a sample per PERIOD, requests and the synchronized ack,
   // the judged window, the estimate and the decisions, and one answer a cycle into each of two
   // pipelines (clusters 0 to 3 and 4 to 7) of select, multiply, multiply, compare (deeper step),
-  // scale, test (release step).
+  // scale, add, test (release step).
   int m_us_count;
   int m_period_q;
   int m_energy_q;
@@ -297,12 +297,13 @@ module shp_pcap_tb;
     for (int l = 0; l < Lanes; l++) begin
       if (f_valid[l][3] && f_judged[l][3] && over_budget(f_est[l][3], f_budget[l][3]))
         deeper[f_cl[l][3]] = 1'b1;
-      if (f_valid[l][5] && f_judged[l][5] && m_level[f_cl[l][5]] != 0) begin
+      if (f_valid[l][Stages] && f_judged[l][Stages] && m_level[f_cl[l][Stages]] != 0) begin
         bit pass;
-        pass = release_test(f_est[l][5], f_budget[l][5], f_hyst[l][5], f_level[l][5]);
-        release_hit[f_cl[l][5]] = 1'b1;
-        release_ok[f_cl[l][5]] = f_calm[l][5] && pass;
-        if (!f_calm[l][5] && pass) calm_lost[f_cl[l][5]]++;
+        pass = release_test(f_est[l][Stages], f_budget[l][Stages], f_hyst[l][Stages],
+                            f_level[l][Stages]);
+        release_hit[f_cl[l][Stages]] = 1'b1;
+        release_ok[f_cl[l][Stages]] = f_calm[l][Stages] && pass;
+        if (!f_calm[l][Stages] && pass) calm_lost[f_cl[l][Stages]]++;
       end
     end
 
