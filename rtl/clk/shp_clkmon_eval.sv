@@ -51,8 +51,13 @@ module shp_clkmon_eval
   logic                   full2_q;
   logic [   ProductW-1:0] part_low2_q;
   logic [   ProductW-1:0] part_high2_q;
-  logic [     LimitW-1:0] lo2_q;
-  logic [     LimitW-1:0] hi2_q;
+  logic [            2:0] limit_rate;  // 8 - k, or 1 at level 0
+  logic [   2*LimitW-1:0] lo_scaled;
+  logic [   2*LimitW-1:0] hi_scaled;
+  logic [     LimitW-1:0] lo_sum2_q;
+  logic [     LimitW-1:0] lo_carry2_q;
+  logic [     LimitW-1:0] hi_sum2_q;
+  logic [     LimitW-1:0] hi_carry2_q;
 
   logic                   valid3_q;
   logic                   masked3_q;
@@ -108,7 +113,7 @@ module shp_clkmon_eval
   end
 
   // At level k the clock passes 8 - k of every 9 - k divided edges, so the count is scaled by
-  // 9 - k here and the limits by 8 - k in stage 2.
+  // 9 - k here and the limits by 8 - k in stages 2 and 3.
   always_comb begin
     unique case (level_i)
       3'd1:    rate_scale = ScaleW'(scale_i) * ScaleW'(8);
@@ -122,18 +127,22 @@ module shp_clkmon_eval
     endcase
   end
 
-  function automatic logic [LimitW-1:0] rate_limit(input logic [METER_CNT_W-1:0] limit,
-                                                   input logic [PCAP_LEVEL_W-1:0] level);
-    unique case (level)
-      3'd1:    return LimitW'(limit) * LimitW'(7);
-      3'd2:    return LimitW'(limit) * LimitW'(6);
-      3'd3:    return LimitW'(limit) * LimitW'(5);
-      3'd4:    return LimitW'(limit) * LimitW'(4);
-      3'd5:    return LimitW'(limit) * LimitW'(3);
-      3'd6:    return LimitW'(limit) * LimitW'(2);
-      default: return LimitW'(limit);
-    endcase
+  // A limit times 8 - k as a sum and a carry. Stage 3 adds them, because the level decode and a
+  // carry-propagate add behind it do not fit one cycle.
+  function automatic logic [2*LimitW-1:0] scale_limit(input logic [METER_CNT_W-1:0] limit,
+                                                      input logic [2:0] rate);
+    logic [LimitW-1:0] one;
+    logic [LimitW-1:0] two;
+    logic [LimitW-1:0] four;
+    one  = LimitW'(limit) & {LimitW{rate[0]}};
+    two  = (LimitW'(limit) & {LimitW{rate[1]}}) << 1;
+    four = (LimitW'(limit) & {LimitW{rate[2]}}) << 2;
+    return {one ^ two ^ four, ((one & two) | (one & four) | (two & four)) << 1};
   endfunction
+
+  assign limit_rate = (level1_q == '0) ? 3'd1 : 3'(4'd8 - 4'(level1_q));
+  assign lo_scaled  = scale_limit(lo1_q, limit_rate);
+  assign hi_scaled  = scale_limit(hi1_q, limit_rate);
 
   // STAGE 1: CAPTURE COUNT AND LIMITS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,8 +177,10 @@ module shp_clkmon_eval
       full2_q      <= 1'b0;
       part_low2_q  <= '0;
       part_high2_q <= '0;
-      lo2_q        <= '0;
-      hi2_q        <= '0;
+      lo_sum2_q    <= '0;
+      lo_carry2_q  <= '0;
+      hi_sum2_q    <= '0;
+      hi_carry2_q  <= '0;
     end else begin
       valid2_q <= valid1_q;
       if (valid1_q) begin
@@ -178,13 +189,15 @@ module shp_clkmon_eval
         full2_q      <= (count1_q == '1);
         part_low2_q  <= ProductW'(count1_q) * ProductW'(scale1_q[LowScaleW-1:0]);
         part_high2_q <= ProductW'(count1_q) * ProductW'(scale1_q[ScaleW-1:LowScaleW]);
-        lo2_q        <= rate_limit(lo1_q, level1_q);
-        hi2_q        <= rate_limit(hi1_q, level1_q);
+        lo_sum2_q    <= lo_scaled[2*LimitW-1:LimitW];
+        lo_carry2_q  <= lo_scaled[LimitW-1:0];
+        hi_sum2_q    <= hi_scaled[2*LimitW-1:LimitW];
+        hi_carry2_q  <= hi_scaled[LimitW-1:0];
       end
     end
   end
 
-  // STAGE 3: SCALED COUNT
+  // STAGE 3: SCALED COUNT AND LIMITS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid3_q   <= 1'b0;
@@ -201,8 +214,8 @@ module shp_clkmon_eval
         zero3_q    <= zero2_q;
         full3_q    <= full2_q;
         product3_q <= part_low2_q + (part_high2_q << LowScaleW);
-        lo3_q      <= lo2_q;
-        hi3_q      <= hi2_q;
+        lo3_q      <= lo_sum2_q + lo_carry2_q;
+        hi3_q      <= hi_sum2_q + hi_carry2_q;
       end
     end
   end
