@@ -7,11 +7,13 @@ ${SHP_ROOT}/dv/model/shp_ref_system.sv
 ${SHP_ROOT}/dv/model/shp_ref_modes.sv
 ${SHP_ROOT}/dv/model/shp_ref_avs.sv
 ${SHP_ROOT}/dv/model/shp_ref_droop.sv
+${SHP_ROOT}/dv/model/shp_ref_pcap.sv
 ${SHP_ROOT}/dv/models/shp_tb_ro_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_pll_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_vreg_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_cpm_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_droop_model.sv
+${SHP_ROOT}/dv/models/shp_tb_act_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_period_checker.sv
 ${SHP_ROOT}/dv/models/shp_tb_tsens_model.sv
 ${SHP_ROOT}/dv/models/shp_tb_clk_checker.sv
@@ -33,5 +35,6 @@ ${SHP_ROOT}/dv/cover/shp_cover_lpi.sv
 ${SHP_ROOT}/dv/cover/shp_cover_meter.sv
 ${SHP_ROOT}/dv/cover/shp_cover_avs.sv
 ${SHP_ROOT}/dv/cover/shp_cover_droop.sv
+${SHP_ROOT}/dv/cover/shp_cover_pcap.sv
 ${SHP_ROOT}/dv/cover/shp_cover_bind.sv
 ${SHP_ROOT}/dv/tb/shp_tb.sv

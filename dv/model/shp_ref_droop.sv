@@ -402,7 +402,41 @@ module shp_ref_droop_sb
     end
   endfunction
 
+  // Depth range of a slot: the deepest of the droop episodes, the throttle and the cap level
   function automatic void depth_range(int s, longint j, output int lo, output int hi);
+    int clo;
+    int chi;
+    droop_range(s, j, lo, hi);
+    cap_range(cluster_of(s), slot_time(s, j) - undivided[s] / 2.0, undivided[s], clo, chi);
+    if (clo > lo) lo = clo;
+    if (chi > hi) hi = chi;
+  endfunction
+
+  // CAP LEVEL
+  // The capping model loads each cluster's level range and its transitions in flight
+  int          cap_lo[NUM_CLUSTERS];
+  int          cap_hi[NUM_CLUSTERS];
+  cap_window_t cap_windows[NUM_CLUSTERS][$];
+
+  function automatic void cap_load(int n, int lo, int hi, cap_window_t transitions[$]);
+    cap_lo[n]      = lo;
+    cap_hi[n]      = hi;
+    cap_windows[n] = transitions;
+  endfunction
+
+  // Level range of a pattern decision at time t
+  function automatic void cap_range(int n, realtime t, realtime undivided_period, output int lo, output int hi);
+    lo = cap_lo[n];
+    hi = cap_hi[n];
+    foreach (cap_windows[n][i]) begin
+      if (t >= cap_windows[n][i].may && t < cap_windows[n][i].must_slice + 4.0 * undivided_period) begin
+        if (cap_windows[n][i].lo < lo) lo = cap_windows[n][i].lo;
+        if (cap_windows[n][i].hi > hi) hi = cap_windows[n][i].hi;
+      end
+    end
+  endfunction
+
+  function automatic void droop_range(int s, longint j, output int lo, output int hi);
     int      elo;
     int      ehi;
     realtime t;
@@ -422,7 +456,7 @@ module shp_ref_droop_sb
     end
   endfunction
 
-  // Depth range at a time, for the stretching flag; -1 when the slice is not armed
+  // Droop depth range at a time, for the stretching flag; -1 when the slice is not armed
   function automatic void depth_at_time(int s, realtime t, output int lo, output int hi);
     longint j;
     if (!armed[s] || !grid_started[s]) begin
@@ -431,7 +465,7 @@ module shp_ref_droop_sb
       return;
     end
     j = slot_at_or_after(s, t);
-    depth_range(s, j, lo, hi);
+    droop_range(s, j, lo, hi);
   endfunction
 
   function automatic int pattern_of(int depth);
@@ -452,10 +486,10 @@ module shp_ref_droop_sb
       mismatch($sformatf("slice %0d: two edges removed in a row at %0t", s, slot_time(s, j)));
     end
 
-    // nothing removed without a droop or a throttle
+    // nothing removed without a droop, a throttle or a cap level
     if (removed && hi == 0) begin
       removed_idle[s]++;
-      mismatch($sformatf("slice %0d: edge at %0t removed with no droop, EN or throttle", s, slot_time(s, j)));
+      mismatch($sformatf("slice %0d: edge at %0t removed with no droop, EN, throttle or cap level", s, slot_time(s, j)));
     end
 
     if (first_pass_due[s] && hist_count[s] == 0 && removed) begin
@@ -871,12 +905,21 @@ module shp_ref_droop_sb
       int hi_a2;
       int lo_b2;
       int hi_b2;
+      int clo;
+      int chi;
+      int clo2;
+      int chi2;
       depth_at_time(n, $realtime, lo_a2, hi_a2);
       depth_at_time(n + NUM_CLUSTERS, $realtime, lo_b2, hi_b2);
-      if ((lo_a > 0 && lo_a2 > 0) || (lo_b > 0 && lo_b2 > 0)) begin
+      // the flag means a droop level deeper than the cap level the slice has taken
+      cap_range(n, t, 10ns, clo, chi);
+      cap_range(n, $realtime, 10ns, clo2, chi2);
+      if (clo2 < clo) clo = clo2;
+      if (chi2 > chi) chi = chi2;
+      if ((lo_a > chi && lo_a2 > chi) || (lo_b > chi && lo_b2 > chi)) begin
         known = 1'b1;
         value = 1'b1;
-      end else if (hi_a == 0 && hi_a2 == 0 && hi_b == 0 && hi_b2 == 0 && throttles.size() == 0) begin
+      end else if (hi_a <= clo && hi_a2 <= clo && hi_b <= clo && hi_b2 <= clo && throttles.size() == 0) begin
         known = 1'b1;
         value = 1'b0;
       end
@@ -1264,6 +1307,8 @@ module shp_ref_droop_sb
     clear_attack_figures();
     clear_counts();
     for (int n = 0; n < NUM_CLUSTERS; n++) begin
+      cap_lo[n]              = 0;
+      cap_hi[n]              = 0;
       hint_normal[n]         = -1;
       pending_fifo[n]        = 0;
       last_rise_time[n]      = -1.0;

@@ -30,6 +30,7 @@ module shp_tb_pll_model #(
   int      lock_count = 0;
   realtime lock_time;
   int      edges = 0;
+  real     speed = 1.0;            // a test can make the output run off its configured rate
 
   function automatic bit cfg_legal(shp_pkg::pll_cfg_t cfg);
     return cfg.refdiv != 0 && cfg.fbdiv != 0 && cfg.postdiv != 0;
@@ -45,7 +46,7 @@ module shp_tb_pll_model #(
     mhz = target_mhz();
     if (mhz <= 0.0) return 10.0;
     if (!lock_o) mhz = mhz * UNLOCKED_RATIO;
-    return 1000.0 / mhz;
+    return 1000.0 / (mhz * speed);
   endfunction
 
   task automatic set_lock_ns(int value);

@@ -82,6 +82,9 @@ module shp_tb;
   logic [NUM_CLUSTERS-1:0]               droop;
   logic [NUM_CLUSTERS-1:0]               droop_en;
   logic [NUM_CLUSTERS-1:0][VCODE_W-1:0]  droop_thresh;
+  logic [NUM_CLUSTERS-1:0]               act_req;
+  logic [NUM_CLUSTERS-1:0]               act_ack;
+  logic [NUM_CLUSTERS-1:0][ACT_CNT_W-1:0] act_cnt;
 
   // The chip returns SYS through its clock tree
   assign sys_clk = gen_clk[C_SYS];
@@ -148,7 +151,10 @@ module shp_tb;
     .cpm_code_i       (cpm_code),
     .droop_i          (droop),
     .droop_en_o       (droop_en),
-    .droop_thresh_o   (droop_thresh)
+    .droop_thresh_o   (droop_thresh),
+    .act_req_o        (act_req),
+    .act_ack_i        (act_ack),
+    .act_cnt_i        (act_cnt)
   );
 
   // POWER-ON RESET
@@ -890,6 +896,59 @@ module shp_tb;
 
   `include "shp_tests_droop.svh"
 
+  // CLUSTER ACTIVITY AND THE CAPPING MODEL
+  for (genvar n = 0; n < NUM_CLUSTERS; n++) begin : g_act
+    shp_tb_act_model #(
+      .Index (n)
+    ) u_act (
+      .clk_i     (gen_clk[C_CL0_CORE + n]),
+      .rst_ni    (rst_n[R_CL0_CORE + n]),
+      .powered_i (sw_main_ack[D_CL0 + n]),
+      .iso_en_i  (iso_en[D_CL0 + n]),
+      .req_i     (act_req[n]),
+      .ack_o     (act_ack[n]),
+      .cnt_o     (act_cnt[n])
+    );
+  end
+
+  logic [NUM_CLUSTERS-1:0] cluster_iso;
+  logic [NUM_CLUSTERS-1:0] cluster_main_en;
+
+  assign cluster_iso     = iso_en[D_CL0 +: NUM_CLUSTERS];
+  assign cluster_main_en = sw_main_en[D_CL0 +: NUM_CLUSTERS];
+
+  shp_ref_pcap_sb u_ref_pcap (
+    .sys_clk_i   (sys_clk),
+    .act_req_i   (act_req),
+    .act_ack_i   (act_ack),
+    .act_cnt_i   (act_cnt),
+    .normal_i    (droop_normal),
+    .iso_en_i    (cluster_iso),
+    .main_en_i   (cluster_main_en),
+    .droop_i     (droop),
+    .droop_en_i  (droop_en),
+    .vreg_req_i  (vreg_req[RAIL_COMPUTE]),
+    .pair_en_i   (pll_en[1:0]),
+    .psel_i      (psel),
+    .penable_i   (penable),
+    .pwrite_i    (pwrite),
+    .paddr_i     (paddr),
+    .pwdata_i    (pwdata),
+    .pstrb_i     (pstrb),
+    .prdata_i    (prdata),
+    .pready_i    (pready),
+    .pslverr_i   (pslverr)
+  );
+
+  // The slices are scored by the droop model with the cap levels the capping model expects
+  always @(u_ref_pcap.cap_version) begin
+    for (int n = 0; n < NUM_CLUSTERS; n++) begin
+      u_ref_droop.cap_load(n, u_ref_pcap.level_lo(n), u_ref_pcap.level_hi(n), u_ref_pcap.windows[n]);
+    end
+  end
+
+  `include "shp_tests_pcap.svh"
+
   // DISPATCH
   initial begin
     bit known;
@@ -922,6 +981,7 @@ module shp_tb;
     if (!known) run_avs_test(test_name, known);
     if (!known) run_avs_rules_test(test_name, known);
     if (!known) run_droop_test(test_name, known);
+    if (!known) run_pcap_test(test_name, known);
     if (!known) fail($sformatf("unknown test %s", test_name));
     tb_steps::report();
   end

@@ -49,6 +49,17 @@ package shp_tb_pkg;
   // Pin models check protocol only once the reset values have settled
   bit models_armed = 1'b0;
 
+  // CAP LEVEL TRANSITIONS
+  // From may the pins show the old or the new level of a range, from must only the new one.
+  // A slice adds four undivided periods to must_slice.
+  typedef struct {
+    realtime may;
+    realtime must_stat;
+    realtime must_slice;
+    int      lo;
+    int      hi;
+  } cap_window_t;
+
   // SWITCH CHAIN SETTINGS (per domain)
   int unsigned sw_trickle_delay_ns[NUM_DOMAINS];
   int unsigned sw_main_delay_ns[NUM_DOMAINS];

@@ -10,6 +10,7 @@ int unsigned rn_overlap_percent;  // power requests that overtake the one before
 int unsigned rn_check_every;
 bit          rn_avs = 1'b0;       // both AVS loops run, enabled again after every cold boot
 bit          rn_droop = 1'b0;     // droop events on the clusters, detectors enabled after every cold boot
+bit          rn_pcap = 1'b0;      // capping on every cluster, enabled after every cold boot
 
 // Expected ordered events of each domain since the last comparison
 shp_ref_model::event_list_t rn_expected[NUM_DOMAINS];
@@ -165,6 +166,7 @@ class random_steps;
     rn_moving = '0;
     if (rn_avs) avs_random_enable();
     if (rn_droop) droop_random_enable();
+    if (rn_pcap) pcap_random_enable();
     rn_settle("boot");
   endtask
 
@@ -409,6 +411,7 @@ class random_steps;
     rn_model.dvfs_done_unsure = '0;
     rn_model.clear_irq('1);
     if (rn_droop) droop_random_check(what);
+    if (rn_pcap) pcap_random_check(what);
   endtask
 
   // A gated clock makes no edge; a running one is measured over at least eight periods
@@ -416,8 +419,8 @@ class random_steps;
     real     expected;
     real     seen;
     realtime window;
-    // droops stretch the COMPUTE clocks at any time of the droop runs
-    if (rn_droop && clk_rail(c) == RAIL_COMPUTE && !rn_model.gated(c)) return;
+    // droops and cap levels stretch the COMPUTE clocks at any time of their runs
+    if ((rn_droop || rn_pcap) && clk_rail(c) == RAIL_COMPUTE && !rn_model.gated(c)) return;
     expected = rn_model.clock_mhz(c, shp_ref_clock::src_mhz(SRC_RO, ck_env));
     window   = 8.0 * 1000.0 / expected * 1ns;
     if (window < 1us) window = 1us;
@@ -848,6 +851,7 @@ class random_steps;
     end
     for (int d = 0; d < NUM_DOMAINS; d++) qdev_allow_forced[d] = 1'b1;
     if (rn_droop) droop_random_reset(cold);
+    if (rn_pcap) pcap_random_reset(cold);
 
     // A warm reset quiesces every NORMAL domain but HOST; one still moving may or may not be in
     if (!cold) begin
@@ -1207,6 +1211,7 @@ task automatic run_random_test(input string name, output bit known);
     "random_mix":     fork test_random_mix(1'b0, 1'b0); join
     "random_mix_avs": fork test_random_mix_avs(); join
     "random_mix_droop": fork test_random_mix_droop(); join
+    "random_mix_pcap": fork test_random_mix_pcap(); join
     "random_crit":    fork test_random_mix(1'b1, 1'b0); join
     "random_timeout": fork test_random_mix(1'b0, 1'b1); join
     "random_overtake": fork test_random_mix(1'b0, 1'b0, 70, 75, 60, 16); join
