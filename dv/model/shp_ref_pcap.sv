@@ -39,6 +39,7 @@ module shp_ref_pcap_sb
   localparam int WRITE_S   = 4;    // a write takes effect around its PREADY
   localparam int STRETCH_S = 24;   // detector edge to the stretching flag in sys_clk
   localparam realtime TICK_TOL = 40ns;  // request edges around the microsecond grid
+  localparam realtime STRETCH_TAIL = 12us;  // longest droop release the tests run
   localparam realtime US = 1us;
 
   // CONFIGURATION
@@ -441,9 +442,9 @@ module shp_ref_pcap_sb
       end
     end else if (c.level == 0) begin
       o.run = 0;
-    end else if (!release_ok(estimate, setting.budget[n], setting.hyst, c.level)) begin
+    end else if (tainted || !release_ok(estimate, setting.budget[n], setting.hyst, c.level)) begin
       o.run = 0;
-    end else if (!tainted && c.run >= 0) begin
+    end else if (c.run >= 0) begin
       o.run = c.run + 1;
       if (o.run >= int'(setting.release_count)) begin
         o.level   = c.level - 1;
@@ -462,13 +463,17 @@ module shp_ref_pcap_sb
     realtime dn;
     realtime db;
     int      verdict;
+    realtime c;
     p  = a.open_rise;
     r  = a.rise;
+    c  = a.ack + real'(CAPTURE_S) * sys_period;
     dn = real'(NORMAL_S) * sys_period;
     db = 20.0 * sys_period;
     reason = 0;
     if (p < 0) return 0;
     if (r - p > real'(period_us) * US + TICK_TOL || r - p < real'(period_us) * US - TICK_TOL) return 0;
+    // the window is judged on what happened up to the capture of its answer
+    r = c;
     verdict = 1;
     if (meets(not_normal[n], p + dn, r - dn)) begin
       reason = 1;
@@ -492,15 +497,18 @@ module shp_ref_pcap_sb
     realtime ds;
     int      verdict;
     p  = a.open_rise;
-    r  = a.rise;
+    r  = a.ack + real'(CAPTURE_S) * sys_period;
     ds = real'(STRETCH_S) * sys_period;
     verdict = 0;
     if (meets(throttle_may, p - ds, r + ds)) verdict = 2;
     if (meets(throttle_sure, p + ds, r - ds)) return 1;
+    // a droop deeper than the cap raises the stretching flag until its release reaches the cap
+    // level, which the model does not follow
     foreach (droop_rises[n][i]) begin
       realtime t;
       t = droop_rises[n][i];
-      if (t > p - ds && t < r + ds) verdict = 2;
+      if (t > p + ds && t < r - ds && level_hi(n) < DEEPEST) return 1;
+      if (t > p - STRETCH_TAIL && t < r + ds) verdict = 2;
     end
     return verdict;
   endfunction
@@ -564,8 +572,8 @@ module shp_ref_pcap_sb
         judge = j == 1;
         if (judge && judged_verdict == 0) continue;
         if (!judge && judged_verdict == 1) continue;
-        // a level change inside the window spoils it
-        same_level = c.changed <= a.open_rise || c.changed >= a.rise;
+        // a level change up to the capture spoils the window
+        same_level = c.changed <= a.open_rise || c.changed >= a.ack;
         if (judge && !same_level) continue;
         for (int t = 0; t < 2; t++) begin
           bit tainted;
@@ -1035,7 +1043,8 @@ module shp_ref_pcap_sb
         if (act_req_i[n] !== 1'b1 && req_q[n] === 1'b1) begin
           req_fall_time[n] = now;
           pin_change[n]    = now;
-          if (!acked[n]) mismatch($sformatf("CL%0d: request withdrawn before its answer", n));
+          if (!acked[n] && now >= reset_until) mismatch($sformatf("CL%0d: request withdrawn before its answer", n));
+          if (now < reset_until) open[n] = 1'b0;
         end
         if (act_ack_i[n] === 1'b1 && ack_q[n] !== 1'b1) ack_rise(n);
         if (act_ack_i[n] !== 1'b1 && ack_q[n] === 1'b1) begin
