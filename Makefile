@@ -17,7 +17,7 @@ TEST_LISTS := $(wildcard dv/tests/robust.list dv/tests/random.list dv/tests/mode
                           dv/tests/targets.list dv/tests/clock.list dv/tests/power.list \
                           dv/tests/meet.list dv/tests/reset.list dv/tests/corner.list \
                           dv/tests/avs.list dv/tests/avs_rules.list dv/tests/droop.list \
-                          dv/tests/gate.list)
+                          dv/tests/pcap.list dv/tests/gate.list)
 
 # Lists that run in the simulator only. The gate list checks unknown values, which Verilator does
 # not have. Every other list runs under Verilator, which also writes the coverage data.
@@ -66,7 +66,7 @@ VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint 
 
 .PHONY: formal tools-check all lint test test-unit test-top test-top-sim test-top-verilator \
         verilator-top test-top-random-start test-top-sim-start test-top-verilator-start \
-        test-sim-side test-full test-droop-idle elab synth gate mutants coverage clean \
+        test-sim-side test-full test-droop-idle test-pcap-idle elab synth gate mutants coverage clean \
         pnr pnr-synth pnr-flow pnr-report equiv
 
 all: lint test elab
@@ -143,6 +143,15 @@ test-droop-idle: $(BUILD)/top-verilator/Vshp_tb
 	  --cpu-table $(CPU_VERILATOR) --logs $(BUILD)/droop-idle/logs --jobs $(JOBS) --seed $(SEED) -- \
 	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test} \
 	  +DROOP_IDLE +verilator+coverage+file+$(BUILD)/droop-idle/coverage/{test}.dat
+
+# The target list with capping enabled on every cluster and under budget from the end of the
+# boot, outside CI
+test-pcap-idle: $(BUILD)/top-verilator/Vshp_tb
+	@rm -rf $(BUILD)/pcap-idle; mkdir -p $(BUILD)/pcap-idle/coverage
+	python3 dv/run_tests.py --label pcap-idle --lists dv/tests/targets.list --known $(KNOWN) \
+	  --cpu-table $(CPU_VERILATOR) --logs $(BUILD)/pcap-idle/logs --jobs $(JOBS) --seed $(SEED) -- \
+	  $(BUILD)/top-verilator/Vshp_tb +verilator+seed+{seed} +verilator+error+limit+1000 +TEST={test} \
+	  +PCAP_IDLE +verilator+coverage+file+$(BUILD)/pcap-idle/coverage/{test}.dat
 
 # RANDOM START
 # A named set of tests, each from a random start state that its seed draws: the boot, reset and

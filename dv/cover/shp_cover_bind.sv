@@ -156,3 +156,19 @@ bind shp_droop shp_cover_droop #(
     .left_i     (left_q),
     .stretch_i  (stretch_i)
 );
+
+bind shp_pcap shp_cover_pcap u_cover_pcap (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .cfg_i         (cfg_i),
+    .stat_i        (stat_o),
+    .pd_state_i    (pd_state_i),
+    .clk_running_i (clk_running_i),
+    .rst_released_i(rst_released_i),
+    .compute_busy_i(compute_busy_i),
+    .throttle_i    (throttle_i),
+    .stretch_i     (stretch_i),
+    .act_req_i     (act_req_o),
+    .act_ack_i     (act_ack_i),
+    .cap_level_i   (cap_level_o)
+);

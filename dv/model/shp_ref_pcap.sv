@@ -804,9 +804,9 @@ module shp_ref_pcap_sb
   endfunction
 
   function automatic void answers_due();
-    while (answers.size() > 0
-           && $realtime > answers[0].ack + real'(CAPTURE_S) * sys_period
-           && $realtime > answers[0].rise + real'(NORMAL_S + 20) * sys_period) begin
+    // An answer is decided in the cycle after its ack is seen, ahead of the design's level
+    // register, so that the slices are never scored on a level the model has not yet taken
+    while (answers.size() > 0 && $realtime > answers[0].ack + 0.5 * sys_period) begin
       process_answer(answers.pop_front());
     end
   endfunction

@@ -430,6 +430,9 @@ class clock_steps;
 
     // With +DROOP_IDLE every detector is enabled and idle from here on
     if ($test$plusargs("DROOP_IDLE")) tb_steps::reg_write(REG_DROOP_CTRL, 32'h1010_00FF);
+
+    // With +PCAP_IDLE every cluster is sampled every 2 us from here on, under the reset budget
+    if ($test$plusargs("PCAP_IDLE")) pcap_idle_enable();
   endtask
 
   // Fastest source once PLLs up to a frequency are in use

@@ -166,7 +166,9 @@ class pcap_steps;
     return real'(units) * real'(period) * 1000.0 / slice_ns(n);
   endfunction
 
+  // Level k keeps 8 - k edges of every 9 - k, and level 0 every edge
   static function real estimate_at(int n, int units, int level);
+    if (level == 0) return window_units(n, units) * real'(energy[opp]);
     return window_units(n, units) * real'(energy[opp]) * real'(8 - level) / real'(9 - level);
   endfunction
 
@@ -264,6 +266,14 @@ class pcap_steps;
           $sformatf("%s: CL%0d settled on levels %0d to %0d, needed %0d", name, n, lo, hi, needed));
   endfunction
 endclass
+
+// CAPPING ENABLED AND UNDER BUDGET
+// Every cluster busy at 8 units an edge and sampled, with the reset budgets above any estimate
+task automatic pcap_idle_enable();
+  pcap_steps::steady_all(PC_UNITS);
+  tb_steps::reg_write(REG_PCAP_CTRL, pcap_steps::ctrl_word(PC_ALL, 2, PCAP_RELEASE_RESET, PCAP_HYST_RESET,
+                                                           PCAP_TIMEOUT_RESET));
+endtask
 
 // OVER-BUDGET STEP AND CONVERGENCE
 // Each cluster needs a level of its own (0 to 7); the activity steps from a quarter to full
@@ -436,7 +446,7 @@ task automatic test_pcap_slow_cluster();
   for (int n = 0; n < NUM_CLUSTERS; n++) if (n != 6) pcap_steps::budget(n, pcap_steps::budget_for(n, PC_UNITS, 0));
   pcap_steps::period = 2;
   pcap_steps::ctrl(8'h40);
-  #(16us);
+  #(12us);
   pcap_steps::level_of(6, level);
   check(level == 0, $sformatf("slow cluster: CL6 ratcheted to level %0d on windows of two periods", level));
   tb_steps::reg_read(REG_PCAP_ERR, data);
@@ -445,12 +455,15 @@ task automatic test_pcap_slow_cluster();
   pcap_steps::write(REG_PCAP_ERR, 32'hFF_FFFF);
   pcap_steps::ctrl(8'h00);
   pcap_steps::delay(6, 2, 6);
-  clock_steps::ck_switch(C_CL0_CORE + 6, SRC_PLL0, 1, "CL6_CORE back onto the pair");
+  clock_steps::ck_clk_cfg(C_CL0_CORE + 6, SRC_PLL0, 1);
+  clock_steps::ck_wait_slice(C_CL0_CORE + 6, ck_env.compute_pll_sel ? SRC_PLL1 : SRC_PLL0, 1,
+                             "CL6_CORE back onto the pair");
   pcap_steps::period = 1;
 
-  // EN set after a long busy time: the count since reset is over any budget, and is not judged
+  // EN set after a long busy time: the count since the last window is over any budget, and is
+  // not judged
   for (int n = 0; n < NUM_CLUSTERS; n++) pcap_steps::budget(n, pcap_steps::budget_for(n, PC_UNITS, 0));
-  #(20us);
+  #(6us);
   pcap_steps::ctrl(PC_ALL);
   #(4us);
   for (int n = 0; n < NUM_CLUSTERS; n++) begin
@@ -463,7 +476,7 @@ task automatic test_pcap_slow_cluster();
   tb_steps::reg_write(REG_WAKE_EN, 32'h1);
   tb_steps::reg_write(REG_SYS_MODE, 32'(MODE_IDLE));
   md_wait_mode(MODE_IDLE, "IDLE entry with CL2", 40us);
-  #(5us);
+  #(2us);
   wake_pin = 1'b1;
   tb_steps::wait_ref(4);
   wake_pin = 1'b0;
