@@ -916,6 +916,8 @@ module shp_ref_droop_sb
       cap_range(n, $realtime, 10ns, clo2, chi2);
       if (clo2 < clo) clo = clo2;
       if (chi2 > chi) chi = chi2;
+      // the throttle is not a droop level, so the flag is not predicted while one may run
+      if (throttle_near(t)) return;
       if ((lo_a > chi && lo_a2 > chi) || (lo_b > chi && lo_b2 > chi)) begin
         known = 1'b1;
         value = 1'b1;
@@ -924,6 +926,11 @@ module shp_ref_droop_sb
         value = 1'b0;
       end
     end
+  endfunction
+
+  function automatic bit throttle_near(realtime t);
+    foreach (throttles[i]) if (throttles[i].may_on <= $realtime && throttles[i].may_off >= t) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic int unsigned pending_events(int n);

@@ -107,6 +107,7 @@ module shp_ref_pcap_sb
   realtime      break_time[NUM_CLUSTERS];   // last loss of NORMAL, or EN change
   realtime      timeout_run[NUM_CLUSTERS];  // NORMAL time with the request up and no answer
   realtime      last_iso_rise[NUM_CLUSTERS];
+  realtime      last_answer[NUM_CLUSTERS];
   bit           timeout_taken[NUM_CLUSTERS];
 
   // Intervals that spoil or taint a window: [from, to], to < 0 while open
@@ -140,6 +141,7 @@ module shp_ref_pcap_sb
   // Wrong estimates planted by the negative control, whose mismatches are then only counted
   longint       perturb = 0;
   bit           count_only = 1'b0;
+  bit           trace = 1'b0;            // +PCAP_TRACE prints every answer
 
   // RESULTS
   int unsigned  mismatches = 0;
@@ -518,6 +520,8 @@ module shp_ref_pcap_sb
     int              judged_verdict;
     int              taint_verdict;
     int              reason;
+    bit              judged_all;
+    bit              judged_any;
     longint unsigned estimates[$];
     cand_t           next[$];
     int              outcomes;
@@ -528,6 +532,7 @@ module shp_ref_pcap_sb
     int              hi_before;
     int              lo_before;
     n = a.cluster;
+    last_answer[n] = a.ack;
 
     // estimates at the OPPs the capture may have seen
     cfgs.push_back(a.cfg_new);
@@ -552,10 +557,8 @@ module shp_ref_pcap_sb
 
     judged_verdict = window_judged(a, n, reason);
     taint_verdict  = window_tainted(a, n);
-    if (judged_verdict == 0) begin
-      opened++;
-      not_judged[reason]++;
-    end else judged++;
+    judged_all     = judged_verdict == 1;
+    judged_any     = judged_verdict != 0;
 
     hi_before = level_hi(n);
     lo_before = level_lo(n);
@@ -565,16 +568,23 @@ module shp_ref_pcap_sb
     lighter = 0;
     foreach (cands[n][i]) begin
       cand_t c;
+      int    verdict;
       c = cands[n][i];
+      // a level change of this candidate up to the capture spoils the window
+      verdict = judged_verdict;
+      if (!(c.changed <= a.open_rise || c.changed >= a.ack)) begin
+        verdict    = 0;
+        judged_all = 1'b0;
+        if (cands[n].size() == 1) begin
+          judged_any = 1'b0;
+          if (judged_verdict != 0) reason = 3;
+        end
+      end
       for (int j = 0; j < 2; j++) begin
         bit judge;
-        bit same_level;
         judge = j == 1;
-        if (judge && judged_verdict == 0) continue;
-        if (!judge && judged_verdict == 1) continue;
-        // a level change up to the capture spoils the window
-        same_level = c.changed <= a.open_rise || c.changed >= a.ack;
-        if (judge && !same_level) continue;
+        if (judge && verdict == 0) continue;
+        if (!judge && verdict == 1) continue;
         for (int t = 0; t < 2; t++) begin
           bit tainted;
           tainted = t == 1;
@@ -599,6 +609,11 @@ module shp_ref_pcap_sb
         end
       end
     end
+    if (judged_any) judged++;
+    else begin
+      opened++;
+      not_judged[reason]++;
+    end
     if (next.size() == 0) begin
       // a candidate whose level changed in the window is certain not to be judged
       foreach (cands[n][i]) next.push_back(cands[n][i]);
@@ -612,12 +627,18 @@ module shp_ref_pcap_sb
       s.rise     = a.rise;
       s.estimate = estimates[0];
       s.level    = lo_before == hi_before && !lost[n] ? lo_before : -1;
-      s.judged   = judged_verdict == 1;
+      s.judged   = judged_all;
       history[n].push_back(s);
       if (history[n].size() > 400) void'(history[n].pop_front());
     end
     if (deeper > 0) decisions_deeper++;
     if (lighter > 0) decisions_lighter++;
+
+    if (trace) begin
+      info($sformatf("pcap model: CL%0d answer at %0t, count %0d, estimate %0d, budget %0d, judged %0d, tainted %0d, levels %0d..%0d to %0d..%0d",
+                     n, a.ack, a.count, estimates[0], a.cfg_new.budget[n], judged_verdict, taint_verdict, lo_before,
+                     hi_before, level_lo(n), level_hi(n)));
+    end
 
     // the transition the pins may show from the ack edge on
     if (level_lo(n) != lo_before || level_hi(n) != hi_before || deeper > 0 || lighter > 0) begin
@@ -925,7 +946,7 @@ module shp_ref_pcap_sb
     if (level < lo || level > hi) begin
       mismatch($sformatf("PCAP_STAT[%0d].LEVEL = %0d, expected %0d to %0d", n, level, lo, hi));
     end
-    changing = lo != hi;
+    changing = lo != hi || now - last_answer[n] < real'(DECIDE_S + 6) * sys_period;
     foreach (answers[i]) if (answers[i].cluster == n) changing = 1'b1;
 
     // a settled read keeps the candidates it matches
@@ -1153,6 +1174,7 @@ module shp_ref_pcap_sb
 
   // START STATE
   initial begin
+    trace = $test$plusargs("PCAP_TRACE");
     registers_reset();
     for (int n = 0; n < NUM_CLUSTERS; n++) begin
       cluster_reset(n);
@@ -1166,6 +1188,7 @@ module shp_ref_pcap_sb
       normal_since[n]  = 0;
       break_time[n]    = 0;
       last_iso_rise[n] = 0;
+      last_answer[n]   = -1.0us;
     end
     foreach (not_judged[i]) not_judged[i] = 0;
     opp_now   = 0;

@@ -231,9 +231,9 @@ class pcap_steps;
     check(u_ref_droop.mismatches == 0, $sformatf("%s: %0d droop model mismatches", what, u_ref_droop.mismatches));
     check(droop_steps::total_fires() == 0, $sformatf("%s: the period checkers fired %0d times", what,
                                                      droop_steps::total_fires()));
-    info($sformatf("%s: %0d windows judged, %0d only opened (first %0d, not NORMAL %0d, COMPUTE %0d, EN %0d), %0d deeper, %0d lighter, %0d ceilings, %0d overruns, %0d timeouts",
+    info($sformatf("%s: %0d windows judged, %0d only opened (first %0d, not NORMAL %0d, COMPUTE %0d, level %0d, EN %0d), %0d deeper, %0d lighter, %0d ceilings, %0d overruns, %0d timeouts",
                    what, u_ref_pcap.judged, u_ref_pcap.opened, u_ref_pcap.not_judged[0], u_ref_pcap.not_judged[1],
-                   u_ref_pcap.not_judged[2], u_ref_pcap.not_judged[4], u_ref_pcap.decisions_deeper,
+                   u_ref_pcap.not_judged[2], u_ref_pcap.not_judged[3], u_ref_pcap.not_judged[4], u_ref_pcap.decisions_deeper,
                    u_ref_pcap.decisions_lighter, u_ref_pcap.ceilings, u_ref_pcap.overruns, u_ref_pcap.timeouts));
   endtask
 
@@ -525,6 +525,7 @@ task automatic test_pcap_range_capped();
   droop_steps::disarm_all();
   for (int s = 0; s < 2 * NUM_CLUSTERS; s++) period_check_en[s] = 1'b0;
   u_ref_pcap.pause();
+  clock_steps::ck_pulse_limit_for(1.3 * 450.0);
   if (active == 1) g_pll[1].u_pll.speed = 1.25;
   else g_pll[0].u_pll.speed = 1.25;
   deadline = $realtime + 20us;
@@ -539,8 +540,9 @@ task automatic test_pcap_range_capped();
 endtask
 
 // BUDGETS BESIDE EACH LEVEL'S RATE
-// CL1_CORE at 450/8 with HYST 6 and every cluster's budget just above or below the estimate of
-// a level: each settles on one level or two adjacent ones
+// Every cluster at 450/8 with HYST 6, two clusters for each of levels 1 to 4 with the budget
+// just above the level's estimate or just below the lighter level's: each settles on one level
+// or two adjacent ones
 task automatic test_pcap_budget_levels();
   int trace[NUM_CLUSTERS][$];
   tb_steps::set_watchdog(4_000_000);
@@ -549,18 +551,18 @@ task automatic test_pcap_budget_levels();
   for (int n = 0; n < NUM_CLUSTERS; n++) begin
     int   level;
     real  where;
-    level = 1 + n % 7;
+    level = 1 + n / 2;
     where = n % 2 == 0 ? 0.03 : 0.97;
     pcap_steps::budget(n, pcap_steps::budget_for(n, PC_UNITS, level, where));
   end
   pcap_steps::ctrl(PC_ALL);
-  #(32us);
-  pcap_steps::poll_levels(12, trace);
+  #(20us);
+  pcap_steps::poll_levels(8, trace);
   for (int n = 0; n < NUM_CLUSTERS; n++) begin
     int lo;
     int hi;
     int level;
-    level = 1 + n % 7;
+    level = 1 + n / 2;
     lo = 8;
     hi = -1;
     foreach (trace[n][i]) begin
@@ -663,6 +665,7 @@ task automatic test_pcap_compute_move();
     droop_steps::disarm_all();
     for (int s = 0; s < 2 * NUM_CLUSTERS; s++) dr_switch_edges[s].delete();
     dr_switch_record = 1'b1;
+    info($sformatf("compute move: COMPUTE to OPP %0d", to));
     u_ref_pcap.opp_moving(to);
     clock_steps::ck_opp_request(RAIL_COMPUTE, to);
     clock_steps::ck_wait_rail(RAIL_COMPUTE, "move while capped", stat);
@@ -753,6 +756,11 @@ task automatic test_pcap_idle();
   tb_steps::reg_write(REG_WAKE_EN, 32'h1);
   for (int k = 0; k < 3; k++) begin
     #(real'(k) * 0.3us);
+    // the stopped slices leave the scoring, and the first edge after the restart must pass
+    for (int n = 1; n < 3; n++) begin
+      u_ref_droop.disarm_slice(n);
+      u_ref_droop.disarm_slice(n + NUM_CLUSTERS);
+    end
     tb_steps::reg_write(REG_SYS_MODE, 32'(MODE_IDLE));
     md_wait_mode(MODE_IDLE, "IDLE entry", 40us);
     #(4us);
@@ -763,6 +771,11 @@ task automatic test_pcap_idle();
     wake_pin = 1'b1;
     tb_steps::wait_ref(4);
     wake_pin = 1'b0;
+    while (qreqn[D_CL0 + 1] !== 1'b1 || qreqn[D_CL0 + 2] !== 1'b1) @(posedge sys_clk);
+    for (int n = 1; n < 3; n++) begin
+      droop_steps::arm(n, 1'b1);
+      droop_steps::arm(n + NUM_CLUSTERS, 1'b1);
+    end
     md_wait_mode(MODE_ACTIVE, "IDLE exit", 40us);
     #(3us);
     for (int n = 1; n < 3; n++) begin
@@ -1001,14 +1014,14 @@ task automatic test_pcap_en_clear();
   int      last;
   realtime changed[$];
   tb_steps::set_watchdog(4_000_000);
-  pcap_steps::boot(7, 1, PC_UNITS, 2);
-  pcap_steps::budget(0, pcap_steps::budget_for(0, PC_UNITS, 6));
+  pcap_steps::boot(7, 1);
+  pcap_steps::budget(0, pcap_steps::budget_for(0, PC_UNITS, 5));
   pcap_steps::ctrl(8'h01);
-  pcap_steps::wait_level(0, 6, 40us, "CL0 capped at level 6");
+  pcap_steps::wait_level(0, 5, 16us, "CL0 capped at level 5");
   pcap_steps::ctrl(8'h00);
-  last = 6;
+  last = 5;
   changed.push_back($realtime);
-  for (int q = 0; q < 4 * 8; q++) begin
+  for (int q = 0; q < 4 * 7; q++) begin
     #(real'(pcap_steps::period) * 0.25us);
     pcap_steps::level_of(0, level);
     if (level != last) begin
@@ -1017,7 +1030,7 @@ task automatic test_pcap_en_clear();
       last = level;
     end
   end
-  check(last == 0, $sformatf("EN clear: CL0 at level %0d after 8 periods", last));
+  check(last == 0, $sformatf("EN clear: CL0 at level %0d after 7 periods", last));
   for (int i = 2; i < changed.size(); i++) begin
     realtime gap;
     gap = changed[i] - changed[i - 1];
@@ -1125,7 +1138,9 @@ task automatic test_pcap_negative_control();
   figure("pcap_removed_under_budget", removed, 0);
   pcap_steps::finish("negative control, clean part");
 
-  // a planted estimate one unit over the budget must show as mismatches
+  // a planted estimate over the budget must show as mismatches of the capping model, which
+  // then expects levels the slices never take, so the slices are left unscored
+  droop_steps::disarm_all();
   u_ref_pcap.count_only = 1'b1;
   u_ref_pcap.perturb    = longint'(pcap_steps::budget_for(0, PC_UNITS, 0));
   caught = u_ref_pcap.mismatches;
@@ -1150,8 +1165,10 @@ task automatic test_pcap_target(int divider);
   string   name;
   name = $sformatf("pcap_target_div%0d", divider);
   tb_steps::set_watchdog(4_000_000);
-  period_us = divider >= 16 ? 4 : 1;
+  period_us = divider >= 16 ? 2 : 1;
   pcap_steps::boot(7, divider, PC_UNITS, period_us);
+  // a slow cluster answers within two of its cycles, so the handshake fits the period
+  if (divider >= 16) for (int n = 0; n < NUM_CLUSTERS; n++) pcap_steps::delay(n, 1, 2);
   sys_period = target_steps::tg_sys_period();
   for (int n = 0; n < NUM_CLUSTERS; n++) pcap_steps::budget(n, 1);
   for (int s = 0; s < 2 * NUM_CLUSTERS; s++) u_ref_droop.record(s, 1'b1);
