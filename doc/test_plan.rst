@@ -63,6 +63,12 @@ Lists
        the cases where a droop meets a throttle, stop, switch, failover,
        power cycle or reset, registers, the targets with droop enabled and
        the random mix with droops (below)
+   * - ``pcap.list``
+     - Activity-based power capping: the closed loop, release, the design
+       review's capping cases, the cases where a cap meets a droop, the
+       throttle, a COMPUTE move, a thermal cap, AVS, a mode change, a
+       reset or a fault, the port errors, registers, the target over
+       dividers and levels, and the random mix with capping (below)
    * - ``gate.list``
      - Outputs known from an unknown start, and a boot, retention and
        clock-change run, both also run on the synthesized netlist (below).
@@ -1950,6 +1956,200 @@ the units and the droop tests were written from the ports. Their cover
 points are checked inside the tests instead: every phase and level of the
 attack sweeps, a pattern window scored on each armed slice, and the
 detector rises each test needs.
+
+Activity-based power capping
+----------------------------
+
+Each cluster has an activity model (``dv/models/shp_tb_act_model.sv``) on
+its CLn_CORE clock. It adds a programmed number of units (0 to 16) on every
+edge that passes the slice gate, either steady, stepped by the test, ramped
+by one unit every so many edges, or in bursts of a high and a low rate. It
+synchronizes ``act_req_o`` on two flops of its clock, closes its window at
+the edge that sees the request rise (that edge's units go to the next
+window), and answers after a programmed delay of its own cycles with the
+count held while the ack is high. It can hang. Its reset is the CLn_CORE
+reset, so a cluster reset restarts the window, and a request that is still
+up at the release is taken as a new edge. Power off or isolation clamps
+the ack and the count to 0.
+
+The capping model (``dv/model/shp_ref_pcap.sv``) watches the activity port,
+the cluster state at the pins (isolation, resets, PSTATE, PREQ and QREQn,
+as the droop model reads them), the main switch enables, the detectors,
+the COMPUTE regulator request, the pair's PLL enables and the APB bus. It
+takes the counts from the port and predicts:
+
+- which answers are judged: the request edges one period apart on the
+  microsecond grid, the cluster NORMAL from the earlier request to the
+  capture, no COMPUTE move (both PLLs of the pair enabled for sure, a
+  regulator step or an OPP change the test declares maybe), no level change
+  of its own up to the capture, and EN set;
+- the estimate of each answer from the count, PCAP_ENERGY of the OPP and
+  the values taken at the tick, and from it the decision, the level and the
+  release run, with a throttle the test declares or a droop rise as a window
+  that restarts the run;
+- OVERRUN at a tick that finds the handshake open, a missing request at a
+  tick that finds it closed, TIMEOUT within a microsecond of its limit of
+  eligible time, CEILING, and the PCAP cause of IRQ_STATUS;
+- the one-level-per-period step-down after EN is cleared, the drop to 0 when
+  the cluster's switch opens, and level 0 after a cold reset;
+- PSLVERR of every access to 0xB00 to 0xBFF, and the read value of every
+  capping register. PCAP_STAT.LEVEL is checked against the level range of
+  the read's time, RUN where the level is settled, BUSY away from a
+  handshake edge, and PCAP_EST against the estimates the capture may have
+  used.
+
+Where the pins leave a window's outcome open (an event at its edge, an OPP
+in mid-move) the model keeps every outcome as a candidate, and a settled
+PCAP_STAT read keeps the candidates it matches. A level change is allowed
+at the registers from the ack edge to 14 ``sys_clk`` cycles after it, and at
+the slices to 16 cycles plus 4 undivided periods after it. The model hands
+the level range of each cluster to the droop model, which scores every
+armed COMPUTE slice at the deepest of the throttle, its droop level and the
+cap level: never two removed edges in a row, none removed where no droop,
+throttle or cap level can act, and one removed edge in every window of a
+sure level. Its DROOP_STAT.STRETCHING prediction is the droop level against
+the cap level, and is left open while a throttle may run.
+
+Each test boots with SYS at 450 MHz and COMPUTE on the pair, every droop
+enable clear and every COMPUTE slice scored, and sets a period of 1 or 2 us,
+RELEASE_COUNT 2 and HYST 4. The budgets are placed between the estimates of
+two levels, with level k keeping 8 - k edges of every 9 - k.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Review row
+   * - ``pcap_step_converge``
+     - activity steps from a quarter to full rate with the budget of
+       cluster n between the estimates of levels n and n - 1. Each estimate
+       is within budget after at most 2 x n + 2 periods and the polled
+       levels then take at most two adjacent values. Figure: periods over
+       the limit
+     -
+   * - ``pcap_release``
+     - every cluster capped at level 4, DROOP_STAT reads no stretching,
+       then the activity falls to a third and each releases level by level
+       to 0 with no edge removed after
+     - P1
+   * - ``pcap_lost_capped``
+     - CL0 capped at level 3 with its meter on, no CLK_FAIL; its PLL
+       stops and CL0_CORE fails over to the RO
+     - P1
+   * - ``pcap_mode_kept``
+     - CL4 at level 5 through a denied power-down, a cancelled power-down
+       and a SLEEP entry aborted by its deny, each back in NORMAL at 5
+     - P2
+   * - ``pcap_slow_cluster``
+     - CL6_CORE on REF/32 with a 2 us period: OVERRUN and no ratchet. EN
+       set after a long busy time, an IDLE exit and a deny return take no
+       decision on their first answer
+     - P3
+   * - ``pcap_range_capped``
+     - CL7 capped at level 2 with its meter at limits eight counts either
+       side, no CLK_FAIL; its PLL made 25 percent fast by the testbench, and
+       the CL7_CORE meter alone fails it over
+     - P4
+   * - ``pcap_budget_levels``
+     - every cluster at 450/8 with HYST 6 and the budget 3 percent of the
+       gap above a level's estimate or below the lighter level's, for levels
+       1 to 4: each settles on one level or two adjacent ones
+     - P5
+   * - ``pcap_droop``
+     - every cluster capped at level 3, droops on all of them: the attack
+       bound holds and the release ends at the cap level
+     -
+   * - ``pcap_throttle``
+     - capped clusters held in the hot shutdown's quiesce: the deepest
+       pattern over the cap level from 16 cycles after the crit sample, the
+       level kept
+     -
+   * - ``pcap_compute_move``
+     - COMPUTE 400 to 450 MHz and back while capped, different energies at
+       OPP 6 and 7: the move's windows not judged and the estimate on the
+       new energy. Figure: longest clock stop against 4 slow periods
+     -
+   * - ``pcap_thermal_cap``
+     - a warn caps COMPUTE from OPP 7 to 3 with a third of the energy, and
+       the levels come down
+     -
+   * - ``pcap_avs``
+     - AVS trim steps on COMPUTE beside capping, the levels hold
+     -
+   * - ``pcap_idle``
+     - CL1 and CL2 capped through three IDLE entries and exits: level kept,
+       the first answer after the exit not judged
+     -
+   * - ``pcap_power_cycle``
+     - CL3 capped powered down (level 0 in OFF) and up, capped again
+     -
+   * - ``pcap_fault``
+     - CL3's power-up faults on a main switch that never acks: level 0 and
+       no request in FAULT, then a retry caps it again
+     -
+   * - ``pcap_warm_reset``
+     - a warm reset with CL0's request outstanding: capping goes on and a
+       read in the first cycle after the reset returns PCAP_CTRL
+     -
+   * - ``pcap_cold_reset``
+     - a cold reset with every cluster capped: reads held through it
+       complete with reset values, no request after it
+     -
+   * - ``pcap_timeout``
+     - CL5 hangs: TIMEOUT and OVERRUN, the interrupt, and the loop back once
+       it answers
+     -
+   * - ``pcap_ceiling``
+     - a budget under level 7's estimate: level 7, CEILING again after a
+       clear, the interrupt
+     -
+   * - ``pcap_overrun``
+     - CL1 answers after more than a period: OVERRUN, its late answers
+       never judged
+     - P3
+   * - ``pcap_en_clear``
+     - EN cleared at level 5: one level lighter every period down to 0
+     -
+   * - ``pcap_lock``
+     - lock group 6 under a running cap: PCAP_CTRL, PCAP_BUDGET and
+       PCAP_ENERGY writes refused, PCAP_ERR writable, the cap goes on
+     -
+   * - ``pcap_registers``
+     - reset values, read-back through the field masks, a 0 in each
+       PCAP_CTRL field refused, PCAP_STAT and PCAP_EST read-only, unmapped
+       and misaligned addresses, partial strobes
+     -
+   * - ``pcap_negative_control``
+     - EN clear over budget and EN set under budget remove no edge; a wrong
+       estimate planted in the model (``+PCAP_PERTURB=<n>`` does the same in
+       any test) makes its scoreboard report. Figures: edges removed
+     -
+   * - ``pcap_target_div1`` to ``pcap_target_div64``
+     - dividers 1, 2, 3, 16 and 64, budget 1 on every cluster so that every
+       judged answer steps one level deeper from 0 to 7. For each step and
+       slice, the latest run of passed edges that only the lighter level
+       allows must start by 16 ``sys_clk`` cycles plus 4 undivided periods
+       after the ack edge, less the passes that the new pattern may begin
+       with. Figure: that start
+     -
+   * - ``random_mix_pcap``
+     - the random mix on seed 1 with droops and with capping on every
+       cluster after each boot, the activity drawn by a process of its own
+       and every PCAP_ENERGY equal so that the estimate does not depend on
+       the OPP; the model scores the port and the registers
+     -
+
+``make test-pcap-idle`` runs the target list with every cluster sampled
+every 2 us at 8 units an edge and the reset budgets, like
+``make test-droop-idle``.
+
+The cover points of ``dv/cover/shp_cover_pcap.sv`` are taken at the ports of
+shp_pcap: each level entered and left, a release, a step-down after an EN
+clear, a drop to 0, CEILING, OVERRUN and TIMEOUT, and answers that are not
+judged because they were the first, followed a skipped tick, or met a
+cluster out of NORMAL, stopped clocks, a COMPUTE move, a level change or EN
+clear, and a window with the throttle or the stretching flag.
 
 Rules the model does not predict
 --------------------------------
