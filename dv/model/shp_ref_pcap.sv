@@ -10,6 +10,7 @@ module shp_ref_pcap_sb
   input logic [NUM_CLUSTERS-1:0]               act_ack_i,
   input logic [NUM_CLUSTERS-1:0][ACT_CNT_W-1:0] act_cnt_i,
   input logic [NUM_CLUSTERS-1:0]               normal_i,     // NORMAL with clocks and reset, as the pins tell
+  input logic [NUM_CLUSTERS-1:0]               hard_off_i,   // isolated or a cluster reset asserted
   input logic [NUM_CLUSTERS-1:0]               iso_en_i,
   input logic [NUM_CLUSTERS-1:0]               main_en_i,    // main switch enable of each cluster
   input logic [NUM_CLUSTERS-1:0]               droop_i,
@@ -116,7 +117,10 @@ module shp_ref_pcap_sb
     realtime to;
   } span_t;
 
+  // The pins show a quiesce or P-Channel step before the controller leaves NORMAL and a clock
+  // stop only after it, so only isolation and a reset are sure to spoil a window
   span_t        not_normal[NUM_CLUSTERS][$];
+  span_t        hard_off[NUM_CLUSTERS][$];
   span_t        busy_sure[$];
   span_t        busy_may[$];
   span_t        throttle_sure[$];
@@ -477,11 +481,14 @@ module shp_ref_pcap_sb
     // the window is judged on what happened up to the capture of its answer
     r = c;
     verdict = 1;
-    if (meets(not_normal[n], p + dn, r - dn)) begin
+    if (meets(hard_off[n], p + dn, r - dn)) begin
       reason = 1;
       return 0;
     end
-    if (meets(not_normal[n], p - dn, r + dn)) verdict = 2;
+    if (meets(not_normal[n], p - dn, r + dn)) begin
+      reason  = 1;
+      verdict = 2;
+    end
     if (meets(busy_sure, p + db, r - db)) begin
       reason = 2;
       return 0;
@@ -777,9 +784,7 @@ module shp_ref_pcap_sb
     now = $realtime;
     if (act_ack_i[n] === 1'b1) mismatch($sformatf("CL%0d: request raised while the ack is high", n));
     if (!en[n] && now - en_time[n] > real'(WRITE_S) * sys_period) mismatch($sformatf("CL%0d: request with EN clear", n));
-    if (normal_i[n] !== 1'b1 && now - break_time[n] > real'(NORMAL_S) * sys_period) begin
-      mismatch($sformatf("CL%0d: request while not NORMAL", n));
-    end
+    if (hard_off_i[n] === 1'b1) mismatch($sformatf("CL%0d: request while isolated or in reset", n));
     if (grid_valid[n] && continuous(n, last_rise[n])) begin
       realtime due;
       due = last_rise[n] + real'(next_tick[n]) * real'(period_us) * US;
@@ -1026,6 +1031,7 @@ module shp_ref_pcap_sb
   logic [NUM_CLUSTERS-1:0] main_q = '0;
   logic [NUM_CLUSTERS-1:0] iso_q = '0;
   logic [NUM_CLUSTERS-1:0] droop_q = '0;
+  bit                      hard_q[NUM_CLUSTERS] = '{default: 1'b0};
   logic                    busy_q = 1'b0;
   logic                    vreg_q = 1'b0;
 
@@ -1056,6 +1062,13 @@ module shp_ref_pcap_sb
           end
           break_time[n] = now;
         end
+        if ((hard_off_i[n] === 1'b1) !== hard_q[n]) begin
+          if (hard_off_i[n] === 1'b1) begin
+            hard_off[n].push_back('{now, -1.0});
+            if (hard_off[n].size() > 16) void'(hard_off[n].pop_front());
+          end else close_spans(hard_off[n], now);
+        end
+        hard_q[n] = hard_off_i[n] === 1'b1;
         if (iso_en_i[n] === 1'b1 && iso_q[n] !== 1'b1) last_iso_rise[n] = now;
         if (main_en_i[n] !== 1'b1 && main_q[n] === 1'b1) main_off(n);
 

@@ -913,9 +913,12 @@ module shp_tb;
 
   logic [NUM_CLUSTERS-1:0] cluster_iso;
   logic [NUM_CLUSTERS-1:0] cluster_main_en;
+  logic [NUM_CLUSTERS-1:0] cluster_hard_off;
 
-  assign cluster_iso     = iso_en[D_CL0 +: NUM_CLUSTERS];
-  assign cluster_main_en = sw_main_en[D_CL0 +: NUM_CLUSTERS];
+  assign cluster_iso      = iso_en[D_CL0 +: NUM_CLUSTERS];
+  assign cluster_main_en  = sw_main_en[D_CL0 +: NUM_CLUSTERS];
+  assign cluster_hard_off = iso_en[D_CL0 +: NUM_CLUSTERS] | ~rst_n[R_CL0_FABRIC +: NUM_CLUSTERS]
+                            | ~rst_n[R_CL0_CORE +: NUM_CLUSTERS];
 
   shp_ref_pcap_sb u_ref_pcap (
     .sys_clk_i   (sys_clk),
@@ -923,6 +926,7 @@ module shp_tb;
     .act_ack_i   (act_ack),
     .act_cnt_i   (act_cnt),
     .normal_i    (droop_normal),
+    .hard_off_i  (cluster_hard_off),
     .iso_en_i    (cluster_iso),
     .main_en_i   (cluster_main_en),
     .droop_i     (droop),

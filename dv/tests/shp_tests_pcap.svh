@@ -270,6 +270,7 @@ endclass
 // CAPPING ENABLED AND UNDER BUDGET
 // Every cluster busy at 8 units an edge and sampled, with the reset budgets above any estimate
 task automatic pcap_idle_enable();
+  info("capping enabled on every cluster, under budget");
   pcap_steps::steady_all(PC_UNITS);
   tb_steps::reg_write(REG_PCAP_CTRL, pcap_steps::ctrl_word(PC_ALL, 2, PCAP_RELEASE_RESET, PCAP_HYST_RESET,
                                                            PCAP_TIMEOUT_RESET));
@@ -1226,7 +1227,8 @@ bit pcap_rn_run = 1'b0;
 task automatic pcap_random_enable();
   u_ref_pcap.start(0);
   for (int e = 0; e < NUM_OPPS; e++) pcap_steps::set_energy(e, 16);
-  for (int n = 0; n < NUM_CLUSTERS; n++) pcap_steps::budget(n, 32'd2_000 + 32'(n) * 32'd4_000);
+  // from about one unit an edge to eight at 450 MHz, so that levels are both taken and released
+  for (int n = 0; n < NUM_CLUSTERS; n++) pcap_steps::budget(n, 32'd15_000 + 32'(n) * 32'd15_000);
   pcap_steps::period = 2;
   pcap_steps::timeout = 40;
   pcap_steps::ctrl(PC_ALL);
