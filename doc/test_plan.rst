@@ -2120,6 +2120,10 @@ two levels, with level k keeping 8 - k edges of every 9 - k.
        PCAP_CTRL field refused, PCAP_STAT and PCAP_EST read-only, unmapped
        and misaligned addresses, partial strobes
      -
+   * - ``pcap_first_access``
+     - capping registers read in the first cycles after POR, with no
+       request, and after a software cold reset
+     -
    * - ``pcap_negative_control``
      - EN clear over budget and EN set under budget remove no edge; a wrong
        estimate planted in the model (``+PCAP_PERTURB=<n>`` does the same in

@@ -1112,6 +1112,41 @@ task automatic test_pcap_registers();
   check(u_ref_pcap.mismatches == 0, $sformatf("%0d capping model mismatches", u_ref_pcap.mismatches));
 endtask
 
+// FIRST ACCESS AFTER POR AND AFTER A SOFTWARE COLD RESET
+task automatic test_pcap_first_access();
+  logic [31:0] data;
+  bit          err;
+  tb_steps::set_watchdog(400_000);
+  otp_blank();
+  model.reset_cold();
+  mon_en = 1'b0;
+  por_n  = 1'b0;
+  tb_steps::wait_ref(20);
+  mon_en = 1'b1;
+  por_n  = 1'b1;
+  u_apb.read_now(REG_PCAP_CTRL, data, err);
+  check(!err && data == PCAP_CTRL_RESET_WORD, $sformatf("first access after POR: PCAP_CTRL 'h%08h, PSLVERR %0b", data, err));
+  u_apb.read_now(REG_PCAP_BUDGET0 + 12'h1C, data, err);
+  check(!err && data == 32'hFFFF_FFFF, $sformatf("second access after POR: PCAP_BUDGET[7] 'h%08h, PSLVERR %0b", data, err));
+  u_apb.read_now(REG_PCAP_STAT0, data, err);
+  check(!err && data == 0, $sformatf("third access after POR: PCAP_STAT[0] 'h%08h, PSLVERR %0b", data, err));
+  check(act_req === '0, $sformatf("act_req_o 'h%02h after POR", act_req));
+  power_steps::wait_boot_done();
+  u_ref_pcap.start(0);
+  pcap_steps::write(REG_PCAP_ENERGY0 + 12'h8, 32'h33);
+  pcap_steps::write(REG_PCAP_CTRL, pcap_steps::ctrl_word(8'h0F, 3, 5, 6, 7));
+  pcap_steps::read_all("before the software cold reset");
+
+  // the registers return to reset in a software cold reset
+  u_ref_pcap.cold_reset();
+  power_steps::cold_reset_by_software();
+  u_ref_pcap.start(0);
+  tb_steps::reg_read_check(REG_PCAP_CTRL, PCAP_CTRL_RESET_WORD);
+  tb_steps::reg_read_check(REG_PCAP_ENERGY0 + 12'h8, 32'(PCAP_ENERGY_RESET));
+  pcap_steps::read_all("after the software cold reset");
+  check(u_ref_pcap.mismatches == 0, $sformatf("%0d capping model mismatches", u_ref_pcap.mismatches));
+endtask
+
 // NEGATIVE CONTROL
 // EN clear and every estimate under budget remove no edge; a wrong estimate planted in the
 // model is caught by its scoreboard. +PCAP_PERTURB plants it in any test.
@@ -1305,6 +1340,7 @@ task automatic run_pcap_test(input string name, output bit known);
     "pcap_en_clear":          fork test_pcap_en_clear(); join
     "pcap_lock":              fork test_pcap_lock(); join
     "pcap_registers":         fork test_pcap_registers(); join
+    "pcap_first_access":      fork test_pcap_first_access(); join
     "pcap_negative_control":  fork test_pcap_negative_control(); join
     "pcap_target_div1":       fork test_pcap_target(1); join
     "pcap_target_div2":       fork test_pcap_target(2); join
