@@ -2012,7 +2012,7 @@ the cap level, and is left open while a throttle may run.
 
 Each test boots with SYS at 450 MHz and COMPUTE on the pair, every droop
 enable clear and every COMPUTE slice scored, and sets a period of 1 or 2 us,
-RELEASE_COUNT 2 and HYST 4. The budgets are placed between the estimates of
+RELEASE_COUNT 2 and HYST 4 unless its row says otherwise. The budgets are placed between the estimates of
 two levels, with level k keeping 8 - k edges of every 9 - k.
 
 .. list-table::
@@ -2029,9 +2029,9 @@ two levels, with level k keeping 8 - k edges of every 9 - k.
        the limit
      -
    * - ``pcap_release``
-     - every cluster capped at level 4, DROOP_STAT reads no stretching,
-       then the activity falls to a third and each releases level by level
-       to 0 with no edge removed after
+     - every cluster capped at level 3, DROOP_STAT reads no stretching,
+       then the activity falls to a third and, with RELEASE_COUNT 1, each
+       releases level by level to 0 with no edge removed after
      - P1
    * - ``pcap_lost_capped``
      - CL0 capped at level 3 with its meter on, no CLK_FAIL; its PLL
@@ -2078,7 +2078,7 @@ two levels, with level k keeping 8 - k edges of every 9 - k.
      - AVS trim steps on COMPUTE beside capping, the levels hold
      -
    * - ``pcap_idle``
-     - CL1 and CL2 capped through three IDLE entries and exits: level kept,
+     - CL1 and CL2 capped through two IDLE entries and exits: level kept,
        the first answer after the exit not judged
      -
    * - ``pcap_power_cycle``

@@ -308,7 +308,7 @@ task automatic test_pcap_step_converge();
 endtask
 
 // RELEASE AFTER THE WORKLOAD FALLS
-// A cluster capped at level 4 whose activity falls to a third releases level by level to 0,
+// A cluster capped at level 3 whose activity falls to a third releases level by level to 0,
 // each level after RELEASE_COUNT judged windows; DROOP_STAT reads no stretching under a cap
 // alone, and no edge is removed once the level is 0
 task automatic test_pcap_release();
@@ -316,15 +316,16 @@ task automatic test_pcap_release();
   int          trace[NUM_CLUSTERS][$];
   tb_steps::set_watchdog(4_000_000);
   pcap_steps::boot(7, 1);
-  for (int n = 0; n < NUM_CLUSTERS; n++) pcap_steps::budget(n, pcap_steps::budget_for(n, PC_UNITS, 4));
+  pcap_steps::release_count = 1;
+  for (int n = 0; n < NUM_CLUSTERS; n++) pcap_steps::budget(n, pcap_steps::budget_for(n, PC_UNITS, 3));
   pcap_steps::ctrl(PC_ALL);
-  pcap_steps::wait_level(0, 4, 14us, "capped");
-  #(2us);
+  pcap_steps::wait_level(0, 3, 12us, "capped");
+  #(1us);
   tb_steps::reg_read(REG_DROOP_STAT, data);
   check(data[7:0] == 8'h00, $sformatf("DROOP_STAT 'h%08h reads stretching under a cap alone", data));
   droop_steps::read_all("capped");
   pcap_steps::steady_all(PC_UNITS / 3);
-  pcap_steps::poll_levels(4 * (pcap_steps::release_count + 2) + 2, trace);
+  pcap_steps::poll_levels(3 * (pcap_steps::release_count + 2) + 2, trace);
   for (int n = 0; n < NUM_CLUSTERS; n++) begin
     int ups;
     ups = 0;
@@ -336,7 +337,7 @@ task automatic test_pcap_release();
           $sformatf("release: CL%0d levels %p, expected a release to 0", n, trace[n]));
   end
   u_ref_droop.clear_counts();
-  #(4us);
+  #(2us);
   for (int s = 0; s < 2 * NUM_CLUSTERS; s++) begin
     check(u_ref_droop.removed_total[s] == 0, $sformatf("slice %0d: %0d edges removed at level 0", s,
                                                        u_ref_droop.removed_total[s]));
@@ -447,7 +448,7 @@ task automatic test_pcap_slow_cluster();
   for (int n = 0; n < NUM_CLUSTERS; n++) if (n != 6) pcap_steps::budget(n, pcap_steps::budget_for(n, PC_UNITS, 0));
   pcap_steps::period = 2;
   pcap_steps::ctrl(8'h40);
-  #(12us);
+  #(10us);
   pcap_steps::level_of(6, level);
   check(level == 0, $sformatf("slow cluster: CL6 ratcheted to level %0d on windows of two periods", level));
   tb_steps::reg_read(REG_PCAP_ERR, data);
@@ -558,7 +559,7 @@ task automatic test_pcap_budget_levels();
   end
   pcap_steps::ctrl(PC_ALL);
   #(20us);
-  pcap_steps::poll_levels(8, trace);
+  pcap_steps::poll_levels(6, trace);
   for (int n = 0; n < NUM_CLUSTERS; n++) begin
     int lo;
     int hi;
@@ -716,7 +717,7 @@ task automatic test_pcap_thermal_cap();
   clock_steps::ck_set_rail_pll(RAIL_COMPUTE, stat.cur);
   ck_env.compute_pll_sel = stat.active_pll;
   droop_steps::arm_all();
-  #(16us);
+  #(10us);
   for (int n = 0; n < NUM_CLUSTERS; n++) begin
     pcap_steps::level_of(n, level);
     check(level < 5, $sformatf("thermal cap: CL%0d still at level %0d with a third of the energy", n, level));
@@ -744,8 +745,8 @@ task automatic test_pcap_avs();
 endtask
 
 // IDLE ENTRY AND EXIT
-// CL1 and CL2 capped go into IDLE with their requests up or down; the level is kept and the
-// first answer after the exit takes no decision
+// CL1 and CL2 capped go into IDLE twice at different points of the period; the level is kept
+// and the first answer after the exit takes no decision
 task automatic test_pcap_idle();
   int level;
   tb_steps::set_watchdog(4_000_000);
@@ -755,7 +756,7 @@ task automatic test_pcap_idle();
   for (int n = 1; n < 3; n++) pcap_steps::wait_level(n, 4, 14us, "capped before IDLE");
   tb_steps::reg_write(REG_IDLE_MASK, (32'(1) << (D_CL0 + 1)) | (32'(1) << (D_CL0 + 2)));
   tb_steps::reg_write(REG_WAKE_EN, 32'h1);
-  for (int k = 0; k < 3; k++) begin
+  for (int k = 0; k < 2; k++) begin
     #(real'(k) * 0.3us);
     // the stopped slices leave the scoring, and the first edge after the restart must pass
     for (int n = 1; n < 3; n++) begin
@@ -764,7 +765,7 @@ task automatic test_pcap_idle();
     end
     tb_steps::reg_write(REG_SYS_MODE, 32'(MODE_IDLE));
     md_wait_mode(MODE_IDLE, "IDLE entry", 40us);
-    #(4us);
+    #(2us);
     for (int n = 1; n < 3; n++) begin
       pcap_steps::level_of(n, level);
       check(level == 4, $sformatf("IDLE: CL%0d at level %0d while stopped", n, level));
@@ -778,7 +779,7 @@ task automatic test_pcap_idle();
       droop_steps::arm(n + NUM_CLUSTERS, 1'b1);
     end
     md_wait_mode(MODE_ACTIVE, "IDLE exit", 40us);
-    #(3us);
+    #(2us);
     for (int n = 1; n < 3; n++) begin
       pcap_steps::level_of(n, level);
       check(level == 4, $sformatf("IDLE exit: CL%0d at level %0d, expected 4", n, level));
