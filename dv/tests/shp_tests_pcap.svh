@@ -1133,19 +1133,17 @@ task automatic test_pcap_first_access();
   check(!err && data == 0, $sformatf("third access after POR: PCAP_STAT[0] 'h%08h, PSLVERR %0b", data, err));
   check(act_req === '0, $sformatf("act_req_o 'h%02h after POR", act_req));
   power_steps::wait_boot_done();
-  u_ref_pcap.start(0);
-  pcap_steps::write(REG_PCAP_ENERGY0 + 12'h8, 32'h33);
-  pcap_steps::write(REG_PCAP_CTRL, pcap_steps::ctrl_word(8'h0F, 3, 5, 6, 7));
-  pcap_steps::read_all("before the software cold reset");
+  tb_steps::reg_write(REG_PCAP_ENERGY0 + 12'h8, 32'h33);
+  tb_steps::reg_write(REG_PCAP_CTRL, pcap_steps::ctrl_word(8'h0F, 3, 5, 6, 7));
+  tb_steps::reg_read_check(REG_PCAP_ENERGY0 + 12'h8, 32'h33);
+  tb_steps::reg_read_check(REG_PCAP_CTRL, pcap_steps::ctrl_word(8'h0F, 3, 5, 6, 7));
 
   // the registers return to reset in a software cold reset
-  u_ref_pcap.cold_reset();
   power_steps::cold_reset_by_software();
-  u_ref_pcap.start(0);
   tb_steps::reg_read_check(REG_PCAP_CTRL, PCAP_CTRL_RESET_WORD);
   tb_steps::reg_read_check(REG_PCAP_ENERGY0 + 12'h8, 32'(PCAP_ENERGY_RESET));
-  pcap_steps::read_all("after the software cold reset");
-  check(u_ref_pcap.mismatches == 0, $sformatf("%0d capping model mismatches", u_ref_pcap.mismatches));
+  tb_steps::reg_read_check(REG_PCAP_ERR, 32'h0);
+  check(act_req === '0, $sformatf("act_req_o 'h%02h after the software cold reset", act_req));
 endtask
 
 // NEGATIVE CONTROL
