@@ -2155,6 +2155,90 @@ judged because they were the first, followed a skipped tick, or met a
 cluster out of NORMAL, stopped clocks, a COMPUTE move, a level change or EN
 clear, and a window with the throttle or the stretching flag.
 
+The capping list was run under Verilator on the top level with shp_pcap
+wired to the activity ports, the slices, the clock monitor and the
+registers. The first runs failed on faults of the testbench, and we fixed
+them as follows:
+
+- The tests placed their budgets as if level 0 kept 8 edges of every 9.
+  Level 0 keeps every edge, so a budget meant to need no cap needed level 1.
+- The model decided an answer some cycles after the design's new level had
+  reached the slices, so the droop model scored those edges at the old
+  level. Each answer is now decided in the cycle after its ack is seen.
+- A candidate whose level had changed inside a window was dropped instead of
+  taking the outcome of an answer that is not judged.
+- ``pcap_idle`` scored the slices that IDLE had stopped. They now leave the
+  scoring at the entry and come back, first edge passing, at the exit.
+- The model took QREQn low as the cluster leaving NORMAL. The controller
+  samples until the clock has stopped, so a quiesce step now leaves a
+  window's outcome open, and only isolation or a cluster reset spoils it.
+- ``pcap_range_capped`` ran a PLL 25 percent fast under the pulse checker's
+  450 MHz limit. The limit now follows the faster clock.
+- The droop model expected DROOP_STAT.STRETCHING under the throttle. The
+  flag is the droop level against the cap level, so it is left open while a
+  throttle may run.
+
+After these fixes all 31 runs of ``pcap.list`` pass with no design fault
+found, in 691 CPU seconds with ``RN_OPS`` at 16 (the first-access test was
+changed after that run and passes on its own). The cover points of
+``shp_cover_pcap`` were all hit by these runs. ``make test-pcap-idle`` ran
+the 33 runs of ``targets.list`` with capping enabled and under budget, and
+all passed with every figure within its limit. ``pcap_droop`` run with
+``+PCAP_PERTURB=50000`` fails, with 2744 errors from the slice scoring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Limit
+   * - ``pcap_target_div1_ps``
+     - 21111
+     - 35556
+   * - ``pcap_target_div2_ps``
+     - 3334
+     - 35556
+   * - ``pcap_target_div3_ps``
+     - 5555
+     - 35556
+   * - ``pcap_target_div16_ps``
+     - -27779
+     - 35556
+   * - ``pcap_target_div64_ps``
+     - -147778
+     - 35556
+   * - ``pcap_converge_periods_over_limit``
+     - 0
+     - 0
+   * - ``pcap_compute_switch_clock_stop_ps``
+     - 5105
+     - 10000
+   * - ``pcap_removed_with_en_clear``, ``pcap_removed_under_budget``
+     - 0
+     - 0
+
+The target figure is the first pattern decision of the latest run of
+passed edges that only the lighter level allows, from the ack edge less 4
+undivided periods, so a negative figure means the slices ran the deeper
+level before the ack edge plus 4 undivided periods.
+
+The release test at level 1 scales the estimate by 64/63, as for a level 0
+that keeps 8 edges of every 9. Level 0 keeps every edge, so the estimate at
+level 0 is 8/7 of the level 1 estimate. When the budget less its band is
+above 64/63 of the level 1 estimate and the budget is below the level 0
+estimate, level 1 releases and level 0 is over budget at once. ``pcap_budget_levels`` shows it on CL1, whose budget is just below the
+level 0 estimate: its level moves between 0 and 1 every few periods. That is
+within the target's two adjacent levels, but it is the wandering the
+predicted release was meant to avoid. The levels above 1 settle.
+
+The model leaves open:
+
+- whether a window saw the stretching flag, when a droop rose up to 12 us
+  before it (the model does not follow the release against the cap level);
+- whether a window that met a quiesce step, a P-Channel step or a regulator
+  step was judged, until a PCAP_STAT read settles it;
+- the release run after EN is set again during a step-down.
+
 Rules the model does not predict
 --------------------------------
 
