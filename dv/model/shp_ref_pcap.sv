@@ -1141,6 +1141,19 @@ module shp_ref_pcap_sb
       end
       answers_due();
       prune();
+    end else begin
+      // the pins are followed while the model rests, so that it resumes on their present state
+      for (int n = 0; n < NUM_CLUSTERS; n++) begin
+        open[n]       = act_req_i[n] === 1'b1 || act_ack_i[n] === 1'b1;
+        acked[n]      = act_ack_i[n] === 1'b1;
+        grid_valid[n] = 1'b0;
+        hard_q[n]     = hard_off_i[n] === 1'b1;
+      end
+      req_q    <= act_req_i;
+      ack_q    <= act_ack_i;
+      normal_q <= normal_i;
+      main_q   <= main_en_i;
+      iso_q    <= iso_en_i;
     end
   end
 
