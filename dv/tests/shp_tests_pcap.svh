@@ -582,7 +582,8 @@ endtask
 // Every cluster capped at level 3, a droop on each: the attack bound holds and the release ends
 // at the cap level; the droop model scores both
 task automatic test_pcap_droop();
-  int level;
+  int      level;
+  realtime worst;
   tb_steps::set_watchdog(4_000_000);
   pcap_steps::boot(7, 2);
   droop_steps::ctrl(DR_ALL, 1'b0, 8, 8);
@@ -597,9 +598,13 @@ task automatic test_pcap_droop();
     #(droop_steps::release_time());
   end
   u_ref_droop.close_attacks();
+  worst = -1.0e9;
   for (int s = 0; s < 2 * NUM_CLUSTERS; s++) begin
     check(u_ref_droop.attack_events(s) > 0, $sformatf("slice %0d: no attack scored", s));
+    if (u_ref_droop.attack_worst_of(s) > worst) worst = u_ref_droop.attack_worst_of(s);
   end
+  figure("pcap_droop_attack_div2_ps", longint'(worst * 1000.0 / 1ns),
+         longint'(4.0 * u_ref_droop.undivided[0] * 1000.0 / 1ns) - 1);
   for (int n = 0; n < NUM_CLUSTERS; n++) begin
     pcap_steps::level_of(n, level);
     check(level >= 2 && level <= 4, $sformatf("droop: CL%0d at level %0d after the droops, expected near 3", n, level));
