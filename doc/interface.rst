@@ -7298,11 +7298,11 @@ A judged window at level k is decided as follows.
 - **Release test.** Otherwise, at k of 1 or more, the estimate scaled to
   level k - 1 must be below the budget less a hysteresis band:
 
-    E x (9 - k)^2 < (B - (B >> ``HYST``)) x (10 - k)(8 - k)
+    E x c(k) < (B - (B >> ``HYST``)) x (c(k) - 1)
 
-  where B is ``PCAP_BUDGET[n]``. The test is exact. Because (10 - k)(8 -
-  k) = (9 - k)^2 - 1, it is evaluated as (B' - E) x (9 - k)^2 > B', with
-  B' = B - (B >> ``HYST``) and one constant multiply, and it fails
+  where B is ``PCAP_BUDGET[n]``, c(1) = 8 and c(k) = (9 - k)^2 for k of 2
+  or more. The test is exact. It is evaluated as (B' - E) x c(k) > B',
+  with B' = B - (B >> ``HYST``) and one constant multiply, and it fails
   whenever E is at or above B'. A window passes the test only when it also
   saw no throttle and no stretching (below). A window that passes adds one
   to the release run. When the run reaches ``RELEASE_COUNT`` the level
@@ -7320,20 +7320,22 @@ edges lowered its count. It therefore restarts the run.
 
 The release predicts the estimate at the lighter level, so that the level
 settles instead of wandering. Level k keeps 8 - k divided edges of every
-9 - k, so moving from k to k - 1 multiplies the rate by
-(9 - k)^2 / ((10 - k)(8 - k)):
+9 - k. For k of 2 or more, moving from k to k - 1 multiplies the rate by
+(9 - k)^2 / ((10 - k)(8 - k)). Level 1 differs because level 0 removes no
+edge. Its lighter rate is 8/7 of its own and not 64/63. The factor is
+c(k) / (c(k) - 1):
 
 .. list-table::
    :header-rows: 1
 
    * - Level k
      - Edges kept
-     - (9 - k)^2
-     - (10 - k)(8 - k)
+     - c(k)
+     - c(k) - 1
    * - 1
      - 7 of 8
-     - 64
-     - 63
+     - 8
+     - 7
    * - 2
      - 6 of 7
      - 49
@@ -7528,7 +7530,7 @@ same pipeline whose answers wait before it (0 to 3).
      - A7 + w
      - over budget: ``cap_level_o[n]``, ``stat_o.cl[n].level`` and
        ``run``, ``err_evt[n].ceiling``; otherwise the bound less E times
-       (9 - k)^2, held as a sum and a carry
+       c(k), held as a sum and a carry
    * - scale
      - A8 + w
      - the sum and the carry added

@@ -34,7 +34,7 @@ module shp_pcap_decide
     output logic [Clusters-1:0]              ceiling_o         // one cycle, over budget at 7
 );
 
-  localparam int unsigned ProdW = EstW + 7;  // difference times at most 64
+  localparam int unsigned ProdW = EstW + 6;  // difference times at most 49
   localparam logic [LevelW-1:0] Deepest = '1;
 
   typedef struct packed {
@@ -148,11 +148,12 @@ module shp_pcap_decide
     end
   end
 
-  // The release test E x (9-k)^2 < bound x (10-k)(8-k) is taken as (bound - E) x (9-k)^2 > bound,
-  // which is the same test because (10-k)(8-k) = (9-k)^2 - 1, and needs one constant multiply
-  // instead of two. The constant takes up to three shifted copies of the margin. They are reduced
-  // to a sum and a carry in stage 4 and added in stage 5, because a three-operand add behind the
-  // level mux does not fit one cycle.
+  // The release test E x c < bound x (c - 1) is taken as (bound - E) x c > bound, which needs one
+  // constant multiply instead of two. For k of 2 or more c is (9-k)^2 and c - 1 is (10-k)(8-k).
+  // Level 1 uses c = 8 because level 0 removes no edge, so the lighter rate is 8/7 and not 64/63.
+  // The constant takes up to three shifted copies of the margin. They are reduced to a sum and a
+  // carry in stage 4 and added in stage 5, because a three-operand add behind the level mux does
+  // not fit one cycle.
   assign margin = s3_margin_q[EstW] ? '0 : ProdW'(s3_margin_q[EstW-1:0]);
 
   always_comb begin
@@ -160,7 +161,7 @@ module shp_pcap_decide
     term_b = '0;
     term_c = '0;
     unique case (s3_q.level)
-      3'd1: term_a = margin << 6;
+      3'd1: term_a = margin << 3;
       3'd2: begin
         term_a = margin << 5;
         term_b = margin << 4;
