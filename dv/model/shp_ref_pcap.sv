@@ -417,13 +417,19 @@ module shp_ref_pcap_sb
   // DECISIONS
   // ======================================================================================
 
+  // Level 0 removes no edge, so the release from level 1 scales by 8/7
+  function automatic longint unsigned release_factor(int k);
+    if (k == 1) return 8;
+    return longint'((9 - k) * (9 - k));
+  endfunction
+
   function automatic bit release_ok(longint unsigned estimate, longint unsigned budget, int hyst, int k);
     longint unsigned bound;
     longint unsigned lhs;
     longint unsigned rhs;
     bound = budget - (budget >> hyst);
-    lhs   = estimate * longint'((9 - k) * (9 - k));
-    rhs   = bound * longint'((10 - k) * (8 - k));
+    lhs   = estimate * release_factor(k);
+    rhs   = bound * (release_factor(k) - 1);
     return lhs < rhs;
   endfunction
 

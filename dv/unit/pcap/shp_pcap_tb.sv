@@ -207,14 +207,20 @@ module shp_pcap_tb;
     return est > budget;
   endfunction
 
+  // Rate factor c of the release from a level, c(1) = 8 and (9 - k)^2 above
+  function automatic longint release_factor(int level);
+    if (level == 1) return 8;
+    return longint'((9 - level) * (9 - level));
+  endfunction
+
   // The release test as the rule states it, in wide arithmetic
   function automatic bit release_test(longint est, longint budget, int hyst, int level);
     longint bound;
     longint lhs;
     longint rhs;
     bound = budget - (budget >> hyst);
-    lhs   = est * (9 - level) * (9 - level);
-    rhs   = bound * (10 - level) * (8 - level);
+    lhs   = est * release_factor(level);
+    rhs   = bound * (release_factor(level) - 1);
     return lhs < rhs;
   endfunction
 
