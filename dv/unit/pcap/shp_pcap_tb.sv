@@ -700,13 +700,13 @@ module shp_pcap_tb;
     periods(4 * 5 + 2);
     check(cap_level[1] == 3'd0, $sformatf("release: down to %0d", cap_level[1]));
 
-    // HYST 1 halves the bound
+    // HYST 1 halves the bound, and level 1 scales by 8/7
     cfg.hyst = 4'd1;
     capture_level(1, 1, 32'd4000);
-    count_value[1] = 1980;  // 1980 x 64 = 126720 against 2000 x 63 = 126000
+    count_value[1] = 1750;  // 1750 x 8 equals 2000 x 7, and would pass at 64/63
     periods(10);
-    check(cap_level[1] == 3'd1, "release: HYST 1 holds above half the budget");
-    count_value[1] = 1960;  // 125440 < 126000
+    check(cap_level[1] == 3'd1, "release: HYST 1 holds at level 1 on equal sides");
+    count_value[1] = 1749;  // 13992 < 14000
     periods(5);
     check(cap_level[1] == 3'd0, "release: HYST 1 releases below the band");
   endtask
