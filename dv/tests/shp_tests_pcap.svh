@@ -544,7 +544,7 @@ endtask
 // BUDGETS BESIDE EACH LEVEL'S RATE
 // Every cluster at 450/8 with HYST 6, two clusters for each of levels 1 to 4 with the budget
 // just above the level's estimate or just below the lighter level's: each settles on one level
-// or two adjacent ones
+// or two adjacent ones, and a budget just below the lighter level holds exactly its level
 task automatic test_pcap_budget_levels();
   int trace[NUM_CLUSTERS][$];
   tb_steps::set_watchdog(4_000_000);
@@ -574,6 +574,13 @@ task automatic test_pcap_budget_levels();
     info($sformatf("budget levels: CL%0d needs level %0d, levels %p", n, level, trace[n]));
     check(hi - lo <= 1 && lo >= level - 1 && hi <= level + 1,
           $sformatf("budget levels: CL%0d moved over levels %0d to %0d, needed %0d", n, lo, hi, level));
+
+    // A jitter of one edge can take a budget 3 percent above the level one deeper, but a budget
+    // 97 percent of the way up neither releases nor goes over, whatever the level
+    if (n % 2 == 1) begin
+      check(lo == level && hi == level,
+            $sformatf("budget levels: CL%0d held levels %0d to %0d, needed %0d alone", n, lo, hi, level));
+    end
   end
   pcap_steps::finish("budget levels");
 endtask
