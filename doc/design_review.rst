@@ -1233,3 +1233,18 @@ each names its top-level test.
        to 0.
      - unit testbench (EN clear after a step), ``pcap_formal.sby`` step
        job
+   * - P8
+     - CL1 at 450/8 with HYST 6 and its budget just below the level 0
+       estimate. The release from level 1 scaled the estimate by 64/63, as
+       if level 0 kept 8 edges of every 9, but level 0 keeps every edge and
+       runs 8/7 of the level 1 rate. Level 1 releases and level 0 is over
+       budget at once, so the level moves between 0 and 1 every few
+       periods.
+     - medium
+     - The release from level 1 scales the estimate by 8/7. The levels
+       above 1 keep (9 - k)^2 / ((10 - k)(8 - k)).
+     - ``pcap_budget_levels`` (CL1 on one level once the loop has
+       converged); unit testbench ``dv/unit/pcap`` (level 1 boundary)
+
+P8 was found in verification after the RTL was written. Its fix went into
+the specification, the RTL and both models.

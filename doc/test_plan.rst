@@ -1635,8 +1635,9 @@ clocks running and reset released, the window flags, the judgement kept
 with each answer, one answer a cycle into each of the two pipelines,
 lowest cluster first, the estimate, the ``EN`` step-down held after a
 level change, the deeper step at the compare stage and the release
-test at the last stage, computed as E x (9 - k)^2 against
-(BUDGET - (BUDGET >> HYST)) x (10 - k)(8 - k) in 64-bit arithmetic. It
+test at the last stage, computed as E x c(k) against
+(BUDGET - (BUDGET >> HYST)) x (c(k) - 1) in 64-bit arithmetic, with c(1) = 8
+and c(k) = (9 - k)^2 above. It
 compares the requests, the levels, RUN, BUSY, EST and the three error events
 of every cluster. The cluster models answer after a programmable delay with
 a programmable count, drive a random count while their ack is low, freeze
@@ -2302,7 +2303,8 @@ two levels, with level k keeping 8 - k edges of every 9 - k.
    * - ``pcap_budget_levels``
      - every cluster at 450/8 with HYST 6 and the budget 3 percent of the
        gap above a level's estimate or below the lighter level's, for levels
-       1 to 4: each settles on one level or two adjacent ones
+       1 to 4: each settles on one level or two adjacent ones, and one
+       just below the lighter level's estimate on exactly its level
      - P5
    * - ``pcap_droop``
      - every cluster capped at level 3, droops on all of them: the attack
@@ -2470,14 +2472,13 @@ passed edges that only the lighter level allows, from the ack edge less 4
 undivided periods, so a negative figure means the slices ran the deeper
 level before the ack edge plus 4 undivided periods.
 
-The release test at level 1 scales the estimate by 64/63, as for a level 0
-that keeps 8 edges of every 9. Level 0 keeps every edge, so the estimate at
-level 0 is 8/7 of the level 1 estimate. When the budget less its band is
-above 64/63 of the level 1 estimate and the budget is below the level 0
-estimate, level 1 releases and level 0 is over budget at once. ``pcap_budget_levels`` shows it on CL1, whose budget is just below the
-level 0 estimate: its level moves between 0 and 1 every few periods. That is
-within the target's two adjacent levels, but it is the wandering the
-predicted release was meant to avoid. The levels above 1 settle.
+The release from level 1 scales the estimate by 8/7, because level 0 keeps
+every edge. In ``pcap_budget_levels`` CL1, whose budget is just below the
+level 0 estimate, holds level 1 in every sample once the loop has
+converged, and the test requires it. The same holds for every cluster
+whose budget is just below the lighter level's estimate. A cluster whose
+budget is just above its level's estimate can be taken one level deeper
+by the jitter of one edge, and is allowed two adjacent levels.
 
 The model leaves open:
 
