@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the one list of the known issues of release 1.2: the runs that fail,
+This is the one list of the known issues of release 1.2 and the changes after it: the runs that fail,
 the aims that were missed, the features not built, and the weaknesses of
 the design and of its tests and flows. None of them corrupts data or hangs
 the block.
@@ -10,73 +10,24 @@ Failing runs
 ------------
 
 The test runner reads ``dv/tests/known_issues.list``, which holds one line
-per run below with its reason, and a listed run that fails does not fail
-``make test``. The list will change with the next measurement
-(TBD-MEASURE). The label is the run of the test runner that the line holds
-for (``sim`` is the simulator, ``sim-random-start`` the random-start set in
-the simulator).
+per failing run with its reason, and a listed run that fails does not fail
+``make test``. The list is empty: no run is known to fail.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Label
-     - Reason
-   * - ``random_overtake seed=37``
-     - sim
-     - Overtakes no domain twice in the simulator since the testbench gained
-       the AVS models. It reached all three cases in the first CI run of
-       release 1.2.
-   * - ``random_overtake seed=32``
-     - sim
-     - Overtakes no domain twice in the simulator, while under Verilator it
-       reaches all three cases. It reached them in the simulator as well in
-       the first CI run of release 1.2.
-   * - ``random_overtake seed=31``
-     - verilator
-     - Overtakes no domain twice or after a deny since the changes of release
-       1.2 moved its random streams.
-   * - ``random_overtake seed=38``
-     - verilator
-     - Same as seed 31.
-   * - ``random_overtake seed=38``
-     - sim
-     - Overtakes no domain twice or after a deny in the simulator since the
-       changes of release 1.2 moved its random streams.
-   * - random-start set, seed 4: ``boot_blank``, ``clock_boot_ro32``,
-       ``clock_noc_pll2_div3``, ``dvfs_compute_raise``, ``pd_cl3_down_up``,
-       ``random_mix``, ``reg_reset_values``, ``rst_por``, ``rst_sw_warm``
-     - sim-random-start
-     - Stops on the one-hot checks of the mux gate and clock OR cells in the
-       first 5 ns, before the test applies POR (see below).
-
-In the first CI run of release 1.2, 12 of these 14 runs failed as listed.
-Seeds 32 and 37 in the simulator passed and are still listed.
-
-``random_overtake`` fails its own check that some domain is overtaken once,
-some twice and some after a deny. The design checks of every such run pass.
-The counts move with the timing of the design and the testbench, and in
-the first CI run of release 1.2 seeds 32, 34 and 37 reached all three cases
-under Verilator and seeds 31, 32, 34 and 37 in the simulator. We narrowed
-the move of seeds 31 and 38 to the droop models of the testbench or the RTL
-changes before the slice work, not further.
-
-The simulator's random-start runs of seed 4 stop on the one-hot checks of
-the mux gate and clock OR cells. Those checks skip only time 0, and the
-start state that this seed draws holds two legs of a mux on. The mux's own
-check, which waits for every leg's reset, passes, and every check of the
-tests passes. The cells have no reset to wait for, so the fix is to wait
-for the first POR in those checks or to start the testbench in POR. Seed 3
-and the Verilator seeds 1 and 2 pass.
+Until the changes after release 1.2, the list held 14 runs. Five runs of
+``random_overtake`` (seeds 31 and 38 under Verilator, 32, 37 and 38 in the
+simulator) missed the test's own check that some domain is overtaken once,
+some twice and some after a deny, because the test waited for its random
+stream to reach those cases. The test now steers them from the domain pins
+and passes on every seed in both simulators. The nine random-start runs of
+seed 4 in the simulator stopped on the one-hot checks of the mux gate and
+clock OR cells before POR. Those checks now start at the first reset of
+their inputs, as every other check does.
 
 Missed and unmeasured aims
 --------------------------
 
-- CI time: the eight-core clean-clone run took 20 minutes and 149.6 CPU
-  minutes, inside 150 by 0.4 minutes, and a run on a loaded machine took
-  161.7 (TBD-MEASURE). No two-core run was made, so the 90-minute limit on
-  two cores is estimated (about 75 minutes), not measured.
-- ``make test-full`` was not run for release 1.2.
+None. The CI time, the two-core wall time and ``make test-full`` are given
+in ``doc/results.rst`` (TBD-MEASURE).
 
 Features not built
 ------------------
@@ -202,8 +153,9 @@ Weaknesses
   outside NORMAL, and a detector already high when the core reset ends
   counts as one droop.
 - Droop: the threshold is an 8-bit code with no protection against skew
-  between its bits when it changes; the specification does not say
-  whether a detector must tolerate that.
+  between its bits when it changes. A detector pulse that the skew causes
+  is a droop like any other, caught, counted and stretched, which costs
+  rate but is safe (``droop_threshold_skew``).
 - Droop: the mask length of 2,048 cycles covers the attack at divider 64 of
   the slowest trimmed RO (RO/64 of 1 GHz). An untrimmed RO slower than
   1 GHz at the largest pre-divider and divider would need more.

@@ -1,6 +1,38 @@
 Release notes
 =============
 
+Changes after release 1.2
+-------------------------
+
+These changes fix what a review of release 1.2 found and make room in CI for
+the features still to come. They add no feature, so the tree is still
+release 1.2 in function. The figures are in ``doc/results.rst``.
+
+- The one-hot checks of the mux gate and clock OR cell wrappers start at
+  the first reset of their inputs, as every other check of the design does,
+  instead of after time 0. The cells take the reset of each input's driver
+  for the check alone, and their logic and netlist are unchanged. The nine
+  random-start runs of seed 4 in the simulator pass and have left the
+  known issues.
+- ``random_overtake`` steers its overtaking requests, the second overtake
+  and the one after a deny from the domain pins, with the rest of the run
+  as random as before, so every seed reaches its three cases. Seeds 31,
+  32, 34, 37 and 38 pass in both simulators, and the test follows
+  ``RN_OPS`` (60 operations in ``make test-full``).
+- A detector pulse while the droop threshold moves is specified as a droop
+  like any other, caught, counted while NORMAL and stretched, and
+  ``droop_threshold_skew`` lands one at a threshold change in a COMPUTE
+  raise.
+- ``mode_off_bootrom_off`` enters system OFF with BOOTROM powered down and
+  checks the exit order of review row 3.
+- CI: the top-level Verilator model and the clkgen, clkdiv, clkmon and rst
+  unit models are compiled at -O1, the clkgen unit testbench runs under
+  Verilator only in CI (in both simulators in ``make test-full``), and
+  ``pd_rush_lower`` runs once, as ``review_11_rush_lower``, which is the
+  same test. No check left CI.
+- The README is short. The results, the known issues and these notes moved
+  into ``doc/``, and every row of ``doc/design_review.rst`` names its test.
+
 Release 1.2
 -----------
 
