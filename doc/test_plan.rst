@@ -2057,8 +2057,9 @@ two levels, with level k keeping 8 - k edges of every 9 - k.
        1 to 4: each settles on one level or two adjacent ones
      - P5
    * - ``pcap_droop``
-     - every cluster capped at level 3, droops on all of them: the attack
-       bound holds and the release ends at the cap level
+     - every cluster capped at level 3 at divide 2, droops on all of them:
+       the attack bound holds and the release ends at the cap level. Figure:
+       latest passing pair after a rise
      -
    * - ``pcap_throttle``
      - capped clusters held in the hot shutdown's quiesce: the deepest
@@ -2138,7 +2139,7 @@ two levels, with level k keeping 8 - k edges of every 9 - k.
        with. Figure: that start
      -
    * - ``random_mix_pcap``
-     - the random mix on seed 1 with droops and with capping on every
+     - the random mix on seeds 1 and 2 with droops and with capping on every
        cluster after each boot, the activity drawn by a process of its own
        and every PCAP_ENERGY equal so that the estimate does not depend on
        the OPP; the model scores the port and the registers
@@ -2178,10 +2179,19 @@ them as follows:
   flag is the droop level against the cap level, so it is left open while a
   throttle may run.
 
-After these fixes all 31 runs of ``pcap.list`` pass with no design fault
-found, in 691 CPU seconds with ``RN_OPS`` at 16 (the first-access test was
-changed after that run and passes on its own). The cover points of
-``shp_cover_pcap`` were all hit by these runs. ``make test-pcap-idle`` ran
+- The model kept the handshake state of the time before a cold reset while
+  it rested, and took the requests that fell in the reset for withdrawn
+  ones once it resumed (``random_mix_pcap`` seed 2). It now follows the
+  pins while it rests.
+
+After these fixes all 32 runs of ``pcap.list`` pass with no design fault
+found, in 732 CPU seconds with ``RN_OPS`` at 16, and every cover point of
+``shp_cover_pcap`` was hit. The capped random mix was also run on seeds 3
+to 6. Seeds 3, 4 and 6 pass. Seed 5 fails at a checkpoint where CLK_FAIL
+reads the PLL0 meter's bit set, after a metered stop of PLL0 and its clear,
+which the random model does not expect. The capping model reports no
+mismatch in that run, ``random_mix`` and ``random_mix_droop`` pass on seed
+5, and the cause is not yet found. ``make test-pcap-idle`` ran
 the 33 runs of ``targets.list`` with capping enabled and under budget, and
 all passed with every figure within its limit. ``pcap_droop`` run with
 ``+PCAP_PERTURB=50000`` fails, with 2744 errors from the slice scoring.
@@ -2213,6 +2223,9 @@ all passed with every figure within its limit. ``pcap_droop`` run with
    * - ``pcap_compute_switch_clock_stop_ps``
      - 5105
      - 10000
+   * - ``pcap_droop_attack_div2_ps``
+     - -53
+     - 8888
    * - ``pcap_removed_with_en_clear``, ``pcap_removed_under_budget``
      - 0
      - 0
