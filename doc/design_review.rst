@@ -1233,3 +1233,16 @@ each names its top-level test.
        to 0.
      - unit testbench (EN clear after a step), ``pcap_formal.sby`` step
        job
+   * - P8
+     - Found in verification. CL1 at 450/8 with its budget just below the
+       level 0 estimate. The release from level 1 is predicted with 64/63,
+       the factor of the lighter levels, but level 0 removes no edge, so the
+       estimate at level 0 is 8/7 of the one at level 1. Level 1 releases
+       and level 0 is over budget at once, and the level moves between 0
+       and 1 every few periods.
+     - medium
+     - Not fixed in this release. The fix is the factor 8/7 at level 1;
+       with it two capping tests failed for a cause not yet found, so it
+       is listed in ``doc/known_issues.rst``.
+     - ``pcap_budget_levels`` shows the moves on CL1 and passes, because
+       two adjacent levels are within the target

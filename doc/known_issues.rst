@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the one list of the known issues of release 1.2 and the changes after it: the runs that fail,
+This is the one list of the known issues of release 1.3: the runs that fail,
 the aims that were missed, the features not built, and the weaknesses of
 the design and of its tests and flows. None of them corrupts data or hangs
 the block.
@@ -11,17 +11,32 @@ Failing runs
 
 The test runner reads ``dv/tests/known_issues.list``, which holds one line
 per failing run with its reason, and a listed run that fails does not fail
-``make test``. The list is empty: no run is known to fail.
+``make test``.
 
-Until the changes after release 1.2, the list held 14 runs. Five runs of
-``random_overtake`` (seeds 31 and 38 under Verilator, 32, 37 and 38 in the
-simulator) missed the test's own check that some domain is overtaken once,
-some twice and some after a deny, because the test waited for its random
-stream to reach those cases. The test now steers them from the domain pins
-and passes on every seed in both simulators. The nine random-start runs of
-seed 4 in the simulator stopped on the one-hot checks of the mux gate and
-clock OR cells before POR. Those checks now start at the first reset of
-their inputs, as every other check does.
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Label
+     - Reason
+   * - ``random_mix_pcap seed=5``
+     - verilator
+     - Stops at a checkpoint where CLK_FAIL reads the PLL0 meter's bit set
+       after a metered stop of PLL0 and its clear, which the random model
+       does not expect. The capping model reports no mismatch in the run,
+       and ``random_mix`` and ``random_mix_droop`` pass on seed 5. The cause
+       is not yet found, so it is not known whether the design or the
+       model is at fault.
+
+Until release 1.3 the list held 14 runs. Five runs of ``random_overtake``
+(seeds 31 and 38 under Verilator, 32, 37 and 38 in the simulator) missed
+the test's own check that some domain is overtaken once, some twice and
+some after a deny, because the test waited for its random stream to reach
+those cases. The test now steers them from the domain pins and passes on
+every seed in both simulators. The nine random-start runs of seed 4 in the
+simulator stopped on the one-hot checks of the mux gate and clock OR cells
+before POR. Those checks now start at the first reset of their inputs, as
+every other check does.
 
 Missed and unmeasured aims
 --------------------------
@@ -32,10 +47,9 @@ in ``doc/results.rst`` (TBD-MEASURE).
 Features not built
 ------------------
 
-Release 1.2 has every feature of the README. Activity-based power capping
-per cluster, hardware idle entry and exit from core wait-for-interrupt, and
-DDR self-refresh coordination with the memory controller are later work
-and are not built.
+Release 1.3 has every feature of the README. Hardware idle entry and exit
+from core wait-for-interrupt and DDR self-refresh coordination with the
+memory controller are later work and are not built.
 
 Limits of the tests and flows
 -----------------------------
@@ -179,3 +193,44 @@ Weaknesses
 - The saturated-meter test needs a clock above every legal rate, and with
   dividers below 4 refused it trims the RO model to 2.4 GHz, outside the
   RO's range.
+- Power capping: at level 1 the release is predicted with the factor
+  (9 - k)^2 / ((10 - k)(8 - k)) = 64/63 of the specification, which holds
+  from level 2 up. Level 0 removes no edge, so the right factor at level 1
+  is 8/7. With a budget just below the level 0 estimate, level 1 releases
+  and level 0 is over budget at once, and the level moves between 0 and 1
+  every few periods (``pcap_budget_levels``, CL1). That is within the
+  target's two adjacent levels, but it is the wandering the predicted
+  release exists to avoid. Row P8 of ``doc/design_review.rst`` has the
+  case. A fix of the unit, the specification and both models was made, but
+  with it two capping tests failed (``pcap_en_clear`` and
+  ``random_mix_pcap`` seed 1) for a cause not found in time, so it is not
+  in this release.
+- Power capping: no test upsets the divider or the mux of a capped clock,
+  which is the case of review row P4. ``pcap_range_capped`` runs the PLL of
+  a capped CL7 25 percent fast instead.
+- Power capping: the clock monitor masks the window in which a cap level
+  change is seen, the two after it, and the first result after the change,
+  one window more than the two the plan names, because the first result
+  can come from a window that ended before the change arrived.
+- Power capping: the plan asks for no removed edge with EN clear, and also
+  for a step-down of one level per period after EN is cleared. The design
+  follows the step-down, so edges are removed for up to 7 periods after a
+  clear, and none after that.
+- Power capping: at cap level 7 a droop cannot be deeper than the cap, so
+  it does not raise the stretching flag and DROOP_STAT reads 0 during it.
+  The droop unit's caught-edge meter mask still covers its attack.
+- Power capping: the lock refuses every PCAP_CTRL write, clearing an EN bit
+  included, unlike the droop and AVS locks. Firmware that locks the group
+  cannot give a cluster its rate back, and lowers the COMPUTE OPP instead.
+- Power capping: the level reaches the slices 11 cycles after the ack edge
+  at most (eight answers in one cycle), and the slices take it within 4
+  undivided periods of their first sampling edge after it. The target tests
+  measure this on PLL sources, not on the reference, where the sampling
+  phase costs up to 4.5 cycles more.
+- Power capping tests: the model leaves open whether a window saw the
+  stretching flag when a droop rose up to 12 us before it, whether a window
+  that met a quiesce, P-Channel or regulator step was judged (until a
+  PCAP_STAT read settles it), and the release run after EN is set again
+  during a step-down.
+- ``rtl/regs/shp_regs.sv`` holds 623 lines of logic with the power-capping
+  registers, over the guide of about 600.

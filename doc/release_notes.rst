@@ -1,13 +1,36 @@
 Release notes
 =============
 
-Changes after release 1.2
--------------------------
+Release 1.3
+-----------
 
-These changes fix what a review of release 1.2 found and make room in CI for
-the features still to come. They add no feature, so the tree is still
-release 1.2 in function. The figures are in ``doc/results.rst``.
+Release 1.3 adds activity-based power capping per cluster to release 1.2,
+fixes what a review of release 1.2 found, and makes room in CI for the
+features still to come. Each capping change has its row in
+``doc/design_review.rst`` (rows P1 to P8). The figures are in
+``doc/results.rst`` and the known issues in ``doc/known_issues.rst``.
 
+- Activity-based power capping per cluster (``shp_pcap`` with its ports,
+  two estimate pipelines and the request, capture and timeout cell that it
+  now shares with the monitor ports of ``shp_avs``), specified in
+  ``doc/interface.rst``. The COMPUTE slices take each cluster's cap level
+  through a synchronizer and two equal samples and run the deepest of the
+  throttle, the droop level and the cap level, and a droop release ends at
+  the cap level. The stretching flag means a droop level deeper than the cap
+  level taken. The meters of CL0_CORE and CL7_CORE judge a capped clock
+  against the cap pattern's rate and mask only the windows around a level
+  change. The registers PCAP_CTRL, PCAP_ERR, PCAP_ENERGY, PCAP_BUDGET,
+  PCAP_STAT and PCAP_EST, lock group 6 and interrupt cause 12 are in the
+  register map and the C header, and ``act_req_o``, ``act_ack_i`` and
+  ``act_cnt_i`` are at the top. Its tests are ``pcap.list`` (30 tests and
+  a random mix with capping on two seeds), the unit testbenches ``pcap``
+  and ``pcapformal``, the cap cases of the ``clkdiv``, ``clkgen`` and
+  ``clkmon`` unit testbenches and the register unit testbench, the proofs
+  of ``formal/pcap`` and the slice harness with the cap level free, cover
+  points, six mutant rows and ``make test-pcap-idle`` (outside CI).
+- Synthesis found the clock monitor's limit scaling 21 ps short of sys_clk
+  with the cap factor in it. The scaled limits are now held as a sum and a
+  carry and added in the next stage, with the same stage count.
 - The one-hot checks of the mux gate and clock OR cell wrappers start at
   the first reset of their inputs, as every other check of the design does,
   instead of after time 0. The cells take the reset of each input's driver
@@ -77,6 +100,7 @@ Release 1.1
 Release 1.1 adds adaptive voltage scaling to release 1.0. Each change has
 its row in ``doc/design_review.rst`` or in ``doc/test_plan.rst``.
 
+- Adaptive voltage scaling (``shp_avs``, with trim steps in the DVFS rail
   controllers and the reset hold in the domain controllers), specified in
   ``doc/interface.rst``, reviewed in ``doc/design_review.rst`` (rows A1 to
   A5), with the AVS registers, their lock group and interrupt cause in the
