@@ -71,6 +71,7 @@ module shp_ref_pcap_sb
     bit      ramping;      // EN cleared: one lighter every period
     realtime ramp_start;
     int      ramp_from;
+    int      ramp_lag;     // periods the step-down waits after a level change just before the clear
   } cand_t;
 
   cand_t        cands[NUM_CLUSTERS][$];
@@ -668,19 +669,35 @@ module shp_ref_pcap_sb
   // ======================================================================================
 
   function automatic void start_ramp(int n, realtime at);
+    cand_t extra[$];
     foreach (cands[n][i]) begin
+      bit recent;
       if (cands[n][i].level == 0 || cands[n][i].ramping) continue;
+
+      // A level that changed after the tick before the clear skips the first tick. Within a
+      // period of the clear the pins cannot tell which side of that tick it landed, so both
+      // outcomes are kept.
+      recent = (at - cands[n][i].changed) < real'(period_us) * US + TICK_TOL;
       cands[n][i].ramping    = 1'b1;
       cands[n][i].ramp_start = at;
       cands[n][i].ramp_from  = cands[n][i].level;
+      cands[n][i].ramp_lag   = 0;
+      if (recent) begin
+        cand_t c;
+        c = cands[n][i];
+        c.ramp_lag = 1;
+        extra.push_back(c);
+      end
       for (int k = 1; k <= cands[n][i].ramp_from; k++) begin
         realtime may;
         realtime must;
         may  = at + real'(k - 1) * real'(period_us) * US - TICK_TOL;
-        must = at + real'(k) * real'(period_us) * US + TICK_TOL + real'(DECIDE_S) * sys_period;
+        must = at + real'(k + (recent ? 1 : 0)) * real'(period_us) * US + TICK_TOL
+             + real'(DECIDE_S) * sys_period;
         add_window(n, may, must, must, cands[n][i].ramp_from - k, cands[n][i].ramp_from - k + 1);
       end
     end
+    foreach (extra[i]) cands[n].push_back(extra[i]);
     settle_candidates(n);
   endfunction
 
@@ -713,7 +730,8 @@ module shp_ref_pcap_sb
       int    steps;
       c = cands[n][i];
       if (!c.ramping) continue;
-      steps = int'($floor((now - c.ramp_start - TICK_TOL - real'(DECIDE_S) * sys_period) / (real'(period_us) * US)));
+      steps = int'($floor((now - c.ramp_start - TICK_TOL - real'(DECIDE_S) * sys_period) / (real'(period_us) * US)))
+            - c.ramp_lag;
       if (steps > c.ramp_from) steps = c.ramp_from;
       if (steps > 0 && c.ramp_from - steps < c.level) begin
         cands[n][i].level   = c.ramp_from - steps;
