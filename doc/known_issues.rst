@@ -193,18 +193,6 @@ Weaknesses
 - The saturated-meter test needs a clock above every legal rate, and with
   dividers below 4 refused it trims the RO model to 2.4 GHz, outside the
   RO's range.
-- Power capping: at level 1 the release is predicted with the factor
-  (9 - k)^2 / ((10 - k)(8 - k)) = 64/63 of the specification, which holds
-  from level 2 up. Level 0 removes no edge, so the right factor at level 1
-  is 8/7. With a budget just below the level 0 estimate, level 1 releases
-  and level 0 is over budget at once, and the level moves between 0 and 1
-  every few periods (``pcap_budget_levels``, CL1). That is within the
-  target's two adjacent levels, but it is the wandering the predicted
-  release exists to avoid. Row P8 of ``doc/design_review.rst`` has the
-  case. A fix of the unit, the specification and both models was made, but
-  with it two capping tests failed (``pcap_en_clear`` and
-  ``random_mix_pcap`` seed 1) for a cause not found in time, so it is not
-  in this release.
 - Power capping: no test upsets the divider or the mux of a capped clock,
   which is the case of review row P4. ``pcap_range_capped`` runs the PLL of
   a capped CL7 25 percent fast instead.

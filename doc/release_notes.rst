@@ -28,6 +28,10 @@ features still to come. Each capping change has its row in
   ``clkmon`` unit testbenches and the register unit testbench, the proofs
   of ``formal/pcap`` and the slice harness with the cap level free, cover
   points, six mutant rows and ``make test-pcap-idle`` (outside CI).
+- The release from cap level 1 is predicted with the factor 8/7, because
+  level 0 removes no edge. The factor of the plan, 64/63, let the level
+  move between 0 and 1 with a budget just below the level 0 estimate (row
+  P8, found in verification).
 - Synthesis found the clock monitor's limit scaling 21 ps short of sys_clk
   with the cap factor in it. The scaled limits are now held as a sum and a
   carry and added in the next stage, with the same stage count.
