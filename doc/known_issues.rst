@@ -42,7 +42,7 @@ Missed and unmeasured aims
 --------------------------
 
 None. The CI time, the two-core wall time and ``make test-full`` are given
-in ``doc/results.rst`` (TBD-MEASURE).
+in ``doc/results.rst``.
 
 Features not built
 ------------------

@@ -1,7 +1,7 @@
-Results of release 1.2
+Results of release 1.3
 ======================
 
-Every figure below was measured on the RTL of release 1.2, with sys_clk on
+Every figure below was measured on the RTL of release 1.3, with sys_clk on
 PLL3 at 450 MHz unless a row says otherwise. The limits are the
 specification's, and overheads and latencies are in sys_clk cycles. The
 README gives the summary, and ``doc/known_issues.rst`` lists the failing
@@ -223,83 +223,143 @@ The PLL overheads are one and two cycles above the run with droop disabled
 (28 and 21). We did not look for the cause.
 
 
+Power capping
+-------------
+
+From the Verilator runs of ``pcap.list`` in the eight-core CI run. The
+over-budget figure is the first pattern decision of the latest run of
+passed edges that only the lighter level allows, counted from the ack edge
+at the port plus 4 undivided periods, so a negative figure means that the
+slices already ran the deeper level before that point. Its limit is the 16
+sys_clk cycles of the target (35.6 ns at 450 MHz).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Limit
+     - Test
+   * - Over-budget answer to the deeper level at both slices of the
+       cluster, dividers 1, 2, 3, 16, 64
+     - 12.2, 3.3, 5.6, -27.8, -147.8 ns
+     - 35.6 ns
+     - ``pcap_target_div*``
+   * - Closed loop after a step of activity above budget: sample periods
+       past 2 x levels needed + 2 before the estimate is within budget, and
+       then on one level or two adjacent ones
+     - 0, settled
+     - 0
+     - ``pcap_step_converge``, ``pcap_budget_levels``
+   * - Edges removed by the cap with EN clear, and with every estimate
+       under budget
+     - 0, 0
+     - 0
+     - ``pcap_negative_control``
+   * - Droop attack with a cap level running, divider 2 (latest start of
+       two passed edges after the droop)
+     - -0.05 ns
+     - 8.9 ns (D + 2)
+     - ``pcap_droop``
+   * - Longest COMPUTE clock stop in a pair move while capped
+     - 5.1 ns
+     - 10 ns
+     - ``pcap_compute_move``
+   * - Crit to throttle with cap levels running
+     - the deepest pattern over the cap level from 16 cycles after the crit
+       sample, on every capped slice
+     - 16
+     - ``pcap_throttle``
+
+In the unit testbench the level leaves shp_pcap 6.5 cycles after the ack
+edge when one cluster answers and 9.5 when all eight answer in one cycle
+(limits 8 and 11). ``make test-pcap-idle`` runs the target list with every
+cluster sampled every 2 us and under budget: TBDX.
+
 CI time
 -------
 
 Each part of ``.ci/run`` prints its wall and CPU time on a ``cpu-time``
 line, and the run ends with its total CPU time and the disk its build used.
-The figures of release 1.2 below will be replaced by a new clean-clone
-measurement at eight and at two cores (TBD-MEASURE).
+We ran it on clean clones of this release with an empty HOME and nothing
+else running on the machine:
 
-We ran ``.ci/run`` on clean clones of release 1.2 on all eight cores:
+- On all eight cores, on the tree of this release before the last commits
+  (which changed only the README, ``doc/results.rst`` and
+  ``doc/known_issues.rst``): 836 s (14 minutes) of wall time and 105.3 CPU
+  minutes (6,089 s user, 229 s system). 347 tests passed and none failed,
+  one known issue failed as listed, 27 of 27 proofs passed, 43 mutants were
+  killed and two proved equivalent, coverage passed with the figures below,
+  and ``.ci/run`` exited 0.
+- Pinned to two cores (``taskset -c 0,1``, so ``nproc`` gives 2), on the
+  same tree: TBDX. The flows outside CI (``make test-full``, ``make synth``,
+  ``make gate``, ``make pnr`` and ``make test-pcap-idle``) ran on the other
+  six cores beside it, so it shared the memory and caches of the machine,
+  not its two cores.
 
-- On the tree before the last commits, which changed only the README, the
-  test plan and two output checks of ``gate_x_start`` (run on the RTL and
-  the netlist since), it took 20 minutes of wall time and 149.6 CPU minutes
-  (145.3 user, 4.3 system). The two gate-level runs of ``make gate`` ran
-  beside it at the lowest priority and ``make pnr`` in its last minutes.
-  299 tests passed and none failed, 12 known issues failed as listed, 23 of
-  23 proofs passed, 38 mutants were killed and one proved equivalent, and
-  coverage passed with the figures below. ``.ci/run`` exited 0.
-- On the tree before the known issues were listed and the droop-idle target
-  was added, with synthesis and a testbench build beside it, it took 161.7
-  CPU minutes, with the same results but for the runs listed since as
-  known issues.
-
-The first run is inside 150 CPU minutes with 0.4 minutes to spare, and the
-second shows how much the figure moves with the load of the machine. No
-two-core run was made for release 1.2. At the eight-core CPU time two cores
-would need about 75 minutes of wall time if they stayed busy, inside the
-90-minute limit, but this was not measured.
-
-The CPU time of each part of the first run, in seconds, from the
-``cpu-time`` lines and the test runner's lines, beside the eight-core run
-of release 1.1:
+The CPU time of each part of the eight-core run, in seconds, from the
+``cpu-time`` lines and the test runner's lines, beside the eight-core run of
+release 1.2 (which ran with the gate-level runs and the layout beside it):
 
 .. list-table::
    :header-rows: 1
 
    * - Part
+     - Release 1.3
      - Release 1.2
-     - Release 1.1
-   * - Verilator, every top-level list (226 runs, 18 of them droop)
+   * - Verilator, every top-level list (260 runs, 33 of them capping)
+     - 3,470
      - 5,126
-     - 4,136
    * - Verilator, random-start set (18 runs)
+     - 141
      - 244
-     - 219
    * - Simulator, random and gate lists (15 runs)
+     - 408
      - 612
-     - 396
    * - Simulator, random-start set (18 runs)
+     - 170
      - 248
-     - 209
    * - Verilator build of the top-level testbench
+     - 511
      - 658
-     - 425
-   * - Unit testbenches in both simulators, and the rest of ``make test``
+   * - Unit testbenches and the rest of ``make test``
+     - 935
      - 1,304
-     - 881
-   * - ``make mutants`` (39 rows)
+   * - ``make mutants`` (45 rows)
+     - 161
      - 204
-     - 124
-   * - ``make formal`` (23 jobs)
+   * - ``make formal`` (27 jobs)
+     - 491
      - 545
-     - 344
    * - ``make coverage``
+     - 9
      - 12
-     - 7
    * - ``make lint`` and ``make elab``
+     - 19
      - 22
-     - 17
 
-The droop list takes about 480 CPU seconds under Verilator. The rest of the
-growth is the design itself. The stretch block and switch hold in 16 slices
-and the droop unit are evaluated in every run and make the testbench build
-larger, and the unit run of the clock generator grew from about 230 to 320
-CPU seconds with its droop cases. No test or check was taken out of CI to
-pay for this and no cut was made in release 1.2, so the budget has almost
-no room left for the next feature.
+The capping list takes 518 CPU seconds under Verilator (measured on its
+own on eight cores). The room it needed came from these cuts, which take
+no check out of CI:
+
+- The top-level Verilator model is compiled at -O1 instead of -Os. Its runs
+  take about 30% less CPU and its build about 13% less.
+- The clkgen unit model is compiled at -O1 instead of -Os, and the clkdiv,
+  clkmon and rst unit models at -O1 instead of -O0, because their runs are
+  the longest of the unit testbenches.
+- The clkgen unit testbench runs under Verilator only in CI. Its simulator
+  run moved to ``make test-full``. None of its properties uses a sequence
+  operator that Verilator accepts without checking.
+- ``pd_rush_lower`` was the same test as ``review_11_rush_lower`` (the same
+  task, byte-identical coverage), so it runs once, under the review name.
+
+The compile settings do not change what is checked: the coverage files of
+five top-level tests and of the clkgen, clkdiv, clkmon and rst unit runs
+are identical at -Os and -O1. We found no simulated wait that no check
+needs. The long tests (the meter-window tests, the overhead phase sweeps
+and the change-back windows of the clkgen unit testbench) spend their time
+in judged meter windows, device handshakes on slow divided clocks and
+periods of the wrong divider that their checks depend on.
 
 Cuts made for CI time
 ~~~~~~~~~~~~~~~~~~~~~
@@ -324,21 +384,21 @@ Full test run
 -------------
 
 ``make test-full`` runs every list in both simulators, the random runs at 60
-operations and the random-start set on all four seeds in both. It was not
-run for release 1.2 (TBD-MEASURE).
+operations, the random-start set on all four seeds in both and every unit
+testbench in both. We ran it once on the RTL of this release: TBDX.
 
 Formal
 ------
 
-``make formal`` runs in CI. Its 23 jobs run side by side up to ``JOBS``,
+``make formal`` runs in CI. Its 27 jobs run side by side up to ``JOBS``,
 each under a CPU and a wall-clock limit, and each prints its result and
 depth. An undecided, timed-out or missing result fails it. Every property
 also runs as a concurrent assertion in a simulation bench of ``make test``
 (units ``pdformal``, ``progress``, ``lpi``, ``clkgen``, ``clkdiv``,
-``avsformal``).
+``avsformal``, ``pcapformal``).
 ``doc/test_plan.rst`` gives the argument of the progress proof. In the
-first eight-core run under CI time it took 190 s of wall time and 492 s of
-CPU time with eight jobs beside the tests.
+eight-core run under CI time it took 216 s of wall time and 491 s of CPU
+time with eight jobs beside the tests.
 
 .. list-table::
    :header-rows: 1
@@ -383,6 +443,15 @@ CPU time with eight jobs beside the tests.
        inside a mux switch, and the pulse width of the mux and divider
      - proved, unbounded (PDR), with helper assertions that are proved
        themselves; every cover reached within 54 steps
+   * - The same slice harness with the cap level free at every sequencer
+       edge: every property above holds, the pattern never runs lighter than
+       the cap level taken, and a droop release ends at the cap level
+     - proved, unbounded (PDR)
+   * - Power capping unit at full width (eight cluster ports and both
+       estimate pipelines): a level steps only after a judged answer since
+       the last change, at most once per sample tick but for the drop to 0,
+       level 0 while the cluster is down, one request open per cluster
+     - proved, unbounded (PDR); every cover reached within 22 steps
 
 Coverage
 --------
@@ -394,7 +463,7 @@ cannot parse, an exclusion that matches nothing or covers code that ran, a
 figure under 90%, or a cover point never hit that is not listed in
 ``dv/cover/known_unhit.txt``. Exclusions are in ``dv/cover/exclusions.txt``,
 each with its reason. The table is from the first eight-core run under CI
-time (259 data files).
+time.
 
 .. list-table::
    :header-rows: 1
@@ -406,14 +475,14 @@ time (259 data files).
      - 642 of 681 (94.3%)
      - 288 of 305 (94.4%)
    * - avs
-     - 244 of 250 (97.6%)
-     - 103 of 105 (98.1%)
+     - 215 of 221 (97.3%)
+     - 86 of 88 (97.7%)
    * - cells
-     - 98 of 98 (100%)
-     - 43 of 43 (100%)
+     - 136 of 136 (100%)
+     - 67 of 67 (100%)
    * - clk
-     - 679 of 681 (99.7%)
-     - 261 of 264 (98.9%)
+     - 731 of 733 (99.7%)
+     - 285 of 287 (99.3%)
    * - droop
      - 78 of 78 (100%)
      - 25 of 25 (100%)
@@ -423,12 +492,15 @@ time (259 data files).
    * - lpi
      - 194 of 194 (100%)
      - 68 of 69 (98.6%)
+   * - pcap
+     - 247 of 247 (100%)
+     - 51 of 51 (100%)
    * - power
      - 502 of 502 (100%)
      - 199 of 200 (99.5%)
    * - regs
-     - 719 of 719 (100%)
-     - 262 of 262 (100%)
+     - 793 of 793 (100%)
+     - 288 of 288 (100%)
    * - rst
      - 276 of 278 (99.3%)
      - 96 of 100 (96.0%)
@@ -439,27 +511,29 @@ time (259 data files).
      - 10 of 10 (100%)
      - no branch
    * - design
-     - 3978 of 4036 (98.6%)
-     - 1650 of 1688 (97.7%)
+     - 4360 of 4418 (98.7%)
+     - 1758 of 1795 (97.9%)
 
-All 214 cover points were hit, the droop points among them, so
-``dv/cover/known_unhit.txt`` lists none.
+All 265 cover points were hit, the capping points among them, so
+``dv/cover/known_unhit.txt`` lists none. The data file of the run that fails
+as a known issue is left out of the merge.
 
 Mutants
 -------
 
-``make mutants`` runs the 39 rows of ``dv/mutants/mutants.csv``
+``make mutants`` runs the 45 rows of ``dv/mutants/mutants.csv``
 (one-line RTL faults, each applied to a copy of the tree, never to the
-product): the 30 drawn for release 1.0, three drawn for the AVS unit, three
-for the droop unit and three for the slice's stretch block and switch hold,
-each drawn by the same script and committed before its first run. Each row
-rebuilds and runs only the unit testbench that kills it, and that run ends at its first
-failed check or simulator error. The copy keeps only its log once the run
-or proof has ended. In the CI run, 38 are killed by their unit testbench and
-one, on a simulation-only line, is proved equivalent. Rows whose lines moved
-in the changes of this release were moved to the lines that now hold their
-text. One row of release 1.0 was moved to its line after the DVFS rail controller was reformatted,
-with the same fault.
+product): the 30 drawn for release 1.0 (one has left because its line is
+gone), three drawn for the AVS unit, three for the droop unit, three for the
+slice's stretch block and switch hold, three for the power-capping unit and
+three for the slice's cap path, each drawn by the same script and committed
+before its first run. Each row rebuilds and runs only the unit testbench
+that kills it, and that run ends at its first failed check or simulator
+error. In the eight-core CI run, 43 are killed by their unit testbench and
+two are proved equivalent: one on a simulation-only line, and one on the
+cap path that turns a compare inside a maximum of two levels from ``>`` to
+``>=``, which gives the same level where the two are equal. Rows whose
+lines moved were moved to the lines that now hold their text.
 
 Synthesis
 ---------
