@@ -186,8 +186,8 @@ clear).
 
 The target and AVS lists above ran in the same run with the droop logic in
 the design and DROOP_CTRL at its reset value, so with stretching disabled.
-The target list was also run once with every detector enabled and idle
-(below).
+The target list was also run once with every detector enabled and idle, on
+the RTL of release 1.2 (below).
 
 Targets with droop enabled and idle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -539,12 +539,12 @@ Synthesis
 ---------
 
 ``make synth`` (ASAP7 RVT libraries at the slow corner, ``syn/shp_prcm.sdc``)
-on this tree gives 122,046 cells, of which 28,603 are registers, and
-19,337 um2 of cell area, 8.4% more than release 1.1 (113,296 cells,
-17,835 um2) and 12.4% more than release 1.0 (107,970 cells, 17,198 um2).
-Most of the growth is the stretch block and switch hold of the 16 COMPUTE
-slices and the droop unit. Worst setup slack per clock, on estimated wires
-and ideal clocks before placement:
+on this tree gives 133,184 cells, of which 31,201 are registers, and
+21,162 um2 of cell area, 9.1% more than release 1.2 (122,046 cells,
+19,337 um2). Most of the growth is the power-capping unit with its two
+estimate pipelines, the cap path of the 16 COMPUTE slices and the cap
+scaling of the clock monitors. Worst setup slack per clock, on estimated
+wires and ideal clocks before placement:
 
 .. list-table::
    :header-rows: 1
@@ -552,53 +552,42 @@ and ideal clocks before placement:
    * - Clock
      - Period (ps)
      - Worst slack (ps)
-     - Release 1.1
-     - Release 1.0
+     - Release 1.2
    * - sys_clk
      - 2222
+     - 47
      - 209
-     - 188
-     - 341
    * - ref_clk
      - 10000
+     - 182
      - 238
-     - 374
-     - 149
    * - PLL0 to PLL3
      - 2222
+     - 475 to 488
      - 470 to 484
-     - 472 to 492
-     - 473 to 487
    * - pre-divided RO (RO/4 of 1.5 GHz)
      - 2668
+     - 1032
      - 978
-     - 938
-     - 935
    * - slice clocks (40, at their rail's PLL)
      - 2222
+     - 169
      - 155
-     - 95
-     - 26
    * - generated clocks (40, divider at 1)
      - 2222
+     - 1058
      - 1229
-     - 1129
-     - 1095
    * - ro_clk (1.5 GHz, pre-divider only)
      - 667
+     - 68
      - 69
-     - 123
-     - 10
 
-The worst sys_clk path is a register write into the OPP table, as in
-release 1.1. The worst slice-clock path now ends at a COMPUTE slice's gate
-enable, the half-period path that the stretch block's removal term joins.
-ro_clk and ref_clk lost slack on paths that this release did not change
-(the RO pre-divider and the always-on mode register); the split of the DVFS
-rail controller alone moved them by similar amounts with the same logic
-elsewhere, so we take it as the tool's variation between runs. The
-droop register block's partial-lock compare and refusal checks are not
-among the 200 worst paths that synthesis lists.
+The worst sys_clk path is now in the clock monitor's limit scaling, whose
+cap factor took the sys_clk slack down to -21 ps before the scaled limits
+were held as a sum and a carry. The power capping unit first missed sys_clk
+by 182 ps in its release scaling and by 192 ps in its operand select. Both
+are now split into a carry-save stage and an add, and the unit's worst path
+has 145 ps of slack.
 
 Every clock meets its period. The SDC cuts no clock group. Each crossing is
 constrained at its wrapper, and each remaining exception carries its reason.
@@ -623,9 +612,9 @@ while POR is held, after its release, at the end of the staged release and
 after boot, with every generated clock toggling at known values, and
 ``gate_boot_ret_clk`` boots at 450 MHz, powers CL3 down and up with
 retention and moves NOC to PLL2/3, checked by the models as on the RTL.
-``gate_x_start`` also checks the monitor requests and the droop detector
-enables and thresholds. The two runs took 147 and 212 s of CPU time (102
-and 154 s in release 1.1), beside a CI run.
+``gate_x_start`` also checks the monitor requests, the droop detector
+enables and thresholds and the activity requests ``act_req_o``. The two
+runs took 114 and 160 s of CPU time, beside the two-core CI run.
 
 Layout
 ------
