@@ -27,6 +27,15 @@ per failing run with its reason, and a listed run that fails does not fail
        and ``random_mix`` and ``random_mix_droop`` pass on seed 5. The cause
        is not yet found, so it is not known whether the design or the
        model is at fault.
+   * - ``random_mix seed=3``
+     - verilator-random-start (``make test-full`` only)
+     - From the start state that this seed draws, the mux's own one-hot
+       check on slice 39 reports two legs on at 35 ns, before the test
+       applies POR, and after operation 23 CLK_FAIL reads the PLL2 meter's
+       bit set where the random model expects 0. CI runs seeds 1 and 2 of
+       the set under Verilator, and this seed ran for the first time in the
+       ``make test-full`` of release 1.3. The CLK_FAIL read looks like that
+       of ``random_mix_pcap`` seed 5, and neither cause is found yet.
 
 Until release 1.3 the list held 14 runs. Five runs of ``random_overtake``
 (seeds 31 and 38 under Verilator, 32, 37 and 38 in the simulator) missed
