@@ -625,7 +625,8 @@ of synthesis, and proves the routed netlist equal to the RTL. The design is
 laid out whole, not at a reduced size or unit by unit. ``doc/layout.rst``
 gives the settings, the constraints that only the layout needs, and what
 the figures leave out. One whole ``make pnr`` on the RTL of this release
-took about 9 minutes beside other work and passed every criterion:
+took about 28 minutes beside other work (the two-core CI run and ``make
+test-full``) and passed every criterion:
 
 .. list-table::
    :header-rows: 1
@@ -633,28 +634,26 @@ took about 9 minutes beside other work and passed every criterion:
    * - Figure
      - WC (slow)
      - BC (fast)
-     - Release 1.1, WC and BC
-     - Release 1.0, WC and BC
+     - Release 1.2, WC and BC
    * - Worst setup slack (ps)
-     - 177.5
-     - 244.5
-     - 107.5, 242.0
-     - 145.5, 242.9
+     - 129.7
+     - 245.3
+     - 177.5, 244.5
    * - Worst hold slack (ps)
-     - 15.5
-     - 13.4
-     - 3.1, 8.0
-     - 34.3, 19.1
+     - 30.3
+     - 20.3
+     - 15.5, 13.4
    * - Endpoints failing setup or hold
      - 0
      - 0
      - 0, 0
-     - 0, 0
 
-The layout has 139,149 cells (121,996 after synthesis) and 21,006 um2 of
-cell area at 54 % utilisation (release 1.1: 127,329 cells and 19,276 um2;
-release 1.0: 121,249 cells and 18,545 um2). Every net is routed, and the
-router reports no DRC violation. Equivalence proved the routed netlist
-equal to the RTL (every clock listed, so glitches and crossings are not
-checked by it).
+The layout has 155,004 cells (133,053 after its synthesis) and 23,232 um2
+of cell area at 55 % utilisation (release 1.2: 139,149 cells and
+21,006 um2). Every net is routed, and the router reports no DRC violation.
+Equivalence proved the routed netlist equal to the RTL (every clock listed,
+so glitches and crossings are not checked by it). The synthesis run of the
+layout, whose estimate comes before any repair, gave sys_clk -62 ps on the
+count scaling of a generated-clock meter, which the cap factor widened; the
+placed and routed design meets it with the slack above.
 
