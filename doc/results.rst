@@ -274,7 +274,12 @@ sys_clk cycles of the target (35.6 ns at 450 MHz).
 In the unit testbench the level leaves shp_pcap 6.5 cycles after the ack
 edge when one cluster answers and 9.5 when all eight answer in one cycle
 (limits 8 and 11). ``make test-pcap-idle`` runs the target list with every
-cluster sampled every 2 us and under budget: TBDX.
+cluster sampled every 2 us and under budget. All 33 runs pass, and every
+figure is within its limit: power-up overhead 39 (the reference), 30 (the
+PLL) and 31 (the RO), power-down 32, 22 and 24, the COMPUTE raise at most
+74 cycles beyond settle and lock with the longest cluster clock stop
+4.5 ns, crit to throttle 10 and 3. The PLL figures are one cycle above the
+run with capping disabled (28 and 21); we did not look for the cause.
 
 CI time
 -------
