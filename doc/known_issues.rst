@@ -37,6 +37,17 @@ per failing run with its reason, and a listed run that fails does not fail
        ``make test-full`` of release 1.3. The CLK_FAIL read looks like that
        of ``random_mix_pcap`` seed 5, and neither cause is found yet.
 
+``make test-full`` (outside CI) failed eight more runs, each of them only
+at 60 operations, in the simulator or on a random-start seed that CI does
+not run: ``random_mix seed=3`` (Verilator at 60 operations),
+``random_mix_pcap seed=1`` (both simulators at 60 operations),
+``random_mix_pcap seed=5`` (the simulator), ``random_timeout seed=21`` (the
+simulator at 60 operations), ``droop_reset_mid`` (the simulator; CI runs the
+droop list under Verilator), and ``random_mix seed=1`` of the simulator's
+random-start set. Their causes have not been looked for. They are not in
+``dv/tests/known_issues.list``, because the same run names pass in CI and a
+line there would hide a failure of CI's shorter runs.
+
 Until release 1.3 the list held 14 runs. Five runs of ``random_overtake``
 (seeds 31 and 38 under Verilator, 32, 37 and 38 in the simulator) missed
 the test's own check that some domain is overtaken once, some twice and

@@ -297,7 +297,9 @@ else running on the machine:
   killed and two proved equivalent, coverage passed with the figures below,
   and ``.ci/run`` exited 0.
 - Pinned to two cores (``taskset -c 0,1``, so ``nproc`` gives 2), on the
-  same tree: TBDX. The flows outside CI (``make test-full``, ``make synth``,
+  same tree: 3,136 s (52 minutes) of wall time and 103.8 CPU minutes
+  (6,047 s user, 181 s system), with the same results and exit 0. The
+  flows outside CI (``make test-full``, ``make synth``,
   ``make gate``, ``make pnr`` and ``make test-pcap-idle``) ran on the other
   six cores beside it, so it shared the memory and caches of the machine,
   not its two cores.
@@ -390,7 +392,16 @@ Full test run
 
 ``make test-full`` runs every list in both simulators, the random runs at 60
 operations, the random-start set on all four seeds in both and every unit
-testbench in both. We ran it once on the RTL of this release: TBDX.
+testbench in both. We ran it once on the RTL of this release, on six cores
+beside the two-core CI run: 2,683 s of wall time and 10,792 CPU seconds. Of
+its 632 runs, 623 passed, one failed as listed (``random_mix_pcap`` seed 5
+under Verilator) and eight failed: ``random_mix`` seed 3 under Verilator at
+60 operations and in the Verilator random-start set, ``random_mix_pcap``
+seed 1 at 60 operations in both simulators and seed 5 in the simulator,
+``random_timeout`` seed 21 in the simulator at 60 operations,
+``droop_reset_mid`` in the simulator, and ``random_mix`` seed 1 of the
+simulator's random-start set. Every unit testbench passed in both
+simulators. ``doc/known_issues.rst`` lists the failures.
 
 Formal
 ------
