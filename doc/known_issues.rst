@@ -61,8 +61,11 @@ every other check does.
 Missed and unmeasured aims
 --------------------------
 
-None. The CI time, the two-core wall time and ``make test-full`` are given
-in ``doc/results.rst``.
+- ``make test-full`` failed eight runs that CI does not run in that form
+  (above), so its aim of no failure is missed.
+- The CI time (eight cores, 105.3 CPU minutes and 14 minutes) and the
+  two-core wall time (52 minutes) are within their limits, and are given in
+  ``doc/results.rst``.
 
 Features not built
 ------------------
