@@ -167,7 +167,8 @@ synchronized inside the PRCM. Reset values are those seen while
      - 12
      - sys_clk
      - 
-     - byte address; bits 1:0 are ignored
+     - byte address; an address with bits 1:0 not zero is refused (see
+       `Errors`_)
    * - ``pwdata_i``
      - in
      - 32
@@ -492,11 +493,96 @@ synchronized inside the PRCM. Reset values are those seen while
 Tables
 ======
 
-The domain, clock and reset tables, the parent sets, the levels and the valid
-power state rows are those of the architecture and are held as constants in
-``rtl/pkg/shp_pkg.sv``. Domain ``d`` of index 0 to 23 is CL0..CL7, CL0_MEM..CL7_MEM,
-NOC, MEMCTL, L2, HOST, MGMT, BOOTROM, DMA, PERIPH. Reset ``r`` below 24 belongs
-to domain ``r``, and resets 24 to 31 are the cluster cores of CL0 to CL7.
+Domain ``d`` of index 0 to 23 is CL0..CL7, CL0_MEM..CL7_MEM, NOC, MEMCTL, L2,
+HOST, MGMT, BOOTROM, DMA, PERIPH. Reset ``r`` below 24 belongs to domain ``r``,
+and resets 24 to 31 are the cluster cores of CL0 to CL7. Every domain has
+retention (``HasRetention`` 1), and only CL0 to CL7 have a P-Channel. The level
+orders the domains' arrival at the scheduler.
+
+.. list-table:: Domains
+   :header-rows: 1
+
+   * - Index
+     - Domain
+     - Parents
+     - Level
+     - P-Channel
+   * - 0 to 7
+     - CL0 to CL7
+     - CLn_MEM, NOC, MEMCTL
+     - 2
+     - yes
+   * - 8 to 15
+     - CL0_MEM to CL7_MEM
+     - NOC
+     - 1
+     - no
+   * - 16
+     - NOC
+     - none
+     - 0
+     - no
+   * - 17 to 23
+     - MEMCTL, L2, HOST, MGMT, BOOTROM, DMA, PERIPH
+     - NOC
+     - 1
+     - no
+
+.. list-table:: Clock slices
+   :header-rows: 1
+
+   * - Index
+     - Clocks
+     - Domain
+     - Rail
+   * - 0
+     - SYS
+     - none
+     - SOC
+   * - 1 to 8
+     - CL0_CORE to CL7_CORE
+     - CL0 to CL7
+     - COMPUTE
+   * - 9 to 16
+     - CL0_MEM to CL7_MEM
+     - CL0_MEM to CL7_MEM
+     - COMPUTE
+   * - 17, 18
+     - NOC, NOC_CFG
+     - NOC
+     - NOC
+   * - 19, 20, 21
+     - MEMCTL, MEMCTL_PHY, MEMCTL_CFG
+     - MEMCTL
+     - NOC
+   * - 22
+     - L2
+     - L2
+     - NOC
+   * - 23, 24
+     - DMA, DMA_CFG
+     - DMA
+     - NOC
+   * - 25, 26, 27
+     - HOST, HOST_AUX, HOST_PIPE
+     - HOST
+     - SOC
+   * - 28 to 31
+     - MGMT_CPU, MGMT_BUS, DBG, TRACE
+     - MGMT
+     - SOC
+   * - 32
+     - BOOTROM
+     - BOOTROM
+     - SOC
+   * - 33 to 38
+     - PERIPH, UART, I2C, QSPI, TIMER, GPIO
+     - PERIPH
+     - SOC
+   * - 39
+     - OBS
+     - none
+     - SOC
 
 Enumerations shared through ``shp_pkg`` whose values are register field codes
 (``PD_OFF``, ``MODE_ACTIVE``, ``SRC_RO`` and the like) keep upper-case names,
@@ -717,7 +803,8 @@ request, no window crossing). The cases are:
   * CLK_CFG with a DIV outside 1 to 64, or a SRC that the slice's rail does
     not own (a slice may take RO, REF or its own rail's PLL, and COMPUTE
     slices may name PLL0 or PLL1);
-  * FAILOVER_DIV outside 1 to 64, or RO_DIV outside 4 to 64;
+  * FAILOVER_DIV outside 1 to 64, or RO_DIV outside 4 to 64 (the whole
+    32-bit word compared);
   * RUSH_LIMIT above 4 (the whole 32-bit word compared);
   * OPP_REQ above 7 (the whole 32-bit word compared);
   * MON_WINDOW or MON_LIMIT of a meter whose CLKMON_EN bit is 1;
@@ -1257,7 +1344,7 @@ the first cycle after ``aon_rst_n`` is released.
 
 Steps 2 to 5 take 6 cycles when the OTP acknowledges in the cycle after each
 request. The new trim and divider reach ``ro_trim_o`` and ``ro_div_o`` in the
-first cycle of step 6. Step 6 then takes at most 16 cycles plus the time the
+second cycle of step 6, 7 cycles after the word 0 request rises. Step 6 then takes at most 16 cycles plus the time the
 clock generator needs to report the reload, and ``boot_release_o`` rises in
 the cycle after ``ro_div_reloaded_i`` is seen high.
 
