@@ -60,6 +60,7 @@ module shp_pch_ctl
   logic     [PACTIVE_W-1:0] active;
   logic                     change_wanted;
   logic                     blocked;
+  logic                     retrying;
   logic                     pending;
   logic                     waiting;
   logic                     force_now;
@@ -85,12 +86,15 @@ module shp_pch_ctl
   assign active        = dev_sync[DevInW-1:2];
 
   // REQUEST
-  // PSTATE is set one cycle ahead of PREQ. An unforced deny blocks the same
-  // target until the domain controller asks for another state, so a retry is
-  // always its decision.
+  // PSTATE is set one cycle ahead of PREQ. An unforced deny of PST_OFF or
+  // PST_RET blocks the same target until the domain controller asks for
+  // another state, so that retry is its decision. A denied PST_ON is asked
+  // again at the first microsecond tick in P_STABLE, because the domain
+  // controller waits for PST_ON and has no other state to ask for.
   assign change_wanted = req_state_i != current_q;
   assign blocked       = deny_block_q && (req_state_i == pstate_q);
-  assign pending       = change_wanted && (force_i || !blocked);
+  assign retrying      = blocked && (pstate_q == PST_ON);
+  assign pending       = change_wanted && (force_i || !blocked || (retrying && us_tick_i));
   assign force_now     = force_i && expired_q && !forced_q;
 
   // STATE MACHINE
@@ -159,9 +163,9 @@ module shp_pch_ctl
   end
 
   // HANDSHAKE TIMER
-  // Forced retries after a deny pass through P_STABLE with the change still
-  // pending, so one timer covers every retry.
-  assign waiting = (state_q != PStable) || pending;
+  // Retries after a deny pass through P_STABLE with the change still pending
+  // (forced) or waiting for its tick (PST_ON), so one timer covers every retry.
+  assign waiting = (state_q != PStable) || pending || retrying;
 
   always_comb begin
     timer_d       = timer_q;
@@ -217,7 +221,7 @@ module shp_pch_ctl
   assign preq_o = preq_q;
   assign pstate_o = pstate_q;
   assign done_o = (settled && !change_wanted) || (forced_q && req_state_i == pstate_q);
-  assign denied_o = blocked;
+  assign denied_o = blocked && (pstate_q != PST_ON);
   assign wake_o = idle && (active[ActiveOn] || (active[ActiveRet] && current_q == PST_OFF));
   assign timeout_evt_o = timeout_evt_q;
   assign forced_evt_o = forced_evt_q;
@@ -236,6 +240,8 @@ module shp_pch_ctl
   logic     rise_ok;
   logic     pstate_ok;
   logic     forced_ok;
+  logic     on_wanted;
+  logic     on_ask_due;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -260,6 +266,10 @@ module shp_pch_ctl
   assign pstate_ok = (pstate_q == pstate_prev_q) || (state_prev_q == PStable) || rst_prev_q;
   assign forced_ok = !forced_evt_q || force_prev_q;
 
+  // PST_ON wanted, and due to be asked at a tick
+  assign on_wanted = (req_state_i == PST_ON) && (current_q != PST_ON) && !rst_asserted_i;
+  assign on_ask_due = (state_q == PStable) && on_wanted && (pstate_q == PST_ON) && !accept && !deny;
+
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(PreqRisesFromStable_A, $rose(preq_q) |-> rise_ok, clk_i, rst_ni)
   `SHP_ASSERT(PreqFallsOnAnswer_A, $fell(preq_q) |-> fall_ok, clk_i, rst_ni)
@@ -278,9 +288,15 @@ module shp_pch_ctl
   `SHP_ASSERT(RequestMovesState_A, (state_q == PRequest) |-> pstate_q != current_q, clk_i, rst_ni)
   `SHP_ASSERT(AcceptedIsCurrent_A, (state_q == PComplete) |-> pstate_q == current_q, clk_i, rst_ni)
   `SHP_ASSERT(PstateLegal_A, pstate_q inside {PST_OFF, PST_RET, PST_ON}, clk_i, rst_ni)
+
+  // PST_ON retried at the first tick, never reported denied, timed across retries
+  `SHP_ASSERT(OnAskedAtTick_A, on_ask_due && us_tick_i |=> preq_q, clk_i, rst_ni)
+  `SHP_ASSERT(OnNeverDenied_A, denied_o |-> pstate_o != PST_ON, clk_i, rst_ni)
+  `SHP_ASSERT(OnWaitTimed_A, on_wanted |-> waiting, clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(PreqKnown_A, {preq_o, pstate_o}, clk_i, rst_ni)
   `SHP_COVER(Forced_C, forced_evt_q, clk_i, rst_ni)
   `SHP_COVER(Denied_C, denied_o, clk_i, rst_ni)
+  `SHP_COVER(OnRetry_C, $rose(preq_q) && $past(retrying), clk_i, rst_ni)
   `SHP_COVER(Wake_C, wake_o, clk_i, rst_ni)
 
 endmodule
