@@ -101,15 +101,32 @@ module shp_lpi
   end
 
   // CLUSTER EVENTS
-  assign wake_o        = q_wake | p_wake;
   assign timeout_evt_o = q_timeout_evt | p_timeout_evt;
   assign forced_evt_o  = q_forced_evt | p_forced_evt;
+
+  // WAKE LEVEL
+  // The wake level crosses into ref_clk in the always-on controller, so it
+  // leaves a flop. The controllers decode it from several state bits, which
+  // can glitch while they settle.
+  dom_vec_t wake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_q <= '0;
+    end else begin
+      wake_q <= q_wake | p_wake;
+    end
+  end
+
+  assign wake_o = wake_q;
 
   // ASSERTIONS
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
   `SHP_ASSERT(StoppedAndRunningExclusive_A, (q_stopped_o & q_running_o) == '0, clk_i, rst_ni)
   `SHP_ASSERT(PreqLowInClusterReset_A, (preq_o & $past(rst_asserted_i[NUM_CLUSTERS-1:0])) == '0,
               clk_i, rst_ni)
+  `SHP_ASSERT(WakeRegistered_A, wake_o == $past(q_wake | p_wake), clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(QreqnKnown_A, qreqn_o, clk_i, rst_ni)
+  `SHP_ASSERT_KNOWN(WakeKnown_A, wake_o, clk_i, rst_ni)
 
 endmodule
