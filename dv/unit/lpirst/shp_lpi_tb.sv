@@ -180,6 +180,19 @@ module shp_lpi_tb;
     end
   end
 
+  // A deny of PST_ON is never reported, because the controller retries it.
+  // A failure is counted once per run of cycles.
+  logic [NUM_CLUSTERS-1:0] on_denied_q = '0;
+
+  always @(negedge clk) begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (rst_n && failed(!(p_denied[c] && p_req_state[c] == PST_ON)) && !on_denied_q[c]) begin
+        fail($sformatf("c%0d p_denied_o while PST_ON is requested", c));
+      end
+      on_denied_q[c] <= rst_n && p_denied[c] && p_req_state[c] == PST_ON;
+    end
+  end
+
   // HELPERS
   // Steps are static methods of a class, because Verilator copies a module task into every call
   // and compiles a method once
@@ -191,6 +204,7 @@ module shp_lpi_tb;
   localparam int SelForced = 5;
   localparam int SelIdleAck = 6;
   localparam int SelPreq = 7;
+  localparam int SelPdeny = 8;
 
   class lpi_steps;
     static task step(input int n);
@@ -207,6 +221,7 @@ module shp_lpi_tb;
         SelAcceptn: return qacceptn[d];
         SelForced:  return forced_evt[d];
         SelPreq:    return preq[d];
+        SelPdeny:   return pdeny[d];
         default:    return idle_ack[d];
       endcase
     endfunction
@@ -276,6 +291,38 @@ module shp_lpi_tb;
       end
       step(3);
     endtask
+
+    // One denied PST_ON: the device denies, drops PDENY, and PREQ rises again
+    // at the edge after the next tick, at most 1 us plus 4 cycles later.
+    static task on_retry(input int c, input string what);
+      int took;
+      int edges;
+      bit tick_before;
+      wait_bit(SelPdeny, c, 1'b1, 4 * TickCycles, took);
+      check(took >= 0, $sformatf("c%0d device denies PST_ON (%s)", c, what));
+      check(pstate[c] == PST_ON, $sformatf("c%0d denied request names PST_ON (%s)", c, what));
+      wait_bit(SelPdeny, c, 1'b0, 40, took);
+      check(took >= 0, $sformatf("c%0d device drops PDENY (%s)", c, what));
+      edges = 0;
+      tick_before = 1'b0;
+      while (!preq[c] && edges < 3 * TickCycles) begin
+        tick_before = us_tick;
+        step(1);
+        edges++;
+      end
+      check(preq[c] && edges <= TickCycles + 4, $sformatf(
+            "c%0d PREQ asked again %0d cycles after PDENY fell (%s)", c, edges, what));
+      check(tick_before, $sformatf("c%0d the retry follows a microsecond tick (%s)", c, what));
+      check(pstate[c] == PST_ON, $sformatf("c%0d retry names PST_ON (%s)", c, what));
+    endtask
+
+    // After the last deny the device accepts and the channel settles in PST_ON
+    static task on_reached(input int c, input string what);
+      int took;
+      wait_p_done(c, 4 * TickCycles, took);
+      check(took >= 0 && pdev_state[c] == PST_ON, $sformatf("c%0d reaches PST_ON (%s)", c, what));
+      check(!preq[c] && !p_denied[c], $sformatf("c%0d settled without a deny (%s)", c, what));
+    endtask
   endclass
 
   task automatic step(input int n);
@@ -297,6 +344,33 @@ module shp_lpi_tb;
 
   task automatic p_move(input int c, input pstate_e target, input string what);
     lpi_steps::p_move(c, target, what);
+  endtask
+
+  // The wake level leaves a flop: 2 synchronizer edges to the controller's
+  // decode, and one more to wake_o
+  task automatic wake_rise(input int d, input string what);
+    int edges;
+    int decode_edge;
+    edges = 0;
+    decode_edge = -1;
+    while (!wake[d] && edges < 10) begin
+      @(posedge clk);
+      edges++;
+      #0.01;
+      if (decode_edge < 0 && (u_dut.q_wake[d] || u_dut.p_wake[d])) decode_edge = edges;
+    end
+    @(negedge clk);
+    check(wake[d] && edges == 3, $sformatf("%s: wake_o %0d edges after the device pin", what, edges));
+    check(decode_edge == 2, $sformatf("%s: decoded %0d edges after the device pin", what,
+                                      decode_edge));
+  endtask
+
+  task automatic on_retry(input int c, input string what);
+    lpi_steps::on_retry(c, what);
+  endtask
+
+  task automatic on_reached(input int c, input string what);
+    lpi_steps::on_reached(c, what);
   endtask
 
   // P-CHANNEL TESTS
@@ -344,11 +418,11 @@ module shp_lpi_tb;
 
     // PACTIVE wake of an idle cluster
     pactive[6] = 4'b1000;
+    wake_rise(6, "PACTIVE ON wakes a cluster in PST_OFF");
+    pactive[6] = 4'b0000;
     step(4);
-    check(wake[6], "PACTIVE ON wakes a cluster in PST_OFF");
     pactive[6] = 4'b0001;
-    step(4);
-    check(wake[6], "PACTIVE RET wakes a cluster in PST_OFF");
+    wake_rise(6, "PACTIVE RET wakes a cluster in PST_OFF");
     pactive[6] = 4'b0110;
     step(4);
     check(!wake[6], "reserved PACTIVE bits are no wake");
@@ -451,9 +525,79 @@ module shp_lpi_tb;
     p_move(7, PST_ON, "ON after reset in mid-handshake");
     check(forced_pulses[7] == 2, "c7 no further forced event");
 
+    run_on_deny_tests();
+
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       check(pdev_violations[c] == 0, $sformatf("P device %0d saw no protocol error", c));
     end
+  endtask
+
+  // DENIED PST_ON
+  // Clusters 4 and 5 are used here and left in reset with PST_OFF requested,
+  // as the Q-Channel tests expect.
+  task automatic run_on_deny_tests();
+    int took;
+    int denies;
+    int timeouts;
+
+    // Power-up: the reset release and the request for PST_ON at one edge
+    pdev_mode[4] = ModeDeny;
+    pdev_deny_limit[4] = 2;
+    timeouts = timeout_pulses[4];
+    rst_asserted[4] = 1'b0;
+    p_req_state[4] = PST_ON;
+    on_retry(4, "power-up, first deny");
+    on_retry(4, "power-up, second deny");
+    on_reached(4, "power-up");
+    check(pdev_denies[4] == 2 && pdev_accepts[4] == 1, "c4 two denies, then one accept");
+    step(10);
+
+    // Warm reset of a cluster that stays ON: back to PST_OFF, then PST_ON denied once
+    pdev_deny_limit[4] = 1;
+    rst_asserted[4] = 1'b1;
+    step(6);
+    check(!preq[4] && pstate[4] == PST_OFF, "c4 PST_OFF in the cluster reset");
+    rst_asserted[4] = 1'b0;
+    on_retry(4, "warm reset");
+    on_reached(4, "warm reset");
+    check(pdev_denies[4] == 3 && pdev_accepts[4] == 2, "c4 one more deny and accept");
+    check(forced_pulses[4] == 0, "c4 no forced event");
+    step(10);
+
+    // A device that denies PST_ON for longer than LPI_TIMEOUT: one timeout, retries go on
+    pdev_mode[5] = ModeDeny;
+    pdev_deny_limit[5] = -1;
+    timeouts = timeout_pulses[5];
+    rst_asserted[5] = 1'b0;
+    p_req_state[5] = PST_ON;
+    took = 0;
+    while (timeout_pulses[5] == timeouts && took < 10 * TickCycles) begin
+      step(1);
+      took++;
+    end
+    check(took >= (timeout_us - 1) * TickCycles - 2 && took <= timeout_us * TickCycles + 2,
+          $sformatf("c5 timeout %0d cycles after the PST_ON request", took));
+    check(pdev_denies[5] >= 2, $sformatf("c5 retried before the timeout (%0d denies)", pdev_denies[5]));
+    denies = pdev_denies[5];
+    on_retry(5, "after the timeout");
+    step(4 * TickCycles);
+    check(pdev_denies[5] >= denies + 4, $sformatf(
+          "c5 retries go on after the timeout (%0d denies)", pdev_denies[5]));
+    check(timeout_pulses[5] == timeouts + 1, "c5 exactly one timeout across the retries");
+    check(!p_done[5] && !p_denied[5], "c5 not done and no deny reported while denied");
+    check(forced_pulses[5] == 0, "c5 no forced event without force");
+    pdev_mode[5] = ModeAccept;
+    on_reached(5, "late accept");
+    check(timeout_pulses[5] == timeouts + 1, "c5 no second timeout");
+
+    // Leave both clusters in reset with PST_OFF requested
+    rst_asserted[4] = 1'b1;
+    rst_asserted[5] = 1'b1;
+    p_req_state[4] = PST_OFF;
+    p_req_state[5] = PST_OFF;
+    pdev_mode[4] = ModeAccept;
+    step(4);
+    check(p_done[4] && p_done[5] && !preq[4] && !preq[5], "c4 and c5 settled in reset");
   endtask
 
   // TESTS
@@ -650,8 +794,7 @@ module shp_lpi_tb;
 
     // Wake and IDLE on domain 2
     qactive[2] = 1'b1;
-    step(4);
-    check(wake[2], "QACTIVE on a stopped domain is a wake");
+    wake_rise(2, "QACTIVE on a stopped domain is a wake");
     check(stopped[2], "QACTIVE alone does not leave Q_STOPPED");
     qactive[2] = 1'b0;
     step(4);
