@@ -100,14 +100,15 @@ module shp_lpi_formal
   logic    [NumP-1:0] paccept;
   logic    [NumP-1:0] pdeny;
   logic    [NumP-1:0] p_done;
+  logic    [NumP-1:0] p_denied;
+  logic    [NumP-1:0] p_timeout_evt;
   logic    [NumP-1:0] p_forced_evt;
+  logic    [NumP-1:0] p_waiting;
   pstate_e [NumP-1:0] dev_state;
   logic    [NumP-1:0] p_force;
 
   for (genvar c = 0; c < NumP; c++) begin : g_p
-    logic unused_denied;
     logic unused_wake;
-    logic unused_timeout;
     logic accept_q = 1'b0;
     logic deny_q = 1'b0;
     pstate_e state_q = PST_OFF;
@@ -123,9 +124,9 @@ module shp_lpi_formal
         .force_i       (p_force[c]),
         .rst_asserted_i(rst_asserted_i[c]),
         .done_o        (p_done[c]),
-        .denied_o      (unused_denied),
+        .denied_o      (p_denied[c]),
         .wake_o        (unused_wake),
-        .timeout_evt_o (unused_timeout),
+        .timeout_evt_o (p_timeout_evt[c]),
         .forced_evt_o  (p_forced_evt[c]),
         .preq_o        (preq[c]),
         .pstate_o      (pstate[c]),
@@ -157,6 +158,7 @@ module shp_lpi_formal
     assign paccept[c]   = accept_q;
     assign pdeny[c]     = deny_q;
     assign dev_state[c] = state_q;
+    assign p_waiting[c] = u_pch.waiting;
   end
 
   // PREVIOUS CYCLE
@@ -172,6 +174,20 @@ module shp_lpi_formal
   logic    [NumP-1:0] pdeny_q = '0;
   logic    [NumP-1:0] p_force_q = '0;
   logic    [NumP-1:0] p_forced_seen = '0;
+  logic    [NumP-1:0][1:0] p_quiet = '0;
+  logic    [NumP-1:0] p_on_due_q = '0;
+  logic    [NumP-1:0] p_on_denied_seen = '0;
+  logic    [NumP-1:0] p_on_wanted;
+  logic    [NumP-1:0] p_on_due;
+
+  // PST_ON wanted, and a tick after the pins have been quiet for 3 cycles,
+  // long enough for the input synchronizer to show them
+  always_comb begin
+    for (int unsigned c = 0; c < NumP; c++) begin
+      p_on_wanted[c] = p_req_state_i[c] == PST_ON && dev_state[c] != PST_ON && !rst_asserted_i[c];
+      p_on_due[c] = p_on_wanted[c] && us_tick_i && pstate[c] == PST_ON && p_quiet[c] == 2'd3;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     qreqn_q       <= qreqn;
@@ -186,6 +202,19 @@ module shp_lpi_formal
     pdeny_q       <= pdeny;
     p_force_q     <= p_force;
     p_forced_seen <= (p_forced_seen | p_forced_evt) & p_force;
+    p_on_due_q    <= p_on_due;
+    for (int unsigned c = 0; c < NumP; c++) begin
+      if (preq[c] || paccept[c] || pdeny[c] || rst_asserted_i[c]) begin
+        p_quiet[c] <= '0;
+      end else if (p_quiet[c] != 2'd3) begin
+        p_quiet[c] <= p_quiet[c] + 2'd1;
+      end
+      if (rst_asserted_i[c]) begin
+        p_on_denied_seen[c] <= 1'b0;
+      end else if (pdeny[c] && pstate[c] == PST_ON) begin
+        p_on_denied_seen[c] <= 1'b1;
+      end
+    end
   end
 
   // PROPERTIES
@@ -200,6 +229,9 @@ module shp_lpi_formal
   logic [NumP-1:0] p_legal_ok;
   logic [NumP-1:0] p_done_ok;
   logic [NumP-1:0] p_force_ok;
+  logic [NumP-1:0] p_on_ask_ok;
+  logic [NumP-1:0] p_on_deny_ok;
+  logic [NumP-1:0] p_on_timed_ok;
 
   always_comb begin
     for (int unsigned d = 0; d < NumQ; d++) begin
@@ -221,6 +253,12 @@ module shp_lpi_formal
       p_done_ok[c] = !p_done[c] || dev_state[c] == p_req_state_i[c] || p_forced_evt[c] || p_forced_seen[c]
                      || rst_asserted_i[c] || rst_q[c];
       p_force_ok[c] = !p_forced_evt[c] || p_force_q[c];
+      // PST_ON is asked for at the first tick once the pins are quiet, a
+      // denied one included
+      p_on_ask_ok[c] = !p_on_due_q[c] || preq[c];
+      // a deny of PST_ON is never reported, and its wait stays timed
+      p_on_deny_ok[c] = !(p_denied[c] && pstate[c] == PST_ON);
+      p_on_timed_ok[c] = !p_on_wanted[c] || p_waiting[c];
     end
   end
 
@@ -237,6 +275,9 @@ module shp_lpi_formal
       assert (&p_legal_ok);
       assert (&p_done_ok);
       assert (&p_force_ok);
+      assert (&p_on_ask_ok);
+      assert (&p_on_deny_ok);
+      assert (&p_on_timed_ok);
 `endif
 `ifdef REACH
       // the proof is not vacuous: these events are reachable
@@ -246,6 +287,9 @@ module shp_lpi_formal
       cover (p_done[0] && dev_state[0] == PST_ON && !rst_asserted_i[0]);
       cover (p_forced_evt[1]);
       cover (preq_q[1] && !preq[1] && pdeny_q[1]);
+      cover (!preq_q[0] && preq[0] && pstate[0] == PST_ON && p_on_denied_seen[0]);
+      cover (p_done[0] && dev_state[0] == PST_ON && p_on_denied_seen[0] && !rst_asserted_i[0]);
+      cover (p_timeout_evt[1] && p_on_denied_seen[1] && !p_force[1]);
 `endif
     end
   end
