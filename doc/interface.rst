@@ -1986,7 +1986,8 @@ Ports of shp_aon_ctl for the system mode. Domain vectors are ``dom_vec_t``.
    * - ``lpi_wake_i``
      - in
      - sys_clk
-     - device activity of a stopped domain, shp_lpi ``wake_o``
+     - device activity of a stopped domain, from a register of shp_lpi
+       (``wake_o``)
    * - ``pll_park_o``, ``pll_parked_i``
      - out, in
      - sys_clk
@@ -2477,10 +2478,10 @@ Cluster P-Channel
 With ``HasPChannel`` 1 (clusters 0 to 7) the controller drives
 ``p_req_state_o`` (``pstate_e``) to its P-Channel controller in shp_lpi,
 which reports ``p_done_i`` (the channel accepted and sits in the requested
-state) and ``p_denied_i`` (the last handshake was denied, held until the
-request changes). Both answers are ignored in the first cycle after
-``p_req_state_o`` changes, where they may still describe the previous
-request. The request is PST_OFF after ``core_rst_n``, moves to PST_OFF or
+state) and ``p_denied_i`` (a handshake to PST_OFF or PST_RET was denied,
+held until the request changes). Both answers are ignored in the first
+cycle after ``p_req_state_o`` changes, where they may still describe the
+previous request. The request is PST_OFF after ``core_rst_n``, moves to PST_OFF or
 PST_RET at the entry to QUIESCE, and returns to PST_ON at the exit from
 RESET or on a return to NORMAL from QUIESCE. With ``HasPChannel`` 0 the
 request is PST_ON and the answers are unused. A power-down starts only
@@ -3201,11 +3202,13 @@ reports to it on its own ports.
    * - ``p_denied_o``
      - out
      - 8
-     - the last handshake was denied, held until ``p_req_state_i`` changes
+     - a handshake to PST_OFF or PST_RET was denied, held until
+       ``p_req_state_i`` changes. Never 1 for PST_ON
    * - ``wake_o``
      - out
      - 24
-     - QACTIVE wake, ORed with PACTIVE wake for the clusters
+     - QACTIVE wake, ORed with PACTIVE wake for the clusters, through a
+       register
    * - ``timeout_evt_o``, ``forced_evt_o``
      - out
      - 24 each
@@ -3376,10 +3379,16 @@ and a device that denies for ever is still forced.
 QACTIVE wake and IDLE
 ~~~~~~~~~~~~~~~~~~~~~
 
-``wake_o[d]`` is the synchronized QACTIVE while the controller is in
-Q_STOPPED and the domain reset is released. shp_aon_ctl takes it as a wake
-request. The controller does not leave Q_STOPPED on QACTIVE alone. It
-leaves only when every stop source has dropped.
+The wake of a domain is the synchronized QACTIVE while the controller is
+in Q_STOPPED and the domain reset is released. ``wake_o[d]`` is that
+level one edge later, from a register in sys_clk, so it rises 3 edges
+after QACTIVE rises at the pin (2 to 3 cycles), one edge after the state
+machine enters Q_STOPPED with QACTIVE high, and falls one edge after
+the state machine leaves Q_STOPPED or ``rst_asserted_i`` rises.
+shp_aon_ctl takes it as a wake request through a ``ref_clk``
+synchronizer, and the register keeps a glitch of the state decode away
+from that synchronizer. The controller does not leave Q_STOPPED on
+QACTIVE alone. It leaves only when every stop source has dropped.
 
 ``idle_ack_o[d]`` is ``idle_req_i[d]`` and Q_STOPPED. IDLE mode itself is
 built in shp_aon_ctl.
@@ -3478,6 +3487,7 @@ Controller states
 
 A change is pending when ``p_req_state_i`` differs from the accepted state
 and is not blocked by an earlier deny (see below), or when it is forced.
+A blocked PST_ON is pending in each cycle in which ``us_tick_i`` is 1.
 "Forced" means ``force_i`` or ``warm_quiesce_req_i`` of the cluster is 1.
 
 .. list-table:: Transitions (first matching row wins, synchronized inputs)
@@ -3521,23 +3531,49 @@ the cycle the request changes.
 Deny
 ~~~~
 
-An unforced deny sets a block flag for the denied state. ``p_denied_o``
-is 1 from P_CONTINUE on, for as long as ``p_req_state_i`` still asks for
-that state, and no new handshake is started for it. shp_pd_ctl handles it
-as a Q-Channel deny: it moves ``p_req_state_i`` back to PST_ON (which
-clears ``p_denied_o`` and gives ``p_done_o`` once the deny handshake has
-ended), backs off and asks again. A forced deny is retried at once through
-P_STABLE and does not set ``p_denied_o``.
+An unforced deny sets a block flag for the denied state. The flag clears
+when ``p_req_state_i`` asks for another state or a new handshake starts.
+
+- PST_OFF or PST_RET. ``p_denied_o`` is 1 from P_CONTINUE on, for as
+  long as ``p_req_state_i`` still asks for that state, and no new
+  handshake is started for it. shp_pd_ctl handles it as a Q-Channel
+  deny: it moves ``p_req_state_i`` back to PST_ON (which clears
+  ``p_denied_o`` and gives ``p_done_o`` once the deny handshake has
+  ended), backs off and asks again.
+- PST_ON. The controller asks again by itself, because shp_pd_ctl has no
+  other state to ask for, and ``p_denied_o`` stays 0. It returns to
+  P_STABLE when PDENY drops and raises PREQ, with PSTATE still PST_ON,
+  at the edge after the first ``us_tick_i`` pulse that it sees in
+  P_STABLE. This repeats for as long as the device denies. ``p_done_o``
+  stays 0 until the device accepts, so a power-down requested in the
+  meantime waits for it.
+
+The PST_ON rule covers every handshake to PST_ON: the end of a
+power-up, the SLEEP and OFF exits and the warm reset of a cluster that
+stays NORMAL. Counting the first sys_clk edge that samples PDENY low as
+edge 1, the controller is in P_STABLE after edge 3, and PREQ rises again
+at edge 4 at the earliest and at edge N + 4 at the latest, where N is
+the number of sys_clk cycles in one microsecond (450 at 450 MHz). The
+latest case is a tick that falls just before P_STABLE, with the next one
+a microsecond and one cycle of synchronizer jitter later (Always-on
+control, Microsecond tick). At the pins PREQ therefore rises again at
+most 1 µs plus 4 sys_clk cycles after PDENY falls.
+
+A forced deny is retried at once through P_STABLE and does not set
+``p_denied_o``.
 
 Timeout and forcing
 ~~~~~~~~~~~~~~~~~~~
 
 The timer is the Q-Channel timer (LPI_TIMEOUT, ``us_tick_i``). It runs
-while the controller is out of P_STABLE and while a change is pending, so
-forced retries after a deny share one timer.
+while the controller is out of P_STABLE, while a change is pending and
+while a denied PST_ON waits for its tick, so the forced retries and the
+PST_ON retries after a deny share one timer.
 
 - On expiry ``timeout_evt_o[c]`` pulses once for that wait. An unforced
-  handshake keeps waiting with PREQ as it is.
+  handshake keeps waiting with PREQ as it is, and a denied PST_ON keeps
+  being retried. A device that denies PST_ON for LPI_TIMEOUT
+  microseconds therefore gives one LPI_ERR pulse.
 - A forced handshake whose timer has expired, in P_REQUEST, P_COMPLETE or
   P_CONTINUE, is marked forced and pulses ``forced_evt_o[c]``. The pins do
   not move: PREQ stays high in P_REQUEST, because the protocol does not
@@ -3552,8 +3588,10 @@ PACTIVE wake
 ``wake_o[c]`` includes the P-Channel wake: the controller is in P_STABLE
 with an accepted state other than PST_ON, the cluster reset is released,
 and the synchronized PACTIVE has bit 3 set, or bit 0 set while the
-accepted state is PST_OFF. The controller does not start a handshake on
-PACTIVE alone.
+accepted state is PST_OFF. It passes the same register as the QACTIVE
+wake, so ``wake_o[c]`` follows it one edge later (3 edges after PACTIVE
+rises at the pin). The controller does not start a handshake on PACTIVE
+alone.
 
 Reset behaviour
 ~~~~~~~~~~~~~~~
@@ -3577,7 +3615,8 @@ Latency
 ~~~~~~~
 
 - ``preq_o`` rises 2 edges after ``p_req_state_i`` changes (1 when PSTATE
-  already holds the target, as in a retry).
+  already holds the target, as in a forced retry). A denied PST_ON is
+  asked again as Deny states.
 - A device answer changes the state 2 to 3 edges after the pin moves, as
   for the Q-Channel.
 
@@ -3594,6 +3633,11 @@ Each controller checks, with ``core_rst_n`` released:
   the cluster reset, and always holds one of the three encodings;
 - P_REQUEST asks for a state other than the accepted one, and P_COMPLETE
   holds the accepted state;
+- in P_STABLE with PST_ON requested and not accepted, PSTATE at PST_ON
+  and PACCEPT and PDENY low, a ``us_tick_i`` pulse raises ``preq_o`` at
+  the next edge;
+- ``p_denied_o`` is never 1 with PSTATE at PST_ON, and the timer runs
+  whenever PST_ON is requested and not accepted;
 - ``forced_evt_o`` follows a cycle with a force.
 
 Formal checks
@@ -3644,10 +3688,22 @@ testbench.
        forced or in the cluster reset
      - PDR
      - proved, unbounded
+   * - with PST_ON requested and the device in another state, PREQ rises
+       at the edge after a ``us_tick_i`` that finds PSTATE at PST_ON and
+       PREQ, PACCEPT and PDENY low for the 3 cycles before, a denied
+       PST_ON included
+     - PDR
+     - proved, unbounded
+   * - ``p_denied_o`` never 1 with PSTATE at PST_ON, and the timer runs
+       while PST_ON is requested and the device is in another state
+     - PDR
+     - proved, unbounded
    * - reachability of a forced Q stop, an accepted Q stop, a Q deny, a P
-       accept to PST_ON, a forced P handshake and a P deny
+       accept to PST_ON, a forced P handshake, a P deny, a retry of a
+       denied PST_ON, PST_ON reached after a deny and a timeout during
+       the retries
      - smtbmc cover
-     - all reached within 15 steps
+     - all reached within 16 steps
 
 Progress bound
 ~~~~~~~~~~~~~~
