@@ -232,4 +232,9 @@ module shp_rst
   `SHP_ASSERT(NoWarmInCold_A, cold_rst_o |-> !warm_req_ref, ref_clk_i, aon_rst_no)
   `SHP_ASSERT_KNOWN(RstKnown_A, rst_no, sys_clk_i, core_rst_no)
 
+  // A release of aon_rst_n that POR did not share ends a brownout, which the
+  // log must hold by the next edge.
+  `SHP_ASSERT(BrownoutResetLogged_A, $rose(aon_rst_no) && $past(aon_por_no, 2)
+                                     |=> (rst_cause_o == CAUSE_BROWNOUT), ref_clk_i, aon_por_no)
+
 endmodule

@@ -84,23 +84,23 @@ module shp_rst_src
     end
   end
 
-  // Brownout is seen under the POR-only reset, because the brownout itself
-  // clears everything on rst_ni.
-  logic brownout_sync;
+  // Brownout is caught like the request pins but under the POR-only reset,
+  // because a pulse of any width on it clears everything on rst_ni.
+  logic brownout_seen;
   logic brownout_q;
 
-  shp_sync_2ff u_sync_brownout (
+  shp_pulse_catch u_catch_brownout (
       .clk_i (clk_i),
       .rst_ni(por_rst_ni),
-      .d_i   (brownout_i),
-      .q_o   (brownout_sync)
+      .req_i (brownout_i),
+      .seen_o(brownout_seen)
   );
 
   always_ff @(posedge clk_i or negedge por_rst_ni) begin
     if (!por_rst_ni) begin
       brownout_q <= 1'b0;
     end else begin
-      brownout_q <= brownout_sync;
+      brownout_q <= brownout_seen;
     end
   end
 
@@ -125,7 +125,7 @@ module shp_rst_src
   assign wdog_evt = pin_sync[0] && !wdog_q;
   assign dbg_evt = pin_sync[1] && !dbg_q;
   assign sw_evt = sw_rst_req_valid_i && !sw_valid_q && (sw_rst_req_i != RST_REQ_NONE);
-  assign brownout_evt = brownout_sync && !brownout_q;
+  assign brownout_evt = brownout_seen && !brownout_q;
 
   assign wdog_is_cold = wdog_cold_i;
   assign dbg_is_cold = dbg_cold_i;
@@ -271,5 +271,13 @@ module shp_rst_src
   `SHP_ASSERT(WarmReqOnlyWhileRunning_A, warm_req_q |-> (state_q == CoreRun), clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(CauseKnown_A, cause_q, clk_i, por_rst_ni)
   `SHP_COVER(ColdReset_C, $rose(cold_rst_o), clk_i, rst_ni)
+
+  // Brownout catch
+  `SHP_ASSERT(BrownoutLogged_A, brownout_evt |=> (cause_q == CAUSE_BROWNOUT), clk_i, por_rst_ni)
+  `SHP_ASSERT(BrownoutHeldUntilLogged_A, $fell(brownout_seen) |-> (cause_q == CAUSE_BROWNOUT),
+              clk_i, por_rst_ni)
+  `SHP_ASSERT(BrownoutLoggedWithReset_A, brownout_evt |-> !rst_ni || !$past(rst_ni), clk_i,
+              por_rst_ni)
+  `SHP_COVER(BrownoutAfterRelease_C, brownout_evt && rst_ni, clk_i, por_rst_ni)
 
 endmodule
