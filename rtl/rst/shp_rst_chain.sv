@@ -514,6 +514,18 @@ module shp_rst_chain
     end
   end
 
+  // WARM RESET FLAG
+  // Registered from the next state, because it is synchronized into ref_clk.
+  logic warm_rst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      warm_rst_q <= 1'b0;
+    end else begin
+      warm_rst_q <= warm_state_d != WarmIdle;
+    end
+  end
+
   // OUTPUTS
   always_comb begin
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
@@ -524,7 +536,7 @@ module shp_rst_chain
   assign rst_asserted_o     = ~rst_released_o;
   assign release_o          = release_q;
   assign warm_quiesce_req_o = quiesce_req_q;
-  assign warm_rst_o         = warm_state_q != WarmIdle;
+  assign warm_rst_o         = warm_rst_q;
   assign chain_err_evt_o    = chain_err_evt_q;
   assign chain_err_dom_o    = chain_err_dom_q;
 
@@ -542,6 +554,7 @@ module shp_rst_chain
               (release_q & RST_COLD_ONLY)) || $past(soft_rst_hold_i[D_HOST]), clk_i, rst_ni)
   `SHP_ASSERT(StageOnlyRises_A, ((chain_state_q != ChainIdle) && ($past(chain_state_q)
                                 != ChainIdle)) |-> (stage_q >= $past(stage_q)), clk_i, rst_ni)
+  `SHP_ASSERT(WarmFlagMatchesState_A, warm_rst_q == (warm_state_q != WarmIdle), clk_i, rst_ni)
   `SHP_ASSERT(QuiesceOnlyInWarm_A, (quiesce_req_q != '0) |-> warm_rst_o, clk_i, rst_ni)
   `SHP_ASSERT(MembersWaitForTheirStage_A, ($rose(release_q[R_MGMT]) && $past(member_q[D_MGMT])
                                           ) |-> ($past(stage_q) == STAGE_W'(LastStage)), clk_i,

@@ -229,6 +229,18 @@ module shp_rst_src
     end
   end
 
+  // COLD RESET FLAG
+  // Registered from the next state, because it is synchronized into sys_clk.
+  logic cold_rst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cold_rst_q <= 1'b0;
+    end else begin
+      cold_rst_q <= (state_d == ColdClocks) || (state_d == ColdHold);
+    end
+  end
+
   // CAUSE LOG
   // Priority when several arrive together: brownout, thermal, watchdog,
   // debug, software. POR is the reset value.
@@ -257,7 +269,7 @@ module shp_rst_src
 
   // OUTPUTS
   assign core_release_o = core_release_q;
-  assign cold_rst_o     = (state_q == ColdClocks) || (state_q == ColdHold);
+  assign cold_rst_o     = cold_rst_q;
   assign warm_req_o     = warm_req_q;
   assign rst_cause_o    = cause_q;
 
@@ -269,6 +281,8 @@ module shp_rst_src
   `SHP_ASSERT(CoreHeldInColdHold_A, (state_q == ColdHold) |-> !core_release_q, clk_i, rst_ni)
   `SHP_ASSERT(ColdStartsOnRequest_A, $rose(cold_rst_o) |-> $past(take_cold), clk_i, rst_ni)
   `SHP_ASSERT(WarmReqOnlyWhileRunning_A, warm_req_q |-> (state_q == CoreRun), clk_i, rst_ni)
+  `SHP_ASSERT(ColdFlagMatchesState_A,
+              cold_rst_q == ((state_q == ColdClocks) || (state_q == ColdHold)), clk_i, rst_ni)
   `SHP_ASSERT_KNOWN(CauseKnown_A, cause_q, clk_i, por_rst_ni)
   `SHP_COVER(ColdReset_C, $rose(cold_rst_o), clk_i, rst_ni)
 
