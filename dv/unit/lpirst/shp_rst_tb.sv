@@ -249,6 +249,10 @@ module shp_rst_tb;
   always @(posedge warm_rst) warm_rises++;
   always @(posedge cold_rst) cold_rises++;
 
+  int ref_edges;
+
+  always @(posedge ref_clk) ref_edges++;
+
   // HELPERS
   task automatic ref_cycles(input int n);
     repeat (n) @(posedge ref_clk);
@@ -306,6 +310,37 @@ module shp_rst_tb;
     sys_cycles(200);
   endtask
 
+  // A 20 ns watchdog pulse, configured warm, runs one warm reset with cause watchdog
+  task automatic watchdog_warm(input string tag);
+    int rises;
+    rises     = warm_rises;
+    wdog_cold = 1'b0;
+    @(negedge ref_clk);
+    wdog_req = 1'b1;
+    #20.0;
+    wdog_req = 1'b0;
+    wait (warm_rst === 1'b1);
+    wait (warm_rst === 1'b0);
+    sys_cycles(20);
+    check(warm_rises == rises + 1 && cause == CAUSE_WDOG, $sformatf(
+          "%s: watchdog warm reset first, cause %s", tag, cause.name()));
+  endtask
+
+  // A brownout pulse that starts phase ns after a ref_clk rising edge
+  task automatic pulse_brownout(input realtime phase, input realtime width);
+    @(posedge ref_clk);
+    #(phase);
+    brownout = 1'b1;
+    #(width);
+    brownout = 1'b0;
+  endtask
+
+  // Back to every domain up after a reset that cleared the core
+  task automatic boot_again();
+    wait (core_rst_n === 1'b1);
+    wait_all_settled(20000);
+  endtask
+
   task automatic pulse_sw(input rst_req_e kind);
     @(negedge ref_clk);
     sw_req   = kind;
@@ -331,6 +366,10 @@ module shp_rst_tb;
 
   // TESTS
   realtime  short_pulse [4] = '{0.3, 0.6, 1.5, 4.0};
+  realtime  brown_phase [6] = '{0.5, 0.5, 1.0, 1.5, 2.0, 2.0};
+  realtime  brown_width [6] = '{2.0, 6.0, 4.0, 3.0, 2.0, 6.0};
+  bit       aon_fell;
+  int       edge_mark;
   int       cluster_divs[5] = '{1, 2, 3, 7, 64};
   rst_vec_t all_but_cl3;
   rst_vec_t expect_rel;
@@ -343,6 +382,7 @@ module shp_rst_tb;
     core_falls    = 0;
     warm_rises    = 0;
     cold_rises    = 0;
+    ref_edges     = 0;
     por_n         = 1'b0;
     brownout      = 1'b0;
     wdog_req      = 1'b0;
@@ -607,6 +647,134 @@ module shp_rst_tb;
     check($realtime - t0 <= 14 * RefPeriod, $sformatf(
           "core released %0.1f ns after the brownout ended", $realtime - t0));
     wait_all_settled(20000);
+
+    // Brownout pulses that fall between two ref_clk edges, after a watchdog reset
+    $display("TEST Short brownout after a watchdog reset");
+    foreach (brown_phase[i]) begin
+      watchdog_warm($sformatf("%0.1f ns brownout", brown_width[i]));
+      n = core_falls;
+      @(posedge ref_clk);
+      #(brown_phase[i]);
+      edge_mark = ref_edges;
+      brownout  = 1'b1;
+      #(brown_width[i] / 2.0);
+      aon_fell = !aon_rst_n && aon_por_n;
+      #(brown_width[i] / 2.0);
+      brownout = 1'b0;
+      check(ref_edges == edge_mark, "brownout pulse falls before the next ref_clk edge");
+      check(aon_fell, $sformatf("%0.1f ns brownout at +%0.1f ns asserts aon_rst_n only",
+                                brown_width[i], brown_phase[i]));
+      wait (aon_rst_n === 1'b1);
+      ref_cycles(1);
+      check(cause == CAUSE_BROWNOUT, $sformatf(
+            "%0.1f ns brownout at +%0.1f ns: cause %s one ref cycle after aon_rst_n releases",
+            brown_width[i], brown_phase[i], cause.name()));
+      wait (core_rst_n === 1'b1);
+      check(core_falls == n + 1, "the short brownout reset the core");
+      check(cause == CAUSE_BROWNOUT, $sformatf("%0.1f ns brownout: cause %s at the core release",
+                                               brown_width[i], cause.name()));
+      boot_again();
+    end
+
+    // A long brownout after a watchdog reset
+    $display("TEST Long brownout after a watchdog reset");
+    watchdog_warm("long brownout");
+    pulse_brownout(1.0, 300.0);
+    wait (aon_rst_n === 1'b1);
+    ref_cycles(1);
+    check(cause == CAUSE_BROWNOUT, $sformatf("long brownout: cause %s", cause.name()));
+    boot_again();
+    check(cause == CAUSE_BROWNOUT, "long brownout: cause survives the boot");
+
+    // A short brownout while the watchdog pulse is still being synchronized
+    $display("TEST Short brownout during a watchdog request");
+    watchdog_warm("brownout during a watchdog");
+    n = warm_rises;
+    @(negedge ref_clk);
+    wdog_req = 1'b1;
+    pulse_brownout(2.0, 3.0);
+    #10.0;
+    wdog_req = 1'b0;
+    wait (core_rst_n === 1'b1);
+    check(cause == CAUSE_BROWNOUT, $sformatf("brownout during a watchdog: cause %s", cause.name()));
+    check(warm_rises == n, "the watchdog request cut by the brownout runs no warm reset");
+    boot_again();
+
+    // A short brownout while the watchdog's warm reset runs
+    $display("TEST Short brownout during a watchdog warm reset");
+    @(negedge ref_clk);
+    wdog_req = 1'b1;
+    #20.0;
+    wdog_req = 1'b0;
+    wait (warm_rst === 1'b1);
+    check(cause == CAUSE_WDOG, "cause watchdog while its warm reset runs");
+    pulse_brownout(1.0, 4.0);
+    wait (core_rst_n === 1'b1);
+    check(cause == CAUSE_BROWNOUT, $sformatf("brownout in a warm reset: cause %s", cause.name()));
+    boot_again();
+    check(!warm_rst && cause == CAUSE_BROWNOUT, "no warm reset left over after the brownout");
+
+    // Brownouts inside a POR leave the cause POR
+    $display("TEST Brownout during POR");
+    watchdog_warm("brownout inside POR");
+    @(negedge ref_clk);
+    por_n = 1'b0;
+    ref_cycles(2);
+    pulse_brownout(1.0, 3.0);
+    ref_cycles(3);
+    pulse_brownout(1.5, 100.0);
+    ref_cycles(3);
+    @(negedge ref_clk);
+    por_n = 1'b1;
+    wait (aon_por_n === 1'b1);
+    ref_cycles(3);
+    check(aon_rst_n && cause == CAUSE_POR, $sformatf("brownouts inside POR: cause %s",
+                                                     cause.name()));
+    boot_again();
+    check(cause == CAUSE_POR, "cause POR after the boot");
+
+    // A brownout that ends just before the POR releases aon_por_n is part of the POR
+    $display("TEST Brownout ending with the POR");
+    watchdog_warm("brownout ending with POR");
+    @(negedge ref_clk);
+    por_n = 1'b0;
+    ref_cycles(2);
+    brownout = 1'b1;
+    ref_cycles(2);
+    @(negedge ref_clk);
+    por_n = 1'b1;
+    @(posedge ref_clk);
+    #8.0;
+    check(!aon_por_n, "aon_por_n still asserted when the brownout ends");
+    brownout = 1'b0;
+    wait (aon_rst_n === 1'b1);
+    ref_cycles(3);
+    check(cause == CAUSE_POR, $sformatf("brownout ending before aon_por_n: cause %s",
+                                        cause.name()));
+    boot_again();
+
+    // A brownout still high when aon_por_n releases holds the always-on reset by itself
+    $display("TEST Brownout outlasting the POR");
+    for (int i = 0; i < 2; i++) begin
+      watchdog_warm("brownout outlasting POR");
+      @(negedge ref_clk);
+      por_n = 1'b0;
+      ref_cycles(2);
+      brownout = 1'b1;
+      ref_cycles(2);
+      @(negedge ref_clk);
+      por_n = 1'b1;
+      wait (aon_por_n === 1'b1);
+      if (i == 0) #1.0;
+      else ref_cycles(20);
+      brownout = 1'b0;
+      check(!aon_rst_n, "aon_rst_n still held by the brownout");
+      wait (aon_rst_n === 1'b1);
+      ref_cycles(1);
+      check(cause == CAUSE_BROWNOUT, $sformatf("brownout %s after aon_por_n: cause %s",
+                                               (i == 0) ? "1 ns" : "20 cycles", cause.name()));
+      boot_again();
+    end
 
     // Cold boot after a cooled hot shutdown: a cold reset with cause thermal
     $display("TEST Thermal cold boot");
