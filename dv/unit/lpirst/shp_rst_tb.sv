@@ -250,8 +250,10 @@ module shp_rst_tb;
   always @(posedge cold_rst) cold_rises++;
 
   int ref_edges;
+  int brownout_logged_edge;
 
   always @(posedge ref_clk) ref_edges++;
+  always @(cause) if (cause == CAUSE_BROWNOUT) brownout_logged_edge = ref_edges;
 
   // HELPERS
   task automatic ref_cycles(input int n);
@@ -669,6 +671,9 @@ module shp_rst_tb;
       check(cause == CAUSE_BROWNOUT, $sformatf(
             "%0.1f ns brownout at +%0.1f ns: cause %s one ref cycle after aon_rst_n releases",
             brown_width[i], brown_phase[i], cause.name()));
+      check(brownout_logged_edge - edge_mark == 3, $sformatf(
+            "%0.1f ns brownout logged at ref edge %0d after its rise, expected 3", brown_width[i],
+            brownout_logged_edge - edge_mark));
       wait (core_rst_n === 1'b1);
       check(core_falls == n + 1, "the short brownout reset the core");
       check(cause == CAUSE_BROWNOUT, $sformatf("%0.1f ns brownout: cause %s at the core release",
@@ -679,7 +684,15 @@ module shp_rst_tb;
     // A long brownout after a watchdog reset
     $display("TEST Long brownout after a watchdog reset");
     watchdog_warm("long brownout");
-    pulse_brownout(1.0, 300.0);
+    @(posedge ref_clk);
+    #1.0;
+    edge_mark = ref_edges;
+    brownout  = 1'b1;
+    #300.0;
+    brownout = 1'b0;
+    check(brownout_logged_edge - edge_mark == 3, $sformatf(
+          "long brownout logged at ref edge %0d after its rise, expected 3",
+          brownout_logged_edge - edge_mark));
     wait (aon_rst_n === 1'b1);
     ref_cycles(1);
     check(cause == CAUSE_BROWNOUT, $sformatf("long brownout: cause %s", cause.name()));
