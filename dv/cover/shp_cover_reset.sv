@@ -40,6 +40,24 @@ module shp_cover_reset
   `SHP_COVER(ColdReset_C, cold_rst_i, ref_clk_i, por_ni)
   `SHP_COVER(WarmReset_C, warm_req_i, ref_clk_i, por_ni)
 
+  // BROWNOUT NARROWER THAN A REFERENCE PERIOD
+  // The brownout pin is not bound here, so the pulse is read from the always-on reset. That
+  // reset releases at the second ref edge after the pin falls, so a brownout that no ref edge
+  // saw high holds it for exactly two samples, and one that spans an edge for three or more.
+  // POR is told apart by its own pin at the fall.
+  logic       aon_by_brownout_q;
+  logic [1:0] aon_low_samples_q;
+
+  always_ff @(negedge aon_rst_ni) aon_by_brownout_q <= por_ni;
+
+  always_ff @(posedge ref_clk_i) begin
+    if (aon_rst_ni) aon_low_samples_q <= '0;
+    else if (aon_low_samples_q != 2'd3) aon_low_samples_q <= aon_low_samples_q + 2'd1;
+  end
+
+  `SHP_COVER(BrownoutNarrow_C, aon_rst_ni && aon_low_samples_q == 2'd2 && aon_by_brownout_q,
+             ref_clk_i, por_ni)
+
   // WAKE SOURCES
   `SHP_COVER(WakePin_C, wake_record_i && wake_counted_i[WAKE_SRC_PIN], ref_clk_i, aon_rst_ni)
   `SHP_COVER(WakeHost_C, wake_record_i && wake_counted_i[WAKE_SRC_HOST], ref_clk_i, aon_rst_ni)
