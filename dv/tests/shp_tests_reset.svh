@@ -6,6 +6,8 @@ localparam int unsigned RT_WDOG_REF_CYCLES = 4;
 localparam realtime     RT_DONE_LIMIT      = 200us;    // a held transfer must end by then
 localparam int unsigned RT_EDGES           = 256;
 localparam int unsigned RT_ATTEMPTS        = 4;
+localparam realtime     RT_WARM_PULSE      = 20ns;     // watchdog and debug pulse of a warm reset
+localparam realtime     RT_RESET_LIMIT     = 100us;    // request to MGMT reset, and on to its release
 
 // The cold sequence holds the core for the 8 cycles of cold_rst_o and then for the 8-cycle
 // first extender. After POR or brownout at least the extender and the two release flops run.
@@ -66,6 +68,11 @@ class rt_window_model;
 
   function void reset_cold(rst_cause_e cause);
     mode.reset_cold();
+    mode.cause = cause;
+  endfunction
+
+  // A warm reset keeps every window register and writes the cause
+  function void reset_warm(rst_cause_e cause);
     mode.cause = cause;
   endfunction
 
@@ -153,6 +160,15 @@ logic [7:0] rt_trim_seen[$];
 
 always @(pready) rt_pready_log.push_back('{$realtime, pready});
 always @(ro_trim) rt_trim_seen.push_back(ro_trim);
+
+// MGMT and HOST reset pins
+realtime     rt_mgmt_fall  = 0;
+realtime     rt_mgmt_rise  = 0;
+int unsigned rt_host_falls = 0;
+
+always @(negedge rst_n[R_MGMT]) rt_mgmt_fall = $realtime;
+always @(posedge rst_n[R_MGMT]) rt_mgmt_rise = $realtime;
+always @(negedge rst_n[R_HOST]) rt_host_falls++;
 
 // Reset timing learned from earlier cold resets of the same test
 realtime rt_cold_latency = 0;   // watchdog pulse to the core reset
@@ -593,6 +609,128 @@ class rt_steps;
     outcome(point, RT_WAIT, reset_at, reset_at, RT_COLD_HELD_REF, 1'b0, '0, what);
     settle(what, 1'b0, trim_written(point));
   endtask
+
+  // BROWNOUT AFTER A WARM RESET
+  // The window holds values that differ from its reset values, and RST_CFG is 0, so the
+  // watchdog and debug pins ask for a warm reset
+  static task write_kept();
+    logic [APB_ADDR_W-1:0] registers[6] = '{REG_RST_STAGE_CYCLES, REG_IDLE_MASK, REG_SLEEP_MASK,
+                                            REG_WAKE_EN, REG_AON_TIMER, REG_RO_TRIM};
+    window_write(REG_RST_CFG, 32'h0);
+    foreach (registers[i]) window_write(registers[i], old_value(registers[i]));
+  endtask
+
+  static task wait_mgmt(logic level, string what);
+    realtime deadline;
+    deadline = $realtime + RT_RESET_LIMIT;
+    while (rst_n[R_MGMT] !== level && $realtime < deadline) @(posedge ref_clk or rst_n[R_MGMT]);
+    check(rst_n[R_MGMT] === level, $sformatf("%s: MGMT reset not %s within %0t", what,
+                                             level ? "released" : "asserted", RT_RESET_LIMIT));
+    if (rst_n[R_MGMT] !== level) tb_steps::report();
+  endtask
+
+  static task wait_all_released(string what);
+    realtime deadline;
+    deadline = $realtime + RT_RESET_LIMIT;
+    while (rst_n !== '1 && $realtime < deadline) @(posedge ref_clk);
+    check(rst_n === '1, $sformatf("%s: resets 'h%08h still asserted", what, rst_n));
+  endtask
+
+  // RST_CAUSE read set up on the first sys edge after the MGMT reset is released
+  static task first_cause(rst_cause_e cause, string what);
+    logic [31:0] data;
+    bit          err;
+    u_apb.read_now(REG_RST_CAUSE, data, err);
+    check(edges_between(rt_mgmt_rise, u_apb.last_setup_time) == 1,
+          $sformatf("%s: RST_CAUSE read set up on sys edge %0d after the MGMT release", what,
+                    edges_between(rt_mgmt_rise, u_apb.last_setup_time)));
+    check(!err && data === 32'(cause),
+          $sformatf("%s: RST_CAUSE reads 'h%0h in the first cycle after the MGMT release, expected %0d (%s)",
+                    what, data, cause, cause.name()));
+  endtask
+
+  // A warm reset from the watchdog or debug pin, or from RST_REQ
+  static task warm_reset(rst_cause_e source, string what);
+    int unsigned host_falls;
+    int unsigned otp_before;
+    host_falls = rt_host_falls;
+    otp_before = otp_reads[OTP_WORD_CLOCK];
+    rt_trim_seen.delete();
+    if (source == CAUSE_SW) begin
+      tb_steps::reg_write(REG_RST_REQ, 32'(RST_REQ_WARM));
+    end else begin
+      @(posedge ref_clk);
+      #3ns;
+      if (source == CAUSE_WDOG) wdog_req = 1'b1;
+      else dbg_req = 1'b1;
+      #(RT_WARM_PULSE);
+      wdog_req = 1'b0;
+      dbg_req  = 1'b0;
+    end
+    wait_mgmt(1'b0, what);
+    wait_mgmt(1'b1, what);
+    rt_window.reset_warm(source);
+    first_cause(source, what);
+    check(rt_host_falls == host_falls, $sformatf("%s: HOST reset asserted, the reset was not warm", what));
+    check(otp_reads[OTP_WORD_CLOCK] == otp_before, $sformatf("%s: OTP read in a warm reset", what));
+    settle(what, 1'b0, 8'h82);
+    wait_all_released(what);
+  endtask
+
+  // A brownout that rises the given time after a ref edge. The chip resets and boots again
+  // from the OTP, and the cause reads brownout in a window read set up on the first sys edge
+  // after the always-on reset ends, in the first cycle after the MGMT release and in the
+  // settle reads.
+  static task brownout_after(rst_cause_e source, realtime rise, realtime width, string what);
+    rt_point_t       point;
+    realtime         rise_at;
+    realtime         aon_released;
+    longint unsigned edges_before;
+    longint unsigned edges_seen;
+    int unsigned     otp_before;
+    bit              narrow;
+    point  = '{1'b0, REG_RST_CAUSE, 32'h0, RT_WAIT, 0};
+    narrow = rise + width < 10ns;
+    write_kept();
+    warm_reset(source, $sformatf("%s, %s warm reset", what, source.name()));
+
+    otp_before = otp_reads[OTP_WORD_CLOCK];
+    rt_trim_seen.delete();
+    clear_all_logs();
+    @(posedge ref_clk);
+    #(rise);
+    edges_before = ref_cycles;
+    rise_at      = $realtime;
+    brownout     = 1'b1;
+    #(width);
+    brownout   = 1'b0;
+    edges_seen = ref_cycles - edges_before;
+    rt_window.reset_always_on(CAUSE_BROWNOUT);
+    info($sformatf("%s: brownout high for %0t from %0t after a ref edge, %0d ref edges inside", what,
+                   width, rise, edges_seen));
+    check(narrow ? edges_seen == 0 : edges_seen > 1,
+          $sformatf("%s: %0d ref edges inside the brownout", what, edges_seen));
+    check(rt_mgmt_fall >= rise_at && rst_n === '0,
+          $sformatf("%s: resets 'h%08h when the brownout falls", what, rst_n));
+
+    // the always-on reset ends at the second ref edge after the pin falls
+    tb_steps::wait_ref(2);
+    aon_released = $realtime;
+    launch(1'b0, REG_RST_CAUSE, 32'h0);
+    @(posedge psel);
+    check(edges_between(aon_released, $realtime) == 1,
+          $sformatf("%s: setup on sys edge %0d after the always-on reset", what,
+                    edges_between(aon_released, $realtime)));
+    outcome(point, RT_WAIT, aon_released, aon_released, RT_AON_HELD_REF - 2, 1'b0, '0, what);
+
+    wait_mgmt(1'b1, what);
+    first_cause(CAUSE_BROWNOUT, what);
+    settle(what, 1'b1, 8'h82);
+    check(otp_reads[OTP_WORD_CLOCK] == otp_before + 1,
+          $sformatf("%s: OTP word 0 read %0d times after the brownout, expected once", what,
+                    otp_reads[OTP_WORD_CLOCK] - otp_before));
+    wait_all_released(what);
+  endtask
 endclass
 
 // POR AND BROWNOUT IN A WINDOW ACCESS
@@ -676,16 +814,56 @@ task automatic test_rtr_core_first_access();
   end
 endtask
 
+// BROWNOUT AFTER A WARM RESET
+// Brownouts that fall between two ref edges, each after a watchdog warm reset, on a grid of
+// widths and rise times after the edge
+task automatic test_rtr_brownout_narrow();
+  realtime rise[3]  = '{0.5ns, 1.25ns, 2.0ns};
+  realtime width[3] = '{2.0ns, 4.0ns, 6.0ns};
+  set_watchdog(1_500_000);
+  rt_steps::boot();
+  foreach (rise[i]) begin
+    foreach (width[j]) begin
+      set_watchdog(1_500_000);
+      rt_steps::brownout_after(CAUSE_WDOG, rise[i], width[j],
+                               $sformatf("brownout of %0.2f ns at %0.2f ns", width[j] / 1ns, rise[i] / 1ns));
+    end
+  end
+endtask
+
+// The same after a software and a debug warm reset
+task automatic test_rtr_brownout_narrow_sw_debug();
+  set_watchdog(1_500_000);
+  rt_steps::boot();
+  set_watchdog(1_500_000);
+  rt_steps::brownout_after(CAUSE_SW, 1.5ns, 3.0ns, "brownout after a software warm reset");
+  set_watchdog(1_500_000);
+  rt_steps::brownout_after(CAUSE_DEBUG, 0.75ns, 5.0ns, "brownout after a debug warm reset");
+endtask
+
+// Brownouts over several ref periods after a watchdog and a software warm reset
+task automatic test_rtr_brownout_wide();
+  set_watchdog(1_500_000);
+  rt_steps::boot();
+  set_watchdog(1_500_000);
+  rt_steps::brownout_after(CAUSE_WDOG, 1.0ns, 35.0ns, "brownout of 35 ns after a watchdog warm reset");
+  set_watchdog(1_500_000);
+  rt_steps::brownout_after(CAUSE_SW, 1.5ns, 81.0ns, "brownout of 81 ns after a software warm reset");
+endtask
+
 // DISPATCH
 task automatic run_reset_test(input string name, output bit known);
   known = 1'b1;
   case (name)
-    "rtr_por_aon_sweep":       fork test_rtr_aon_sweep(1'b0); join
-    "rtr_brownout_aon_sweep":  fork test_rtr_aon_sweep(1'b1); join
-    "rtr_core_sweep_ends":     fork test_rtr_core_sweep(1'b0); join
-    "rtr_core_sweep_wait":     fork test_rtr_core_sweep(1'b1); join
-    "rtr_aon_first_access":    fork test_rtr_aon_first_access(); join
-    "rtr_core_first_access":   fork test_rtr_core_first_access(); join
+    "rtr_por_aon_sweep":            fork test_rtr_aon_sweep(1'b0); join
+    "rtr_brownout_aon_sweep":       fork test_rtr_aon_sweep(1'b1); join
+    "rtr_core_sweep_ends":          fork test_rtr_core_sweep(1'b0); join
+    "rtr_core_sweep_wait":          fork test_rtr_core_sweep(1'b1); join
+    "rtr_aon_first_access":         fork test_rtr_aon_first_access(); join
+    "rtr_core_first_access":        fork test_rtr_core_first_access(); join
+    "rtr_brownout_narrow":          fork test_rtr_brownout_narrow(); join
+    "rtr_brownout_narrow_sw_debug": fork test_rtr_brownout_narrow_sw_debug(); join
+    "rtr_brownout_wide":            fork test_rtr_brownout_wide(); join
     default: known = 1'b0;
   endcase
 endtask
