@@ -3806,7 +3806,8 @@ Sources and classes
    * - brownout
      - ``brownout_i`` high
      - power-on but keeps the cause
-     - asynchronous, resets all but ``aon_por_n`` logic
+     - asynchronous, resets all but ``aon_por_n`` logic. Caught for the
+       cause log as watchdog, but under ``aon_por_n``
    * - watchdog
      - ``wdog_req_i`` pulse or rising level
      - warm, cold when RST_CFG sets ``wdog_cold_i``
@@ -3829,12 +3830,13 @@ Sources and classes
      - cold
      - ref_clk, one request per pulse
 
-A pulse on ``wdog_req_i`` or ``dbg_req_i`` of any width sets a catch flop
-asynchronously, so it is taken however short it is. The flop is cleared
-in ref_clk one cycle after its synchronized copy reads 1, and not while the
-pin is still high, so a level that stays high counts once. A second pulse
-that arrives within about four ref_clk cycles of the first is merged into
-it. ``therm_rst_i`` asserts no reset: the hot shutdown itself is run by
+A pulse on ``brownout_i``, ``wdog_req_i`` or ``dbg_req_i`` of any width
+sets a catch flop asynchronously, so it is taken however short it is. The
+flop is cleared in ref_clk one cycle after its synchronized copy reads 1,
+and not while the pin is still high, so a level that stays high counts
+once. A second pulse that arrives within about four ref_clk cycles of the
+first is merged into it. The brownout catch is reset by ``aon_por_n``
+only, the other two by ``aon_rst_n``. ``therm_rst_i`` asserts no reset: the hot shutdown itself is run by
 shp_pd_sched. ``therm_boot_req_i`` is the cold boot that shp_aon_ctl asks
 for once a hot shutdown has cooled and a wake has arrived. A software
 request with ``sw_rst_req_i`` = NONE is ignored.
@@ -3844,11 +3846,19 @@ Reset cause
 
 ``rst_cause_o`` (RST_CAUSE) sits on ref_clk under ``aon_por_n`` only, so it
 survives every reset but POR. POR sets it to POR. Every accepted request
-writes its source, and a thermal boot request writes thermal. When several arrive in the same ref_clk cycle the
-highest wins, in this order: POR, brownout, thermal, watchdog, debug,
-software. A request that is merged into a reset already running (see
-"Requests that meet") does not change the cause. Brownout is recorded
-from ``brownout_i`` through a two-flop synchronizer under ``aon_por_n``.
+writes its source, and a thermal boot request writes thermal. When several
+arrive in the same ref_clk cycle the highest wins, in this order: POR,
+brownout, thermal, watchdog, debug, software. A request that is merged
+into a reset already running (see "Requests that meet") does not change
+the cause.
+
+Every brownout that asserts ``aon_rst_n`` is logged, however short. Outside
+a POR the cause reads brownout from the third ref_clk edge after
+``brownout_i`` rises, which is at most one edge after ``aon_rst_n``
+releases and long before the core release. A brownout that overlaps a POR
+belongs to that POR and leaves the cause at POR, unless ``brownout_i`` is
+still high when ``aon_por_n`` releases. It then holds ``aon_rst_n`` on its
+own and is logged as brownout.
 
 Internal resets
 ---------------
@@ -4131,7 +4141,7 @@ Reset of one domain alone
   It never asserts alone, because POR asserts all three.
 - ``aon_rst_no`` (brownout): the source logic, the cold sequence and,
   through the core hold, ``core_rst_no`` and every domain reset. The cause
-  survives.
+  log is not reset, and it reads brownout.
 - ``core_rst_no`` (cold reset): the per-domain release enables clear, so
   every output reset asserts. The warm sequence and the chain return to
   idle and sys_clk inputs are ignored until release. Nothing on ref_clk is

@@ -46,7 +46,7 @@ Lists
      - Clock and reset robustness (below)
    * - ``reset.list``
      - POR, brownout and cold resets in mid-transfer and the first access
-       after each (below)
+       after each, and brownouts of every width after a warm reset (below)
    * - ``corner.list``
      - Corner cases of the mode, domain controller and scheduler rules
        (below)
@@ -653,10 +653,29 @@ cold reset in the register file, and kept by the window after a cold reset.
        edge before, on and one edge after the core release edge. The
        release edge is learned from a DENY_BACKOFF read held across a cold
        reset, which completes five edges after it
+   * - ``rtr_brownout_narrow``
+     - with RST_CFG at 0, a 20 ns watchdog pulse, then a brownout that
+       rises 0.5, 1.25 or 2 ns after a ``ref_clk`` edge and is 2, 4 or 6 ns
+       wide, so no edge sees it (nine points)
+   * - ``rtr_brownout_narrow_sw_debug``
+     - the same after a software and after a debug warm reset
+   * - ``rtr_brownout_wide``
+     - brownouts of 35 and 81 ns after a watchdog and a software warm
+       reset
 
 In both cold-reset sweeps the reset time is learned from the cold reset
 before, and a point that misses its phase is run again, up to four times in
 all. Each test boots once from POR.
+
+In the three brownout tests the warm reset must keep HOST out of reset,
+read no OTP word and keep every window register, and RST_CAUSE must read
+the warm source in a read set up on the first ``sys_clk`` edge after the
+MGMT reset is released. The brownout must then assert every reset while it
+is high, and the boot that follows reads OTP word 0 once and leaves the
+window at its reset values. RST_CAUSE must read brownout in a window read
+set up on the first ``sys_clk`` edge after ``aon_rst_n`` ends, which waits
+for the core release, and again in a read set up on the first edge after
+the MGMT release.
 
 The tests are meant to hit the four reset points of ``shp_cover_reset``.
 ``CoreResetInTraffic_C`` and ``CoreAccessAfterReset_C`` watch PSEL at the
@@ -667,6 +686,10 @@ request from the reference edge before the POR or brownout. No window
 access can cross while the core is held after ``aon_rst_n``, so
 ``AonAccessAfterReset_C`` is the first window request after the always-on
 reset of a transfer that was presented at the core release.
+``BrownoutNarrow_C`` counts a brownout that no ``ref_clk`` edge saw high.
+The brownout pin is not bound into the cover module, so the point reads
+``aon_rst_n``, which then stays low for exactly two reference samples
+while POR is high.
 
 Corner cases
 ------------
@@ -1056,7 +1079,8 @@ the cycles in which it held, summed over every instance.
        and the hot shutdown from IDLE, in OFF and at its boot; the assertion
        ``OffNeverRefused_A``
    * - ``shp_cover_reset`` (``shp_prcm_top``)
-     - each RST_CAUSE value taken, a cold and a warm reset, each wake source
+     - each RST_CAUSE value taken, a cold and a warm reset, a brownout
+       that no ``ref_clk`` edge sees, each wake source
        counted while the mode FSM records, and for the always-on and
        sys_clk domains a reset asserted while a transfer is in flight and
        the first access after the reset (see Resets in traffic)
