@@ -339,14 +339,16 @@ module shp_pd_ctl
         end
       end
 
+      // The save pulse always runs its full width, so a target that turns on
+      // here is taken only at the last cycle, and the save is then dropped.
       PD_SAVE: begin
-        if (live_q && target_on_i) begin
+        if (!count_last) begin
+          count_d = count_q - CNT_W'(1);
+        end else if (live_q && target_on_i) begin
           state_d      = PD_ISO_OFF;
           save_valid_d = 1'b0;
-        end else if (count_last) begin
-          state_d = PD_POWEROFF;
         end else begin
-          count_d = count_q - CNT_W'(1);
+          state_d = PD_POWEROFF;
         end
       end
 
@@ -585,6 +587,13 @@ module shp_pd_ctl
   `SHP_ASSERT(IsolateAfterClockStop_A, $rose(iso_en_o) && sw_main_en_o |-> clk_stop_req_o, clk_i,
               rst_ni)
   `SHP_ASSERT(SaveWhileIsolated_A, ret_save_o |-> iso_en_o && clk_stop_req_o && sw_main_en_o,
+              clk_i, rst_ni)
+  `SHP_ASSERT(SavePulseTwoCycles_A, $fell(ret_save_o) |-> $past(ret_save_o, 2), clk_i, rst_ni)
+  `SHP_ASSERT(SavePulseEnds_A, ret_save_o && $past(ret_save_o) |-> !$past(ret_save_o, 2), clk_i,
+              rst_ni)
+  `SHP_ASSERT(RestorePulseTwoCycles_A, $fell(ret_restore_o) |-> $past(ret_restore_o, 2), clk_i,
+              rst_ni)
+  `SHP_ASSERT(RestorePulseEnds_A, ret_restore_o && $past(ret_restore_o) |-> !$past(ret_restore_o, 2),
               clk_i, rst_ni)
   `SHP_ASSERT(RestoreWithClocksGated_A,
               ret_restore_o |-> !iso_en_o && !soft_rst_hold_o && clk_stop_req_o, clk_i, rst_ni)
