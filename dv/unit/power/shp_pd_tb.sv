@@ -880,6 +880,269 @@ module shp_pd_tb;
     join
   endtask
 
+  // RETENTION SAVE MET BY A CANCEL
+  // Result of one power-down with RET_EN whose target may turn on again on the way
+  typedef struct {
+    pd_state_e seen;        // state in which the controller first saw the target on
+    int        seen_cycle;  // cycle of that state, from 1
+    int        save_at;     // cycles from the request to the first cycle of SAVE
+    int        clk_stop_at;
+    int        off_at;
+  } cancel_result_t;
+
+  // The states of the power-down, in order, and the path the cancel rules give from each
+  function automatic int down_index(pd_state_e s);
+    pd_state_e down[7] = '{PD_NORMAL, PD_QUIESCE, PD_CLK_STOP, PD_ISO_EN, PD_SAVE, PD_POWEROFF,
+                           PD_OFF};
+    foreach (down[i]) if (down[i] == s) return i;
+    return -1;
+  endfunction
+
+  function automatic void cancel_path(input pd_state_e seen, output pd_state_e path[$]);
+    pd_state_e down[7] = '{PD_NORMAL, PD_QUIESCE, PD_CLK_STOP, PD_ISO_EN, PD_SAVE, PD_POWEROFF,
+                           PD_OFF};
+    path = {};
+    for (int i = 0; i <= down_index(seen); i++) path.push_back(down[i]);
+    if (seen == PD_POWEROFF) path.push_back(PD_OFF);
+    unique case (seen)
+      PD_QUIESCE: path.push_back(PD_NORMAL);
+      PD_CLK_STOP, PD_ISO_EN, PD_SAVE: path = {path, PD_ISO_OFF, PD_RESET, PD_NORMAL};
+      default: path = {path, PD_TRICKLE, PD_MAIN, PD_WTGOOD, PD_RESET, PD_RESTORE, PD_NORMAL};
+    endcase
+  endfunction
+
+  function automatic bit same_path(input pd_state_e a[$], input pd_state_e b[$]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string path_text(input pd_state_e path[$]);
+    string text;
+    text = "";
+    foreach (path[i]) text = {text, (i == 0) ? "" : " ", path[i].name()};
+    return text;
+  endfunction
+
+  // Powers domain d down with RET_EN. With on_at > 0 the target turns on again so that the
+  // controller first sees it on_at cycles after the request starts, and the run ends back in
+  // NORMAL. With on_at 0 the run ends in OFF.
+  task automatic save_cancel(input int d, input int on_at, input bit drop_sram,
+                             output cancel_result_t result);
+    pd_state_e path[$];
+    pd_state_e want[$];
+    longint entry[$];
+    int dwell[$];
+    longint start;
+    longint done_at[$];
+    longint want_done[$];
+    int save_widths[$];
+    int restore_widths[$];
+    int save_run;
+    int restore_run;
+    int others;
+    bit off_seen;
+    bit on_seen;
+    string what;
+    what          = $sformatf("save cancel %0d at %0d", d, on_at);
+    ret_en[d]     = 1'b1;
+    sram_off[d]   = drop_sram;
+    result.seen   = PD_NORMAL;
+    result.seen_cycle = 0;
+    result.save_at = 0;
+    result.clk_stop_at = 0;
+    result.off_at = 0;
+    path.push_back(state[d]);
+    entry.push_back(cycle);
+    dwell.push_back(1);
+    save_run      = 0;
+    restore_run   = 0;
+    others        = 0;
+    off_seen      = 1'b0;
+    on_seen       = 1'b0;
+    start         = cycle;
+    check(state[d] == PD_NORMAL && target[d], {what, ": domain not on at the start"});
+    check(on_at == 0 || on_at >= 8, {what, ": the target cannot turn on again that soon"});
+    fork
+      fw_set(bit_of(d), {what, ": off"});
+      if (on_at > 0) begin
+        repeat (on_at - 3) @(negedge clk);
+        fw_clr(bit_of(d), {what, ": on again"});
+      end
+      begin
+        repeat (3000) begin
+          @(negedge clk);
+          if (state[d] != path[$]) begin
+            path.push_back(state[d]);
+            entry.push_back(cycle);
+            dwell.push_back(1);
+            if (state[d] == PD_SAVE && result.save_at == 0) result.save_at = int'(cycle - start);
+            if (state[d] == PD_CLK_STOP) result.clk_stop_at = int'(cycle - start);
+            if (state[d] == PD_OFF) result.off_at = int'(cycle - start);
+          end else begin
+            dwell[$]++;
+          end
+          if (!target[d]) off_seen = 1'b1;
+          if (off_seen && target[d] && !on_seen) begin
+            on_seen           = 1'b1;
+            result.seen       = state[d];
+            result.seen_cycle = dwell[$];
+            check(int'(cycle - start) == on_at, $sformatf(
+                  "%s: target on after %0d cycles", what, cycle - start));
+          end
+
+          // pulse widths
+          if (ret_save[d]) save_run++;
+          else if (save_run != 0) begin
+            save_widths.push_back(save_run);
+            save_run = 0;
+          end
+          if (ret_restore[d]) restore_run++;
+          else if (restore_run != 0) begin
+            restore_widths.push_back(restore_run);
+            restore_run = 0;
+          end
+          if (done_evt[d]) done_at.push_back(cycle);
+          if (deny_evt[d] || timeout_evt[d]) others++;
+
+          // pins of each state on this path
+          check(ret_save[d] == (state[d] == PD_SAVE), $sformatf(
+                "%s: save pin %0b in %s", what, ret_save[d], state[d].name()));
+          check(ret_restore[d] == (state[d] == PD_RESTORE), $sformatf(
+                "%s: restore pin %0b in %s", what, ret_restore[d], state[d].name()));
+          if (state[d] == PD_SAVE) begin
+            check(iso_en[d] && sram_pm[d] == (drop_sram ? SRAM_OFF : SRAM_RET), $sformatf(
+                  "%s: isolation %0b, SRAM pins %s in SAVE", what, iso_en[d], sram_pm[d].name()));
+          end
+          if (state[d] inside {PD_ISO_OFF, PD_RESET, PD_NORMAL}) begin
+            check(!iso_en[d] && sram_pm[d] == SRAM_NORMAL, $sformatf(
+                  "%s: isolation %0b, SRAM pins %s in %s", what, iso_en[d], sram_pm[d].name(),
+                  state[d].name()));
+          end
+          if (state[d] == PD_ISO_OFF && dwell[$] == 1) begin
+            check(!clk_stop_req[d], {what, ": clocks held at the unwind after a dropped save"});
+          end
+          if (on_at > 0 && state[d] == PD_NORMAL && on_seen && path.size() > 1) break;
+          if (on_at == 0 && state[d] == PD_OFF) break;
+        end
+      end
+    join
+    if (save_run != 0) save_widths.push_back(save_run);
+
+    // The states against the cancel rules
+    if (on_at == 0) begin
+      want = {PD_NORMAL, PD_QUIESCE, PD_CLK_STOP, PD_ISO_EN, PD_SAVE, PD_POWEROFF, PD_OFF};
+    end else begin
+      check(on_seen, {what, ": target never seen on"});
+      cancel_path(result.seen, want);
+    end
+    check(same_path(path, want), $sformatf("%s: seen in %s cycle %0d, path %s, expected %s", what,
+                                  result.seen.name(), result.seen_cycle, path_text(path),
+                                  path_text(want)));
+    foreach (path[i]) begin
+      if (path[i] inside {PD_SAVE, PD_RESTORE}) begin
+        check(dwell[i] == 2, $sformatf("%s: %s lasted %0d cycles", what, path[i].name(), dwell[i]));
+      end
+      if (path[i] inside {PD_ISO_EN, PD_POWEROFF}) begin
+        check(dwell[i] == 1, $sformatf("%s: %s lasted %0d cycles", what, path[i].name(), dwell[i]));
+      end
+    end
+
+    // One save pulse of 2 cycles once SAVE is reached, a restore only after a full power-up
+    check(save_widths.size() == (down_index(result.seen) >= 4 || on_at == 0), $sformatf(
+          "%s: %0d save pulses", what, save_widths.size()));
+    foreach (save_widths[i]) begin
+      check(save_widths[i] == 2, $sformatf("%s: save pulse %0d cycles", what, save_widths[i]));
+    end
+    check(restore_widths.size() == (on_at > 0 && down_index(result.seen) >= 5), $sformatf(
+          "%s: %0d restore pulses", what, restore_widths.size()));
+    foreach (restore_widths[i]) begin
+      check(restore_widths[i] == 2, $sformatf("%s: restore pulse %0d cycles", what,
+                                              restore_widths[i]));
+    end
+
+    // PD_DONE at each entry to NORMAL or OFF, and no other event
+    for (int i = 1; i < path.size(); i++) begin
+      if (path[i] inside {PD_NORMAL, PD_OFF}) want_done.push_back(entry[i]);
+    end
+    check(done_at.size() == want_done.size(), $sformatf(
+          "%s: %0d done events, expected %0d", what, done_at.size(), want_done.size()));
+    foreach (done_at[i]) begin
+      if (i < want_done.size()) begin
+        check(done_at[i] == want_done[i], $sformatf(
+              "%s: done event %0d in cycle %0d, state entered in %0d", what, i, done_at[i],
+              want_done[i]));
+      end
+    end
+    check(others == 0, {what, ": deny or timeout event"});
+    ret_en[d]   = 1'b0;
+    sram_off[d] = 1'b0;
+    settle(30);
+  endtask
+
+  // A save dropped by an unwind is never restored: power the domain down without RET_EN and up
+  task automatic check_save_dropped(input int d, input string what);
+    int restores;
+    restores = 0;
+    fw_set(bit_of(d), {what, ": off without retention"});
+    wait_state(bit_of(d), PD_OFF, 500, {what, ": off without retention"});
+    fork
+      fw_clr(bit_of(d), {what, ": on"});
+      repeat (1000) begin
+        @(negedge clk);
+        if (ret_restore[d]) restores++;
+        if (state[d] == PD_NORMAL) break;
+      end
+    join
+    wait_state(bit_of(d), PD_NORMAL, 500, {what, ": on"});
+    check(restores == 0, {what, ": restore of a dropped save"});
+    settle(30);
+  endtask
+
+  // A target that turns on in the first cycle of SAVE, and a sweep from the quiesce to OFF
+  task automatic sweep_save_cancel(input int d, input bit drop_sram);
+    cancel_result_t calib;
+    cancel_result_t run;
+    bit covered[16];
+    bit save_covered[3];
+    string what;
+    string seen_text;
+    what = $sformatf("save cancel %0d", d);
+    covered = '{default: 1'b0};
+    save_covered = '{default: 1'b0};
+    seen_text = "";
+    save_cancel(d, 0, drop_sram, calib);
+    fw_clr(bit_of(d), {what, ": on after the uncancelled run"});
+    wait_state(bit_of(d), PD_NORMAL, 1000, {what, ": on after the uncancelled run"});
+    settle(30);
+
+    // first cycle of SAVE
+    save_cancel(d, calib.save_at, drop_sram, run);
+    check(run.seen == PD_SAVE && run.seen_cycle == 1, $sformatf(
+          "%s: target reached the controller in %s cycle %0d, not in the first cycle of SAVE", what,
+          run.seen.name(), run.seen_cycle));
+    check_save_dropped(d, what);
+
+    for (int at = calib.clk_stop_at - 2; at <= calib.off_at + 1; at++) begin
+      save_cancel(d, at, drop_sram, run);
+      covered[run.seen] = 1'b1;
+      seen_text = {seen_text, $sformatf(" %s/%0d", run.seen.name(), run.seen_cycle)};
+      if (run.seen == PD_SAVE && run.seen_cycle <= 2) save_covered[run.seen_cycle] = 1'b1;
+      wait_state(bit_of(d), PD_NORMAL, 1000, {what, ": back on"});
+      settle(10);
+    end
+    $display("domain %0d: target seen on in%s", d, seen_text);
+    check(covered[PD_QUIESCE] && covered[PD_CLK_STOP] && covered[PD_ISO_EN]
+          && covered[PD_POWEROFF] && covered[PD_OFF], {what, ": sweep missed a state"});
+    check(save_covered[1] && save_covered[2], {what, ": sweep missed a cycle of SAVE"});
+  endtask
+
+  task automatic test_save_cancel();
+    $display("TEST retention save met by a target that turns on");
+    sweep_save_cancel(D_L2, 1'b0);
+    sweep_save_cancel(5, 1'b1);
+  endtask
+
   // A negative trim on the rail holds the reset in PD_RESET until it is cleared
   task automatic test_trim_hold();
     int held;
@@ -1444,6 +1707,7 @@ module shp_pd_tb;
     test_fault();
     test_parent_fault();
     test_retention();
+    test_save_cancel();
     test_trim_hold();
     test_trim_fault();
     test_two_sources();
