@@ -176,6 +176,13 @@ module shp_pd_formal
   logic [N-1:0] unwind_release_q = '0;  // an unwind in RESET with the reset released
   logic [N-1:0] token_q = '0;
   logic [  2:0] limit_q = '0;
+  logic [N-1:0] save_q = '0;
+  logic [N-1:0] save_q2 = '0;
+  logic [N-1:0] restore_q = '0;
+  logic [N-1:0] restore_q2 = '0;
+  pd_state_e [N-1:0] state_q = '0;
+  pd_state_e [N-1:0] state_q2 = '0;
+  sram_pm_e [N-1:0] sram_pm_q = {N{SRAM_OFF}};
 
   always_ff @(posedge clk_i) begin
     main_en_q       <= main_en;
@@ -189,6 +196,13 @@ module shp_pd_formal
     token_q         <= token;
     limit_q         <= (rush_limit_i > 3'd4) ? 3'd4 : rush_limit_i;
     trim_hold_q     <= trim_hold_i;
+    save_q          <= ret_save;
+    save_q2         <= save_q;
+    restore_q       <= ret_restore;
+    restore_q2      <= restore_q;
+    state_q         <= state;
+    state_q2        <= state_q;
+    sram_pm_q       <= sram_pm;
     for (int unsigned d = 0; d < N; d++) begin
       quiesce_q[d]      <= state[d] == PD_QUIESCE;
       poweroff_q[d]     <= state[d] == PD_POWEROFF;
@@ -240,6 +254,7 @@ module shp_pd_formal
   logic [N-1:0] parent_ok;
   logic [N-1:0] fault_ok;
   logic [N-1:0] trim_ok;
+  logic [N-1:0] pulse_ok;
 
   always_comb begin
     ramping = '0;
@@ -281,6 +296,28 @@ module shp_pd_formal
       trim_ok[d] = trim_ok[d]
           && (!unwind_release_q[d] || state[d] == PD_RESTORE || state[d] == PD_NORMAL);
 
+      // each retention pulse lasts exactly 2 cycles, SAVE and RESTORE at most 2 and ISO_EN and
+      // POWEROFF 1, so no target change shortens them
+      pulse_ok[d] = (ret_save[d] || !save_q[d] || save_q2[d])
+          && !(ret_save[d] && save_q[d] && save_q2[d]);
+      pulse_ok[d] = pulse_ok[d] && (ret_restore[d] || !restore_q[d] || restore_q2[d])
+          && !(ret_restore[d] && restore_q[d] && restore_q2[d]);
+      pulse_ok[d] = pulse_ok[d] && (!ret_save[d] || state[d] == PD_SAVE)
+          && ret_restore[d] == (state[d] == PD_RESTORE);
+      pulse_ok[d] = pulse_ok[d]
+          && !(state[d] inside {PD_SAVE, PD_RESTORE} && state_q[d] == state[d]
+               && state_q2[d] == state[d]);
+      pulse_ok[d] = pulse_ok[d]
+          && !(state[d] inside {PD_ISO_EN, PD_POWEROFF} && state_q[d] == state[d]);
+      // a SAVE of one cycle makes no save, a RESTORE always lasts 2
+      pulse_ok[d] = pulse_ok[d]
+          && !(state_q[d] == PD_SAVE && state[d] != PD_SAVE && state_q2[d] != PD_SAVE && save_q[d]);
+      pulse_ok[d] = pulse_ok[d]
+          && !(state_q[d] == PD_RESTORE && state[d] != PD_RESTORE && state_q2[d] != PD_RESTORE);
+      // the SRAM pins change only at the entries to SAVE, RESET, FAULT and ISO_OFF
+      pulse_ok[d] = pulse_ok[d] && (sram_pm[d] == sram_pm_q[d] || (state[d] != state_q[d]
+          && state[d] inside {PD_SAVE, PD_RESET, PD_FAULT, PD_ISO_OFF}));
+
       // no domain out of isolation unless every parent is NORMAL
       parent_ok[d] = 1'b1;
       for (int unsigned p = 0; p < N; p++) begin
@@ -318,6 +355,7 @@ module shp_pd_formal
       assert (&parent_ok);
       assert (&fault_ok);
       assert (&trim_ok);
+      assert (&pulse_ok);
 `endif
 `ifdef BUDGET
       // one grant a cycle, only below the limit of that cycle (at least 1), every ramp on a
@@ -338,6 +376,9 @@ module shp_pd_formal
       cover (state[0] == PD_FAULT && poweroff_q[0]);
       cover (err_evt && err.trim);
       cover (unwind_release_q[1] && trim_hold_q[1] && state[1] == PD_NORMAL);
+      for (int unsigned d = 0; d < N; d++) begin
+        cover (state[d] == PD_ISO_OFF && state_q[d] == PD_SAVE && save_q[d] && save_q2[d]);
+      end
 `endif
     end
   end

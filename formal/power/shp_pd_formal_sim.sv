@@ -8,7 +8,7 @@ module shp_pd_formal_sim;
 
   localparam int unsigned N = 4;
 
-  int unsigned cycles = 100000;
+  int unsigned cycles = 400000;
   longint cycle;
 
   // CLOCK
@@ -134,10 +134,10 @@ module shp_pd_formal_sim;
   end
 
   // RESULT
-  localparam int unsigned Events = 9;
+  localparam int unsigned Events = 10;
   localparam string EventNames[Events] = '{
       "cluster NORMAL", "root OFF again", "memory FAULT", "three ramping", "switch off",
-      "isolation on", "reset release", "restore", "trim FAULT"
+      "isolation on", "reset release", "restore", "trim FAULT", "save unwound"
   };
 
   int unsigned seen[Events];
@@ -146,10 +146,13 @@ module shp_pd_formal_sim;
   logic [N-1:0] iso_en_q;
   logic [N-1:0] hold_q;
   logic [N-1:0] trim_fault_entry;  // FAULT entered from POWEROFF
+  logic [N-1:0] save_unwound;  // ISO_OFF after a save pulse
 
   always_comb begin
     for (int unsigned d = 0; d < N; d++) begin
       trim_fault_entry[d] = u_harness.state[d] == PD_FAULT && u_harness.poweroff_q[d];
+      save_unwound[d] = u_harness.state[d] == PD_ISO_OFF && u_harness.state_q[d] == PD_SAVE
+                        && u_harness.save_q[d];
     end
   end
 
@@ -171,6 +174,7 @@ module shp_pd_formal_sim;
       seen[6] <= seen[6] + $countones(hold_q & ~u_harness.soft_rst_hold & u_harness.powering_up);
       seen[7] <= seen[7] + $countones(u_harness.ret_restore);
       seen[8] <= seen[8] + $countones(trim_fault_entry);
+      seen[9] <= seen[9] + $countones(save_unwound);
     end
   end
 

@@ -18,6 +18,7 @@ module shp_pd_formal_sva
     input logic      [N-1:0]    clk_stop_req_i,
     input logic      [N-1:0]    ret_save_i,
     input logic      [N-1:0]    ret_restore_i,
+    input sram_pm_e  [N-1:0]    sram_pm_i,
     input logic      [N-1:0]    powering_up_i,
     input logic      [N-1:0]    trim_hold_i,
     input logic      [N-1:0]    trim_fault_i,
@@ -120,6 +121,35 @@ module shp_pd_formal_sva
                 clk_i, rst_ni)
     `SHP_ASSERT(UnwindNotHeld_A,
                 state_i[d] == PD_RESET && !powering_up_i[d] |-> !soft_rst_hold_i[d], clk_i, rst_ni)
+    `SHP_ASSERT(SavePulseTwoCycles_A, $fell(ret_save_i[d]) |-> $past(ret_save_i[d], 2), clk_i,
+                rst_ni)
+    `SHP_ASSERT(SavePulseEnds_A, ret_save_i[d] && $past(ret_save_i[d]) |-> !$past(ret_save_i[d], 2),
+                clk_i, rst_ni)
+    `SHP_ASSERT(RestorePulseTwoCycles_A, $fell(ret_restore_i[d]) |-> $past(ret_restore_i[d], 2),
+                clk_i, rst_ni)
+    `SHP_ASSERT(RestorePulseEnds_A,
+                ret_restore_i[d] && $past(ret_restore_i[d]) |-> !$past(ret_restore_i[d], 2), clk_i,
+                rst_ni)
+    `SHP_ASSERT(SaveOnlyInSave_A, ret_save_i[d] |-> state_i[d] == PD_SAVE, clk_i, rst_ni)
+    `SHP_ASSERT(RestoreIsRestoreState_A, ret_restore_i[d] == (state_i[d] == PD_RESTORE), clk_i,
+                rst_ni)
+    `SHP_ASSERT(SaveRestoreAtMostTwo_A,
+                state_i[d] inside {PD_SAVE, PD_RESTORE} && $past(state_i[d]) == state_i[d]
+                |-> $past(state_i[d], 2) != state_i[d], clk_i, rst_ni)
+    `SHP_ASSERT(IsoEnPoweroffOneCycle_A,
+                state_i[d] inside {PD_ISO_EN, PD_POWEROFF} |-> $past(state_i[d]) != state_i[d],
+                clk_i, rst_ni)
+    `SHP_ASSERT(ShortSaveMakesNoSave_A,
+                $past(state_i[d]) == PD_SAVE && state_i[d] != PD_SAVE && $past(state_i[d], 2) != PD_SAVE
+                |-> !$past(ret_save_i[d]), clk_i, rst_ni)
+    `SHP_ASSERT(RestoreTwoCycles_A,
+                $past(state_i[d]) == PD_RESTORE && state_i[d] != PD_RESTORE
+                |-> $past(state_i[d], 2) == PD_RESTORE, clk_i, rst_ni)
+    `SHP_ASSERT(SramPinsAtEntries_A,
+                sram_pm_i[d] != $past(sram_pm_i[d])
+                |-> state_i[d] != $past(state_i[d])
+                    && state_i[d] inside {PD_SAVE, PD_RESET, PD_FAULT, PD_ISO_OFF},
+                clk_i, rst_ni)
     `SHP_ASSERT(UnwindLeavesReset_A,
                 state_i[d] == PD_RESET && !powering_up_i[d] && rst_released_i[d]
                 |=> state_i[d] == PD_RESTORE || state_i[d] == PD_NORMAL,
@@ -208,6 +238,10 @@ module shp_pd_formal_sva
   `SHP_COVER(ThreeRamping_C, ones(token_hold_i) == 3'd3, clk_i, rst_ni)
   `SHP_COVER(RootTrimFault_C, state_i[0] == PD_FAULT && $past(state_i[0] == PD_POWEROFF), clk_i,
              rst_ni)
+  for (genvar d = 0; d < N; d++) begin : g_save_unwind
+    `SHP_COVER(SaveUnwound_C, state_i[d] == PD_ISO_OFF && $past(state_i[d]) == PD_SAVE
+                              && $past(ret_save_i[d]) && $past(ret_save_i[d], 2), clk_i, rst_ni)
+  end
   `SHP_COVER(UnwindPastTrimHold_C,
              state_i[1] == PD_NORMAL && $past(state_i[1] == PD_RESET && !powering_up_i[1]
                                               && rst_released_i[1] && trim_hold_i[1]),
@@ -230,6 +264,7 @@ bind shp_pd_formal shp_pd_formal_sva #(
     .clk_stop_req_i (clk_stop_req),
     .ret_save_i     (ret_save),
     .ret_restore_i  (ret_restore),
+    .sram_pm_i      (sram_pm),
     .powering_up_i  (powering_up),
     .trim_hold_i    (trim_hold_i),
     .trim_fault_i   (trim_fault_i),
