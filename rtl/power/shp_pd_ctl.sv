@@ -395,6 +395,8 @@ module shp_pd_ctl
       soft_rst_hold_d = 1'b1;
     end
 
+    // SRAM_OFF waits for POWEROFF, because a power-down unwound from SAVE returns to NORMAL
+    // without a reset and must find its SRAM contents intact.
     sram_pm_d = sram_pm_q;
     if (state_d == PD_FAULT) begin
       sram_pm_d = SRAM_OFF;
@@ -402,8 +404,10 @@ module shp_pd_ctl
       sram_pm_d = SRAM_NORMAL;
     end else if (state_d == PD_SAVE && state_q != PD_SAVE && trim_unwind_d) begin
       sram_pm_d = SRAM_OFF;
-    end else if (state_d == PD_SAVE && state_q != PD_SAVE && live_d) begin
-      sram_pm_d = sram_off_d ? SRAM_OFF : SRAM_RET;
+    end else if (state_d == PD_SAVE && state_q != PD_SAVE && live_d && !sram_off_d) begin
+      sram_pm_d = SRAM_RET;
+    end else if (state_q == PD_SAVE && state_d == PD_POWEROFF && live_q && sram_off_q) begin
+      sram_pm_d = SRAM_OFF;
     end
 
     unique case (state_d)
@@ -588,6 +592,7 @@ module shp_pd_ctl
               rst_ni)
   `SHP_ASSERT(SaveWhileIsolated_A, ret_save_o |-> iso_en_o && clk_stop_req_o && sw_main_en_o,
               clk_i, rst_ni)
+  `SHP_ASSERT(SramOffOnlyInReset_A, sram_pm_o == SRAM_OFF |-> soft_rst_hold_o, clk_i, rst_ni)
   `SHP_ASSERT(SavePulseTwoCycles_A, $fell(ret_save_o) |-> $past(ret_save_o, 2), clk_i, rst_ni)
   `SHP_ASSERT(SavePulseEnds_A, ret_save_o && $past(ret_save_o) |-> !$past(ret_save_o, 2), clk_i,
               rst_ni)
