@@ -941,6 +941,8 @@ module shp_pd_tb;
     int save_run;
     int restore_run;
     int others;
+    bit sram_dropped;
+    bit reset_held;
     bit off_seen;
     bit on_seen;
     string what;
@@ -958,6 +960,8 @@ module shp_pd_tb;
     save_run      = 0;
     restore_run   = 0;
     others        = 0;
+    sram_dropped  = 1'b0;
+    reset_held    = 1'b0;
     off_seen      = 1'b0;
     on_seen       = 1'b0;
     start         = cycle;
@@ -1004,15 +1008,22 @@ module shp_pd_tb;
           end
           if (done_evt[d]) done_at.push_back(cycle);
           if (deny_evt[d] || timeout_evt[d]) others++;
+          if (sram_pm[d] == SRAM_OFF) sram_dropped = 1'b1;
+          if (soft_rst_hold[d]) reset_held = 1'b1;
 
           // pins of each state on this path
           check(ret_save[d] == (state[d] == PD_SAVE), $sformatf(
                 "%s: save pin %0b in %s", what, ret_save[d], state[d].name()));
           check(ret_restore[d] == (state[d] == PD_RESTORE), $sformatf(
                 "%s: restore pin %0b in %s", what, ret_restore[d], state[d].name()));
+          // SRAM contents are dropped only once the power-down can no longer be unwound
           if (state[d] == PD_SAVE) begin
-            check(iso_en[d] && sram_pm[d] == (drop_sram ? SRAM_OFF : SRAM_RET), $sformatf(
+            check(iso_en[d] && sram_pm[d] == (drop_sram ? SRAM_NORMAL : SRAM_RET), $sformatf(
                   "%s: isolation %0b, SRAM pins %s in SAVE", what, iso_en[d], sram_pm[d].name()));
+          end
+          if (state[d] inside {PD_POWEROFF, PD_OFF}) begin
+            check(sram_pm[d] == (drop_sram ? SRAM_OFF : SRAM_RET), $sformatf(
+                  "%s: SRAM pins %s in %s", what, sram_pm[d].name(), state[d].name()));
           end
           if (state[d] inside {PD_ISO_OFF, PD_RESET, PD_NORMAL}) begin
             check(!iso_en[d] && sram_pm[d] == SRAM_NORMAL, $sformatf(
@@ -1075,6 +1086,7 @@ module shp_pd_tb;
       end
     end
     check(others == 0, {what, ": deny or timeout event"});
+    check(!sram_dropped || reset_held, {what, ": SRAM contents dropped on an unwind without reset"});
     ret_en[d]   = 1'b0;
     sram_off[d] = 1'b0;
     settle(30);
