@@ -314,9 +314,11 @@ module shp_pd_formal
           && !(state_q[d] == PD_SAVE && state[d] != PD_SAVE && state_q2[d] != PD_SAVE && save_q[d]);
       pulse_ok[d] = pulse_ok[d]
           && !(state_q[d] == PD_RESTORE && state[d] != PD_RESTORE && state_q2[d] != PD_RESTORE);
-      // the SRAM pins change only at the entries to SAVE, RESET, FAULT and ISO_OFF
+      // the SRAM pins change only at state entries, and the SRAM is off only while the reset is
+      // held, so an unwound power-down keeps its contents
       pulse_ok[d] = pulse_ok[d] && (sram_pm[d] == sram_pm_q[d] || (state[d] != state_q[d]
-          && state[d] inside {PD_SAVE, PD_RESET, PD_FAULT, PD_ISO_OFF}));
+          && state[d] inside {PD_SAVE, PD_POWEROFF, PD_RESET, PD_FAULT, PD_ISO_OFF}));
+      pulse_ok[d] = pulse_ok[d] && (sram_pm[d] != SRAM_OFF || soft_rst_hold[d]);
 
       // no domain out of isolation unless every parent is NORMAL
       parent_ok[d] = 1'b1;

@@ -148,8 +148,10 @@ module shp_pd_formal_sva
     `SHP_ASSERT(SramPinsAtEntries_A,
                 sram_pm_i[d] != $past(sram_pm_i[d])
                 |-> state_i[d] != $past(state_i[d])
-                    && state_i[d] inside {PD_SAVE, PD_RESET, PD_FAULT, PD_ISO_OFF},
+                    && state_i[d] inside {PD_SAVE, PD_POWEROFF, PD_RESET, PD_FAULT, PD_ISO_OFF},
                 clk_i, rst_ni)
+    `SHP_ASSERT(SramOffOnlyInReset_A, sram_pm_i[d] == SRAM_OFF |-> soft_rst_hold_i[d], clk_i,
+                rst_ni)
     `SHP_ASSERT(UnwindLeavesReset_A,
                 state_i[d] == PD_RESET && !powering_up_i[d] && rst_released_i[d]
                 |=> state_i[d] == PD_RESTORE || state_i[d] == PD_NORMAL,
