@@ -319,6 +319,10 @@ module shp_pd_formal
       pulse_ok[d] = pulse_ok[d] && (sram_pm[d] == sram_pm_q[d] || (state[d] != state_q[d]
           && state[d] inside {PD_SAVE, PD_POWEROFF, PD_RESET, PD_FAULT, PD_ISO_OFF}));
       pulse_ok[d] = pulse_ok[d] && (sram_pm[d] != SRAM_OFF || soft_rst_hold[d]);
+      // the reset hold is released only in RESET and asserted only where the switches open
+      pulse_ok[d] = pulse_ok[d] && (soft_rst_hold[d] || !soft_rst_hold_q[d] || state[d] == PD_RESET)
+          && (!soft_rst_hold[d] || soft_rst_hold_q[d]
+              || state[d] inside {PD_POWEROFF, PD_OFF, PD_FAULT});
 
       // no domain out of isolation unless every parent is NORMAL
       parent_ok[d] = 1'b1;

@@ -150,6 +150,11 @@ module shp_pd_formal_sva
                 |-> state_i[d] != $past(state_i[d])
                     && state_i[d] inside {PD_SAVE, PD_POWEROFF, PD_RESET, PD_FAULT, PD_ISO_OFF},
                 clk_i, rst_ni)
+    `SHP_ASSERT(HoldReleasedInReset_A, $fell(soft_rst_hold_i[d]) |-> state_i[d] == PD_RESET, clk_i,
+                rst_ni)
+    `SHP_ASSERT(HoldAssertedAtSwitchOff_A,
+                $rose(soft_rst_hold_i[d]) |-> state_i[d] inside {PD_POWEROFF, PD_OFF, PD_FAULT},
+                clk_i, rst_ni)
     `SHP_ASSERT(SramOffOnlyInReset_A, sram_pm_i[d] == SRAM_OFF |-> soft_rst_hold_i[d], clk_i,
                 rst_ni)
     `SHP_ASSERT(UnwindLeavesReset_A,
