@@ -598,8 +598,8 @@ module shp_pd_ctl
               rst_ni)
   `SHP_ASSERT(RestorePulseTwoCycles_A, $fell(ret_restore_o) |-> $past(ret_restore_o, 2), clk_i,
               rst_ni)
-  `SHP_ASSERT(RestorePulseEnds_A, ret_restore_o && $past(ret_restore_o) |-> !$past(ret_restore_o, 2),
-              clk_i, rst_ni)
+  `SHP_ASSERT(RestorePulseEnds_A,
+              ret_restore_o && $past(ret_restore_o) |-> !$past(ret_restore_o, 2), clk_i, rst_ni)
   `SHP_ASSERT(RestoreWithClocksGated_A,
               ret_restore_o |-> !iso_en_o && !soft_rst_hold_o && clk_stop_req_o, clk_i, rst_ni)
   `SHP_ASSERT(DeviceRunsOnlyPowered_A, !q_stop_req_o |-> !iso_en_o && !soft_rst_hold_o, clk_i,

@@ -883,9 +883,9 @@ module shp_pd_tb;
   // RETENTION SAVE MET BY A CANCEL
   // Result of one power-down with RET_EN whose target may turn on again on the way
   typedef struct {
-    pd_state_e seen;        // state in which the controller first saw the target on
-    int        seen_cycle;  // cycle of that state, from 1
-    int        save_at;     // cycles from the request to the first cycle of SAVE
+    pd_state_e seen;         // state in which the controller first saw the target on
+    int        seen_cycle;   // cycle of that state, from 1
+    int        save_at;      // cycles from the request to the first cycle of SAVE
     int        clk_stop_at;
     int        off_at;
   } cancel_result_t;
@@ -946,25 +946,25 @@ module shp_pd_tb;
     bit off_seen;
     bit on_seen;
     string what;
-    what          = $sformatf("save cancel %0d at %0d", d, on_at);
-    ret_en[d]     = 1'b1;
-    sram_off[d]   = drop_sram;
-    result.seen   = PD_NORMAL;
-    result.seen_cycle = 0;
-    result.save_at = 0;
+    what               = $sformatf("save cancel %0d at %0d", d, on_at);
+    ret_en[d]          = 1'b1;
+    sram_off[d]        = drop_sram;
+    result.seen        = PD_NORMAL;
+    result.seen_cycle  = 0;
+    result.save_at     = 0;
     result.clk_stop_at = 0;
-    result.off_at = 0;
+    result.off_at      = 0;
     path.push_back(state[d]);
     entry.push_back(cycle);
     dwell.push_back(1);
-    save_run      = 0;
-    restore_run   = 0;
-    others        = 0;
-    sram_dropped  = 1'b0;
-    reset_held    = 1'b0;
-    off_seen      = 1'b0;
-    on_seen       = 1'b0;
-    start         = cycle;
+    save_run     = 0;
+    restore_run  = 0;
+    others       = 0;
+    sram_dropped = 1'b0;
+    reset_held   = 1'b0;
+    off_seen     = 1'b0;
+    on_seen      = 1'b0;
+    start        = cycle;
     check(state[d] == PD_NORMAL && target[d], {what, ": domain not on at the start"});
     check(on_at == 0 || on_at >= 8, {what, ": the target cannot turn on again that soon"});
     fork
