@@ -2313,10 +2313,12 @@ the whole sequence.
 3. ISO_EN: isolation on, one cycle.
 4. SAVE: with RET_EN (and the ``HasRetention`` parameter 1), ``ret_save_o``
    is 1 for the 2 cycles of the state and the save becomes valid. Without
-   RET_EN the state lasts one cycle and any earlier save is dropped. The SRAM
-   pins go to ``SRAM_OFF`` when SRAM_OFF is set for the domain, else to
-   ``SRAM_RET``, at the entry to SAVE.
-5. POWEROFF: main enable 0, soft reset hold 1, one cycle.
+   RET_EN the state lasts one cycle and any earlier save is dropped. When
+   SRAM_OFF is not set for the domain, the SRAM pins go to ``SRAM_RET`` at
+   the entry to SAVE.
+5. POWEROFF: main enable 0, soft reset hold 1, one cycle. When SRAM_OFF is
+   set for the domain, the SRAM pins go to ``SRAM_OFF`` at the entry to
+   POWEROFF.
 6. OFF: trickle enable 0, ``done_evt_o``.
 
 Switch timeouts and FAULT
@@ -2441,10 +2443,15 @@ A request that is overtaken ends in the nearest safe state.
    * - QUIESCE, target on
      - NORMAL (the Q-Channel is released, or in the P step the P-Channel
        request returns to PST_ON; shp_lpi finishes the handshake)
-   * - CLK_STOP, ISO_EN or SAVE, target on
+   * - CLK_STOP or ISO_EN, target on
      - ISO_OFF, RESET, NORMAL. The soft reset was never asserted, so RESET
-       passes as soon as ``rst_released_i`` reads 1. A save made in SAVE is
-       dropped and the SRAM pins return to ``SRAM_NORMAL``.
+       passes as soon as ``rst_released_i`` reads 1.
+   * - SAVE, target on
+     - SAVE runs its full length (2 cycles with a save, else 1) and reads
+       the target in its last cycle. A target that is on then gives
+       ISO_OFF, RESET, NORMAL, as from CLK_STOP. A save made in SAVE is
+       dropped and the SRAM pins are ``SRAM_NORMAL`` from the entry to
+       ISO_OFF.
    * - POWEROFF or OFF, target on
      - a full power-up from OFF, with a new token
    * - TRICKLE or MAIN, target off or hold-off
@@ -2468,9 +2475,12 @@ RESTORE, by a power-down without RET_EN, by FAULT and by an unwind from
 SAVE. No restore is issued without a valid save. RESTORE runs after the
 reset release with the clocks gated, so the restored values are not
 overwritten by the reset and no clock edge reaches them during the pulse.
-``ret_save_o`` and ``ret_restore_o`` are each 1 for exactly 2 cycles.
-``sram_pm_o`` changes only at the entries to SAVE, RESET, FAULT and the
-unwind to ISO_OFF, and holds its value through OFF.
+``ret_save_o`` and ``ret_restore_o`` are each 1 for exactly 2 cycles,
+whatever the target does meanwhile. ``sram_pm_o`` changes only at the
+entries to SAVE, POWEROFF, RESET, FAULT and the unwind to ISO_OFF, and
+holds its value through OFF. It reads ``SRAM_OFF`` only while
+``soft_rst_hold_o`` is 1, so a power-down unwound to NORMAL keeps its SRAM
+contents.
 
 Cluster P-Channel
 ~~~~~~~~~~~~~~~~~
