@@ -75,9 +75,14 @@ VERILATOR_TB    := $(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint 
 all: lint test elab
 
 # LINT
+# The synchronizer check fails on any synchronizer whose data input is not a flop, a top-level
+# input or a constant, unless scripts/sync_inputs_waivers.txt gives the reason.
+YOSYS ?= yosys
+
 lint:
 	$(VERILATOR_LINT)
 	slang -Werror --top $(TOP) -f $(RTL_F)
+	$(YOSYS) -q -c scripts/sync_inputs.tcl
 
 # TESTS
 # The Verilator build of the top-level testbench is the longest chain, so it
