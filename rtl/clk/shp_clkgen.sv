@@ -116,6 +116,22 @@ module shp_clkgen
     src_fail[SRC_REF] = ref_fail_sync;
   end
 
+  // DOMAIN STOP REQUESTS
+  // The top ORs the IDLE stop into the request, and every slice synchronizes it, so it is
+  // registered here first. The arm takes the same register to keep its overlap with the request.
+  dom_vec_t stop_req_q;
+  dom_vec_t stop_arm_q;
+
+  always_ff @(posedge sys_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      stop_req_q <= '1;
+      stop_arm_q <= '0;
+    end else begin
+      stop_req_q <= clk_stop_req_i;
+      stop_arm_q <= clk_stop_arm_i;
+    end
+  end
+
   // SLICES
   localparam clk_vec_t ComputeClocks = clk_vec_t'({(2 * NUM_CLUSTERS) {1'b1}}) << C_CL0_CORE;
 
@@ -135,8 +151,8 @@ module shp_clkgen
     logic [PCAP_LEVEL_W-1:0] cap_level;
 
     if (InDomain) begin : g_dom
-      assign stop_req = clk_stop_req_i[Dom];
-      assign stop_arm = clk_stop_arm_i[Dom];
+      assign stop_req = stop_req_q[Dom];
+      assign stop_arm = stop_arm_q[Dom];
       assign qacceptn = dev_qacceptn_i[Dom];
     end else begin : g_aon
       assign stop_req = 1'b0;

@@ -1254,13 +1254,27 @@ module shp_clkgen_tb;
   int model_errors [NUM_CLOCKS];
   int model_decided[NUM_CLOCKS];
 
+  // The stop request and arm reach the slices through one sys_clk register
+  dom_vec_t stop_req_reg;
+  dom_vec_t stop_arm_reg;
+
+  always @(posedge sys_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      stop_req_reg <= '1;
+      stop_arm_reg <= '0;
+    end else begin
+      stop_req_reg <= stop_req;
+      stop_arm_reg <= stop_arm;
+    end
+  end
+
   for (genvar c = C_CL0_CORE; c < C_NOC; c++) begin : g_model
     localparam int unsigned Cluster = (c < C_CL0_MEM) ? c - C_CL0_CORE : c - C_CL0_MEM;
     localparam int unsigned Dom = 32'(CLK_DOMAIN[c]);
 
     logic stop_raw;
 
-    assign stop_raw = stop_req[Dom] | (stop_arm[Dom] & ~qacceptn[Dom]);
+    assign stop_raw = stop_req_reg[Dom] | (stop_arm_reg[Dom] & ~qacceptn[Dom]);
 
     shp_stretch_model u_model (
       .clk_i     (slice_clk[c]),
