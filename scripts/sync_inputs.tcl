@@ -17,16 +17,16 @@ set built_on {shp_pulse_sync shp_gray_sync shp_cdc_handshake shp_req_ack_capture
 # generate widths of the package, so a change of either must change this table. The direct ones
 # are 662 in the 40 clock slices (13 each, 1 more in each of the 38 gated slices, 6 more in each
 # of the 16 COMPUTE slices, 8 more in SYS), 8 in the sequencer clock, 2 in shp_clkgen, 2 in the
-# RO pre-divider, 28 in the clock monitor, 5 in always-on control, 5 in reset, 3 in DVFS, and one
+# RO pre-divider, 28 in the clock monitor, 5 in always-on control, 4 in reset, 3 in DVFS, and one
 # in each of the 24 domain controllers, 24 Q-Channels and 8 P-Channels.
 set expected {
-  direct                771
+  direct                770
   shp_pulse_sync        8
   shp_gray_sync         13
   shp_cdc_handshake     10
   shp_req_ack_capture   18
-  shp_pulse_catch       26
-  shp_pulse_catch.req_i 26
+  shp_pulse_catch       27
+  shp_pulse_catch.req_i 27
 }
 
 # READ
