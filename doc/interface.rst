@@ -4731,10 +4731,14 @@ The gate enable is a flop on the falling edge of the undivided clock, so it
 never moves near an edge of the divided clock and the gate latch takes it
 cleanly whether the divided clock is high or low. In the cycle before each
 rising edge of the divided clock the enable is set for that edge, from the
-stop and throttle values synchronized in that cycle. Every domain slice
-syncs three domain signals into its undivided clock through two flops each:
-``clk_stop_req_i[d]`` (reset value 1), ``clk_stop_arm_i[d]`` and
-``dev_qacceptn_i[d]`` (reset value 1). The slice stops when
+stop and throttle values synchronized in that cycle. ``clk_stop_req_i``
+and ``clk_stop_arm_i`` first pass one register on ``sys_clk``, reset by
+``core_rst_n`` (``clk_stop_req_i`` to 1), so the arm keeps its overlap
+with the request and both reach the slices one ``sys_clk`` cycle after
+they change. Every domain slice syncs three domain signals into its
+undivided clock through two flops each: ``clk_stop_req_i[d]`` (reset
+value 1), ``clk_stop_arm_i[d]`` and ``dev_qacceptn_i[d]`` (reset value
+1). The slice stops when
 
 ``stop = clk_stop_req | (clk_stop_arm & !dev_qacceptn)``
 
