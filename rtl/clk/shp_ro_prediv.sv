@@ -13,6 +13,8 @@ module shp_ro_prediv
 );
 
   localparam int unsigned CntW = RO_DIV_W - 1;
+  localparam logic [RO_DIV_W-1:0] DivMin = RO_DIV_W'(4);  // RO/4, the rate the output is timed at
+  localparam logic [RO_DIV_W-1:0] DivMax = RO_DIV_W'(64);
 
   // Reset groups of the RO flops
   localparam int unsigned RstSync = 0;
@@ -109,7 +111,10 @@ module shp_ro_prediv
   // so the reload only selects between registers at the full RO rate. A value that differs from
   // the last cycle may be half synchronized. The check result is kept in two equal copies, one
   // for each take group, to halve its load.
-  assign cand_ok_d = (div_sync == div_prev_q) && (div_sync != '0) && (div_sync <= RO_DIV_W'(64));
+  // Bits that reach u_div_sync further apart than one RO period can agree for two samples on a
+  // value that ro_div_i never held. A value below DivMin is refused even then, so the output
+  // never runs faster than it is timed.
+  assign cand_ok_d = (div_sync == div_prev_q) && (div_sync >= DivMin) && (div_sync <= DivMax);
 
   always_ff @(posedge ro_clk_i or negedge group_rst_n[RstCand]) begin
     if (!group_rst_n[RstCand]) begin
@@ -295,6 +300,7 @@ module shp_ro_prediv
               out_rst_n)
   `SHP_ASSERT(RunningInRange_A, (cur_div_q != '0) && (cur_div_q <= RO_DIV_W'(64)), ro_clk_i,
               out_rst_n)
+  `SHP_ASSERT(RunningAtFloor_A, cur_div_q >= DivMin, ro_clk_i, out_rst_n)
   `SHP_ASSERT(GroupsReleaseTogether_A, (group_rst_n == '0) || (group_rst_n == '1), ro_clk_i,
               ro_rst_n)
 
