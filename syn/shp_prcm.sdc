@@ -73,6 +73,16 @@ set_max_delay $cdc_budget -ignore_clock_latency -from [get_cells -hier src_data_
 set_max_delay $cdc_budget -ignore_clock_latency -from [get_cells -hier dst_rsp_q*]
 set_max_delay $cdc_budget -ignore_clock_latency -from [get_cells -hier gray_q*]
 
+# The pre-divider's divider bus is sampled by the raw RO, whose period can be as
+# short as 667 ps. Bits that arrive more than one RO period apart can agree for
+# two samples on a value the source never held, so this bus gets a tighter bound
+# than the PLL period above. 500 ps leaves 167 ps for the clock skew at both
+# ends, the sampling window of the first stage and RO jitter. The bound also
+# covers the release of the stage's own reset, which must land within one RO
+# period as well.
+set ro_div_budget 500.0
+set_max_delay $ro_div_budget -ignore_clock_latency -to [get_cells u_clkgen.u_prediv/u_div_sync/meta_q*]
+
 # The meter window, limits and enables are written on sys_clk and read by the
 # meters on ref_clk without a synchronizer. The register block refuses a write
 # to them while the meter is enabled, so they are static whenever a meter uses

@@ -52,6 +52,7 @@ set_false_path -hold -to [get_cells -hier meta_q*]
 set_false_path -hold -from [get_cells -hier src_data_q*]
 set_false_path -hold -from [get_cells -hier dst_rsp_q*]
 set_false_path -hold -from [get_cells -hier gray_q*]
+set_false_path -hold -to [get_cells u_clkgen.u_prediv/u_div_sync/meta_q*]
 set_false_path -hold \
   -from [get_cells {u_regs.mon_window_q* u_regs.mon_lo_q* u_regs.mon_hi_q*}] \
   -to [get_cells u_clkmon.*]
