@@ -20,6 +20,10 @@ UNIT_TBS += clkdiv
 clkdiv_F  := dv/unit/clkdiv/clkdiv.f
 clkdiv_TOP := shp_clkdiv_tb
 
+UNIT_TBS += prediv
+prediv_F  := dv/unit/prediv/prediv.f
+prediv_TOP := shp_prediv_tb
+
 UNIT_TBS += dvfs
 dvfs_F    := dv/unit/dvfs/dvfs.f
 dvfs_TOP  := shp_dvfs_tb
