@@ -344,7 +344,7 @@ module shp_clkgen_tb;
   endtask
 
   task automatic test_prediv();
-    int values[4] = '{4, 5, 1, 4};
+    int values[4] = '{4, 5, 8, 4};
     foreach (values[i]) begin
       @(posedge ref_clk);
       ro_div <= RO_DIV_W'(values[i]);
@@ -359,10 +359,24 @@ module shp_clkgen_tb;
             && last_period[RoOut] < real'(values[i]) * 1.01,
         $sformatf("prediv %0d: period %0.3f", values[i], last_period[RoOut]));
       check(
-        last_high[RoOut] > 0.49
-            && last_high[RoOut] < (values[i] == 1 ? 0.51 : real'(values[i] / 2) + 0.01),
+        last_high[RoOut] > real'(values[i] / 2) * 0.99
+            && last_high[RoOut] < real'(values[i] / 2) * 1.01,
         $sformatf("prediv %0d: high %0.3f", values[i], last_high[RoOut]));
     end
+
+    // A divider below 4 is refused and the running one stays
+    @(posedge ref_clk);
+    ro_div <= RO_DIV_W'(1);
+    repeat (23) @(posedge ref_clk);
+    check(ro_div_reloaded === 1'b0, "prediv 1: reloaded stays low");
+    rises[RoOut] = 0;
+    wait (rises[RoOut] >= 3);
+    check(last_period[RoOut] > 3.96 && last_period[RoOut] < 4.04,
+          $sformatf("prediv 1: period %0.3f, not the running 4", last_period[RoOut]));
+    @(posedge ref_clk);
+    ro_div <= RO_DIV_W'(4);
+    repeat (3) @(posedge ref_clk);
+    check(ro_div_reloaded === 1'b1, "prediv 1: reloaded back at 4");
   endtask
 
   task automatic test_run_domains();
