@@ -1,4 +1,4 @@
-// Ring-oscillator pre-divider with a registered output and a gated bypass for divide-by-1.
+// Ring-oscillator pre-divider, 4 to 64, with the output taken straight from a flop.
 `include "shp_assert.svh"
 
 module shp_ro_prediv
@@ -47,17 +47,14 @@ module shp_ro_prediv
   logic [        CntW-1:0] take_last_q;
   logic [        CntW-1:0] take_before_q;  // one count before the last
   logic [        CntW-1:0] take_fall_q;
-  logic                    take_one_q;
 
   logic [    RO_DIV_W-1:0] cur_div_q;
   logic [        CntW-1:0] cnt_q;
   logic [        CntW-1:0] last_q;
   logic [        CntW-1:0] before_q;
   logic [        CntW-1:0] fall_q;
-  logic                    bypass_q;
   logic                    div_q;
   logic [  NumReloads-1:0] reload;
-  logic                    bypass_clk;
 
   logic [    RO_DIV_W-1:0] run_sync;
   logic [    RO_DIV_W-1:0] run_prev_q;
@@ -139,14 +136,8 @@ module shp_ro_prediv
   always_ff @(posedge ro_clk_i or negedge group_rst_n[RstTake]) begin
     if (!group_rst_n[RstTake]) begin
       take_div_q <= RO_DIV_BOOT;
-      take_one_q <= RO_DIV_BOOT == RO_DIV_W'(1);
     end else begin
       take_div_q <= next_div;
-      if (next_div == RO_DIV_W'(1)) begin
-        take_one_q <= 1'b1;
-      end else begin
-        take_one_q <= 1'b0;
-      end
     end
   end
 
@@ -179,9 +170,7 @@ module shp_ro_prediv
 
     always_ff @(posedge ro_clk_i or negedge group_rst_n[RstOut+c]) begin
       if (!group_rst_n[RstOut+c]) begin
-        reload_q <= RO_DIV_BOOT == RO_DIV_W'(1);
-      end else if (reload_q) begin
-        reload_q <= take_one_q || bypass_q;
+        reload_q <= 1'b0;
       end else begin
         reload_q <= cnt_q == before_q;
       end
@@ -193,20 +182,10 @@ module shp_ro_prediv
   always_ff @(posedge ro_clk_i or negedge group_rst_n[RstOut]) begin
     if (!group_rst_n[RstOut]) begin
       cur_div_q <= RO_DIV_BOOT;
-      bypass_q  <= 1'b0;
       div_q     <= 1'b0;
     end else if (reload[ReloadOut]) begin
       cur_div_q <= take_div_q;
-      if (take_one_q) begin
-        bypass_q <= 1'b1;
-        div_q    <= 1'b0;
-      end else if (bypass_q) begin
-        // Leave the bypass with one idle cycle so that its last pulse is whole.
-        bypass_q <= 1'b0;
-        div_q    <= 1'b0;
-      end else begin
-        div_q <= 1'b1;
-      end
+      div_q     <= 1'b1;
     end else if (cnt_q == fall_q) begin
       div_q <= 1'b0;
     end
@@ -217,12 +196,8 @@ module shp_ro_prediv
       cnt_q  <= '0;
       last_q <= CntW'(RO_DIV_BOOT - 1);
     end else if (reload[ReloadCount]) begin
+      cnt_q  <= '0;
       last_q <= take_last_q;
-      if (!take_one_q && bypass_q) begin
-        cnt_q <= take_last_q;
-      end else begin
-        cnt_q <= '0;
-      end
     end else begin
       cnt_q <= cnt_q + CntW'(1);
     end
@@ -239,20 +214,7 @@ module shp_ro_prediv
   end
 
   // OUTPUT
-  shp_clk_gate u_bypass_gate (
-    .clk_i    (ro_clk_i),
-    .en_i     (bypass_q),
-    .test_en_i(1'b0),
-    .clk_o    (bypass_clk)
-  );
-
-  shp_clk_or #(
-    .Width(2)
-  ) u_out (
-    .clk_i ({bypass_clk, div_q}),
-    .rst_ni({2{group_rst_n[RstOut]}}),
-    .clk_o (ro_div_clk_o)
-  );
+  assign ro_div_clk_o = div_q;
 
   // RUNNING VALUE BACK TO THE REFERENCE
   shp_sync_2ff #(
@@ -286,10 +248,8 @@ module shp_ro_prediv
 `endif
   `SHP_ASSERT_DOMAIN(ro_clk_i, out_rst_n)
   `SHP_ASSERT_DOMAIN(ro_clk_i, ro_rst_n)
-  `SHP_ASSERT(BypassNotWithDivided_A, !(bypass_q && div_q), ro_clk_i, out_rst_n)
-  `SHP_ASSERT(CountInPeriod_A, bypass_q || (cnt_q <= last_q), ro_clk_i, out_rst_n)
-  `SHP_ASSERT(ReloadAtLast_A, reload[ReloadOut] == (bypass_q || (cnt_q == last_q)), ro_clk_i,
-              out_rst_n)
+  `SHP_ASSERT(CountInPeriod_A, cnt_q <= last_q, ro_clk_i, out_rst_n)
+  `SHP_ASSERT(ReloadAtLast_A, reload[ReloadOut] == (cnt_q == last_q), ro_clk_i, out_rst_n)
   `SHP_ASSERT(ReloadCopiesEqual_A, (reload == '0) || (reload == '1), ro_clk_i, out_rst_n)
   `SHP_ASSERT(CandCopiesEqual_A, cand_ok_q == cand_ok_limits_q, ro_clk_i, out_rst_n)
   `SHP_ASSERT(TakeLastMatches_A, take_last_q == CntW'(take_div_q - 1), ro_clk_i,
@@ -298,9 +258,10 @@ module shp_ro_prediv
               out_rst_n)
   `SHP_ASSERT(TakeFallMatches_A, take_fall_q == CntW'(take_div_q[RO_DIV_W-1:1] - 1'b1), ro_clk_i,
               out_rst_n)
-  `SHP_ASSERT(RunningInRange_A, (cur_div_q != '0) && (cur_div_q <= RO_DIV_W'(64)), ro_clk_i,
+  `SHP_ASSERT(TakeInRange_A, (take_div_q >= DivMin) && (take_div_q <= DivMax), ro_clk_i,
               out_rst_n)
-  `SHP_ASSERT(RunningAtFloor_A, cur_div_q >= DivMin, ro_clk_i, out_rst_n)
+  `SHP_ASSERT(RunningInRange_A, (cur_div_q >= DivMin) && (cur_div_q <= DivMax), ro_clk_i,
+              out_rst_n)
   `SHP_ASSERT(GroupsReleaseTogether_A, (group_rst_n == '0) || (group_rst_n == '1), ro_clk_i,
               ro_rst_n)
 
