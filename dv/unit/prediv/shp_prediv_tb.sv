@@ -91,14 +91,15 @@ module shp_prediv_tb;
   int unsigned                case_class;
 
   // OUTPUT PHASES
-  // Every high and low phase is held to two RO periods. The rising edges are kept for the
-  // checks of each change.
+  // Every high and low phase is held to two RO periods. The rising edges, and the high phase
+  // that follows each, are kept for the checks of each change.
   bit                         watch;
   bit                         rise_seen;
   bit                         fall_seen;
   longint                     out_rise;
   longint                     out_fall;
   longint                     rises        [$];
+  longint                     highs        [int];  // by index into rises
   int                         short_phases;
 
   always @(posedge ro_div_clk) begin
@@ -121,6 +122,7 @@ module shp_prediv_tb;
       fail($sformatf("high for %0d ps at %0d ps (%0d to %0d)", t - out_rise, t, case_from, case_to
            ));
     end
+    if (rises.size() != 0) highs[rises.size()-1] = t - out_rise;
     out_fall  = t;
     fall_seen = 1'b1;
   end
@@ -140,6 +142,21 @@ module shp_prediv_tb;
   end
 
   // HELPERS
+  function automatic void forget_edges();
+    rises.delete();
+    highs.delete();
+  endfunction
+
+  // High for floor(N/2) RO periods in each of the last settled periods at divider N
+  function automatic bit duty_ok(input int unsigned value);
+    int n;
+    n = rises.size();
+    for (int i = n - SettlePeriods - 1; i < n - 1; i++) begin
+      if (!highs.exists(i) || highs[i] != longint'(value / 2) * RoPeriod) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   task automatic wait_reloaded(input longint limit);
     while (reloaded !== 1'b1 && now_ps() < limit) wait_ps(RoPeriod);
   endtask
@@ -236,7 +253,7 @@ module shp_prediv_tb;
     case_from  = RO_DIV_W'(from);
     case_to    = target;
     case_class = cls;
-    rises.delete();
+    forget_edges();
     foreach (changed[i]) begin
       fork
         automatic int unsigned b = changed[i];
@@ -272,6 +289,7 @@ module shp_prediv_tb;
       return;
     end
     first_new = rises[index];
+    check(duty_ok(to), $sformatf("%s: high phases at %0d not %0d RO periods", what, to, to / 2));
     for (int i = index; i < values.size(); i++) begin
       check(values[i] == int'(to), $sformatf("%s: periods%s leave %0d", what, show(values), to));
     end
@@ -311,7 +329,7 @@ module shp_prediv_tb;
     wait_ps(LaunchDelay);
     case_from = RO_DIV_W'(from);
     case_to   = RO_DIV_W'(value);
-    rises.delete();
+    forget_edges();
     ro_div = RO_DIV_W'(value);
     hold   = longint'(3 * from + 8) * RoPeriod;
     wait_ps(hold > 6 * RefPeriod ? hold : 6 * RefPeriod);
@@ -353,11 +371,13 @@ module shp_prediv_tb;
     // Boot divider
     wait_reloaded(now_ps() + 20 * RefPeriod);
     check(reloaded === 1'b1, "reset: boot divider not read back");
-    rises.delete();
+    forget_edges();
     wait_ps(3 * int'(RO_DIV_BOOT) * RoPeriod);
     periods(boot_periods);
     check(boot_periods.size() >= 2 && boot_periods[boot_periods.size()-1] == int'(RO_DIV_BOOT),
           $sformatf("reset: periods%s, not the boot divider", show(boot_periods)));
+    check(highs.exists(0) && highs[0] == longint'(RO_DIV_BOOT / 2) * RoPeriod,
+          "reset: boot divider not high for half its period");
     watch = 1'b1;
 
     foreach (refused[i]) refuse(RO_DIV_BOOT, refused[i]);
