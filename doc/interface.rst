@@ -4344,27 +4344,48 @@ A warm reset does not reach shp_clkgen.
 RO pre-divider
 --------------
 
-The pre-divider is the only logic on ``ro_clk_i``. It is a 6-bit counter
-with a registered output, and for a divider of 1 the RO passes through a
-clock gate instead. Its output ``ro_div_clk_o`` is the RO source of every
-slice and of the RO meter.
+The pre-divider is the only logic on ``ro_clk_i``. It is a 6-bit counter,
+and ``ro_div_clk_o`` comes straight from its output flop, with no gate on
+the way. The output is the RO source of every slice and of the RO meter.
+The running divider is always 4 to 64, so the output never runs faster
+than RO/4, the rate at which it is timed.
 
 - ``aon_rst_ni`` sets the divider to 32 (RO_DIV_BOOT).
-- ``ro_div_i`` (``ref_clk``, 1 to 64) is synchronized into ``ro_clk_i``. A new
+- ``ro_div_i`` (``ref_clk``, 4 to 64) is synchronized into ``ro_clk_i``. A new
   value is taken only at the reload point, the last RO cycle of an output
   period, and only when the synchronized value has been the same for two RO
-  cycles. Values 0 and above 64 are ignored. The check and the values the
-  reload derives (last count, fall point, bypass) are registered, one stage
-  each, so a value is ready for a reload two RO cycles after it passed the
-  check, and the reload itself only selects between registers.
+  cycles. Values below 4 and above 64 are ignored, and the running divider
+  stays. The check and the values the reload derives (last count, fall
+  point) are registered, one stage each, so a value is ready for a reload
+  two RO cycles after it passed the check, and the reload itself only
+  selects between registers. A new divider is therefore taken at the first
+  reload at least 5 RO cycles after its last bit has reached the
+  synchronizer, which is within the old divider plus 5 RO cycles.
 - ``ro_div_reloaded_o`` (``ref_clk`` level) is 1 while the running divider,
   synchronized back into ``ref_clk``, equals ``ro_div_i``. It is 0 while
   ``aon_rst_ni`` is asserted and until the running divider has been read
-  back after the release. After a change of
-  ``ro_div_i`` it rises within one output period plus about 6 ``ref_clk``
-  cycles.
+  back after the release. After a change of ``ro_div_i`` it falls at the
+  next ``ref_clk`` edge, and it rises at the fourth ``ref_clk`` edge after
+  the new divider is taken (the fifth if a synchronizer flop resolves
+  late).
 
-The duty cycle follows the slice divider below.
+The bits of a new ``ro_div_i`` reach the synchronizer at different times.
+The constraints bound that bus below one RO period at 1.5 GHz, with room
+left for clock skew and for a first stage that resolves one cycle late,
+so at most one RO sample holds a mix of old and new bits and the
+agreement of two samples never takes it. Bits that arrive further apart
+can agree for two samples on a value that ``ro_div_i`` never held (36 or
+38 in a change from 32 to 6). Such a value is checked like any other.
+Below 4 or above 64 it is ignored. From 4 to 64 it is a legal divider and
+runs for whole output periods until the new value is taken, while
+``ro_div_reloaded_o`` stays 0. Bits less than 4 RO periods apart give at
+most one such period, and the new divider is then taken within the longer
+of the old and the mixed divider plus 5 RO cycles. We accept this because
+every divider from 4 to 64 meets the timing of the output, and the next
+agreed value replaces it.
+
+The duty cycle follows the slice divider below, so every high and low
+phase of ``ro_div_clk_o`` lasts at least 2 RO periods.
 
 Source selection
 ----------------
@@ -4543,11 +4564,11 @@ The timer start crosses into the timer clock through two flops and the
 result returns through two flops of the sequencer's clock, so each timeout is
 longer than shown by up to 3 timer cycles and 3 sequencer cycles. The
 shorter REF timeouts of SYS still exceed three reference periods at the
-fastest RO (64 cycles are 43 ns at 1.5 GHz).
+fastest pre-divided RO (64 cycles are 171 ns at RO/4 of 1.5 GHz).
 
 The REF leg is timed on the pre-divided RO because a timer on REF stops with
-REF. 256 pre-divided RO cycles are at least 171 ns (RO at 1.5 GHz, divider
-1), more than three REF periods plus the synchronizers, and 8.2 µs with the
+REF. 256 pre-divided RO cycles are at least 683 ns (RO at 1.5 GHz, divider
+4), more than three REF periods plus the synchronizers, and 8.2 µs with the
 1 GHz RO at the boot divider of 32. When more than one leg lingers, the REF
 timer is used only if REF is the only lingering leg.
 
@@ -5300,8 +5321,7 @@ module.
      - used for
    * - ``shp_clk_gate``
      - latch clock gate, enable passed while the clock is low
-     - each mux leg, the divider's bypass and output gate, the pre-divider's
-       bypass
+     - each mux leg, the divider's bypass and output gate
    * - ``shp_clk_mux_gate``
      - one ``shp_clk_gate`` per leg into one ``shp_clk_or``
      - output of every mux
@@ -5310,8 +5330,7 @@ module.
      - kill of a mux leg, and its hold in reset
    * - ``shp_clk_or``
      - clock OR of inputs of which at most one is high
-     - mux output, and bypass with divided output in the divider and the
-       pre-divider
+     - mux output, and bypass with divided output in the divider
    * - ``shp_rst_comb``
      - AND of active-low resets
      - leg clear into the reset of the leg's request synchronizer
@@ -5418,8 +5437,6 @@ check of every COMPUTE edge against its model across pair moves.
 Known limitations
 -----------------
 
-- While the reference is lost the SYS sequencer runs on the pre-divided RO,
-  which is faster than 450 MHz when RO_DIV is 1 or 2.
 - A second loss while SYS is failed over (the reference and the RO both
   lost) leaves SYS stopped until ``aon_rst_ni``.
 - A clear reaches a mux leg's gate latch asynchronously, and is issued

@@ -62,7 +62,11 @@ rail's PLL) and one per slice output with the divider at 1. Every input
 and output port has a separate minimum and maximum delay, with the maximum
 at 30 % of its clock period (200 ps on the asynchronous inputs) and the
 minimum at 0. The generated clock
-outputs (gen_clk_o) carry clocks and take no port delay.
+outputs (gen_clk_o) carry clocks and take no port delay. The path into
+each first synchronizer stage is bounded at one PLL period (2222 ps),
+and the divider bus into the RO pre-divider at 500 ps, below one RO
+period at 1.5 GHz, so that the bits of a quasi-static bus reach the
+stage within one period of the clock that samples them.
 
 ``syn/pnr/shp_prcm_pnr.sdc`` sources the synthesis constraints and adds
 three groups of lines. None of them relaxes a clock.
