@@ -48,24 +48,29 @@ module shp_tb_pdev_model
   logic [PACTIVE_W-1:0] pactive_value[NUM_CLUSTERS];
   bit                   traffic_en[NUM_CLUSTERS];
   bit                   allow_forced[NUM_CLUSTERS];   // reset or isolation without an accept is expected
+  int                   deny_on[NUM_CLUSTERS];        // PST_ON requests still to deny, or -1 for ever
+  int unsigned          deny_on_percent[NUM_CLUSTERS]; // chance in percent once the count is spent
 
   // RESULTS
   logic [PSTATE_W-1:0]  state[NUM_CLUSTERS];          // state the device has accepted
   int unsigned          requests[NUM_CLUSTERS];
   int unsigned          accepts[NUM_CLUSTERS];
   int unsigned          denies[NUM_CLUSTERS];
+  int unsigned          on_denies[NUM_CLUSTERS];      // PST_ON requests denied
   int unsigned          traffic[NUM_CLUSTERS];
   int unsigned          violations;
   pdev_entry_t          log_q[NUM_CLUSTERS][$];
 
   initial begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      mode[c]          = PDEV_ACCEPT;
-      delay_cycles[c]  = 2;
-      pactive_value[c] = '0;
-      traffic_en[c]    = 1'b1;
-      allow_forced[c]  = 1'b0;
-      state[c]         = PST_OFF;
+      mode[c]            = PDEV_ACCEPT;
+      delay_cycles[c]    = 2;
+      pactive_value[c]   = '0;
+      traffic_en[c]      = 1'b1;
+      allow_forced[c]    = 1'b0;
+      deny_on[c]         = 0;
+      deny_on_percent[c] = 0;
+      state[c]           = PST_OFF;
     end
   end
 
@@ -77,6 +82,16 @@ module shp_tb_pdev_model
 
   function automatic bit forced(int c);
     return allow_forced[c] || qdev_allow_forced[D_CL0 + c];
+  endfunction
+
+  // A PST_ON request is denied while the count lasts, then by chance. The random draw is made
+  // only with a chance set, so that the other tests keep their random sequence.
+  function automatic bit deny_on_now(int c);
+    if (deny_on[c] != 0) begin
+      if (deny_on[c] > 0) deny_on[c]--;
+      return 1'b1;
+    end
+    return deny_on_percent[c] != 0 && $urandom_range(99, 0) < deny_on_percent[c];
   endfunction
 
   function automatic void add(int c, pdev_event_e kind, logic [PSTATE_W-1:0] pstate);
@@ -182,6 +197,13 @@ module shp_tb_pdev_model
           DEV_WAIT: begin
             if (preq_sync !== 1'b1) begin
               dev_state <= DEV_IDLE;
+            end else if (wait_count + 1 >= delay_cycles[c] && mode[c] == PDEV_ACCEPT
+                         && req_pstate == PST_ON && deny_on_now(c)) begin
+              dev_state <= DEV_DENIED;
+              pdeny_q   <= 1'b1;
+              denies[c]++;
+              on_denies[c]++;
+              add(c, PEV_DENY, req_pstate);
             end else if (wait_count + 1 >= delay_cycles[c]) begin
               case (mode[c])
                 PDEV_ACCEPT: begin
@@ -195,6 +217,7 @@ module shp_tb_pdev_model
                   dev_state <= DEV_DENIED;
                   pdeny_q   <= 1'b1;
                   denies[c]++;
+                  if (req_pstate == PST_ON) on_denies[c]++;
                   add(c, PEV_DENY, req_pstate);
                 end
                 default: ;
