@@ -14,6 +14,31 @@ package shp_ref_model;
 
   typedef pin_event_e event_list_t[$];
 
+  // PIN RULES
+  // A retention save or restore pulse lasts exactly this many sys_clk cycles, a SAVE cut by a
+  // new target included
+  localparam int unsigned RET_PULSE_CYCLES = 2;
+
+  // After the device drops PDENY of a denied PST_ON, PREQ rises again with PSTATE still PST_ON
+  // by the next microsecond tick and a few cycles of synchronizer and state machine
+  localparam real         P_ON_RETRY_NS     = 1000.0;
+  localparam int unsigned P_ON_RETRY_CYCLES = 8;
+
+  function automatic real p_on_retry_bound_ns(real sys_period_ns);
+    return P_ON_RETRY_NS + real'(P_ON_RETRY_CYCLES) * sys_period_ns;
+  endfunction
+
+  // An LPI wait times out on the LPI_TIMEOUT-th tick after it began, between LPI_TIMEOUT - 1 and
+  // LPI_TIMEOUT microseconds in, with 0 taken as 1. The retries of a denied PST_ON are one wait
+  // and give one report at most.
+  function automatic real lpi_timeout_earliest_ns(int unsigned timeout_us);
+    return timeout_us <= 1 ? 0.0 : 1000.0 * real'(timeout_us - 1);
+  endfunction
+
+  function automatic real lpi_timeout_latest_ns(int unsigned timeout_us);
+    return timeout_us <= 1 ? 1000.0 : 1000.0 * real'(timeout_us);
+  endfunction
+
   // Events that the scoreboard compares in order; reset edges are checked on their own, and the
   // P-Channel pins of a cluster form a second ordered stream (compare_full)
   function automatic bit ordered_kind(pin_event_e kind);
@@ -27,6 +52,12 @@ package shp_ref_model;
     dom_vec_t ret_en;
     int unsigned rush_limit;
 
+    // Cluster P-Channels: PSTATE at the pins, the state shp_pd_ctl asks for and the state the
+    // device last accepted
+    pstate_e p_pin[NUM_CLUSTERS];
+    pstate_e p_request[NUM_CLUSTERS];
+    pstate_e p_accepted[NUM_CLUSTERS];
+
     function new();
       reset_cold();
     endfunction
@@ -37,6 +68,11 @@ package shp_ref_model;
       saved      = '0;
       ret_en     = '0;
       rush_limit = RUSH_LIMIT_MAX;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        p_pin[c]      = PST_OFF;
+        p_request[c]  = PST_OFF;
+        p_accepted[c] = PST_OFF;
+      end
     endfunction
 
     // VALIDITY
@@ -85,18 +121,24 @@ package shp_ref_model;
 
     // Boot: ALL_ON, then the OTP list as an ordinary power-down request
     function verdict_e boot(dom_vec_t otp_list);
-      target = DOM_ALL;
-      if (otp_list == '0) return VERDICT_ACCEPT;
-      return apply(1'b1, otp_list);
+      verdict_e verdict;
+      target  = DOM_ALL;
+      verdict = otp_list == '0 ? VERDICT_ACCEPT : apply(1'b1, otp_list);
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        p_pin[c]      = target[c] ? PST_ON : PST_OFF;
+        p_request[c]  = p_pin[c];
+        p_accepted[c] = p_pin[c];
+      end
+      return verdict;
     endfunction
 
     // EVENT PREDICTION
-    function event_list_t power_down(int d);
+    function event_list_t power_down(int d, bit sleep = 1'b0);
       event_list_t events;
       events.push_back(EV_QREQ_LO);
       events.push_back(EV_QACCEPT);
       events.push_back(EV_ISO_ON);
-      if (ret_en[d]) events.push_back(EV_SAVE);
+      if (ret_en[d] || sleep) events.push_back(EV_SAVE);
       events.push_back(EV_MAIN_OFF);
       events.push_back(EV_TRICKLE_OFF);
       return events;
@@ -133,6 +175,99 @@ package shp_ref_model;
       event_list_t events;
       events.push_back(EV_QREQ_LO);
       events.push_back(EV_QREQ_HI);
+      return events;
+    endfunction
+
+    // A power-down whose target turns on again in SAVE: the save pulse runs its two cycles,
+    // then ISO_OFF, RESET and NORMAL. The save is dropped, so the unwind gives no restore.
+    function event_list_t save_unwind(int d);
+      event_list_t events;
+      events.push_back(EV_QREQ_LO);
+      events.push_back(EV_QACCEPT);
+      events.push_back(EV_ISO_ON);
+      if (ret_en[d]) events.push_back(EV_SAVE);
+      events.push_back(EV_ISO_OFF);
+      events.push_back(EV_QREQ_HI);
+      return events;
+    endfunction
+
+    function void save_unwind_done(int d);
+      saved[d] = 1'b0;
+    endfunction
+
+    // P-CHANNEL PREDICTION
+    // One handshake of a cluster. PSTATE moves first where it differs, and a denied request
+    // leaves it at the requested value. A denied PST_ON is asked again (at the next microsecond
+    // tick) until the device accepts, so every deny adds one handshake to the stream.
+    function void p_handshake(int c, pstate_e value, int unsigned denies, ref event_list_t events);
+      p_request[c] = value;
+      if (p_accepted[c] == value) return;
+      if (p_pin[c] != value) begin
+        events.push_back(pstate_event(value));
+        p_pin[c] = value;
+      end
+      repeat (denies) begin
+        events.push_back(EV_PREQ_HI);
+        events.push_back(EV_PDENY);
+        events.push_back(EV_PREQ_LO);
+      end
+      events.push_back(EV_PREQ_HI);
+      events.push_back(EV_PACCEPT);
+      events.push_back(EV_PREQ_LO);
+      p_accepted[c] = value;
+    endfunction
+
+    // The cluster reset puts PSTATE and the accepted state to OFF; the request stays
+    function void p_reset(int c, ref event_list_t events);
+      if (p_pin[c] != PST_OFF) events.push_back(EV_PSTATE_OFF);
+      p_pin[c]      = PST_OFF;
+      p_accepted[c] = PST_OFF;
+    endfunction
+
+    // After the reset release the request still names the state of the power-down for a cycle,
+    // so PSTATE passes through RET on the way back from a retention power-down
+    function void p_back_on(int c, int unsigned on_denies, ref event_list_t events);
+      if (p_request[c] != p_accepted[c] && p_pin[c] != p_request[c]) begin
+        events.push_back(pstate_event(p_request[c]));
+        p_pin[c] = p_request[c];
+      end
+      p_handshake(c, PST_ON, on_denies, events);
+    endfunction
+
+    // Power-down with the P-Channel stream of a cluster: the move to OFF or RET is accepted
+    // before QREQn falls, and the cluster reset follows the main switch
+    function event_list_t power_down_full(int d, bit sleep = 1'b0);
+      event_list_t events;
+      event_list_t main;
+      if (d < NUM_CLUSTERS) p_handshake(d, ret_en[d] || sleep ? PST_RET : PST_OFF, 0, events);
+      main = power_down(d, sleep);
+      foreach (main[i]) events.push_back(main[i]);
+      if (d < NUM_CLUSTERS) p_reset(d, events);
+      return events;
+    endfunction
+
+    function void power_down_full_done(int d, bit sleep = 1'b0);
+      saved[d] = ret_en[d] || sleep;
+    endfunction
+
+    // Power-up with the return of a cluster to PST_ON after isolation is released, which the
+    // device denies on_denies times before it accepts
+    function event_list_t power_up_full(int d, int unsigned on_denies = 0);
+      event_list_t events;
+      events = power_up(d);
+      if (d < NUM_CLUSTERS) p_back_on(d, on_denies, events);
+      return events;
+    endfunction
+
+    // Warm reset of a domain that stays NORMAL: forced quiesce, the domain reset, the exit, and
+    // for a cluster the handshake back to PST_ON after the release
+    function event_list_t warm_reset(int d, int unsigned on_denies = 0);
+      event_list_t events;
+      events.push_back(EV_QREQ_LO);
+      events.push_back(EV_QACCEPT);
+      if (d < NUM_CLUSTERS) p_reset(d, events);
+      events.push_back(EV_QREQ_HI);
+      if (d < NUM_CLUSTERS) p_back_on(d, on_denies, events);
       return events;
     endfunction
 
@@ -511,6 +646,22 @@ package shp_ref_model;
     endfunction
 
   endclass
+
+  // Ordered pin events of a domain as logged, for the cancel-path checker
+  function automatic event_list_t seen_events(int d);
+    event_list_t seen;
+    for (int i = 0; i < event_log[d].size(); i++) begin
+      if (ordered_kind(event_log[d][i].kind)) seen.push_back(event_log[d][i].kind);
+    end
+    return seen;
+  endfunction
+
+  function automatic int unsigned count_events(int d, pin_event_e kind);
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < event_log[d].size(); i++) if (event_log[d][i].kind == kind) count++;
+    return count;
+  endfunction
 
   // Time between two logged events in sys cycles, or -1 when either is missing
   function automatic longint cycles_between(int d, pin_event_e first, pin_event_e last);
