@@ -1,4 +1,4 @@
-// Cover points of one domain controller: every state and every cancel point.
+// Cover points of one domain controller: every state, every cancel point and a target met in SAVE.
 `include "shp_assert.svh"
 
 module shp_cover_pd
@@ -11,6 +11,16 @@ module shp_cover_pd
     input logic      live_q,
     input logic      target_on_i
 );
+
+  pd_state_e state_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_prev_q <= PD_OFF;
+    end else begin
+      state_prev_q <= state_q;
+    end
+  end
 
   // STATES
   `SHP_ASSERT_DOMAIN(clk_i, rst_ni)
@@ -39,6 +49,9 @@ module shp_cover_pd
   `SHP_COVER(CancelIsoEn_C, state_q == PD_ISO_EN && state_d == PD_ISO_OFF, clk_i, rst_ni)
   `SHP_COVER(CancelSave_C, state_q == PD_SAVE && state_d == PD_ISO_OFF, clk_i, rst_ni)
   `SHP_COVER(CancelFault_C, state_q == PD_FAULT && state_d == PD_OFF, clk_i, rst_ni)
+  `SHP_COVER(SaveTargetOn_C, state_q == PD_SAVE && live_q && target_on_i, clk_i, rst_ni)
+  `SHP_COVER(SaveFirstTargetOn_C, state_q == PD_SAVE && state_prev_q != PD_SAVE && live_q && target_on_i,
+             clk_i, rst_ni)
   `SHP_COVER(CancelledUpStopped_C, state_q == PD_CLK_STOP && !live_q && state_d == PD_ISO_EN, clk_i,
              rst_ni)
 

@@ -526,6 +526,129 @@ module shp_tb;
     always @(posedge pdeny[c]) if (mon_en) log_event(D_CL0 + c, EV_PDENY);
   end
 
+  // RETENTION PULSE LENGTH
+  // Every save and restore pulse must last exactly its fixed number of sys_clk cycles. A POR or
+  // brownout that cuts a pulse is not counted.
+  longint      ret_save_rise[NUM_DOMAINS] = '{default: -1};
+  longint      ret_restore_rise[NUM_DOMAINS] = '{default: -1};
+  int unsigned ret_save_cycles[NUM_DOMAINS] = '{default: 0};   // length of the last save pulse
+  int unsigned ret_restore_cycles[NUM_DOMAINS] = '{default: 0};
+
+  function automatic bit ret_pulse_checked();
+    return mon_en && models_armed && por_n === 1'b1 && brownout === 1'b0;
+  endfunction
+
+  always @(negedge por_n or posedge brownout) begin
+    ret_save_rise    = '{default: -1};
+    ret_restore_rise = '{default: -1};
+  end
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_ret_pulse
+    always @(posedge ret_save[d]) ret_save_rise[d] = ret_pulse_checked() ? sys_cycles : -1;
+    always @(posedge ret_restore[d]) ret_restore_rise[d] = ret_pulse_checked() ? sys_cycles : -1;
+
+    always @(negedge ret_save[d]) begin
+      if (ret_save_rise[d] >= 0 && ret_pulse_checked()) begin
+        ret_save_cycles[d] = int'(sys_cycles - ret_save_rise[d]);
+        check(ret_save_cycles[d] == shp_ref_model::RET_PULSE_CYCLES,
+              $sformatf("%s save pulse lasted %0d sys_clk cycles, expected %0d", dom_name(d),
+                        ret_save_cycles[d], shp_ref_model::RET_PULSE_CYCLES));
+      end
+      ret_save_rise[d] = -1;
+    end
+
+    always @(negedge ret_restore[d]) begin
+      if (ret_restore_rise[d] >= 0 && ret_pulse_checked()) begin
+        ret_restore_cycles[d] = int'(sys_cycles - ret_restore_rise[d]);
+        check(ret_restore_cycles[d] == shp_ref_model::RET_PULSE_CYCLES,
+              $sformatf("%s restore pulse lasted %0d sys_clk cycles, expected %0d", dom_name(d),
+                        ret_restore_cycles[d], shp_ref_model::RET_PULSE_CYCLES));
+      end
+      ret_restore_rise[d] = -1;
+    end
+  end
+
+  // PST_ON RETRIES
+  // After a denied PST_ON the device drops PDENY, and PREQ must rise again with PSTATE still
+  // PST_ON within the bound. A cluster reset or a PSTATE move withdraws the request and ends
+  // the wait.
+  realtime     sys_period_ns = 2.222;
+  realtime     sys_last_edge = -1.0;
+  realtime     p_on_denied_at[NUM_CLUSTERS] = '{default: -1.0};  // PDENY fall still waiting for PREQ
+  realtime     p_on_retry_bound[NUM_CLUSTERS];
+  realtime     p_on_retry_worst[NUM_CLUSTERS] = '{default: 0.0};
+  int unsigned p_on_retries[NUM_CLUSTERS] = '{default: 0};
+  int unsigned p_on_late[NUM_CLUSTERS] = '{default: 0};
+  realtime     p_on_requests[NUM_CLUSTERS][$];  // every PREQ rise at PST_ON
+
+  always @(posedge sys_clk) begin
+    if (sys_last_edge >= 0.0) sys_period_ns = $realtime - sys_last_edge;
+    sys_last_edge = $realtime;
+  end
+
+  function automatic void p_on_clear(int c);
+    p_on_denied_at[c]   = -1.0;
+    p_on_retry_worst[c] = 0.0;
+    p_on_retries[c]     = 0;
+    p_on_late[c]        = 0;
+    p_on_requests[c].delete();
+  endfunction
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_pon
+    logic released;
+
+    assign released = rst_n[R_CL0_FABRIC + c] === 1'b1 && rst_n[R_CL0_CORE + c] === 1'b1;
+
+    always @(negedge pdeny[c]) begin
+      if (mon_en && released && pstate[c] === PST_ON) begin
+        p_on_denied_at[c]   = $realtime;
+        p_on_retry_bound[c] = shp_ref_model::p_on_retry_bound_ns(sys_period_ns);
+      end
+    end
+
+    always @(posedge preq[c]) begin
+      if (mon_en && pstate[c] === PST_ON) begin
+        p_on_requests[c].push_back($realtime);
+        if (p_on_denied_at[c] >= 0.0) begin
+          realtime latency;
+          latency = $realtime - p_on_denied_at[c];
+          p_on_retries[c]++;
+          if (latency > p_on_retry_worst[c]) p_on_retry_worst[c] = latency;
+          check(latency <= p_on_retry_bound[c],
+                $sformatf("CL%0d PST_ON asked again %0.1f ns after PDENY fell, bound %0.1f ns", c,
+                          latency, p_on_retry_bound[c]));
+          p_on_denied_at[c] = -1.0;
+        end
+      end
+    end
+
+    always @(posedge sys_clk) begin
+      if (p_on_denied_at[c] >= 0.0) begin
+        if (!mon_en || !released || pstate[c] !== PST_ON) begin
+          p_on_denied_at[c] = -1.0;
+        end else if ($realtime - p_on_denied_at[c] > p_on_retry_bound[c]) begin
+          p_on_late[c]++;
+          fail($sformatf("CL%0d PST_ON not asked again within %0.1f ns after PDENY fell", c,
+                         p_on_retry_bound[c]));
+          p_on_denied_at[c] = -1.0;
+        end
+      end
+    end
+
+    shp_cover_lpi u_cover_pins (
+      .clk_i          (sys_clk),
+      .rst_ni         (released),
+      .p_channel_i    (1'b0),
+      .denied_i       (1'b0),
+      .wake_i         (1'b0),
+      .timeout_evt_i  (1'b0),
+      .forced_evt_i   (1'b0),
+      .pin_preq_i     (preq[c]),
+      .pin_pdeny_i    (pdeny[c]),
+      .pin_pstate_on_i(pstate[c] == PST_ON)
+    );
+  end
+
   // RAMP ACCOUNTING
   // A domain ramps from its trickle enable until PWRGOOD_CNT sys cycles after its main ack.
   // The count starts at the ack pin, ahead of the controller's synchronized copy, so the
