@@ -1106,6 +1106,442 @@ task automatic test_review2_6_overhead_div64();
   power_steps::overhead_run(SRC_PLL0, 64, "pll_div64", 1'b0);
 endtask
 
+// DENIED PST_ON
+// The cases run on CL5. +PON_DENIES=0 runs the first three with a device that accepts, as a
+// control of their checks.
+localparam int unsigned PON_CLUSTER  = 5;
+localparam realtime     PON_LIMIT    = 10us;   // a step that has not ended by then has hung
+localparam int unsigned PON_TIMEOUT  = 4;      // LPI_TIMEOUT of the long deny, microseconds
+
+class pon_steps;
+  static function int unsigned denies();
+    int unsigned value;
+    if (!$value$plusargs("PON_DENIES=%d", value)) value = 1;
+    return value;
+  endfunction
+
+  // Boot with SYS at 450 MHz and every flag clear
+  static task setup();
+    power_steps::boot();
+    power_steps::sys_to_pll();
+    tb_steps::wait_sys(4);
+    check(sys_period_ns > 2.2 && sys_period_ns < 2.25,
+          $sformatf("SYS period %0.3f ns, expected 2.222 ns", sys_period_ns));
+    tb_steps::reg_write(REG_IRQ_STATUS, 32'h1FFF);
+    tb_steps::reg_write(REG_PD_DONE, 32'hFF_FFFF);
+    tb_steps::reg_write(REG_LPI_ERR, 32'hFF_FFFF);
+    tb_steps::reg_write(REG_LPI_FORCED, 32'hFF_FFFF);
+    tb_steps::reg_write(REG_PD_ERR, PD_ERR_FLAGS);
+  endtask
+
+  static function void start();
+    clear_all_logs();
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      u_pdev.clear_log(c);
+      u_pdev.on_denies[c] = 0;
+      p_on_clear(c);
+    end
+  endfunction
+
+  // Poll PD_STAT for a state, with a limit in time so that a hang fails the step
+  static task wait_state(int d, pd_state_e wanted, string what, realtime limit = PON_LIMIT);
+    pd_state_e state;
+    realtime   deadline;
+    deadline = $realtime + limit;
+    do begin
+      power_steps::read_pd_state(d, state);
+      if (state != wanted) tb_steps::wait_sys(20);
+    end while (state != wanted && $realtime < deadline);
+    check(state == wanted, $sformatf("%s: %s reads %s, expected %s within %0.0f ns", what,
+                                     dom_name(d), state.name(), wanted.name(), limit));
+  endtask
+
+  static task wait_mode(sys_mode_e mode, string what);
+    logic [31:0] word;
+    realtime     deadline;
+    deadline = $realtime + 100us;
+    do begin
+      tb_steps::reg_read(REG_SYS_STAT, word);
+      if (word[1:0] == mode && !word[4] && !word[5]) break;
+      tb_steps::wait_sys(100);
+    end while ($realtime < deadline);
+    check(word[1:0] == mode && !word[4] && !word[5],
+          $sformatf("%s: SYS_STAT 'h%08h, expected %s with no entry or exit", what, word, mode.name()));
+  endtask
+
+  // The device has given its denies and dropped PDENY after the last one
+  static task wait_denied(int c, int unsigned count, string what);
+    realtime deadline;
+    deadline = $realtime + 10us;
+    while (!(u_pdev.on_denies[c] >= count && pdeny[c] === 1'b0) && $realtime < deadline) begin
+      @(posedge sys_clk);
+    end
+    check(u_pdev.on_denies[c] >= count && pdeny[c] === 1'b0,
+          $sformatf("%s: CL%0d device denied %0d PST_ON requests, expected %0d", what, c,
+                    u_pdev.on_denies[c], count));
+  endtask
+
+  // The device has accepted PST_ON and the handshake has ended
+  static task wait_device_on(int c, string what);
+    realtime deadline;
+    deadline = $realtime + 10us;
+    while (!(u_pdev.state[c] == PST_ON && preq[c] === 1'b0 && paccept[c] === 1'b0)
+           && $realtime < deadline) begin
+      @(posedge sys_clk);
+    end
+    check(u_pdev.state[c] == PST_ON && preq[c] === 1'b0,
+          $sformatf("%s: CL%0d device at 'h%0h with PSTATE 'h%0h and PREQ %b, expected PST_ON:%s",
+                    what, c, u_pdev.state[c], pstate[c], preq[c], u_pdev.log_string(c)));
+  endtask
+
+  // Firmware power-down of a cluster to OFF with its PD_DONE bit
+  static task firmware_down(int c, string what, ref event_list_t expected);
+    event_list_t down;
+    tb_steps::reg_write(REG_PD_DONE, 32'hFF_FFFF);
+    power_steps::pd_set(dom_vec_t'(1) << c);
+    down = model.power_down_full(c);
+    foreach (down[i]) expected.push_back(down[i]);
+    wait_state(c, PD_OFF, what);
+    model.power_down_full_done(c);
+    tb_steps::reg_read_check(REG_PD_DONE, 32'(1) << c, 32'hFF_FFFF);
+    check(u_pdev.state[c] == model.p_accepted[c],
+          $sformatf("%s: CL%0d device at 'h%0h, expected 'h%0h", what, c, u_pdev.state[c],
+                    model.p_accepted[c]));
+  endtask
+
+  // Every denied PST_ON was asked again; none of them is an LPI error, a forced handshake or a
+  // quiesce deny
+  static task check_retries(int c, int unsigned count, string what);
+    check(u_pdev.on_denies[c] == count, $sformatf("%s: CL%0d device denied %0d PST_ON requests, expected %0d",
+                                                  what, c, u_pdev.on_denies[c], count));
+    check(p_on_retries[c] == count, $sformatf("%s: CL%0d PST_ON asked again %0d times, expected %0d",
+                                              what, c, p_on_retries[c], count));
+    if (count != 0) info($sformatf("%s: CL%0d PST_ON asked again at most %0.1f ns after PDENY fell",
+                                   what, c, p_on_retry_worst[c]));
+    tb_steps::reg_read_check(REG_LPI_ERR, 32'h0, 32'(1) << c);
+    tb_steps::reg_read_check(REG_LPI_FORCED, 32'h0, 32'(1) << c);
+    tb_steps::reg_read_check(REG_PD_ERR, 32'h0, PD_ERR_DENY | PD_ERR_TIMEOUT);
+  endtask
+endclass
+
+// PD_REQ_SET, PD_REQ_CLR, a denied PST_ON, NORMAL, then PD_REQ_SET again
+task automatic test_lpi_p_on_deny_power_up();
+  int unsigned c;
+  int unsigned denies;
+  event_list_t expected;
+  event_list_t up;
+  tb_steps::set_watchdog(600_000);
+  c      = PON_CLUSTER;
+  denies = pon_steps::denies();
+  pon_steps::setup();
+  pon_steps::start();
+
+  pon_steps::firmware_down(c, "first power-down", expected);
+  u_pdev.deny_on[c] = denies;
+  power_steps::pd_clr(dom_vec_t'(1) << c);
+  up = model.power_up_full(c, denies);
+  foreach (up[i]) expected.push_back(up[i]);
+  pon_steps::wait_state(c, PD_NORMAL, "power-up");
+  model.power_up_done(c);
+  pon_steps::wait_denied(c, denies, "power-up");
+  tb_steps::reg_read_check(power_steps::pd_stat_addr(c), 32'h100 | 32'(PD_NORMAL), 32'h10F);
+
+  pon_steps::firmware_down(c, "power-down after the denied PST_ON", expected);
+  pon_steps::check_retries(c, denies, "power-up");
+  tb_steps::wait_sys(8);
+  void'(shp_scoreboard::compare_full(D_CL0 + c, expected, "PST_ON denied at power-up"));
+endtask
+
+// Software warm reset with every cluster NORMAL; CL5 denies its PST_ON after the release
+task automatic test_lpi_p_on_deny_warm();
+  int unsigned c;
+  int unsigned denies;
+  event_list_t expected[NUM_CLUSTERS];
+  realtime     deadline;
+  bit          err;
+  tb_steps::set_watchdog(800_000);
+  c      = PON_CLUSTER;
+  denies = pon_steps::denies();
+  pon_steps::setup();
+  pon_steps::start();
+
+  u_pdev.deny_on[c] = denies;
+  for (int k = 0; k < NUM_CLUSTERS; k++) expected[k] = model.warm_reset(k, k == c ? denies : 0);
+  u_apb.write(REG_RST_REQ, 32'(RST_REQ_WARM), err);
+  check(!err, "warm reset request answered PSLVERR");
+  deadline = $realtime + 50us;
+  while (rst_n[R_MGMT] !== 1'b0 && $realtime < deadline) @(posedge ref_clk);
+  check(rst_n[R_MGMT] === 1'b0, "MGMT reset not asserted by the warm reset");
+  while (rst_n[R_MGMT] !== 1'b1 && $realtime < deadline) @(posedge ref_clk);
+  check(rst_n[R_MGMT] === 1'b1, "MGMT reset not released after the warm reset");
+  tb_steps::reg_read_check(REG_RST_CAUSE, 32'(CAUSE_SW));
+
+  for (int k = 0; k < NUM_CLUSTERS; k++) pon_steps::wait_device_on(k, "warm reset");
+  pon_steps::check_retries(c, denies, "warm reset");
+  power_steps::check_all_states();
+
+  pon_steps::firmware_down(c, "power-down after the warm reset", expected[c]);
+  tb_steps::wait_sys(8);
+  for (int k = 0; k < NUM_CLUSTERS; k++) begin
+    void'(shp_scoreboard::compare_full(D_CL0 + k, expected[k], "warm reset"));
+  end
+endtask
+
+// SLEEP with CL5 alone, left by the wake pin; CL5 denies its PST_ON after the restore
+task automatic test_lpi_p_on_deny_sleep_exit();
+  int unsigned c;
+  int unsigned denies;
+  event_list_t expected;
+  event_list_t up;
+  tb_steps::set_watchdog(800_000);
+  c      = PON_CLUSTER;
+  denies = pon_steps::denies();
+  pon_steps::setup();
+  tb_steps::reg_write(REG_SLEEP_MASK, 32'(1) << c);
+  pon_steps::start();
+
+  tb_steps::reg_write(REG_SYS_MODE, 32'(MODE_SLEEP));
+  check(model.apply(1'b1, dom_vec_t'(1) << c) == VERDICT_ACCEPT, "model refused the SLEEP target");
+  expected = model.power_down_full(c, 1'b1);
+  pon_steps::wait_mode(MODE_SLEEP, "SLEEP entry");
+  model.power_down_full_done(c, 1'b1);
+  tb_steps::reg_read_check(power_steps::pd_stat_addr(c), 32'(PD_OFF), 32'h10F);
+
+  u_pdev.deny_on[c] = denies;
+  wake_pin = 1'b1;
+  tb_steps::wait_ref(4);
+  wake_pin = 1'b0;
+  void'(model.apply(1'b0, dom_vec_t'(1) << c));
+  up = model.power_up_full(c, denies);
+  foreach (up[i]) expected.push_back(up[i]);
+  pon_steps::wait_mode(MODE_ACTIVE, "SLEEP exit");
+  pon_steps::wait_state(c, PD_NORMAL, "SLEEP exit");
+  model.power_up_done(c);
+  pon_steps::wait_denied(c, denies, "SLEEP exit");
+
+  pon_steps::firmware_down(c, "power-down after the SLEEP exit", expected);
+  pon_steps::check_retries(c, denies, "SLEEP exit");
+  tb_steps::wait_sys(8);
+  void'(shp_scoreboard::compare_full(D_CL0 + c, expected, "PST_ON denied at the SLEEP exit"));
+endtask
+
+// PST_ON denied for three LPI_TIMEOUT periods with a power-down asked meanwhile: one LPI_ERR,
+// a retry every microsecond, the power-down held in NORMAL, and done once the device accepts
+task automatic test_lpi_p_on_deny_timeout();
+  int unsigned c;
+  int unsigned denies;
+  int unsigned late_irqs;
+  event_list_t expected;
+  event_list_t up;
+  event_list_t down;
+  realtime     first;
+  realtime     raised;
+  realtime     deadline;
+  realtime     low;
+  realtime     high;
+  realtime     slack;
+  tb_steps::set_watchdog(800_000);
+  c = PON_CLUSTER;
+  pon_steps::setup();
+  tb_steps::reg_write(REG_LPI_TIMEOUT, 32'(PON_TIMEOUT));
+  tb_steps::reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_LPI_ERR);
+  pon_steps::start();
+
+  pon_steps::firmware_down(c, "first power-down", expected);
+  u_pdev.deny_on[c] = -1;
+  power_steps::pd_clr(dom_vec_t'(1) << c);
+  pon_steps::wait_state(c, PD_NORMAL, "power-up");
+  model.power_up_done(c);
+  deadline = $realtime + 5us;
+  while (p_on_requests[c].size() == 0 && $realtime < deadline) @(posedge sys_clk);
+  check(p_on_requests[c].size() != 0, "CL5 PST_ON never requested after the power-up");
+  first = p_on_requests[c].size() != 0 ? p_on_requests[c][0] : $realtime;
+
+  // power-down asked while the device keeps denying
+  pon_steps::wait_denied(c, 2, "retries before the power-down request");
+  tb_steps::reg_write(REG_PD_DONE, 32'hFF_FFFF);
+  power_steps::pd_set(dom_vec_t'(1) << c);
+
+  // one LPI_ERR for the whole wait
+  slack = 16.0 * sys_period_ns;
+  low   = lpi_timeout_earliest_ns(PON_TIMEOUT) - 4.0 * sys_period_ns;
+  high  = lpi_timeout_latest_ns(PON_TIMEOUT) + slack;
+  deadline = first + high + 1us;
+  while (irq !== 1'b1 && $realtime < deadline) @(posedge sys_clk);
+  raised = $realtime - first;
+  check(irq === 1'b1 && raised >= low && raised <= high,
+        $sformatf("LPI_ERR interrupt %0.1f ns after the first PST_ON request (irq %b), expected %0.1f to %0.1f ns",
+                  raised, irq, low, high));
+  tb_steps::reg_read_check(REG_LPI_ERR, 32'(1) << c, 32'hFF_FFFF);
+  tb_steps::reg_write(REG_LPI_ERR, 32'(1) << c);
+  tb_steps::reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_LPI_ERR);
+
+  // the retries go on and the power-down waits for the accepted PST_ON
+  late_irqs = 0;
+  while ($realtime < first + 3.0 * lpi_timeout_latest_ns(PON_TIMEOUT)) begin
+    @(posedge sys_clk);
+    if (irq === 1'b1) late_irqs++;
+  end
+  check(late_irqs == 0, $sformatf("LPI_ERR raised again while the same PST_ON wait went on (%0d cycles)",
+                                  late_irqs));
+  tb_steps::reg_read_check(power_steps::pd_stat_addr(c), 32'(PD_NORMAL), 32'h10F);
+  check(count_events(D_CL0 + c, EV_QREQ_LO) == 1, $sformatf("CL5 quiesced before its device accepted PST_ON:%s",
+                                                            log_string(D_CL0 + c)));
+  check(u_pdev.state[c] == PST_OFF, "CL5 device left PST_OFF while it denied");
+
+  u_pdev.deny_on[c] = 0;
+  pon_steps::wait_state(c, PD_OFF, "power-down once PST_ON is accepted");
+  denies = u_pdev.on_denies[c];
+  check(denies >= 3 * PON_TIMEOUT - 2, $sformatf("%0d PST_ON denies in %0d us of denying", denies,
+                                                 3 * PON_TIMEOUT));
+  up = model.power_up_full(c, denies);
+  foreach (up[i]) expected.push_back(up[i]);
+  down = model.power_down_full(c);
+  foreach (down[i]) expected.push_back(down[i]);
+  model.power_down_full_done(c);
+  tb_steps::reg_read_check(REG_PD_DONE, 32'(1) << c, 32'hFF_FFFF);
+
+  // a request every microsecond tick, from the second retry on
+  for (int i = 2; i < p_on_requests[c].size(); i++) begin
+    realtime gap;
+    gap = p_on_requests[c][i] - p_on_requests[c][i - 1];
+    check(gap >= P_ON_RETRY_NS - 8.0 * sys_period_ns && gap <= p_on_retry_bound_ns(sys_period_ns),
+          $sformatf("CL5 PST_ON retry %0d came %0.1f ns after the one before", i, gap));
+  end
+  check(irq === 1'b0, "interrupt raised again after the device accepted");
+  pon_steps::check_retries(c, denies, "long deny");
+  tb_steps::wait_sys(8);
+  void'(shp_scoreboard::compare_full(D_CL0 + c, expected, "PST_ON denied past LPI_TIMEOUT"));
+endtask
+
+// TARGET ON IN SAVE
+// L2 with RET_EN, SYS and L2 on 450 MHz PLLs. PD_REQ_CLR follows PD_REQ_SET at every cycle of a
+// window around the SAVE entry, so that the new target reaches the controller before SAVE, in
+// each of its cycles and after it. Each outcome is held to the cancel rules.
+task automatic test_pd_save_cancel_sweep();
+  localparam int unsigned Domain = D_L2;
+  dom_vec_t    mask;
+  longint      save_at;
+  longint      probe;
+  longint      set_cycle;
+  longint      clr_cycle;
+  longint      landing;
+  int unsigned runs_before;
+  int unsigned runs_after;
+  int unsigned follow_seen;
+  bit          in_save[longint];
+  bit          err;
+  realtime     edge_time;
+  realtime     l2_period;
+  tb_steps::set_watchdog(800_000);
+  mask = dom_vec_t'(1) << Domain;
+  power_steps::boot();
+  power_steps::sys_to_pll();
+  power_steps::raise_rail(RAIL_NOC);
+  power_steps::domain_clocks(Domain, SRC_PLL2, 1);
+  @(posedge gen_clk[C_L2]);
+  edge_time = $realtime;
+  @(posedge gen_clk[C_L2]);
+  l2_period = $realtime - edge_time;
+  check(sys_period_ns > 2.2 && sys_period_ns < 2.25 && l2_period > 2.2 && l2_period < 2.25,
+        $sformatf("SYS period %0.3f ns and L2 period %0.3f ns, expected 2.222 ns", sys_period_ns, l2_period));
+  sw_trickle_delay_ns[Domain] = 20;
+  sw_main_delay_ns[Domain]    = 20;
+  tb_steps::reg_write(REG_RET_EN, 32'(mask));
+  model.ret_en[Domain] = 1'b1;
+
+  // a whole power cycle places the SAVE entry after the request
+  clear_log(Domain);
+  power_steps::pd_set(mask);
+  pon_steps::wait_state(Domain, PD_OFF, "power-down");
+  void'(compare_log(Domain, model.power_down(Domain), "power-down"));
+  model.power_down_done(Domain);
+  save_at = event_cycle(Domain, EV_SAVE) - request_setup_cycle;
+  check(save_at > 18, $sformatf("SAVE entry %0d cycles after the request", save_at));
+  clear_log(Domain);
+  power_steps::pd_clr(mask);
+  pon_steps::wait_state(Domain, PD_NORMAL, "power-up");
+  void'(compare_log(Domain, model.power_up(Domain), "power-up with the restore"));
+  model.power_up_done(Domain);
+
+  // setup of a write that follows another at no gap, in cycles from the first one's setup
+  follow_seen = u_apb.follow_done;
+  u_apb.follow_addr  = REG_RET_EN;
+  u_apb.follow_wdata = 32'(mask);
+  u_apb.follow_gap   = 0;
+  u_apb.follow_armed = 1'b1;
+  u_apb.write(REG_RET_EN, 32'(mask), err);
+  while (u_apb.follow_done == follow_seen) @(posedge sys_clk);
+  probe = u_apb.follow_setup_cycle - u_apb.last_setup_cycle;
+
+  runs_before = 0;
+  runs_after  = 0;
+  // a follow-on write cannot start sooner than the probe
+  for (longint offset = save_at - 18 > probe ? save_at - 18 : probe; offset <= save_at - 3; offset++) begin
+    shp_cancel_path path;
+    string          what;
+    string          side;
+    power_steps::wait_exits_done(Domain, "sweep");
+    tb_steps::wait_sys(16);
+    clear_log(Domain);
+    u_ret.clear_counts(Domain);
+
+    check(model.apply(1'b1, mask) == VERDICT_ACCEPT && model.apply(1'b0, mask) == VERDICT_ACCEPT,
+          "model refused the L2 requests");
+    follow_seen = u_apb.follow_done;
+    u_apb.follow_addr  = REG_PD_REQ_CLR;
+    u_apb.follow_wdata = 32'(mask);
+    u_apb.follow_gap   = 32'(offset - probe);
+    u_apb.follow_armed = 1'b1;
+    u_apb.write(REG_PD_REQ_SET, 32'(mask), err);
+    set_cycle = u_apb.last_setup_cycle;
+    while (u_apb.follow_done == follow_seen) @(posedge sys_clk);
+    clr_cycle = u_apb.follow_setup_cycle;
+    check(!err && !u_apb.follow_err, "PD_REQ_SET or PD_REQ_CLR answered PSLVERR");
+    what = $sformatf("PD_REQ_CLR %0d cycles after PD_REQ_SET", clr_cycle - set_cycle);
+
+    pon_steps::wait_state(Domain, PD_NORMAL, what);
+    power_steps::wait_exits_done(Domain, what);
+    tb_steps::wait_sys(8);
+
+    if (event_cycle(Domain, EV_SAVE) >= 0 && event_cycle(Domain, EV_MAIN_OFF) < 0) begin
+      // the target met SAVE: the save runs to its end, then the unwind without a restore
+      landing = clr_cycle - event_cycle(Domain, EV_SAVE);
+      in_save[landing] = 1'b1;
+      info($sformatf("%s: target on in SAVE, request setup %0d cycles after the SAVE entry", what, landing));
+      void'(compare_log(Domain, model.save_unwind(Domain), {what, ", target on in SAVE"}));
+      model.save_unwind_done(Domain);
+      check(cycles_between(Domain, EV_SAVE, EV_ISO_OFF) == RET_PULSE_CYCLES,
+            $sformatf("%s: isolation released %0d cycles after the SAVE entry, expected %0d", what,
+                      cycles_between(Domain, EV_SAVE, EV_ISO_OFF), RET_PULSE_CYCLES));
+      check(ret_save_cycles[Domain] == RET_PULSE_CYCLES,
+            $sformatf("%s: save pulse of %0d cycles", what, ret_save_cycles[Domain]));
+      check(u_ret.saves[Domain] == 1 && u_ret.restores[Domain] == 0,
+            $sformatf("%s: %0d saves and %0d restores, expected 1 and 0", what, u_ret.saves[Domain],
+                      u_ret.restores[Domain]));
+    end else begin
+      // before SAVE an unwind without a save, after it a whole cycle with the restore
+      path = new(1'b1, 1'b0, 1'b1, 1'b0, 0);
+      path.overtake(1'b1);
+      check(path.fits(seen_events(Domain)), $sformatf("%s: events [%s ] fit no path of %s", what,
+                                                      log_string(Domain), path.describe()));
+      if (event_cycle(Domain, EV_MAIN_OFF) >= 0) runs_after++;
+      else runs_before++;
+      side = event_cycle(Domain, EV_MAIN_OFF) >= 0 ? "after" : "before";
+      info($sformatf("%s: target on %s SAVE", what, side));
+      model.saved[Domain] = 1'b0;
+    end
+    check(sram_pm[Domain] === SRAM_NORMAL, $sformatf("%s: SRAM pins %0d", what, sram_pm[Domain]));
+    tb_steps::reg_read_check(power_steps::pd_stat_addr(Domain), 32'h100 | 32'(PD_NORMAL), 32'h10F);
+  end
+
+  info($sformatf("sweep: %0d runs before SAVE, %0d in SAVE cycles, %0d after", runs_before, in_save.num(),
+                 runs_after));
+  check(in_save.num() == RET_PULSE_CYCLES, $sformatf("the sweep met %0d SAVE cycles, expected %0d",
+                                                     in_save.num(), RET_PULSE_CYCLES));
+  check(runs_before != 0 && runs_after != 0, "the sweep does not span SAVE");
+endtask
+
 // DISPATCH
 // Each test runs in a fork of its own, so the C++ model gets one function per test rather
 // than one function holding every test.
@@ -1148,6 +1584,11 @@ task automatic run_power_test(input string name, output bit known);
     "review2_3_cl3mem_no_ack":     fork test_review2_3_cl3mem_no_ack(); join
     "review2_4_wdog_in_idle":      fork test_review2_4_wdog_in_idle(); join
     "review2_6_overhead_div64":    fork test_review2_6_overhead_div64(); join
+    "lpi_p_on_deny_power_up":      fork test_lpi_p_on_deny_power_up(); join
+    "lpi_p_on_deny_warm":          fork test_lpi_p_on_deny_warm(); join
+    "lpi_p_on_deny_sleep_exit":    fork test_lpi_p_on_deny_sleep_exit(); join
+    "lpi_p_on_deny_timeout":       fork test_lpi_p_on_deny_timeout(); join
+    "pd_save_cancel_sweep":        fork test_pd_save_cancel_sweep(); join
     default: known = 1'b0;
   endcase
 endtask
