@@ -8,7 +8,10 @@ models flag bus traffic while their domain is quiesced or isolated. The
 reference model in ``dv/model`` predicts each domain's ordered pin events and
 the register outcomes, and a clock checker on all 40 generated clocks fails
 any pulse narrower than half the period of the fastest legal source. Every
-test has a cycle watchdog. The lists below say where each one runs. In CI
+``ret_save_o`` and ``ret_restore_o`` pulse must last exactly 2 sys_clk
+cycles, and after a denied PST_ON the cluster's PREQ must rise again, with
+PSTATE still PST_ON, at most 1 us plus 4 sys_clk cycles after PDENY falls.
+Both pin checks run in every test. Every test has a cycle watchdog. The lists below say where each one runs. In CI
 the random-start set runs seeds 1 and 2 under Verilator and seeds 3 and 4 in
 the simulator, and ``make test-full`` runs all four in both.
 
@@ -28,8 +31,9 @@ Lists
      - Registers (reset values, read-back, PSLVERR cases, locks, access in
        and after reset), boot from OTP with its defaults, power requests
        and rejections, cancel rules, deny, switch timeouts, rush tokens,
-       every reset source alone in mid-traffic, and the plan-review cases
-       (``review_*``, ``review2_*``)
+       every reset source alone in mid-traffic, the plan-review cases
+       (``review_*``, ``review2_*``), a denied PST_ON and a target that turns
+       on in SAVE
    * - ``clock.list``
      - Boot clock, source and divider changes, cross-rail refusals, clock
        stop in a power cycle, leaving a stopped source, source loss and
@@ -251,6 +255,46 @@ and the model checks it against the token rules:
      - P-Channel denies retried after the backoff (PSTATE kept, only PREQ
        again), then the move, power-down and power-up; a P-Channel timeout
        with LPI_ERR and PREQ held until the late accept
+
+Denied PST_ON and a target met in SAVE
+--------------------------------------
+
+SYS runs at 450 MHz. The P-Channel device model denies a set number of
+PST_ON requests, or each one by a set chance, and the model predicts the
+cluster's P-Channel stream with one handshake for every deny. Each step
+has a time limit, so a hang fails the test. ``+PON_DENIES=0`` runs the
+first three tests with a device that accepts, as a control of their
+checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``lpi_p_on_deny_power_up``
+     - CL5 down, up with its PST_ON denied once, NORMAL, then down again:
+       PST_ON asked again within the bound and accepted, OFF with
+       PD_DONE, no LPI_ERR, LPI_FORCED or PD_ERR.DENY
+   * - ``lpi_p_on_deny_warm``
+     - software warm reset with every cluster NORMAL, CL5 denying its
+       PST_ON after the release: every cluster back at PST_ON, PD_STAT
+       NORMAL throughout, then CL5 down to OFF
+   * - ``lpi_p_on_deny_sleep_exit``
+     - SLEEP with CL5 alone, left by the wake pin, CL5 denying its PST_ON
+       after the restore: the retry, then CL5 down to OFF
+   * - ``lpi_p_on_deny_timeout``
+     - CL5 denies PST_ON for three LPI_TIMEOUT periods (4 us) with a
+       power-down asked meanwhile: one LPI_ERR inside the timeout window,
+       a retry every microsecond, the domain NORMAL with no quiesce while
+       the device denies, and OFF with PD_DONE once it accepts
+   * - ``pd_save_cancel_sweep``
+     - L2 with RET_EN on a 450 MHz PLL. PD_REQ_CLR follows PD_REQ_SET at
+       every cycle of a window around the SAVE entry. A target met in
+       either SAVE cycle gives the whole 2-cycle save, then ISO_OFF at
+       its end, RESET and NORMAL with no restore and the SRAM pins at
+       normal. The other runs follow the cancel path. The test fails
+       unless the sweep meets both SAVE cycles and runs before and after
+       SAVE
 
 Targets at 450 MHz
 ------------------
@@ -1067,7 +1111,8 @@ the cycles in which it held, summed over every instance.
      - each of the 14 controller states, and each cancel point: TRICKLE and
        MAIN to POWEROFF, WTGOOD to CLK_STOP, QUIESCE back to NORMAL on a
        new target, CLK_STOP, ISO_EN and SAVE to ISO_OFF, FAULT to OFF, and
-       the cancelled power-up passing from CLK_STOP to ISO_EN
+       the cancelled power-up passing from CLK_STOP to ISO_EN. A target on
+       in SAVE of a power-down, and in its first cycle
    * - ``shp_cover_sched`` (``shp_pd_sched``)
      - a firmware request while the mode FSM owns the targets, any request
        in a hot shutdown, a parent check failed on the firmware and on the
@@ -1107,9 +1152,10 @@ the cycles in which it held, summed over every instance.
    * - ``shp_cover_therm`` (``shp_therm``)
      - warn and crit set and cleared, a sensor fault, an OPP cap, the
        throttle and the cool-down after a hot shutdown
-   * - ``shp_cover_lpi`` (``shp_qch_ctl``, ``shp_pch_ctl``)
+   * - ``shp_cover_lpi`` (``shp_qch_ctl``, ``shp_pch_ctl``, and each
+       cluster's pins in the testbench)
      - deny, wake request, timeout and forced handshake of the Q-Channel
-       and of the P-Channel
+       and of the P-Channel. At the pins, a denied PST_ON and its retry
    * - ``shp_cover_meter`` (``shp_clkmon_eval``)
      - each verdict of a window: in range, out of range once, out of range
        twice (failed), saturated, lost and masked, and a failure raised and

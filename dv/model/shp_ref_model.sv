@@ -22,7 +22,7 @@ package shp_ref_model;
   // After the device drops PDENY of a denied PST_ON, PREQ rises again with PSTATE still PST_ON
   // by the next microsecond tick and a few cycles of synchronizer and state machine
   localparam real         P_ON_RETRY_NS     = 1000.0;
-  localparam int unsigned P_ON_RETRY_CYCLES = 8;
+  localparam int unsigned P_ON_RETRY_CYCLES = 4;
 
   function automatic real p_on_retry_bound_ns(real sys_period_ns);
     return P_ON_RETRY_NS + real'(P_ON_RETRY_CYCLES) * sys_period_ns;
