@@ -26,7 +26,9 @@ module shp_clkmon_eval
   localparam int unsigned ScaleW = DIV_W + RateW;
   localparam int unsigned ProductW = METER_CNT_W + ScaleW;
   localparam int unsigned LimitW = METER_CNT_W + RateW - 1;
-  localparam int unsigned LowScaleW = 5;
+  localparam int unsigned SliceW = 3;  // scale bits of one partial product
+  localparam int unsigned NumSlices = (ScaleW + SliceW - 1) / SliceW;
+  localparam int unsigned PadW = NumSlices * SliceW;
 
   logic [PCAP_LEVEL_W-1:0] level_q;
   logic                    level_change;
@@ -49,8 +51,13 @@ module shp_clkmon_eval
   logic                   masked2_q;
   logic                   zero2_q;
   logic                   full2_q;
-  logic [   ProductW-1:0] part_low2_q;
-  logic [   ProductW-1:0] part_high2_q;
+  logic [       PadW-1:0] scale_pad;
+  logic [NumSlices-1:0][ProductW-1:0] part2_q;
+  logic [NumSlices-1:0][ProductW-1:0] part_shifted;
+  logic [   ProductW-1:0] first_sum;
+  logic [   ProductW-1:0] first_carry;
+  logic [   ProductW-1:0] second_sum;
+  logic [   ProductW-1:0] second_carry;
   logic [            2:0] limit_rate;  // 8 - k, or 1 at level 0
   logic [   2*LimitW-1:0] lo_scaled;
   logic [   2*LimitW-1:0] hi_scaled;
@@ -168,15 +175,22 @@ module shp_clkmon_eval
   end
 
   // STAGE 2: PARTIAL PRODUCTS
-  // The scale by the divider and the cap rate is split over two stages to meet 450 MHz.
+  // The scale by the divider and the cap rate is split over two stages to meet 450 MHz. Each
+  // partial product takes three scale bits, and stage 3 adds the four through two carry-save
+  // levels and one carry-propagate add.
+  assign scale_pad = PadW'(scale1_q);
+
+  if (NumSlices != 4) begin : g_slices_check
+    $error("stage 3 adds exactly four partial products");
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid2_q     <= 1'b0;
       masked2_q    <= 1'b0;
       zero2_q      <= 1'b0;
       full2_q      <= 1'b0;
-      part_low2_q  <= '0;
-      part_high2_q <= '0;
+      part2_q      <= '0;
       lo_sum2_q    <= '0;
       lo_carry2_q  <= '0;
       hi_sum2_q    <= '0;
@@ -187,8 +201,9 @@ module shp_clkmon_eval
         masked2_q    <= masked1_q;
         zero2_q      <= (count1_q == '0);
         full2_q      <= (count1_q == '1);
-        part_low2_q  <= ProductW'(count1_q) * ProductW'(scale1_q[LowScaleW-1:0]);
-        part_high2_q <= ProductW'(count1_q) * ProductW'(scale1_q[ScaleW-1:LowScaleW]);
+        for (int unsigned s = 0; s < NumSlices; s++) begin
+          part2_q[s] <= ProductW'(count1_q) * ProductW'(scale_pad[s*SliceW+:SliceW]);
+        end
         lo_sum2_q    <= lo_scaled[2*LimitW-1:LimitW];
         lo_carry2_q  <= lo_scaled[LimitW-1:0];
         hi_sum2_q    <= hi_scaled[2*LimitW-1:LimitW];
@@ -198,6 +213,20 @@ module shp_clkmon_eval
   end
 
   // STAGE 3: SCALED COUNT AND LIMITS
+  // The product fits ProductW bits, so carries dropped at the top of the carry-save words do
+  // not change the sum.
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      part_shifted[s] = part2_q[s] << (s * SliceW);
+    end
+    first_sum    = part_shifted[0] ^ part_shifted[1] ^ part_shifted[2];
+    first_carry  = ((part_shifted[0] & part_shifted[1]) | (part_shifted[0] & part_shifted[2])
+                   | (part_shifted[1] & part_shifted[2])) << 1;
+    second_sum   = first_sum ^ first_carry ^ part_shifted[3];
+    second_carry = ((first_sum & first_carry) | (first_sum & part_shifted[3])
+                   | (first_carry & part_shifted[3])) << 1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid3_q   <= 1'b0;
@@ -213,7 +242,7 @@ module shp_clkmon_eval
         masked3_q  <= masked2_q;
         zero3_q    <= zero2_q;
         full3_q    <= full2_q;
-        product3_q <= part_low2_q + (part_high2_q << LowScaleW);
+        product3_q <= second_sum + second_carry;
         lo3_q      <= lo_sum2_q + lo_carry2_q;
         hi3_q      <= hi_sum2_q + hi_carry2_q;
       end
