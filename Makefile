@@ -277,8 +277,10 @@ gate: $(GATE_NETLIST)
 	@for model in $(GATE_CELLS); do [ -f $$model ] || { echo "missing cell model: $$model"; exit 1; }; done
 	@mkdir -p $(BUILD)/gate
 	@printf '%s\n' '+incdir+$(SHP_ROOT)/rtl/pkg' $(SHP_ROOT)/rtl/pkg/shp_pkg.sv $(GATE_NETLIST) > $(GATE_F)
-	@# The cover points bind into the RTL hierarchy, which the netlist does not keep
+	@# The cover points bind into the RTL hierarchy, which the netlist does not keep. The
+	@# testbench places the P-Channel pin points itself, so their module stays.
 	@grep -v '/dv/cover/' $(TB_F) > $(GATE_TB_F)
+	@grep '/dv/cover/shp_cover_lpi.sv' $(TB_F) >> $(GATE_TB_F)
 	python3 dv/run_tests.py --label gate --lists dv/tests/gate.list --known $(KNOWN) \
 	  --logs $(BUILD)/gate/logs --jobs $(GATE_JOBS) --seed $(SEED) --timeout $(GATE_TIMEOUT) -- \
 	  $(call gate_run,$(GATE_F) $(GATE_TB_F),shp_tb) +EXPECT_X_START
