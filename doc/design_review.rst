@@ -1248,3 +1248,98 @@ each names its top-level test.
 
 P8 was found in verification after the RTL was written. Its fix went into
 the specification, the RTL and both models.
+
+Top-level verification of release 1.3
+-------------------------------------
+
+Release 1.3 was verified at the top level against its specification, and
+the faults below were found. Mending them turned up V3, V6 and V7. Each
+covering test fails on the RTL of release 1.3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - CL5 powered down and up, and its device denies the PST_ON request
+       after the reset release. The P-Channel controller blocks the denied
+       state until the domain controller asks for another, which it never
+       does in NORMAL. The channel stays at PST_OFF and a later power-down
+       of CL5 waits for ever. The SLEEP and OFF exits and the warm reset of
+       a NORMAL cluster hang the same way.
+     - high
+     - A denied PST_ON is asked again at the next microsecond tick for as
+       long as the device denies, with the LPI timer running across the
+       retries. ``p_denied_o`` is never 1 for PST_ON.
+     - ``lpi_p_on_deny_power_up``, ``lpi_p_on_deny_warm``,
+       ``lpi_p_on_deny_sleep_exit``, ``lpi_p_on_deny_timeout``; unit
+       testbench ``lpi``; ``lpi_order.sby`` prove
+   * - V2
+     - L2 with RET_EN, and a power-up target that reaches its controller
+       in the first cycle of SAVE. SAVE tests the target ahead of its
+       count, so ``ret_save_o`` lasts one cycle.
+     - medium
+     - SAVE runs to its end and reads the target in its last cycle.
+       Assertions and a proof check that both retention pulses last
+       exactly 2 cycles.
+     - ``pd_save_cancel_sweep``, ``mode_sleep_p_deny`` (the pin check of
+       every test); unit testbench ``power``; ``pd_order.sby`` prove
+   * - V3
+     - A power-down with SRAM_OFF set, unwound from SAVE by a new target.
+       The SRAM pins went to SRAM_OFF at the entry to SAVE, so the domain
+       returned to NORMAL with its SRAMs lost and no reset.
+     - high
+     - The SRAM pins go to SRAM_OFF at the entry to POWEROFF, which no
+       cancel can unwind. An assertion checks that SRAM_OFF is seen only
+       while the soft reset is held.
+     - unit testbench ``power`` (SRAM pins through SAVE, POWEROFF and OFF);
+       ``pd_order.sby`` prove
+   * - V4
+     - A watchdog warm reset, then a brownout 2 to 6 ns wide between two
+       ``ref_clk`` edges. The brownout resets the chip, but the cause log
+       sees it only through a two-flop synchronizer, which misses it, and
+       RST_CAUSE keeps the watchdog.
+     - medium
+     - Brownout is caught asynchronously in the POR-only domain and logged
+       from the catch.
+     - ``rtr_brownout_narrow``, ``rtr_brownout_narrow_sw_debug``; unit
+       testbench ``rst``
+   * - V5
+     - The device wake level of shp_lpi is decoded from state bits and
+       reaches a ``ref_clk`` synchronizer without a flop. A Q-Channel
+       passing from Q_EXIT to Q_RUN can show Q_STOPPED while its bits
+       settle, and with QACTIVE high a ``ref_clk`` edge records a device
+       wake that no device asked for.
+     - medium
+     - The wake level leaves a ``sys_clk`` register of shp_lpi.
+     - ``make lint`` (synchronizer input check); unit testbench ``lpi``
+       (the registered level)
+   * - V6
+     - The cold and warm reset levels of shp_rst are decoded from state
+       registers and reach synchronizers in ``sys_clk`` and ``ref_clk``.
+     - medium
+     - Both come from flops, with the same cycle timing.
+     - ``make lint``; unit testbench ``rst``
+   * - V7
+     - The top ORs each domain's clock-stop request with the IDLE stop
+       and 38 slice synchronizers sample the OR.
+     - medium
+     - shp_clkgen registers the request and the arm on ``sys_clk``
+       before the slices.
+     - ``make lint``; unit testbench ``clkgen``
+   * - V8
+     - RO_DIV moves from 32 to 6 with bit 2 arriving 2.0 ns after the
+       others, inside the one-PLL-period bound of the constraints. The
+       pre-divider takes 2 after two agreeing RO samples and runs at RO/2.
+       A move from 5 to 8 can pass through 1.
+     - medium
+     - The divider bus is bounded at 500 ps, below one RO period, and the
+       pre-divider refuses any divider below 4. The unreachable
+       divide-by-1 bypass is removed.
+     - unit testbenches ``prediv`` (skewed bits across the output phase)
+       and ``clkgen``; ``make synth`` and ``make pnr`` (the bound met)

@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This is the one list of the known issues of release 1.3: the runs that fail,
+This is the one list of the known issues of release 1.3.1: the runs that fail,
 the aims that were missed, the features not built, and the weaknesses of
 the design and of its tests and flows. None of them corrupts data or hangs
 the block.
@@ -70,7 +70,7 @@ Missed and unmeasured aims
 Features not built
 ------------------
 
-Release 1.3 has every feature of the README. Hardware idle entry and exit
+Release 1.3.1 has every feature of the README. Hardware idle entry and exit
 from core wait-for-interrupt and DDR self-refresh coordination with the
 memory controller are later work and are not built.
 
@@ -88,6 +88,29 @@ Limits of the tests and flows
 
 Weaknesses
 ----------
+
+- The synchronizer input check of ``make lint`` waives 288 inputs, each
+  group with its reason in ``scripts/sync_inputs_waivers.txt``: the
+  cross-coupled requests of the glitch-free mux legs (242), the read-back
+  of each leg's flags (41) and the request of the four-phase handshake
+  ANDed with its own reset (5). That these cannot pulse is argued, not
+  proved. The check looks one driver back and accepts any flop, even one
+  whose asynchronous set or reset comes through logic.
+- The random tests do not let the P-Channel devices deny PST_ON. The
+  retry is checked by the four directed tests and the pin check of every
+  test, and its bound of 1 us plus 4 cycles was measured only with the
+  microsecond tick of the testbench, which has no jitter.
+- A brownout pulse too short to set the catch flop could still reset part
+  of the always-on logic in silicon, or the reverse. The RTL cannot show
+  this, and no minimum brownout width is specified.
+- The bound of 500 ps on the RO divider bus keeps two agreeing samples
+  from taking a mix of old and new bits. If the bits arrived a whole RO
+  period apart, a legal divider that RO_DIV never held could run for one
+  output period before the new value. No simulation has skew, and the
+  pre-divider unit testbench models it with per-bit delays and reads two
+  internal signals.
+- The clock monitor text on the RO meter still derives its margins for a
+  divider of 1, which is now refused, so those margins are conservative.
 
 - After an aborted OFF entry, which of the domains that were off before the
   entry ramp is left to timing by the specification. The mode model checks

@@ -3,9 +3,9 @@ Layout
 
 We lay out the whole design as one block for ASAP7 with the stock
 OpenROAD flow scripts, starting from the synthesized netlist. The design is
-about 108,600 cells, above the 40,000 at which a reduced size or a
-unit-by-unit layout would be allowed, and the router completes it whole, so
-no reduced or per-unit layout is made.
+about 133,500 cells after synthesis, above the 40,000 at which a reduced
+size or a unit-by-unit layout would be allowed, and the router completes it
+whole, so no reduced or per-unit layout is made.
 
 ``make pnr`` runs four steps. Synthesis first removes the results of the
 last run. The flow needs the new netlist, but the report and equivalence
@@ -93,9 +93,10 @@ three groups of lines. None of them relaxes a clock.
 Results
 -------
 
-Figures of one whole ``make pnr`` on the RTL of this release, read by
-``scripts/pnr_report.py`` from the flow's reports. Slacks are in
-picoseconds, after detailed routing and extraction.
+These are the layout figures of the release, and the other documents
+point here. They come from one whole ``make pnr`` on the RTL of release
+1.3.1, read by ``scripts/pnr_report.py`` from the flow's reports. Slacks
+are in picoseconds, after detailed routing and extraction.
 
 .. list-table::
    :header-rows: 1
@@ -104,11 +105,11 @@ picoseconds, after detailed routing and extraction.
      - WC
      - BC
    * - Worst setup slack
-     - 107.5
-     - 242.0
+     - 145.0
+     - 425.5
    * - Worst hold slack
-     - 3.1
-     - 8.0
+     - 28.8
+     - 19.0
    * - Endpoints failing setup or hold
      - 0
      - 0
@@ -119,26 +120,28 @@ picoseconds, after detailed routing and extraction.
    * - Figure
      - Value
    * - Cells, without fill, decap and tap cells
-     - 127,329 (112,177 after synthesis)
+     - 152,532 (133,504 after synthesis)
    * - Registers, after synthesis
-     - 26,153
+     - 31,426
    * - Fill, decap and tap cells
-     - 140,637
+     - 168,523
    * - Cell area
-     - 19,276 um2
+     - 23,202 um2
    * - Core utilisation
-     - 54 %
+     - 55 %
    * - Router DRC violations
      - 0
    * - Unrouted nets
      - 0
+   * - Equivalence of the routed netlist with the RTL
+     - proved
 
-Hold repair added 3,623 buffers after clock tree synthesis and 1,487 after
-global routing. On the shared eight-core build machine, with four threads,
-the whole ``make pnr`` (synthesis, flow, report and equivalence) took 5
-minutes for the RTL with adaptive voltage scaling. Release 1.0 passed with
-145.5 and 19.1 ps as the worst setup (WC) and hold (BC) slacks, and an
-earlier RTL with 200.5 and 19.5 ps.
+The divider bus into the RO pre-divider meets its 500 ps bound: at WC the
+latest of its bits arrives after 134 ps, with 330 ps of slack, and at BC
+after 61 ps. Hold repair added 6,233 buffers after clock tree synthesis and
+457 after global routing. The whole ``make pnr`` took about 18 minutes on
+the shared eight-core build machine with four threads, beside a top-level
+test run, of which the flow took 3 minutes and equivalence half a minute.
 
 Equivalence
 -----------
@@ -157,9 +160,8 @@ that synthesis as hints. The proof covers the whole design at once.
 - The reference has x where an index can pass the end of an array. The
   proof is made with the netlist held to every value that x can take.
 
-The routed netlist of release 1.0 was proved equal in about 2 minutes on four threads, and that of the RTL with adaptive voltage scaling within its 5-minute ``make pnr``. The synthesized netlist alone was also proved
-equal in 6 minutes on two threads. The wall-clock budget is 50 minutes, and a run that reaches it
-without a proof fails.
+The wall-clock budget is 50 minutes, and a run that reaches it without a
+proof fails.
 
 Not met or not run
 ------------------

@@ -1,6 +1,53 @@
 Release notes
 =============
 
+Release 1.3.1
+-------------
+
+Release 1.3.1 mends five faults found at the top level in release 1.3, and
+the faults of the same kinds that the mends turned up. It adds no feature.
+Each fault has its row in ``doc/design_review.rst`` (rows V1 to V8) with
+the test that fails on release 1.3 and passes now. The design was laid
+out again, and the figures are in ``doc/results.rst`` and
+``doc/layout.rst``.
+
+- A cluster device that denied the PST_ON request at the end of a
+  power-up, a SLEEP or OFF exit or a warm reset was never asked again, and
+  a later power-down of the cluster waited for ever. The P-Channel
+  controller now asks again at the next microsecond tick for as long as
+  the device denies, and the LPI timer runs across the retries.
+- A power-up request that met the first cycle of SAVE cut the retention
+  save pulse to one cycle. SAVE now runs to its end before the unwind.
+  A power-down with SRAM_OFF that was unwound from SAVE returned to NORMAL
+  with its SRAMs switched off and no reset. The SRAM pins now go to
+  SRAM_OFF at POWEROFF, from which no unwind is possible.
+- A brownout pulse that fell between two ``ref_clk`` edges reset the chip
+  but left RST_CAUSE at the earlier cause. Brownout is now caught
+  asynchronously in the POR-only domain, as the watchdog and debug pins
+  are, so every brownout that resets the chip is logged.
+- Four signals reached a synchronizer in another clock from combinational
+  logic: the device wake level of shp_lpi, the cold and warm reset levels
+  of shp_rst, and the domain clock-stop request into the slices, which the
+  top ORs with the IDLE stop. Each now leaves a flop. ``make lint`` runs a
+  structural check that every synchronizer input comes from a flop, a
+  top-level input or a constant, with each exception written down with its
+  reason. Device wake reaches the always-on side one ``sys_clk`` cycle
+  later, and the clock stop and restart reach the slices one cycle later.
+- The constraints bounded the RO divider bus into the pre-divider's
+  synchronizer by one PLL period, which let its bits arrive over three RO
+  periods apart, so a change could pass through a divider of 1 or 2. The
+  bus is now bounded at 500 ps, below one RO period at 1.5 GHz, and the
+  pre-divider refuses any divider below 4. Its divide-by-1 bypass could no
+  longer be reached and was removed, so the pre-divided clock comes
+  straight from the divider flop. Mutant row 25 stood on a line of that
+  bypass and left the table with it.
+- Synthesis of the whole design put the clock monitor's count scaling
+  17 ps short of sys_clk. The count is now scaled by four 3-bit partial
+  products with a carry-save sum, at the same latency.
+- The specification gains the domain and clock slice tables, and corrects
+  the boot cycle of the new trim, the whole-word refusal of FAILOVER_DIV
+  and RO_DIV and the refusal of ``PADDR[1:0]``.
+
 Release 1.3
 -----------
 

@@ -1,8 +1,12 @@
-Results of release 1.3
-======================
+Results of release 1.3.1
+========================
 
-Every figure below was measured on the RTL of release 1.3, with sys_clk on
-PLL3 at 450 MHz unless a row says otherwise. The limits are the
+The figures below were measured with sys_clk on PLL3 at 450 MHz unless a
+row says otherwise. Synthesis, the gate-level runs, the layout and the CI
+time were measured on the RTL of release 1.3.1. The target figures were
+measured on release 1.3, and the Verilator runs of the target, AVS, droop
+and capping lists on release 1.3.1 gave the same worst figure for every
+row of the README table. The limits are the
 specification's, and overheads and latencies are in sys_clk cycles. The
 README gives the summary, and ``doc/known_issues.rst`` lists the failing
 runs, the missed aims and the weaknesses.
@@ -555,12 +559,10 @@ Synthesis
 ---------
 
 ``make synth`` (ASAP7 RVT libraries at the slow corner, ``syn/shp_prcm.sdc``)
-on this tree gives 133,184 cells, of which 31,201 are registers, and
-21,162 um2 of cell area, 9.1% more than release 1.2 (122,046 cells,
-19,337 um2). Most of the growth is the power-capping unit with its two
-estimate pipelines, the cap path of the 16 COMPUTE slices and the cap
-scaling of the clock monitors. Worst setup slack per clock, on estimated
-wires and ideal clocks before placement:
+on this tree gives 133,629 cells, of which 31,426 are registers, and
+21,282 um2 of cell area (release 1.3: 133,184 cells and 21,162 um2). Worst
+setup slack per clock, on estimated wires and ideal clocks before
+placement:
 
 .. list-table::
    :header-rows: 1
@@ -568,42 +570,43 @@ wires and ideal clocks before placement:
    * - Clock
      - Period (ps)
      - Worst slack (ps)
-     - Release 1.2
+     - Release 1.3
    * - sys_clk
      - 2222
+     - 129
      - 47
-     - 209
    * - ref_clk
      - 10000
+     - 121
      - 182
-     - 238
    * - PLL0 to PLL3
      - 2222
+     - 468 to 482
      - 475 to 488
-     - 470 to 484
    * - pre-divided RO (RO/4 of 1.5 GHz)
      - 2668
+     - 977
      - 1032
-     - 978
    * - slice clocks (40, at their rail's PLL)
      - 2222
+     - 149
      - 169
-     - 155
    * - generated clocks (40, divider at 1)
      - 2222
+     - 1078
      - 1058
-     - 1229
    * - ro_clk (1.5 GHz, pre-divider only)
      - 667
+     - 217
      - 68
-     - 69
 
-The worst sys_clk path is now in the clock monitor's limit scaling, whose
-cap factor took the sys_clk slack down to -21 ps before the scaled limits
-were held as a sum and a carry. The power capping unit first missed sys_clk
-by 182 ps in its release scaling and by 192 ps in its operand select. Both
-are now split into a carry-save stage and an add, and the unit's worst path
-has 145 ps of slack.
+The worst sys_clk path is in the capping unit's decision pipeline. The
+clock monitor's count scaling, which was the worst sys_clk path of release
+1.3 and missed sys_clk by 17 ps in one synthesis run of this release's
+RTL before it, now takes four 3-bit partial products and a carry-save sum.
+The divider bus into the RO pre-divider is bounded at 500 ps and meets it
+with 313 ps of slack before placement. Removing the pre-divider's bypass
+moved the ro_clk worst path from the bypass decision to the counter.
 
 Every clock meets its period. The SDC cuts no clock group. Each crossing is
 constrained at its wrapper, and each remaining exception carries its reason.
@@ -637,39 +640,6 @@ Layout
 
 ``make pnr`` (outside CI) lays out the whole design for ASAP7 with the stock
 OpenROAD flow scripts, starting from the synthesized netlist, at the clocks
-of synthesis, and proves the routed netlist equal to the RTL. The design is
-laid out whole, not at a reduced size or unit by unit. ``doc/layout.rst``
-gives the settings, the constraints that only the layout needs, and what
-the figures leave out. One whole ``make pnr`` on the RTL of this release
-took about 28 minutes beside other work (the two-core CI run and ``make
-test-full``) and passed every criterion:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - WC (slow)
-     - BC (fast)
-     - Release 1.2, WC and BC
-   * - Worst setup slack (ps)
-     - 129.7
-     - 245.3
-     - 177.5, 244.5
-   * - Worst hold slack (ps)
-     - 30.3
-     - 20.3
-     - 15.5, 13.4
-   * - Endpoints failing setup or hold
-     - 0
-     - 0
-     - 0, 0
-
-The layout has 155,004 cells (133,053 after its synthesis) and 23,232 um2
-of cell area at 55 % utilisation (release 1.2: 139,149 cells and
-21,006 um2). Every net is routed, and the router reports no DRC violation.
-Equivalence proved the routed netlist equal to the RTL (every clock listed,
-so glitches and crossings are not checked by it). The synthesis run of the
-layout, whose estimate comes before any repair, gave sys_clk -62 ps on the
-count scaling of a generated-clock meter, which the cap factor widened; the
-placed and routed design meets it with the slack above.
-
+of synthesis, and proves the routed netlist equal to the RTL. One whole run
+on the RTL of this release passed every criterion. Its figures, the
+settings and what they leave out are in ``doc/layout.rst``.
