@@ -669,8 +669,11 @@ module shp_clkgen_tb;
     // NOC domain: NOC on PLL2/1 and NOC_CFG on REF/3
     write_cfg(C_NOC_CFG, SRC_REF, 3);
     wait_idle(C_NOC_CFG, 500.0, "stop setup");
+    // The stop request passes one sys_clk register before the slices, so the
+    // slice latencies count from the edge that takes it
     @(posedge sys_clk);
     stop_req[D_NOC] <= 1'b1;
+    @(posedge sys_clk);
     t0 = $realtime;
     wait (clk_stopped[D_NOC] === 1'b1);
     check($realtime - t0 < 4.0 * 10.0 * 3.0 + 40.0, $sformatf(
@@ -683,6 +686,7 @@ module shp_clkgen_tb;
     check(rises[C_NOC] + rises[C_NOC_CFG] == count_before, "stop: no pulse while gated");
     @(posedge sys_clk);
     stop_req[D_NOC] <= 1'b0;
+    @(posedge sys_clk);
     t0 = $realtime;
     // The first period after the restart is a whole one
     @(negedge gen_clk[C_NOC_CFG]);
