@@ -61,11 +61,14 @@ every other check does.
 Missed and unmeasured aims
 --------------------------
 
-- ``make test-full`` failed eight runs that CI does not run in that form
-  (above), so its aim of no failure is missed.
-- The CI time (eight cores, 105.3 CPU minutes and 14 minutes) and the
-  two-core wall time (52 minutes) are within their limits, and are given in
-  ``doc/results.rst``.
+- ``make test-full`` failed eight runs on release 1.3 that CI does not run
+  in that form (above), so its aim of no failure is missed. It was not run
+  on release 1.3.1.
+- The CI time on eight cores (106.8 CPU minutes and 14 minutes) is within
+  its limits. The two-core wall time was not measured on release 1.3.1. It
+  was 52 minutes on release 1.3, and about 54 minutes are expected.
+- ``make test-pcap-idle`` and ``make test-droop-idle`` were not run on
+  release 1.3.1.
 
 Features not built
 ------------------

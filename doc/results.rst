@@ -293,24 +293,24 @@ line, and the run ends with its total CPU time and the disk its build used.
 We ran it on clean clones of this release with an empty HOME and nothing
 else running on the machine:
 
-- On all eight cores, on the tree of this release before the last commits
-  (which changed only the README, ``doc/results.rst`` and
-  ``doc/known_issues.rst``): 836 s (14 minutes) of wall time and 105.3 CPU
-  minutes (6,089 s user, 229 s system). 347 tests passed and none failed,
-  one known issue failed as listed, 27 of 27 proofs passed, 43 mutants were
-  killed and two proved equivalent, coverage passed with the figures below,
-  and ``.ci/run`` exited 0.
-- Pinned to two cores (``taskset -c 0,1``, so ``nproc`` gives 2), on the
-  same tree: 3,136 s (52 minutes) of wall time and 103.8 CPU minutes
-  (6,047 s user, 181 s system), with the same results and exit 0. The
-  flows outside CI (``make test-full``, ``make synth``,
-  ``make gate``, ``make pnr`` and ``make test-pcap-idle``) ran on the other
-  six cores beside it, so it shared the memory and caches of the machine,
-  not its two cores.
+- On all eight cores, on the tree of release 1.3.1 before its last
+  commits (which changed only the README, ``doc/results.rst`` and
+  ``doc/known_issues.rst``): 856 s (14 minutes) of wall time and 106.8 CPU
+  minutes (6,201 s user, 208 s system). 357 tests passed and none failed,
+  one known issue failed as listed, 27 of 27 proofs passed, 42 mutants were
+  killed and two proved equivalent, coverage passed with 98.7% of lines,
+  97.9% of branches and 272 of 272 cover points, and ``.ci/run`` exited 0.
+  The test part took 5,806 CPU seconds, formal 423 and the Verilator build
+  of the top-level testbench 646 within the test part.
+- The two-core run was not repeated for release 1.3.1. Release 1.3 took
+  3,136 s (52 minutes) of wall time and 103.8 CPU minutes pinned to two
+  cores. Release 1.3.1 adds 1.5 CPU minutes of eight-core CPU time, so we
+  expect about 54 minutes, within the limit of 90, but that is an estimate.
 
-The CPU time of each part of the eight-core run, in seconds, from the
-``cpu-time`` lines and the test runner's lines, beside the eight-core run of
-release 1.2 (which ran with the gate-level runs and the layout beside it):
+The table below gives the parts of the eight-core run of release 1.3, in
+seconds, from the ``cpu-time`` lines and the test runner's lines, beside the
+eight-core run of release 1.2 (which ran with the gate-level runs and the
+layout beside it). It was not measured again part by part for 1.3.1.
 
 .. list-table::
    :header-rows: 1
@@ -541,15 +541,15 @@ as a known issue is left out of the merge.
 Mutants
 -------
 
-``make mutants`` runs the 45 rows of ``dv/mutants/mutants.csv``
+``make mutants`` runs the 44 rows of ``dv/mutants/mutants.csv``
 (one-line RTL faults, each applied to a copy of the tree, never to the
-product): the 30 drawn for release 1.0 (one has left because its line is
-gone), three drawn for the AVS unit, three for the droop unit, three for the
-slice's stretch block and switch hold, three for the power-capping unit and
-three for the slice's cap path, each drawn by the same script and committed
-before its first run. Each row rebuilds and runs only the unit testbench
+product): the 30 drawn for release 1.0 (two have left because their lines
+are gone, the second with the RO pre-divider's bypass), three drawn for the
+AVS unit, three for the droop unit, three for the slice's stretch block and
+switch hold, three for the power-capping unit and three for the slice's cap
+path, each drawn by the same script and committed before its first run. Each row rebuilds and runs only the unit testbench
 that kills it, and that run ends at its first failed check or simulator
-error. In the eight-core CI run, 43 are killed by their unit testbench and
+error. In the eight-core CI run, 42 are killed by their unit testbench and
 two are proved equivalent: one on a simulation-only line, and one on the
 cap path that turns a compare inside a maximum of two levels from ``>`` to
 ``>=``, which gives the same level where the two are equal. Rows whose
@@ -633,7 +633,7 @@ after boot, with every generated clock toggling at known values, and
 retention and moves NOC to PLL2/3, checked by the models as on the RTL.
 ``gate_x_start`` also checks the monitor requests, the droop detector
 enables and thresholds and the activity requests ``act_req_o``. The two
-runs took 114 and 160 s of CPU time, beside the two-core CI run.
+runs took 184 and 220 s of CPU time on the netlist of this release.
 
 Layout
 ------
